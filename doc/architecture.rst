@@ -1,0 +1,723 @@
+Slice microarchitecture
+=======================
+
+Crawfish-SLC is one slice of a memory-side cache. It sits between the coherent
+fabric, which it serves as an AXI4 slave, and an LPDDR5X controller, which it
+drives as an AXI4 master. Both ports are 256 bits wide. Eight slices are placed
+side by side and the interconnect interleaves addresses across them. Each slice
+holds 2 MiB of data in 16-byte sub-blocks and keeps up to four times as many
+line tags as an uncompressed cache of that size.
+
+The whole slice runs on one clock (``clk_i``, 320 MHz in ASAP7 at the slow
+corner, 3.125 ns) and has one active-low asynchronous reset (``rst_ni``). The
+organization of super-block tags, back pointers and separately addressed
+sub-blocks follows "Decoupled Compressed Cache: Exploiting Spatial Locality for
+Energy-Optimized Compressed Caching" (sections "Decoupled Super-Blocks" and
+"Non-Contiguous Sub-Blocks"). The compression format, the pipeline and every
+rule below are our own.
+
+Sizes are fields of the configuration struct ``cf_pkg::cf_cfg_t``. Figures in
+this note are for the full-size configuration (``CfDefaultCfg``). Tests run at
+reduced set counts (4 to 64 sets).
+
+Address map and storage
+-----------------------
+
+A line is 64 bytes. Four aligned lines form a super-block of 256 bytes, which
+shares one super-tag. The interleave granule of the interconnect must be at
+least one super-block, so that the four lines of a super-block always reach the
+same slice.
+
+The slice removes the slice-select bits (``Cfg.SliceLsb``, ``Cfg.SliceWidth``)
+from the upstream address and works on the internal line address ``laddr``,
+which is the address without its byte offset and without the select bits. Its
+width is ``AddrWidth - 6 - SliceWidth``. The select bits of upstream addresses
+are not checked. On downstream addresses they are restored from the static input
+``slice_id_i``.
+
+.. list-table:: Fields of ``laddr`` (40-bit address, 8 slices, 2,048 sets)
+   :header-rows: 1
+   :widths: 25 25 50
+
+   * - field
+     - bits of ``laddr``
+     - system address bits
+   * - line in super-block
+     - [1:0]
+     - [7:6]
+   * - set
+     - [12:2]
+     - [21:11]
+   * - tag
+     - [30:13]
+     - [39:22]
+
+Bits [10:8] of the system address are the slice select in this example and are
+not part of ``laddr``.
+
+Every set holds:
+
+* 16 super-tags. Each has the tag and, for each of its four lines, a valid bit,
+  a dirty bit, a size of 0 to 4 sub-blocks and a 2-bit partition. A valid line
+  of size 0 is an all-zero line and owns no sub-block. Size 4 is a raw line,
+  and sizes 1 to 3 are compressed.
+* 64 back pointers, one per sub-block slot. Each is a valid bit plus the owning
+  super-tag index (4 bits) and line index (2 bits).
+* 64 sub-block slots, 16 in each of 4 regions. Slot k of region r in set s is
+  word {s, k} of region r's own SRAM. A stored sub-block is 128 data bits and 9
+  check bits.
+* 15 bits of tree pseudo-LRU state over the super-tags.
+
+A line's sub-blocks always lie in distinct regions, and sub-block k of a line is
+stored in the k-th lowest of its regions. One access with up to four region
+enables therefore reads a whole line, and no alignment network or ordering
+field is needed.
+
+Arrays and wrappers
+-------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - array
+     - organization at full size
+     - ports
+   * - super-tags
+     - 2,048 x (16 x (18-bit tag + 4 x 7 state bits))
+     - 1R1W
+   * - back pointers
+     - 2,048 x 448
+     - 1R1W
+   * - pseudo-LRU
+     - 2,048 x 15
+     - 1R1W
+   * - data region 0 to 3
+     - 32,768 x 137 each
+     - 1RW, own enable and address, power-down input
+   * - read return buffer
+     - 64 x 512
+     - 1R1W
+   * - write data buffer
+     - 32 x (512 data + 64 strobes)
+     - 1R1W
+   * - MSHR line buffers
+     - 32 x 512
+     - 1R1W
+   * - write-back buffer data
+     - 16 x 512
+     - 1R1W
+
+The tag and back-pointer arrays have two ports because streaming misses need a
+lookup and an install for up to 0.45 lines per cycle, about 1.3 array accesses
+per cycle.
+
+Every RAM sits behind ``cf_ram_1rw`` or ``cf_ram_1r1w``. The wrappers hold the
+simulation model and, for synthesis, map any array over 4,096 bits onto the
+ASAP7 fakeram and fakeregfile macros. The data region wrapper also takes a
+power-down input, and its model loses its contents while powered down. Clock
+gates sit behind ``cf_clock_gate``, the reset synchronizer behind
+``cf_reset_sync`` and the two-flop synchronizers behind ``cf_sync``. The slice
+has no second clock. The only asynchronous inputs are ``rst_ni`` and the region
+power acknowledges ``pd_ack_i``, and each enters through its own synchronizer
+(see `Reset`_).
+
+Units
+-----
+
+``cf_slice`` only instantiates and wires the units below. ``cf_bptr`` is
+instantiated inside ``cf_tagpipe`` because it is part of stages T1 to T3.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - unit
+     - job
+   * - ``cf_ingress``
+     - AXI4 slave. Checks requests, holds write data in the write data buffer,
+       owns the read return buffer, returns R and B in order per ID, applies
+       the hold rules and dispatches to the tagpipe or the compressor. Holds
+       the MSHR credit counter.
+   * - ``cf_tagpipe``
+     - The one pipeline that every operation passes (T0 to T3). Reads
+       super-tags, back pointers and LRU bits, decides, writes the new set
+       state and issues data commands, MSHR requests and write-back requests.
+       Runs the reset initialization walk.
+   * - ``cf_bptr``
+     - Back-pointer match, free map, allocator and victim-line choice.
+   * - ``cf_data``
+     - Region SRAM control, per-region enables, SECDED encode and check, scrub
+       commands and routing of read data to its sink.
+   * - ``cf_comp``
+     - Two compression engines and the compressor entries that hold each line
+       until its install has passed T3.
+   * - ``cf_decomp``
+     - Decompressor, 8 words per cycle.
+   * - ``cf_mshr``
+     - 32 miss entries with ordered target lists, line buffers, merge and the
+       fill fast path.
+   * - ``cf_wbuf``
+     - 16-entry write-back buffer with a line CAM, forwarding and drain
+       control.
+   * - ``cf_axim``
+     - Downstream AXI4 master with a 32-deep read queue.
+   * - ``cf_maint``
+     - Maintenance walker, scrubber, region power sequencer and the
+       completion rule.
+   * - ``cf_csr``
+     - APB registers, quotas, occupancy, event counters, error log and the
+       interrupt.
+
+Operation kinds
+---------------
+
+Every operation makes exactly one pass through ``cf_tagpipe``, and every pass
+reads the super-tags and back pointers of its set once. What happens at the
+decision stage (T3) depends on the kind.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 17 65
+
+   * - kind
+     - from
+     - at T3
+   * - read
+     - ingress
+     - If the line has an MSHR entry, join it, even when the tags hit. On a hit,
+       read the line's regions into the return slot (a zero line enables no
+       region). On a miss, allocate an MSHR.
+   * - partial write
+     - ingress
+     - If the line has an MSHR entry, join it. On a hit, allocate an MSHR with
+       source "cache" and read the old line into its line buffer. On a miss,
+       allocate an MSHR.
+   * - full write merge
+     - ingress
+     - A full write whose line has an MSHR entry at dispatch joins the list
+       like a partial write with every strobe set.
+   * - install
+     - ``cf_comp``
+     - Place the new encoding (see `Allocation and replacement`_). It comes
+       from a full write (dirty) or from an MSHR hand-off (clean, or dirty if
+       any write merged, or poisoned). If the line is present it is replaced.
+   * - clean, invalidate, clean-and-invalidate
+     - ``cf_maint``
+     - By address and range, act on one line. In a walk, act on the lines of
+       one super-tag.
+   * - region eviction
+     - ``cf_maint``
+     - Evict every line of one super-tag that owns a slot in a region being
+       powered down.
+   * - ECC invalidation
+     - ``cf_maint``
+     - Drop a clean line after an uncorrectable error, if it is still clean
+       and owns the same slots.
+   * - scrub
+     - ``cf_maint``
+     - Check and correct one slot row (slot k of all four regions of a set).
+   * - initialization
+     - ``cf_tagpipe``
+     - Clear the tags, back pointers and LRU bits of one set after reset.
+
+A full write whose line has no MSHR entry is sent to ``cf_comp`` and reaches the
+tagpipe as an install. A full write is one of two beats with all 64 strobes set.
+Every other write is partial, including a write with no strobe set.
+
+At T3 an MSHR match always takes precedence over the tag result. An
+install, a maintenance pass or a walk never assumes that its line is present.
+Each acts on the tag state that T3 sees, so an install whose line was removed in
+the meantime is placed as a new line.
+
+Tag pipeline
+------------
+
+The stages of ``cf_tagpipe`` are:
+
+T0
+   Arbitration and array read addresses. The order is installs, then
+   maintenance and ECC invalidation, then ingress, then scrub. A scrub pass
+   that has waited ``Cfg.ScrubStarveLimit`` cycles (64) wins over ingress.
+T1
+   Array read of super-tags, back pointers and LRU bits.
+T2
+   Tag compare over 16 super-tags and back-pointer match over 64 slots, the
+   free map, and everything else that depends only on the set state: the
+   sub-blocks that each super-tag would free, the super-block victim of the
+   cold group with its slot mask, and per region the preferred victim line
+   with its slot mask.
+T3
+   Decision. Hit or miss, the tracker lookups (MSHR and write-back buffer),
+   removal of the line's own slots and of excluded victims, one merge of the
+   free map, one priority pass, the new tag and back-pointer rows, the LRU
+   update, occupancy, and the data command.
+
+Splitting the allocator this way keeps T3 to about two add stages. A fifth
+stage would need two bubbles between same-set writers and would cut installs
+into one super-block to one per three cycles, below the streaming target.
+
+The tagpipe also holds an input register in front of T0. The line address and
+valid bit of the input register and of each stage are exported to the tracker.
+
+Same-set forwarding and the interlock
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A pass in T2 takes its set state from the newest write of an older pass to the
+same set when that write has not yet reached the arrays. T3 cannot feed a pass
+that is in T2 in the same cycle, so the only interlock is one bubble. A pass is
+never in T2 while an older pass of the same set is in T3. Because the decision
+to write is made at T3, the bubble is taken for every back-to-back pair on one
+set. Installs arrive at most one every two cycles, so streaming fills into one
+super-block lose nothing.
+
+When T3 holds (victim reads, waiting for write-back buffer entries, or a
+write-back waiting for victim data), T0 to T2 hold with it. A held pass keeps
+the array data it read and never reads the arrays again. It takes the held
+pass's write by forwarding.
+
+Idle read-hit latency
+~~~~~~~~~~~~~~~~~~~~~
+
+Cycle 0 is the AR handshake, and the slice is otherwise idle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - cycle
+     - step
+   * - 1
+     - ingress dispatch into the input register, T0
+   * - 2
+     - T1 array read
+   * - 3
+     - T2 compare and match
+   * - 4
+     - T3 decision, region addresses registered
+   * - 5
+     - region SRAM read
+   * - 6
+     - SECDED check and correct
+   * - 7
+     - first R beat of a raw or zero line
+   * - 7 to 9
+     - three decompressor stages for a compressed line
+   * - 10
+     - first R beat of a compressed line, lower half first
+   * - 11
+     - first R beat of a compressed line read upper half first
+
+The targets are 8 cycles for raw or zero lines and 11 for compressed lines. The
+R output register is loaded straight from the SECDED or decompressor output when
+the read is the oldest of its ID and R is idle. The return slot is written in
+parallel. A path through the return buffer RAM would add two cycles and miss
+both targets. Raw and zero lines bypass ``cf_decomp``. Words 8 to 15 of a
+compressed line decode one cycle after words 0 to 7, which is why a read that
+starts with the upper half needs cycle 11.
+
+Throughput
+~~~~~~~~~~
+
+The rates of the stages, in lines per cycle, are:
+
+* upstream R channel, 0.5 (two beats per line)
+* tagpipe, 1
+* data regions, 1
+* ``cf_decomp``, 0.5 for compressed lines
+* ``cf_comp``, 0.5
+* downstream R channel, 0.5.
+
+The 64 return slots cover 32 misses and the hit pipeline, so random hits from 16
+IDs keep R busy. The utilization targets are measured on line-sized (two-beat)
+reads, which is what the fabric issues, with RREADY always high upstream.
+One-beat reads of compressed lines still take the decompressor for two cycles,
+so such a stream reaches at most half the R beats. We measure and report it but
+do not hold it to the target.
+
+For streaming misses an MSHR credit lives from dispatch to hand-off, about 70
+cycles behind a 60-cycle memory. 32 credits then carry 0.457 lines per cycle
+against the 0.425 that 85% of the downstream R beats need. The target is
+measured with this memory model:
+
+* 60 cycles from the AR handshake to the first R beat, and the two beats of a
+  burst back to back
+* responses in the order of the AR handshakes
+* ARREADY, AWREADY and WREADY low in one cycle of every eight, in a fixed
+  pattern
+* BVALID 20 cycles after the last W beat.
+
+Data path
+---------
+
+``cf_data`` executes data commands from T3 strictly in order, one per cycle.
+The commands are read regions to a sink, write regions from a compressor entry,
+copy a compressor entry's original line to the write-back buffer, and scrub one
+slot row. A pass with k dirty victims holds T3 for k extra cycles and issues the
+k victim reads before its own command, so a slot is never overwritten before an
+earlier read of it.
+
+Read data leaves ``cf_data`` on three valid-only outputs with no backpressure,
+because every sink is reserved before its command is issued:
+
+* to ``cf_ingress`` for a return slot, per half line (a compressed line gives
+  the lower half one cycle before the upper half, raw and zero lines give both
+  halves at once)
+* to ``cf_mshr``, the whole old line of a partial write hit
+* to ``cf_wbuf``, the whole line of a dirty victim.
+
+Each output carries an uncorrectable-error flag.
+
+Compressed lines pass through ``cf_decomp`` on the way. A compressed stream
+that the decompressor flags as malformed is treated as an uncorrectable error.
+
+SECDED
+~~~~~~
+
+Each stored sub-block is protected by a (137,128) Hsiao code with 9 check bits
+(``cf_secded_pkg``). The policy is:
+
+* A single-bit error is corrected on the fly and counted. The stored copy is
+  left as it is, and only the scrubber writes corrections back.
+* An uncorrectable error (a double error or a malformed stream) is counted,
+  logged and raises the error interrupt. A read answers SLVERR on every beat.
+* For a clean line, ``cf_data`` requests an ECC invalidation pass through
+  ``cf_maint``. The pass first checks that the line is still clean and owns the
+  same slots, and then drops it, so the next access refetches it from memory.
+  This holds whatever the sink of the failing read.
+* A dirty line keeps its bad sub-block. Every read of it answers SLVERR until a
+  full write replaces it.
+* A dirty victim or a cleaned line with an uncorrectable error is still written
+  back, with the data as decoded. The error is counted and logged again.
+
+A partial write hit reads the old line into the MSHR. When that read has an
+uncorrectable error there is no read to answer, so the error travels with the
+merge:
+
+* If the line was clean, the MSHR drops the old data and refetches the line from
+  memory (subject to the write-back buffer lookup like any miss) and merges onto
+  it. The ECC invalidation pass of the clean line runs as usual, so a failed
+  refetch leaves no stale copy behind.
+* If the line was dirty, the merged line is installed poisoned. It is stored raw
+  (size 4), never as a zero line, and every sub-block is written with check bits
+  0 and 1 inverted, which every later read sees as an uncorrectable error. A
+  partial write to a poisoned line keeps it poisoned, and a full write replaces
+  it with a clean encoding.
+
+A poisoned line that cannot be installed (fewer than four allocatable regions,
+or its partition at quota with no own victim) is written back with its merged
+data like any dirty line that is not installed.
+
+Allocation and replacement
+--------------------------
+
+An install places a line of n sub-blocks (n = 0 for a zero line) at T3 in five
+steps. Allocatable regions are the powered regions that are not being powered
+down.
+
+1. The line's own old slots count as free, because the same update frees them.
+   A line whose size does not change keeps exactly its old slots and is
+   rewritten in place.
+2. If free slots exist in at least n allocatable regions, the line takes the
+   lowest free slot in each of the n lowest such regions. This is one cycle of
+   four 16-way priority encoders.
+3. Otherwise victim lines are chosen. If f allocatable regions have a free
+   slot, then for each of the n - f lowest allocatable regions without one, the
+   victim is the line that owns a slot there, never the line being
+   installed, preferring lines of the cold group and then the lowest slot. All
+   chosen victims (at most four, fewer when one line covers two regions) are
+   evicted, their slots join the free map, and step 2 is applied to the merged
+   map.
+4. If the line's super-block has no super-tag in the set, it takes the lowest
+   super-tag that has no valid line. If there is none, a whole super-block is
+   the victim. Its slots join the free map before step 2.
+5. Dirty victims are written back. T3 holds until the write-back buffer has an
+   entry for each of them.
+
+The cold group is the four super-tags that the two top levels of the LRU tree
+point at. The super-block victim is the member of the cold group that frees the
+most sub-blocks (the sum of its valid lines' sizes), the lowest index on a tie.
+This is the pseudo-LRU weighted by freed sub-blocks. A line never moves. A size
+change frees the old slots and writes exactly the new size.
+
+The LRU tree has nodes 0 to 14 in heap order (children of node i are 2i+1 and
+2i+2) and super-tags 0 to 15 as leaves from left to right. A node bit of 0
+points to its left subtree as the colder side. A read hit and every install
+that places a line set each node on the super-tag's path to point away from it.
+Misses, merges, maintenance and scrub leave the LRU bits alone.
+
+A line is not installed when it needs more sub-blocks than there are
+allocatable regions, or when its partition is at quota and the set holds no
+suitable own victim. If an older copy of the line is present it is invalidated
+in the same pass, and a dirty line is written back from its compressor entry.
+The line stays correct because memory or the write-back buffer then holds it.
+
+An install that evicts at most one super-block and four lines can cause eight
+write-backs. The buffer has 16 entries, so T3 can always be satisfied once the
+buffer drains.
+
+Tracker and hold rules
+----------------------
+
+The tracker is the set of line operations in flight outside the tagpipe: lines
+in ``cf_comp``, MSHR entries and write-back buffer entries. Ingress holds a
+request while any of the following is true:
+
+* an earlier-accepted request or maintenance request to the same line is still
+  in ingress (waiting for W beats, a credit or its own hold)
+* the line has an operation in the tagpipe input register or in T0 to T3, or an
+  entry in ``cf_comp``
+* the line's MSHR entry is closing
+* the line's MSHR target list is full (``Cfg.MshrTargets``, 8).
+
+A maintenance request by address is also held while its line has any MSHR
+entry. At most one operation per line is therefore in T0 to T3, and the tracker
+state seen at T3 is exact.
+
+A read or write dispatched to the tagpipe takes one MSHR credit from the counter
+in ingress and waits for one if none is left. The tagpipe returns the credit
+when the pass does not allocate an entry, and ``cf_mshr`` returns it when an
+entry is freed. T3 therefore never waits for an MSHR, which matters because
+entries are freed by installs that need the tagpipe.
+
+A full write is acknowledged on B when its install passes T3, and a partial or
+merged write when it joins or allocates an MSHR at T3. From that cycle every
+later pass on the line sees the write. The write data slot is released
+separately, by ingress once a full write's line has gone to ``cf_comp`` and by
+``cf_mshr`` once a merged write has been applied.
+
+MSHR entries and closing
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+An entry keeps its targets (reads by return slot, writes by write slot) in
+arrival order. Its source is memory, the write-back buffer (the line was
+evicted and its full entry is still queued) or the cache (partial write hit).
+
+An entry becomes closing when its data arrives. For a memory source that is the
+cycle of the first R beat. From that cycle ingress dispatches no request to the
+line. The entry then waits until no operation on its line is left in the input
+register or T0 to T3, which takes at most five cycles, and walks its list. A
+write merges its strobed bytes into the line buffer, and a read gets a copy of
+the line as it stands at that point. Ingress lends ``cf_mshr`` a read port on
+the write data buffer for the merges and a write port on the return buffer for
+the read copies. The return port has a ready signal, because writes from
+``cf_data`` always win. The result goes to the second input of ``cf_comp`` with
+the dirty flag set if any write merged. The entry is freed in the cycle that
+``cf_comp`` accepts the line, and ``cf_comp`` reports the line to the tracker
+from the next cycle, so the line is never outside the tracker in between.
+
+Fast path
+~~~~~~~~~
+
+Freeing an entry at hand-off keeps its credit life near 70 cycles. To keep
+margin for memory backpressure, a fill from memory takes the fast path when both
+of these hold in the cycle of its first beat:
+
+* the entry has only read targets
+* no operation on the line is in the input register or in T0 to T3.
+
+Because the closing hold starts with the first beat, no target can be added
+after this check. The beats then go straight from the downstream R register to
+the return slots and to ``cf_comp``, and the entry is freed when ``cf_comp``
+accepts the line. Otherwise the beats fill the line buffer and the entry closes
+normally. A fill from the write-back buffer or the cache always closes normally.
+
+If the return-slot port or ``cf_comp`` cannot take a beat, RREADY is held low.
+
+Failed fills
+~~~~~~~~~~~~
+
+A fill fails when either downstream beat carries SLVERR or DECERR. Every read
+target answers SLVERR on every beat. The merged writes are collected in the line
+buffer with their strobes and sent from ``cf_mshr`` to the write-back buffer as
+one partial entry, which memory receives as a strobed write. The line is not
+installed. A fill that took the fast path has no write targets and answers its
+reads the same way.
+
+Write-back buffer
+-----------------
+
+The write-back buffer holds full lines, and strobed partial lines from failed
+fills. Entries are allocated at T3 (victims, lines not installed, maintenance)
+or by ``cf_mshr`` (partial lines). The rules for one line are:
+
+* A line has at most one entry that has not been issued downstream. A new
+  write-back of the line overwrites that entry and the strobes merge.
+* If the unissued entry is still waiting for its victim data from ``cf_data``,
+  a new write-back of the line holds T3 until that data has arrived. The new
+  data then overwrites it. Without this, late victim data would replace a newer
+  line.
+* If the line's older entry has been issued, the new entry is allocated
+  separately and is not issued before the older entry's B.
+* An entry that waits for victim data is neither issued nor forwarded until the
+  data has arrived.
+* At most one write of a line is outstanding downstream, and an entry is freed
+  only when its B returns.
+
+A miss on a line looks the buffer up. If the youngest entry of the line is full,
+the MSHR is sourced from it (forwarding). If the youngest entry is partial, the
+MSHR waits until every entry of the line has received its B and then reads
+memory. Any entry of the line blocks the MSHR's memory read, so a downstream
+read never passes a write of the same line.
+
+The buffer issues entries oldest first. It drains when:
+
+* the count of unissued entries reaches ``WB_HIGH``, and it keeps draining until
+  the count is at or below ``WB_LOW`` (draining = count >= ``WB_HIGH``, or
+  draining in the previous cycle and count > ``WB_LOW``)
+* T3 is waiting for entries
+* the downstream read queue is empty
+* ``cf_maint`` requests a drain.
+
+An entry that an MSHR or a maintenance operation waits on is issued at once,
+ahead of older ones. An entry older than ``WB_AGE`` cycles, counted from its
+allocation and not restarted by an overwrite, is issued at once (0 disables the
+bound).
+
+An error response on a write-back is counted and logged with its address, and
+it raises the interrupt. The entry is freed as if the write had succeeded, so
+the data is lost and later reads get memory's contents.
+
+Compression engines
+-------------------
+
+The line format is given bit-exact in the compression note (`compression.rst
+<compression.rst>`_). In short, each of the 16 words gets a 3-bit code and a
+payload, codes come first, and a line whose stream exceeds 384 bits is stored
+raw.
+
+``cf_comp`` has two inputs, full-line writes from ingress and MSHR hand-offs,
+and takes hand-offs first. It runs two engines that each take one four-word
+group per cycle and alternates lines between them, which gives one line per two
+cycles. Results leave in input order. Each line waits in one of
+``Cfg.CompEntries`` (8) entries, which holds both the encoded sub-blocks and the
+original line. Only the install header goes to the tagpipe. When T3 issues the
+data command, ``cf_data`` reads the entry by index, the encoded sub-blocks for
+an install or the original line for a dirty line that is written back instead.
+The line leaves the tracker when its install passes T3, and the entry is freed
+when the tagpipe reports that no data is needed or when ``cf_data`` has read it.
+
+``cf_decomp`` computes all 16 payload offsets with one prefix sum, then decodes
+words 0 to 7 and words 8 to 15 in consecutive cycles. It sustains one compressed
+line per two cycles.
+
+Maintenance
+-----------
+
+``cf_maint`` runs one maintenance operation at a time. The operations are
+clean, invalidate and clean-and-invalidate, and the scopes are one address, an
+inclusive address range, one partition, and the whole slice.
+
+* Clean writes every dirty line back and keeps it as a clean line.
+* Invalidate drops lines without writing them back, so dirty data in the cache
+  is discarded.
+* Clean-and-invalidate writes dirty lines back and drops every line.
+
+Operations by address and by range are sent line by line to ingress through its
+maintenance request port. They pass the ingress hold like requests, so they act
+after every request to the line accepted before them and after the line's MSHR
+and compressor work has installed. Range lines whose slice-select bits differ
+from ``slice_id_i`` belong to other slices and are skipped, and so is an
+address of another slice. A range whose end lies below its start acts on no
+line.
+
+Partition and whole-slice operations walk the arrays directly, one super-tag
+per pass, which bounds a pass to four write-backs. A walk waits first for the
+MSHR entries present at its start to be freed, then for the compressor entries
+present at that point to install. Every write acknowledged before the walk
+started has then reached the tags. A partition walk acts only on lines of its
+partition.
+
+Completion is reported only when every write-back buffer entry within the
+operation's scope that existed when its last pass left T3 has received its B.
+This includes entries that ordinary evictions created before or during the
+operation. The scope of an entry is judged by its line address for address and
+range operations, by the partition recorded with the entry for a partition
+walk, and covers every entry for the whole slice. Invalidate does not discard
+write-back buffer entries, because they have already left the cache and an MSHR
+may be sourced from them. It waits for them like the other operations.
+
+Scrub
+~~~~~
+
+When scrubbing is enabled and ``SCRUB_INTERVAL`` is not zero, ``cf_maint`` sends
+one scrub pass every ``SCRUB_INTERVAL`` cycles. Passes walk the slot rows in
+order of set and then slot, and wrap around. The pass reads the back pointers at
+T1 and gives ``cf_data`` one scrub command, which reads slot k of every powered
+region of the set, checks it and writes a corrected sub-block back before
+``cf_data`` takes its next command. A correction can therefore never land after
+a younger write to the same slot. Only owned slots are checked and counted,
+because unowned slots hold whatever the RAM held after reset. An uncorrectable
+error found by the scrubber is counted and logged, and a clean owner gets an ECC
+invalidation pass.
+
+Power-down
+----------
+
+Regions 1 to 3 can be powered down. Region 0 always stays on. A write to
+``POWER_CTRL`` starts a sequence that first powers up the regions being
+released and then powers down the newly requested ones. A request written while
+a sequence is busy is taken when the sequence ends.
+
+Powering down a set of regions works as follows:
+
+1. The regions stop taking allocations at once.
+2. After any maintenance operation in progress, a walk passes every super-tag
+   and evicts each line that owns a slot in the regions. Dirty lines are
+   written back. Installs after step 1 never use the regions, and an install
+   of a line that the walk removed places it as a new line, so the regions are
+   empty when the walk ends.
+3. The write-back buffer drains until every entry present at the end of the
+   walk has received its B.
+4. ``pd_req_o`` of each region is raised, and the region counts as powered down
+   when its synchronized acknowledge is high.
+
+Powering up lowers ``pd_req_o`` and waits for the synchronized acknowledge to
+fall before the region takes allocations again. Traffic continues throughout.
+While fewer than four regions are allocatable, raw lines cannot be installed and
+are served from memory. The scrubber skips powered-down regions.
+
+Partitions and quotas
+---------------------
+
+Every request carries a 2-bit partition on AxUSER. A line takes the partition of
+the request that installs it from a miss, or of a full write that finds it
+absent. Hits keep the line's partition. Each partition has a quota in
+sub-blocks (``QUOTA0`` to ``QUOTA3``) and an occupancy, the number of sub-blocks
+its lines own. Occupancy changes at T3 whenever a pass writes the set, by the
+sizes of every line placed, replaced, evicted or dropped.
+
+An install of n sub-blocks for partition p, replacing its own old size s, is at
+quota when occupancy(p) - s + n > quota(p). At quota:
+
+* free slots other than the line's own old slots are not used
+* per-region victims are chosen only among lines of partition p
+* a super-block victim is allowed only when every valid line in it belongs to
+  partition p.
+
+If no such victim exists the line is not installed. Occupancy never grows at
+quota, because each victim frees at least one slot in each region it stands
+for. A quota written below the current occupancy evicts nothing, and the
+partition only stops growing. A quota change takes effect for passes that reach T3 after the APB write.
+
+Reset
+-----
+
+``rst_ni`` is asserted asynchronously and released synchronously through
+``cf_reset_sync``, which has two flops. The internal reset is released at the
+second rising edge of ``clk_i`` at which ``rst_ni`` is high. Every flop of the
+slice uses the internal reset, and its recovery and removal are timed. Each
+region's acknowledge ``pd_ack_i[r]`` passes a two-flop ``cf_sync``, reset to
+zero, before it reaches the sequencer.
+
+Reset clears all control state and abandons every outstanding transaction on
+both ports, so the fabric and the memory controller must be reset with the
+slice. The slice has one clock domain, and no part of it can be reset alone.
+
+After reset, ``cf_tagpipe`` clears the tags, back pointers and LRU bits of one
+set per cycle and then reports initialization done. Ingress keeps AWREADY and
+ARREADY low until then. The APB port is served from the first cycle after the
+internal reset is released. The data RAMs are not cleared. Nothing reads an
+unowned slot except the scrubber, which ignores it. After reset ``pd_req_o`` is
+zero, and a region takes allocations only once its synchronized acknowledge is
+low.

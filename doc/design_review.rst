@@ -1,0 +1,162 @@
+Design review
+=============
+
+The plan was reviewed twice before design work on the affected units. In the
+first review, reviewers who had no part in the plan got the requirements and
+the plan and worked concrete cases through it step by step: operations that
+meet on the same line or resource, full queues, errors and resets in mid
+operation, and the latency, timing and bandwidth budgets. They reported only
+faults they could show with a failing case (DR1 to DR12). The second review
+(SR1 to SR5) was done the same way, by reading only, and nothing was run. Every
+finding below held for the plan, and the fix is part of the architecture note.
+
+The tests named below are planned and do not exist yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 32 20
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - DR1
+     - A partial write hits X, opens an MSHR with source "cache" and is
+       acknowledged. A read of X dispatched right after it still hits the old
+       data at T3 and returns it without the write.
+     - high
+     - At T3 an MSHR match takes precedence over the tag result for every
+       operation.
+     - test_dr1_partial_hit_then_read (planned)
+   * - DR2
+     - A read of X is dispatched while X's MSHR is open. The fill hands off
+       and frees the entry before the read reaches T3, so the read opens a
+       second MSHR and returns data without the merged write.
+     - high
+     - An entry whose data has arrived is closing. Ingress holds its line, and
+       it hands off only when no operation on the line is left in T0 to T3.
+     - test_dr2_read_before_fill_close (planned), tagpipe model check
+       (planned)
+   * - DR3
+     - Dirty X waits unissued in the write-back buffer. A partial write miss
+       on X reads memory and merges onto stale bytes.
+     - medium
+     - A miss is sourced from the write-back buffer when it holds a full entry
+       for the line.
+     - test_dr3_partial_miss_queued_writeback (planned)
+   * - DR4
+     - X is evicted twice and has two buffer entries. The older may be issued
+       last, or a read may forward from it, and the newer write is lost.
+     - high
+     - At most one unissued entry per line, which a new write-back overwrites.
+       A new entry behind an issued one waits for its B. Forwarding takes the
+       youngest full entry.
+     - test_dr4_evict_rewrite_evict (planned)
+   * - DR5
+     - An AW and an AR to X are accepted in the same cycle. The AR dispatches
+       before the W beats arrive and returns old data. A read waiting for a
+       credit can also be passed by a later write to its line.
+     - medium
+     - Ingress holds a request while an earlier-accepted request to the same
+       line is still in ingress.
+     - test_dr5_aw_ar_same_cycle_late_w (planned),
+       test_dr5_credits_exhausted_random (planned)
+   * - DR6
+     - A failed fill leaves a partial entry below the high watermark while the
+       read queue never empties. A read of the line waits for its B forever,
+       and a clean by address stalls the same way.
+     - high
+     - An entry that an MSHR or a maintenance operation waits on is issued at
+       once, and every entry has an age bound.
+     - test_dr6_fill_error_partial_entry (planned)
+   * - DR7
+     - A partial write miss is acknowledged. A clean of X passes T3 while X is
+       only in the MSHR and reports completion, and the write installs dirty
+       afterwards. A flush walk misses it the same way.
+     - high
+     - Maintenance by address and range passes the ingress hold. A walk starts
+       after the MSHR and compressor entries present at its start have
+       installed.
+     - test_dr7_clean_after_partial_miss (planned),
+       test_dr7_flush_under_writes (planned)
+   * - DR8
+     - A scrub finds a single-bit error in a slot that a same-size write
+       rewrites one cycle later. The correction lands afterwards and restores
+       old data. The ECC invalidation of a clean line has the same race.
+     - high
+     - The scrub read, check and correction are one command of the in-order
+       data path. The ECC invalidation checks that the line is still clean and
+       owns the same slots.
+     - test_dr8_scrub_vs_same_size_write (planned),
+       test_dr8_ecc_invalidate_vs_write (planned)
+   * - DR9
+     - Hit data written to the return buffer and read back gives the first R
+       beat at cycle 9 for raw lines and 12 for compressed lines.
+     - high
+     - The R register is loaded straight from the SECDED or decompressor
+       output when the read is its ID's oldest and R is idle.
+     - test_dr9_idle_hit_latency (planned)
+   * - DR10
+     - Victim choice, free-map merge, victim lines and a second allocation
+       pass in series at T3 take about 4.1 ns against 3.125 ns.
+     - high
+     - Everything that depends only on the set state moves to T2. T3 keeps one
+       merge and one priority pass, with no fifth stage.
+     - synthesis timing of cf_tagpipe and cf_bptr at full size (planned)
+   * - DR11
+     - An MSHR credit lives about 70 cycles, and memory backpressure adds 6
+       more. Streaming misses then reach 84% of the downstream R beats.
+     - medium
+     - Fills with only read targets take the fast path and free the entry on
+       hand-off. The backpressure profile of the measurement is specified.
+     - test_dr11_streaming_miss_utilization (planned)
+   * - DR12
+     - One-beat reads of compressed lines hold the decompressor for two
+       cycles each, capping R at 50%.
+     - medium
+     - None in the design. The targets are measured on line-sized reads, and
+       the one-beat limit is documented and reported.
+     - test_dr12_line_read_utilization (planned)
+   * - SR1
+     - A fill takes the fast path while a partial write to its line is in T2.
+       The write joins the entry as it is freed and is never merged, or it
+       misses a cycle later and starts a second fill.
+     - high
+     - The closing hold starts at the first beat. The fast path is taken only
+       if no operation on the line is in the input register or T0 to T3 then.
+     - test_sr1_fast_path_vs_late_write (planned)
+   * - SR2
+     - An install evicts dirty X and its victim read is still in flight. A
+       newer write-back of X overwrites the unissued entry, and the late victim
+       data then replaces it.
+     - high
+     - A new write-back holds T3 while the line's unissued entry waits for
+       victim data, then overwrites it.
+     - test_sr2_victim_data_vs_newer_writeback (planned)
+   * - SR3
+     - A partial write hits a dirty line with a double error. The merge
+       installs the line with fresh check bits, and later reads return
+       corrupt bytes with OKAY.
+     - high
+     - A clean line is refetched from memory and merged. A dirty line is
+       installed poisoned, raw and with check bits forced uncorrectable.
+     - test_sr3_partial_write_double_error (planned)
+   * - SR4
+     - A flush finds no dirty line and completes while an earlier eviction of
+       X is still queued. A reset then loses X.
+     - high
+     - Completion waits for the B of every buffer entry in the operation's
+       scope that existed when its last pass finished.
+     - test_sr4_flush_waits_for_queued_writeback (planned)
+   * - SR5
+     - Reset release and the power acknowledge enter flops without
+       synchronizers. Flops leave reset in different cycles and the
+       initialization walk can skip a set, and the sequencer can go
+       metastable.
+     - high
+     - A reset synchronizer with asynchronous assertion and synchronous
+       release, and a two-flop synchronizer on each acknowledge, behind
+       wrappers.
+     - recovery and removal timing of the internal reset (planned),
+       test_sr5_power_ack_sync (planned)

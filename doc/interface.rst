@@ -1,0 +1,914 @@
+Slice interface
+===============
+
+``cf_slice`` is the block that an integrator places. It serves the coherent
+fabric on an AXI4 slave port and reaches memory through an AXI4 master port,
+both with 256-bit data. Software sees it through APB registers and one
+interrupt. A four-bit handshake controls the power switches of data regions 1 to
+3. Everything is synchronous to ``clk_i`` except ``rst_ni`` and ``pd_ack_i``.
+
+Ports
+-----
+
+The one parameter is ``Cfg`` of type ``cf_pkg::cf_cfg_t``. The widths below use
+its fields, with the full-size value (``CfDefaultCfg``) in parentheses.
+
+.. list-table:: Configuration fields that set port widths
+   :header-rows: 1
+   :widths: 25 15 60
+
+   * - field
+     - full size
+     - meaning
+   * - ``UpIdWidth``
+     - 8
+     - upstream AXI ID bits
+   * - ``DnIdWidth``
+     - 6
+     - downstream AXI ID bits, at least 5
+   * - ``AddrWidth``
+     - 40
+     - address bits on both AXI ports
+   * - ``SliceLsb``
+     - 8
+     - lowest slice-select address bit, at least 8
+   * - ``SliceWidth``
+     - 3
+     - slice-select bits, 0 to 3. ``slice_id_i`` has
+       ``SliceIdWidth`` = max(``SliceWidth``, 1) bits.
+   * - ``Sets``
+     - 2048
+     - sets in the slice, a power of two
+
+Clock, reset and static inputs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 8 17 50
+
+   * - port
+     - dir
+     - width
+     - description
+   * - ``clk_i``
+     - in
+     - 1
+     - the one clock, 320 MHz
+   * - ``rst_ni``
+     - in
+     - 1
+     - asynchronous reset, active low
+   * - ``slice_id_i``
+     - in
+     - ``SliceIdWidth`` (3)
+     - this slice's select value, tied off by the integrator. It is placed in
+       the select bits of every downstream address. Ignored when
+       ``SliceWidth`` is 0.
+
+Upstream AXI4 slave
+~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 8 17 50
+
+   * - port
+     - dir
+     - width
+     - description
+   * - ``s_axi_awid_i``
+     - in
+     - ``UpIdWidth`` (8)
+     - write ID
+   * - ``s_axi_awaddr_i``
+     - in
+     - ``AddrWidth`` (40)
+     - write byte address
+   * - ``s_axi_awlen_i``
+     - in
+     - 8
+     - beats minus one
+   * - ``s_axi_awsize_i``
+     - in
+     - 3
+     - must be 5 (32 bytes)
+   * - ``s_axi_awburst_i``
+     - in
+     - 2
+     - FIXED, INCR or WRAP
+   * - ``s_axi_awlock_i``
+     - in
+     - 1
+     - exclusive access, treated as normal
+   * - ``s_axi_awcache_i``
+     - in
+     - 4
+     - ignored
+   * - ``s_axi_awprot_i``
+     - in
+     - 3
+     - ignored
+   * - ``s_axi_awqos_i``
+     - in
+     - 4
+     - ignored
+   * - ``s_axi_awuser_i``
+     - in
+     - 2
+     - partition
+   * - ``s_axi_awvalid_i``, ``s_axi_awready_o``
+     - in, out
+     - 1
+     - AW handshake
+   * - ``s_axi_wdata_i``
+     - in
+     - 256
+     - write data
+   * - ``s_axi_wstrb_i``
+     - in
+     - 32
+     - byte strobes
+   * - ``s_axi_wlast_i``
+     - in
+     - 1
+     - last beat, not used (beats are counted from AWLEN)
+   * - ``s_axi_wvalid_i``, ``s_axi_wready_o``
+     - in, out
+     - 1
+     - W handshake
+   * - ``s_axi_bid_o``
+     - out
+     - ``UpIdWidth`` (8)
+     - response ID
+   * - ``s_axi_bresp_o``
+     - out
+     - 2
+     - OKAY or SLVERR
+   * - ``s_axi_bvalid_o``, ``s_axi_bready_i``
+     - out, in
+     - 1
+     - B handshake
+   * - ``s_axi_arid_i``
+     - in
+     - ``UpIdWidth`` (8)
+     - read ID
+   * - ``s_axi_araddr_i``
+     - in
+     - ``AddrWidth`` (40)
+     - read byte address
+   * - ``s_axi_arlen_i``
+     - in
+     - 8
+     - beats minus one
+   * - ``s_axi_arsize_i``
+     - in
+     - 3
+     - must be 5
+   * - ``s_axi_arburst_i``
+     - in
+     - 2
+     - FIXED, INCR or WRAP
+   * - ``s_axi_arlock_i``
+     - in
+     - 1
+     - exclusive access, treated as normal
+   * - ``s_axi_arcache_i``
+     - in
+     - 4
+     - ignored
+   * - ``s_axi_arprot_i``
+     - in
+     - 3
+     - ignored
+   * - ``s_axi_arqos_i``
+     - in
+     - 4
+     - ignored
+   * - ``s_axi_aruser_i``
+     - in
+     - 2
+     - partition
+   * - ``s_axi_arvalid_i``, ``s_axi_arready_o``
+     - in, out
+     - 1
+     - AR handshake
+   * - ``s_axi_rid_o``
+     - out
+     - ``UpIdWidth`` (8)
+     - read response ID
+   * - ``s_axi_rdata_o``
+     - out
+     - 256
+     - read data
+   * - ``s_axi_rresp_o``
+     - out
+     - 2
+     - OKAY or SLVERR
+   * - ``s_axi_rlast_o``
+     - out
+     - 1
+     - last beat
+   * - ``s_axi_rvalid_o``, ``s_axi_rready_i``
+     - out, in
+     - 1
+     - R handshake
+
+Downstream AXI4 master
+~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 8 17 50
+
+   * - port
+     - dir
+     - width
+     - description
+   * - ``m_axi_awid_o``
+     - out
+     - ``DnIdWidth`` (6)
+     - write-back buffer entry index
+   * - ``m_axi_awaddr_o``
+     - out
+     - ``AddrWidth`` (40)
+     - line address, bits [5:0] zero
+   * - ``m_axi_awlen_o``
+     - out
+     - 8
+     - always 1
+   * - ``m_axi_awsize_o``
+     - out
+     - 3
+     - always 5
+   * - ``m_axi_awburst_o``
+     - out
+     - 2
+     - always INCR
+   * - ``m_axi_awcache_o``
+     - out
+     - 4
+     - always 4'b0011
+   * - ``m_axi_awprot_o``
+     - out
+     - 3
+     - always 3'b000
+   * - ``m_axi_awvalid_o``, ``m_axi_awready_i``
+     - out, in
+     - 1
+     - AW handshake
+   * - ``m_axi_wdata_o``
+     - out
+     - 256
+     - write data, lower half of the line first
+   * - ``m_axi_wstrb_o``
+     - out
+     - 32
+     - all ones, or the merged strobes of a partial entry
+   * - ``m_axi_wlast_o``
+     - out
+     - 1
+     - second beat
+   * - ``m_axi_wvalid_o``, ``m_axi_wready_i``
+     - out, in
+     - 1
+     - W handshake
+   * - ``m_axi_bid_i``
+     - in
+     - ``DnIdWidth`` (6)
+     - response ID
+   * - ``m_axi_bresp_i``
+     - in
+     - 2
+     - write response
+   * - ``m_axi_bvalid_i``, ``m_axi_bready_o``
+     - in, out
+     - 1
+     - B handshake
+   * - ``m_axi_arid_o``
+     - out
+     - ``DnIdWidth`` (6)
+     - MSHR entry index
+   * - ``m_axi_araddr_o``
+     - out
+     - ``AddrWidth`` (40)
+     - line address, bits [5:0] zero
+   * - ``m_axi_arlen_o``
+     - out
+     - 8
+     - always 1
+   * - ``m_axi_arsize_o``
+     - out
+     - 3
+     - always 5
+   * - ``m_axi_arburst_o``
+     - out
+     - 2
+     - always INCR
+   * - ``m_axi_arcache_o``
+     - out
+     - 4
+     - always 4'b0011
+   * - ``m_axi_arprot_o``
+     - out
+     - 3
+     - always 3'b000
+   * - ``m_axi_arvalid_o``, ``m_axi_arready_i``
+     - out, in
+     - 1
+     - AR handshake
+   * - ``m_axi_rid_i``
+     - in
+     - ``DnIdWidth`` (6)
+     - read response ID
+   * - ``m_axi_rdata_i``
+     - in
+     - 256
+     - read data
+   * - ``m_axi_rresp_i``
+     - in
+     - 2
+     - read response
+   * - ``m_axi_rlast_i``
+     - in
+     - 1
+     - last beat
+   * - ``m_axi_rvalid_i``, ``m_axi_rready_o``
+     - in, out
+     - 1
+     - R handshake
+
+APB, power and interrupt
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 8 17 50
+
+   * - port
+     - dir
+     - width
+     - description
+   * - ``apb_psel_i``
+     - in
+     - 1
+     - select
+   * - ``apb_penable_i``
+     - in
+     - 1
+     - access phase
+   * - ``apb_pwrite_i``
+     - in
+     - 1
+     - write
+   * - ``apb_paddr_i``
+     - in
+     - 12
+     - byte address, bits [1:0] ignored
+   * - ``apb_pwdata_i``
+     - in
+     - 32
+     - write data
+   * - ``apb_prdata_o``
+     - out
+     - 32
+     - read data
+   * - ``apb_pready_o``
+     - out
+     - 1
+     - ready, high in every access phase once out of reset
+   * - ``apb_pslverr_o``
+     - out
+     - 1
+     - error, for unmapped offsets
+   * - ``pd_req_o``
+     - out
+     - 4
+     - power-down request per region, bit 0 always 0
+   * - ``pd_ack_i``
+     - in
+     - 4
+     - powered-down acknowledge per region, asynchronous, bit 0 ignored
+   * - ``irq_o``
+     - out
+     - 1
+     - interrupt, active high, level
+
+Upstream requests
+-----------------
+
+A request is legal when all of the following hold:
+
+* AxSIZE is 5 (32-byte beats)
+* AxLEN is 0 or 1
+* the burst stays inside one 64-byte line. An INCR burst of two beats must
+  start in the lower half (address bit 5 is 0)
+* a WRAP burst has two beats and a 32-byte aligned address
+* a FIXED burst has one beat.
+
+The slice ignores AxCACHE, AxPROT and AxQOS, and caches every legal request. A
+one-beat read returns the half of the line selected by address bit 5, and a
+two-beat read returns the half at the address first. Address bits [4:0] do not
+change the data returned. Writes use WSTRB as given. A write of two beats with
+all 64 strobes set is a full write. Every other write, including one with no
+strobe set, is a partial write.
+
+Every other request is illegal and has no effect on the cache or on the
+downstream port. An illegal read returns AxLEN + 1 beats with RRESP SLVERR,
+RDATA zero and RLAST on the last beat. An illegal write has all of its AxLEN + 1
+W beats accepted and discarded, and then B carries SLVERR. Both count in
+``CNT_ILLEGAL`` and keep their place in the response order of their ID. On
+every other SLVERR beat (errors below) RDATA has no meaning and is not
+checked.
+
+Exclusive accesses (AxLOCK set) are performed as normal accesses and answered
+OKAY, which tells the master that the exclusive access failed. EXOKAY is never
+returned.
+
+The partition of a request is AxUSER. A line keeps the partition of the request
+that installed it (see the partitions section of the architecture note).
+
+Handshakes and ordering
+~~~~~~~~~~~~~~~~~~~~~~~
+
+AR is accepted only when a read return slot is free, and AW only when a write
+data slot is free. W beats are accepted only after their AW. Because every
+response has its storage before its request is accepted, backpressure on R or B
+never stalls the cache.
+
+Responses are in order per ID, separately for reads and for writes. There is no
+order between different IDs or between reads and writes. The two beats of a
+read are never interleaved with beats of another read.
+
+A write is acknowledged on B once its effect is ordered. Every read of the line
+accepted after the write's AW sees the write, whether or not its B has been
+sent.
+
+Where requests meet
+~~~~~~~~~~~~~~~~~~~
+
+Requests to the same line take effect in the order the slice accepts them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - case
+     - outcome
+   * - AR and AW to the same line accepted in the same cycle
+     - The write is ordered first, and the read returns the written bytes.
+   * - read accepted after the AW of a write to its line, acknowledged or not
+     - The read returns the written bytes.
+   * - read accepted before the AW of a write to its line
+     - The read returns the data without the write.
+   * - two writes to the same line
+     - They take effect in AW order, and the later bytes win.
+   * - read of a line whose write-back is queued
+     - The read returns the queued line. If the queued entry is a strobed
+       partial line, the read waits for its write to complete and then reads
+       memory.
+   * - fill that returns an error (SLVERR or DECERR on either beat)
+     - Every read waiting on the fill answers SLVERR on every beat. Writes
+       waiting on it were already acknowledged OKAY, and their bytes reach
+       memory as one strobed write. The line is not installed, and the next
+       access fetches it again.
+   * - uncorrectable ECC error on a read of a clean line
+     - The read answers SLVERR. The line is invalidated, and the next access
+       refetches it from memory.
+   * - uncorrectable ECC error on a dirty line
+     - Every read answers SLVERR until a full write replaces the line. A
+       partial write is acknowledged OKAY, and the line stays poisoned, so
+       reads keep answering SLVERR. If the line is written back, memory gets
+       the data as decoded, and the error is logged.
+   * - uncorrectable ECC error found by a partial write to a clean line
+     - The line is refetched from memory and the write is merged onto it. Later
+       reads return OKAY data.
+   * - single-bit ECC error
+     - Corrected. The response is OKAY and the error is counted.
+   * - maintenance by address or range against traffic on its line
+     - The operation is ordered with the line's requests at ingress. It covers
+       every write whose B was received before the write that set GO.
+       Requests accepted while the operation runs may fall on either side,
+       and the order is free.
+   * - partition or whole-slice maintenance against traffic
+     - The same coverage as above. Traffic continues during the walk.
+   * - region power-down under traffic
+     - Every request completes with correct data and its usual response. Only
+       latency and hit rate change. While a region is off, lines that need
+       four sub-blocks are served from memory.
+   * - requests to different lines
+     - The order is free, apart from the per-ID response order.
+
+Completion of a maintenance operation (``MAINT_STATUS.DONE``) means the
+following for the lines in its scope:
+
+* After a clean, memory holds every write acknowledged before GO, unless a
+  later write changed the line.
+* After an invalidate, every line that was cached before GO has been dropped
+  unless a later request brought it back, and its dirty data was discarded.
+* After a clean-and-invalidate, both hold, and dirty data was written back
+  first.
+
+In every case the write-back buffer holds no entry in the scope that existed
+when the last pass finished, so a reset after completion loses no written-back
+data.
+
+Downstream master
+-----------------
+
+The slice reads and writes whole lines. Every transaction has AxLEN 1, AxSIZE
+5, INCR, a line-aligned address with the select bits from ``slice_id_i``,
+AxCACHE 4'b0011 and AxPROT 3'b000. The lower half of the line is the first
+beat. Exclusive access is never used.
+
+* Reads use the MSHR entry index as ARID, so at most 32 reads are outstanding
+  and IDs are never reused before their last R beat.
+* Writes use the write-back buffer entry index as AWID, at most 16 outstanding.
+  W beats follow AW order.
+* Responses may return in any order across IDs.
+* At most one write of a line is outstanding, and no read of a line is issued
+  while the write-back buffer holds any entry for it, so no read passes a
+  queued or outstanding write of the same line.
+* WSTRB is all ones for a full line. A partial entry from a failed fill carries
+  the merged strobes of its writes, so memory keeps every other byte.
+* RREADY and BREADY can be low for some cycles.
+
+An error response (SLVERR or DECERR) on R fails the fill as described above. It
+is counted in ``CNT_DOWN_READ_ERROR`` once per fill, logged and raises
+``FILL_ERROR``. An error response on B is counted in ``CNT_DOWN_WRITE_ERROR``,
+logged with the line address and raises ``WB_ERROR``. The entry is freed and the
+data is not retried, so later reads get memory's contents.
+
+Region power handshake
+----------------------
+
+Each of regions 1 to 3 has a four-phase handshake with its power switch. The
+slice raises ``pd_req_o[r]`` once the region is empty and the write-back buffer
+has drained. The switch raises ``pd_ack_i[r]`` when the region is off. To power
+up, the slice lowers ``pd_req_o[r]``, and the switch lowers ``pd_ack_i[r]``
+when the region is on again. The region takes allocations only after that.
+
+``pd_req_o`` comes straight from flops. ``pd_ack_i`` may change at any time
+relative to ``clk_i``, because each bit passes a two-flop synchronizer, and the
+slice sees a change two or three cycles later. The acknowledge must change only
+in answer to its request and hold until the next change of the request. There
+is no time-out. ``pd_req_o[0]`` is always 0 and ``pd_ack_i[0]`` is ignored.
+
+Interrupt
+---------
+
+``irq_o`` is a registered level. It is high in the cycle after
+``IRQ_STATUS & IRQ_ENABLE`` becomes non-zero and low in the cycle after it
+becomes zero again. Software clears the cause by writing 1 to its status bit.
+
+Reset
+-----
+
+``rst_ni`` asserts asynchronously. While the internal reset is asserted, every
+AXI ready and valid output, ``apb_pready_o``, ``pd_req_o`` and ``irq_o`` are
+low. The release of ``rst_ni`` is synchronized by two flops. Counting the first rising edge of ``clk_i`` at which
+``rst_ni`` is high as edge 1, the internal reset is released after edge 2.
+
+* The APB port is served from the next cycle, so a transfer whose access phase
+  ends at edge 3 or later completes.
+* The tags are then cleared at one set per cycle. AWREADY and ARREADY stay low
+  until this initialization ends, for at least ``Sets`` and at most
+  ``Sets`` + 4 cycles after the internal release (2,048 to 2,052 cycles at full
+  size). ``STATUS.INIT_DONE`` rises in the same cycle.
+* The downstream port issues nothing before initialization ends.
+
+No port accepts a transfer while the logic behind it is in reset or
+initializing. Reset abandons every outstanding transaction on both ports, so
+the fabric and the memory controller must be reset together with the slice. A
+response that arrives for a transaction from before the reset is a protocol
+error. The data RAMs are not cleared, and every line is invalid after reset.
+
+Registers
+---------
+
+The registers sit on an APB3 slave with 32-bit data and a 12-bit byte address.
+Accesses are word aligned and ``apb_paddr_i[1:0]`` is ignored. Every transfer
+completes without wait states. An unmapped offset answers PSLVERR and reads
+zero. A write to a read-only register or field is ignored without an error.
+Reserved bits read zero and ignore writes. In the table, "sets" is
+``Cfg.Sets`` and W1C bits are cleared by writing 1.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 18 9 13 52
+
+   * - offset
+     - name
+     - access
+     - reset
+     - fields
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x4346534C
+     - [31:0] block identifier ("CFSL")
+   * - 0x004
+     - ``VERSION``
+     - RO
+     - 0x00000100
+     - [15:8] MAJOR, [7:0] MINOR
+   * - 0x008
+     - ``CTRL``
+     - RW
+     - 0
+     - [0] SCRUB_ENABLE
+   * - 0x00C
+     - ``STATUS``
+     - RO
+     - 0
+     - [0] INIT_DONE, [1] MAINT_BUSY, [2] POWER_BUSY
+   * - 0x010
+     - ``WB_HIGH``
+     - RW
+     - 12
+     - [4:0] high watermark, unissued entries
+   * - 0x014
+     - ``WB_LOW``
+     - RW
+     - 4
+     - [4:0] low watermark, unissued entries
+   * - 0x018
+     - ``WB_AGE``
+     - RW
+     - 4096
+     - [15:0] age bound in cycles, 0 disables
+   * - 0x01C
+     - ``SCRUB_INTERVAL``
+     - RW
+     - 0
+     - [23:0] cycles between slot-row passes, 0 is off
+   * - 0x020 to 0x02C
+     - ``QUOTA0`` to ``QUOTA3``
+     - RW
+     - 64 x sets
+     - [17:0] sub-block quota of partition 0 to 3
+   * - 0x030 to 0x03C
+     - ``OCCUPANCY0`` to ``OCCUPANCY3``
+     - RO
+     - 0
+     - [17:0] sub-blocks held by partition 0 to 3
+   * - 0x040
+     - ``MAINT_CMD``
+     - RW
+     - 0
+     - [1:0] OP, [5:4] SCOPE, [9:8] PARTITION, [31] GO (write 1 to start,
+       reads busy)
+   * - 0x044
+     - ``MAINT_START_LO``
+     - RW
+     - 0
+     - [31:6] start address bits [31:6], [5:0] read zero
+   * - 0x048
+     - ``MAINT_START_HI``
+     - RW
+     - 0
+     - [31:0] start address bits [63:32]
+   * - 0x04C
+     - ``MAINT_END_LO``
+     - RW
+     - 0
+     - [31:6] end address bits [31:6], [5:0] read zero
+   * - 0x050
+     - ``MAINT_END_HI``
+     - RW
+     - 0
+     - [31:0] end address bits [63:32]
+   * - 0x054
+     - ``MAINT_STATUS``
+     - RO, W1C
+     - 0
+     - [0] BUSY (RO), [1] DONE (W1C)
+   * - 0x060
+     - ``POWER_CTRL``
+     - RW
+     - 0
+     - [3:1] DOWN, requested powered-down regions 1 to 3. [0] reads zero.
+   * - 0x064
+     - ``POWER_STATUS``
+     - RO
+     - 0
+     - [3:0] OFF, regions powered down (bit 0 is 0), [4] BUSY
+   * - 0x070
+     - ``IRQ_STATUS``
+     - W1C
+     - 0
+     - [0] ECC_UNCORR, [1] WB_ERROR, [2] FILL_ERROR, [3] MAINT_DONE,
+       [4] POWER_DONE
+   * - 0x074
+     - ``IRQ_ENABLE``
+     - RW
+     - 0
+     - the same bits as ``IRQ_STATUS``
+   * - 0x080
+     - ``ERR_ADDR_LO``
+     - RO
+     - 0
+     - [31:6] line address bits [31:6] of the first error, [5:0] zero
+   * - 0x084
+     - ``ERR_ADDR_HI``
+     - RO
+     - 0
+     - [31:0] line address bits [63:32] of the first error
+   * - 0x088
+     - ``ERR_INFO``
+     - RO, W1C
+     - 0
+     - [0] VALID (W1C), [5:4] KIND (RO)
+   * - 0x0FC
+     - ``CNT_CLEAR``
+     - WO
+     - 0
+     - [0] CLEAR, write 1 to clear every counter. Reads zero.
+   * - 0x100 to 0x134
+     - ``CNT_*``
+     - RO
+     - 0
+     - [31:0] event counters, see below
+
+Mapped offsets are 0x000 to 0x054 in steps of 4, 0x060, 0x064, 0x070, 0x074,
+0x080 to 0x088, 0x0FC and 0x100 to 0x134. Every other offset is unmapped.
+
+Control, status and the write-back buffer
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``STATUS.INIT_DONE`` rises when the reset initialization ends. The busy bits
+repeat ``MAINT_STATUS.BUSY`` and ``POWER_STATUS.BUSY``.
+
+The write-back buffer starts draining when its count of unissued entries
+reaches ``WB_HIGH`` and stops at or below ``WB_LOW``. A ``WB_HIGH`` above 16 is
+never reached. ``WB_AGE`` bounds how long an entry waits after its allocation.
+
+Scrubbing runs when ``CTRL.SCRUB_ENABLE`` is 1 and ``SCRUB_INTERVAL`` is not 0.
+One slot row (one slot of every powered region of one set) is checked per
+interval.
+
+Quotas and occupancy
+~~~~~~~~~~~~~~~~~~~~
+
+A partition whose occupancy would exceed its quota can only replace its own
+lines. The reset quota, 64 x sets (131,072 at full size), is no limit. A quota
+change applies to passes decided after the write and evicts nothing.
+``OCCUPANCY`` counts the sub-blocks owned by the partition's lines and changes
+in the cycle a pass's decision stage writes the set. Zero lines count zero.
+
+Maintenance
+~~~~~~~~~~~
+
+.. list-table:: ``MAINT_CMD`` encodings
+   :header-rows: 1
+   :widths: 20 15 65
+
+   * - field
+     - value
+     - meaning
+   * - OP
+     - 0
+     - clean
+   * - OP
+     - 1
+     - invalidate
+   * - OP
+     - 2
+     - clean-and-invalidate
+   * - OP
+     - 3
+     - reserved, a GO with it is ignored
+   * - SCOPE
+     - 0
+     - the line at ``MAINT_START``
+   * - SCOPE
+     - 1
+     - every line from ``MAINT_START`` to ``MAINT_END`` inclusive
+   * - SCOPE
+     - 2
+     - every line of partition PARTITION
+   * - SCOPE
+     - 3
+     - the whole slice
+
+A write with GO set starts the operation and sets ``MAINT_STATUS.BUSY``.
+Addresses, operation, scope and partition are taken at that write. A write to
+``MAINT_CMD`` while BUSY is 1 is ignored completely. If a power sequence is
+running, the operation starts after it ends and BUSY is already 1 meanwhile.
+Addresses are system byte addresses. Bits [5:0] are ignored, and bits at or
+above ``AddrWidth`` are stored but ignored. Lines of a range that belong to
+other slices are skipped, and an address of another slice completes with no
+effect. A range whose end is below its start acts on no line.
+
+On completion BUSY falls, DONE is set and ``IRQ_STATUS.MAINT_DONE`` is set.
+
+Region power
+~~~~~~~~~~~~
+
+``POWER_CTRL.DOWN`` is the requested state. A change starts a sequence that
+powers up the released regions and then powers down the new ones, and
+``POWER_STATUS.BUSY`` is 1 until it ends. A write while BUSY is 1 is taken when
+the sequence ends. Each ended sequence sets ``IRQ_STATUS.POWER_DONE``.
+``POWER_STATUS.OFF[r]`` is 1 while ``pd_req_o[r]`` and the synchronized
+``pd_ack_i[r]`` are both high.
+
+Interrupts and the error log
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An ``IRQ_STATUS`` bit is set by its event whatever ``IRQ_ENABLE`` holds. When
+an event and a clearing write meet in the same cycle, the event wins.
+
+* ECC_UNCORR: an uncorrectable ECC error or a malformed compressed line, in any
+  read, victim read or scrub.
+* WB_ERROR: an error response on a downstream write.
+* FILL_ERROR: an error response on a downstream read.
+* MAINT_DONE: a maintenance operation completed.
+* POWER_DONE: a power sequence ended.
+
+The error log keeps the first error while ``ERR_INFO.VALID`` is 1. The address
+is the byte address of the line, with the slice-select bits from
+``slice_id_i``. Writing 1 to VALID clears the log, address and kind included.
+When errors of several kinds arrive in the same cycle, the lowest KIND is kept.
+
+.. list-table:: ``ERR_INFO.KIND``
+   :header-rows: 1
+   :widths: 15 85
+
+   * - value
+     - error
+   * - 0
+     - uncorrectable ECC error or malformed compressed line
+   * - 1
+     - error response on a downstream write
+   * - 2
+     - error response on a downstream read
+
+Event counters
+~~~~~~~~~~~~~~
+
+Every counter is 32 bits, wraps and is read-only. A write of 1 to
+``CNT_CLEAR[0]`` clears them all, and the clear wins over an event in the same
+cycle. Illegal requests count only in ``CNT_ILLEGAL``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 28 62
+
+   * - offset
+     - name
+     - counts
+   * - 0x100
+     - ``CNT_READ_HIT``
+     - reads that find their line present and no MSHR entry at T3, zero lines
+       included
+   * - 0x104
+     - ``CNT_READ_MISS``
+     - reads that allocate an MSHR entry
+   * - 0x108
+     - ``CNT_WRITE_HIT``
+     - writes that find their line present and no MSHR entry at T3 (a full
+       write counts at its install)
+   * - 0x10C
+     - ``CNT_WRITE_MISS``
+     - writes that find their line absent and no MSHR entry at T3
+   * - 0x110
+     - ``CNT_FILL``
+     - downstream reads issued (AR handshakes)
+   * - 0x114
+     - ``CNT_EVICTION``
+     - valid lines removed to make room (victim lines and the lines of victim
+       super-blocks), not those removed by maintenance, power-down or ECC
+       invalidation
+   * - 0x118
+     - ``CNT_WRITE_BACK``
+     - downstream writes issued (AW handshakes)
+   * - 0x11C
+     - ``CNT_FORWARD``
+     - MSHR entries sourced from the write-back buffer
+   * - 0x120
+     - ``CNT_MSHR_MERGE``
+     - reads and writes that join an existing MSHR entry
+   * - 0x124
+     - ``CNT_ECC_CORR``
+     - line reads and scrub passes with at least one corrected sub-block and
+       no uncorrectable one
+   * - 0x128
+     - ``CNT_ECC_UNCORR``
+     - line reads and scrub passes with an uncorrectable sub-block, or a
+       malformed compressed line
+   * - 0x12C
+     - ``CNT_DOWN_READ_ERROR``
+     - downstream reads with an error response on either beat
+   * - 0x130
+     - ``CNT_DOWN_WRITE_ERROR``
+     - downstream writes with an error response on B
+   * - 0x134
+     - ``CNT_ILLEGAL``
+     - upstream requests answered SLVERR because they are illegal
+
+Software
+~~~~~~~~
+
+The header ``include/cf_slice_regs.h`` gives every offset as ``CF_REG_*`` and
+every field as a ``_SHIFT`` and an in-place ``_MASK`` macro, with the encodings
+above.
