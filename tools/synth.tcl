@@ -1,0 +1,91 @@
+# Usage: gatesyn tools/synth.tcl TOP FILELIST SDC OUTDIR
+# Liberty files come from SYNTH_LIBS (standard cells first, because the first file sets the
+# time unit) and SYNTH_MACRO_LIBS, cells to avoid from SYNTH_DONT_USE.
+
+lassign $argv top file_list sdc_file out_dir
+if {$out_dir eq ""} {
+  puts stderr "usage: gatesyn tools/synth.tcl TOP FILELIST SDC OUTDIR"
+  exit 2
+}
+foreach name {SYNTH_LIBS SYNTH_MACRO_LIBS SYNTH_DONT_USE} {
+  if {![info exists ::env($name)] || [string trim $::env($name)] eq ""} {
+    puts stderr "synth.tcl: $name is not set"
+    exit 2
+  }
+}
+file mkdir $out_dir
+
+# FILE LIST
+# Reads -f and -F lists (-F paths count from the list's folder), +incdir+, // comments and
+# ${NAME} from the environment.
+proc read_list {list_file relative sources_var includes_var} {
+  upvar $sources_var sources
+  upvar $includes_var includes
+  set base [expr {$relative ? [file dirname $list_file] : "."}]
+  set handle [open $list_file]
+  set words [regsub -all -line {//.*$} [read $handle] ""]
+  close $handle
+  foreach name [regexp -all -inline {\$\{\w+\}} $words] {
+    set variable [string range $name 2 end-1]
+    if {![info exists ::env($variable)]} {
+      puts stderr "synth.tcl: $list_file uses $name, which is not set"
+      exit 2
+    }
+    set words [string map [list $name $::env($variable)] $words]
+  }
+  set words [regexp -all -inline {\S+} $words]
+  for {set index 0} {$index < [llength $words]} {incr index} {
+    set word [lindex $words $index]
+    if {$word eq "-f" || $word eq "-F"} {
+      incr index
+      set nested [file join $base [lindex $words $index]]
+      read_list $nested [expr {$word eq "-F"}] sources includes
+    } elseif {[string match "+incdir+*" $word]} {
+      foreach dir [lrange [split $word +] 2 end] {
+        if {$dir ne ""} { lappend includes [file join $base $dir] }
+      }
+    } else {
+      lappend sources [file join $base $word]
+    }
+  }
+}
+
+set sources {}
+set includes {}
+read_list $file_list 1 sources includes
+
+# LIBRARIES
+read_liberty -dont_use $::env(SYNTH_DONT_USE) {*}$::env(SYNTH_LIBS)
+read_liberty {*}$::env(SYNTH_MACRO_LIBS)
+
+# DESIGN
+# Registers keep their polarity so that the equivalence check can pair them.
+set_design_rules -same_polarity
+set_reset_inputs rst_ni
+set read_options [list -top $top]
+foreach dir $includes { lappend read_options -include $dir }
+read_rtl {*}$read_options {*}$sources
+link_design $top
+read_sdc $sdc_file
+
+synthesize -stages $out_dir/stages
+
+# RESULTS
+write_verilog $out_dir/$top.v
+report_memories > $out_dir/memories.rpt
+report_cell_usage > $out_dir/cells.rpt
+report_design_area > $out_dir/area.rpt
+report_checks -path_delay max -group_path_count 5 > $out_dir/setup.rpt
+report_checks -path_delay min -group_path_count 5 > $out_dir/hold.rpt
+report_wns -max > $out_dir/slack.rpt
+report_tns -max >> $out_dir/slack.rpt
+report_wns -min >> $out_dir/slack.rpt
+report_check_types -max_slew -max_capacitance -max_fanout -violators > $out_dir/drv.rpt
+report_design_area
+report_wns -max
+report_wns -min
+
+if {[worst_slack -max] < 0} {
+  puts "synth: setup slack is negative, see $out_dir/setup.rpt"
+  exit 1
+}

@@ -1,0 +1,53 @@
+# Tool commands and options, included by the top Makefile. Variables $(1) to $(4) of the
+# simulator macros are the file list, top module, seed and run folder.
+
+# SIMULATOR
+# Poppy compiles and runs in one step. The build step only checks that the test compiles,
+# so that a compile error is told apart from a failing run.
+SIM_FLAGS       ?= --timescale 1ns/1ps
+SIM_BUILD        = cd $(4) && poppy sim --lint-only $(SIM_FLAGS) -F $(1) --top $(2)
+SIM_RUN          = cd $(4) && poppy sim $(SIM_FLAGS) -F $(1) --top $(2) --seed $(3) +seed=$(3)
+
+# VERILATOR
+VERILATOR       ?= verilator
+VERILATOR_JOBS  ?= 2
+VERILATOR_FLAGS ?= --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+                   --timescale 1ns/1ps --x-assign unique --x-initial unique \
+                   -j $(VERILATOR_JOBS) -O1
+VERILATOR_BUILD  = $(VERILATOR) $(VERILATOR_FLAGS) -F $(1) --top-module $(2) \
+                   -Mdir $(4)/obj --prefix Vtb
+VERILATOR_RUN    = cd $(4) && ./obj/Vtb +verilator+seed+$(3) +verilator+rand+reset+2 +seed=$(3)
+
+# LINT
+# $(1) file list, $(2) top module (empty for a library list), $(3) more options or files.
+# The synthesis view adds the port declarations of the PDK macros.
+LINT_VERILATOR   = $(VERILATOR) --lint-only -Wall rtl/lint/verilator.vlt \
+                   $(if $(2),--top-module $(2)) $(3) -F $(1)
+LINT_SLANG       = slang --quiet -Wextra -Werror $(if $(2),--top $(2)) $(3) -F $(1)
+LINT_MACROS      = rtl/lint/asap7_macros.sv
+LINT_VERILATOR_SYNTHESIS = +define+SYNTHESIS $(LINT_MACROS)
+LINT_SLANG_SYNTHESIS     = -DSYNTHESIS $(LINT_MACROS)
+
+# ELABORATION
+# Lint with chip rules on the synthesis view: no latch, loop, undriven or multiply driven
+# net. The clock gate is the one intended latch and stays a black box.
+ELAB_TOOL        = gatesyn lint
+ELAB_FLAGS       = --rules chip --no-latches --blackbox cf_clock_gate \
+                   --ours $(LINT_MACROS) --empty-blackboxes
+ELAB             = $(ELAB_TOOL) --top $(1) $(ELAB_FLAGS) -F $(2)
+
+# SYNTHESIS
+# ASAP7 slow corner, RVT. Cells to avoid follow the platform config.
+ASAP7_LIB_DIR    = $(FLOW_HOME)/platforms/asap7/lib/NLDM
+SYNTH_LIBS       = $(foreach group,AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz \
+                     OA_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib \
+                     SIMPLE_RVT_SS_nldm_211120.lib.gz,$(ASAP7_LIB_DIR)/asap7sc7p5t_$(group))
+SYNTH_MACRO_LIBS = $(wildcard $(ASAP7_LIB_DIR)/fakeram7_*.lib $(ASAP7_LIB_DIR)/fakeregfile_*.lib)
+SYNTH_DONT_USE   = *x1p*_ASAP7* *xp*_ASAP7* SDF*
+SYNTH            = SYNTH_LIBS="$(SYNTH_LIBS)" SYNTH_MACRO_LIBS="$(SYNTH_MACRO_LIBS)" \
+                   SYNTH_DONT_USE="$(SYNTH_DONT_USE)" gatesyn tools/synth.tcl $(1) $(2) $(3) $(4)
+SYNTH_VERSION    = gatesyn --version
+
+# MODEL CHECKING
+RUMUR           ?= rumur
+MODEL_CC        ?= gcc -O2 -mcx16
