@@ -1,0 +1,2 @@
+-f ${CF_ROOT}/rtl/cf_common.f
+${CF_ROOT}/dv/common/tb_cf_secded.sv
