@@ -21,11 +21,13 @@ VERILATOR_RUN    = cd $(4) && ./obj/Vtb +verilator+seed+$(3) +verilator+rand+res
 # LINT
 # $(1) file list, $(2) top module (empty for a library list), $(3) more options or files.
 # The synthesis view adds the port declarations of the PDK macros.
-LINT_VERILATOR   = $(VERILATOR) --lint-only -Wall rtl/lint/verilator.vlt \
+LINT_VERILATOR   = $(VERILATOR) --lint-only -Wall --assert rtl/lint/verilator.vlt \
                    $(if $(2),--top-module $(2)) $(3) -F $(1)
 LINT_SLANG       = slang --quiet -Wextra -Werror $(if $(2),--top $(2)) $(3) -F $(1)
 LINT_MACROS      = rtl/lint/asap7_macros.sv
-LINT_VERILATOR_SYNTHESIS = +define+SYNTHESIS $(LINT_MACROS)
+# Signals read only by assertions are unused once SYNTHESIS drops the assertions, so the
+# synthesis view does not report unused signals; the simulation view does.
+LINT_VERILATOR_SYNTHESIS = +define+SYNTHESIS -Wno-UNUSEDSIGNAL $(LINT_MACROS)
 LINT_SLANG_SYNTHESIS     = -DSYNTHESIS $(LINT_MACROS)
 
 # ELABORATION
