@@ -31,10 +31,368 @@ module cf_csr
     output logic irq_o
 );
 
-  assign apb_prdata_o = '0;
-  assign apb_pready_o = 1'b0;
-  assign apb_pslverr_o = 1'b0;
-  assign ctrl_o = '0;
-  assign irq_o = 1'b0;
+  `include "cf_typedef.svh"
+  `CF_TYPEDEF_INDEX(Cfg)
+
+  localparam int unsigned Counters = $bits(cf_events_t);
+  localparam int unsigned CountWidth = 32;
+  localparam int unsigned IrqBits = 5;
+  localparam int unsigned WordAddrWidth = ApbAddrWidth - 2;
+  localparam int unsigned LineAddrWidth = line_addr_width(Cfg);
+  localparam int unsigned LowWidth = Cfg.SliceLsb - LineOffsetWidth;
+  localparam int unsigned SourceCountWidth = index_width(EventSources + 1);
+  localparam logic [31:0] IdValue = 32'h4346_534C;
+  localparam logic [31:0] VersionValue = 32'h0000_0100;
+  localparam logic [QuotaWidth-1:0] QuotaReset = QuotaWidth'(64 * Cfg.Sets);
+
+  // Word offsets
+  localparam logic [WordAddrWidth-1:0] RegId = 10'h000;
+  localparam logic [WordAddrWidth-1:0] RegVersion = 10'h001;
+  localparam logic [WordAddrWidth-1:0] RegCtrl = 10'h002;
+  localparam logic [WordAddrWidth-1:0] RegStatus = 10'h003;
+  localparam logic [WordAddrWidth-1:0] RegWbHigh = 10'h004;
+  localparam logic [WordAddrWidth-1:0] RegWbLow = 10'h005;
+  localparam logic [WordAddrWidth-1:0] RegWbAge = 10'h006;
+  localparam logic [WordAddrWidth-1:0] RegScrubInterval = 10'h007;
+  localparam logic [WordAddrWidth-1:0] RegQuota = 10'h008;  // four words
+  localparam logic [WordAddrWidth-1:0] RegOccupancy = 10'h00C;  // four words
+  localparam logic [WordAddrWidth-1:0] RegMaintCmd = 10'h010;
+  localparam logic [WordAddrWidth-1:0] RegMaintStartLo = 10'h011;
+  localparam logic [WordAddrWidth-1:0] RegMaintStartHi = 10'h012;
+  localparam logic [WordAddrWidth-1:0] RegMaintEndLo = 10'h013;
+  localparam logic [WordAddrWidth-1:0] RegMaintEndHi = 10'h014;
+  localparam logic [WordAddrWidth-1:0] RegMaintStatus = 10'h015;
+  localparam logic [WordAddrWidth-1:0] RegPowerCtrl = 10'h018;
+  localparam logic [WordAddrWidth-1:0] RegPowerStatus = 10'h019;
+  localparam logic [WordAddrWidth-1:0] RegIrqStatus = 10'h01C;
+  localparam logic [WordAddrWidth-1:0] RegIrqEnable = 10'h01D;
+  localparam logic [WordAddrWidth-1:0] RegErrAddrLo = 10'h020;
+  localparam logic [WordAddrWidth-1:0] RegErrAddrHi = 10'h021;
+  localparam logic [WordAddrWidth-1:0] RegErrInfo = 10'h022;
+  localparam logic [WordAddrWidth-1:0] RegCntClear = 10'h03F;
+  localparam logic [WordAddrWidth-1:0] RegCounter = 10'h040;  // fourteen words
+
+  // Interrupt bits
+  localparam int unsigned IrqEcc = 0;
+  localparam int unsigned IrqWriteBack = 1;
+  localparam int unsigned IrqFill = 2;
+  localparam int unsigned IrqMaint = 3;
+  localparam int unsigned IrqPower = 4;
+
+  // APB ACCESS
+  // The port answers only after the reset has been released for a cycle.
+  logic ready_q;
+  logic access;
+  logic write;
+  logic [WordAddrWidth-1:0] word;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_q <= 1'b0;
+    end else begin
+      ready_q <= 1'b1;
+    end
+  end
+
+  assign apb_pready_o = ready_q;
+  assign access = apb_psel_i && apb_penable_i && ready_q;
+  assign write = access && apb_pwrite_i;
+  assign word = apb_paddr_i[ApbAddrWidth-1:2];
+
+  // Byte offsets within a word are ignored.
+  logic unused_byte_offset;
+  assign unused_byte_offset = ^apb_paddr_i[1:0];
+
+  function automatic logic wrote(logic [WordAddrWidth-1:0] offset);
+    return write && word == offset;
+  endfunction
+
+  // CONTROL REGISTERS
+  logic scrub_enable_q;
+  logic [WbufMarkWidth-1:0] wbuf_high_q;
+  logic [WbufMarkWidth-1:0] wbuf_low_q;
+  logic [AgeWidth-1:0] wbuf_age_q;
+  logic [ScrubIntervalWidth-1:0] scrub_interval_q;
+  logic [Partitions-1:0][QuotaWidth-1:0] quota_q;
+  maint_op_e maint_op_q;
+  maint_scope_e maint_scope_q;
+  part_t maint_part_q;
+  logic [MaintAddrWidth-1:0] maint_start_q;
+  logic [MaintAddrWidth-1:0] maint_end_q;
+  logic maint_go_q;
+  logic maint_done_q;
+  region_mask_t power_down_q;
+  logic [IrqBits-1:0] irq_enable_q;
+  logic go_request;
+
+  // A new command is ignored while one is running; operation 3 is not defined.
+  assign go_request = wrote(
+      RegMaintCmd
+  ) && apb_pwdata_i[31] && !status_i.maint_busy && !maint_go_q && apb_pwdata_i[1:0] != 2'd3;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scrub_enable_q   <= 1'b0;
+      wbuf_high_q      <= WbufMarkWidth'(12);
+      wbuf_low_q       <= WbufMarkWidth'(4);
+      wbuf_age_q       <= AgeWidth'(4096);
+      scrub_interval_q <= '0;
+      quota_q          <= {Partitions{QuotaReset}};
+      maint_op_q       <= MaintClean;
+      maint_scope_q    <= ScopeAddress;
+      maint_part_q     <= '0;
+      maint_start_q    <= '0;
+      maint_end_q      <= '0;
+      maint_go_q       <= 1'b0;
+      maint_done_q     <= 1'b0;
+      power_down_q     <= '0;
+      irq_enable_q     <= '0;
+    end else begin
+      maint_go_q <= go_request;
+      if (wrote(RegCtrl)) scrub_enable_q <= apb_pwdata_i[0];
+      if (wrote(RegWbHigh)) wbuf_high_q <= apb_pwdata_i[WbufMarkWidth-1:0];
+      if (wrote(RegWbLow)) wbuf_low_q <= apb_pwdata_i[WbufMarkWidth-1:0];
+      if (wrote(RegWbAge)) wbuf_age_q <= apb_pwdata_i[AgeWidth-1:0];
+      if (wrote(RegScrubInterval)) scrub_interval_q <= apb_pwdata_i[ScrubIntervalWidth-1:0];
+      for (int unsigned part = 0; part < Partitions; part++) begin
+        if (wrote(RegQuota + WordAddrWidth'(part))) begin
+          quota_q[part] <= apb_pwdata_i[QuotaWidth-1:0];
+        end
+      end
+      if (wrote(RegMaintCmd) && !status_i.maint_busy && !maint_go_q) begin
+        maint_op_q    <= maint_op_e'(apb_pwdata_i[1:0]);
+        maint_scope_q <= maint_scope_e'(apb_pwdata_i[5:4]);
+        maint_part_q  <= apb_pwdata_i[9:8];
+      end
+      if (wrote(RegMaintStartLo)) maint_start_q[31:0] <= {apb_pwdata_i[31:6], 6'b0};
+      if (wrote(RegMaintStartHi)) maint_start_q[63:32] <= apb_pwdata_i;
+      if (wrote(RegMaintEndLo)) maint_end_q[31:0] <= {apb_pwdata_i[31:6], 6'b0};
+      if (wrote(RegMaintEndHi)) maint_end_q[63:32] <= apb_pwdata_i;
+      if (status_i.maint_done) begin
+        maint_done_q <= 1'b1;
+      end else if (wrote(RegMaintStatus) && apb_pwdata_i[1]) begin
+        maint_done_q <= 1'b0;
+      end
+      if (wrote(RegPowerCtrl)) power_down_q <= {apb_pwdata_i[3:1], 1'b0};
+      if (wrote(RegIrqEnable)) irq_enable_q <= apb_pwdata_i[IrqBits-1:0];
+    end
+  end
+
+  always_comb begin
+    ctrl_o                = '0;
+    ctrl_o.wbuf_high      = wbuf_high_q;
+    ctrl_o.wbuf_low       = wbuf_low_q;
+    ctrl_o.wbuf_age       = wbuf_age_q;
+    ctrl_o.scrub_enable   = scrub_enable_q;
+    ctrl_o.scrub_interval = scrub_interval_q;
+    ctrl_o.quota          = quota_q;
+    ctrl_o.maint_go       = maint_go_q;
+    ctrl_o.maint_op       = maint_op_q;
+    ctrl_o.maint_scope    = maint_scope_q;
+    ctrl_o.maint_part     = maint_part_q;
+    ctrl_o.maint_start    = maint_start_q;
+    ctrl_o.maint_end      = maint_end_q;
+    ctrl_o.power_down     = power_down_q;
+  end
+
+  // ERROR LOG
+  // The first error since the log was cleared is kept; of errors in the same
+  // cycle the one with the lowest kind wins.
+  logic err_any;
+  err_log_t err_pick;
+  logic err_valid_q;
+  err_kind_e err_kind_q;
+  logic [MaintAddrWidth-1:0] err_addr_q;
+  logic [MaintAddrWidth-1:0] err_addr;
+
+  always_comb begin
+    err_any  = 1'b0;
+    err_pick = '0;
+    for (int unsigned source = 0; source < ErrSources; source++) begin
+      if (err_valid_i[source] && (!err_any || err_i[source].kind < err_pick.kind)) begin
+        err_any  = 1'b1;
+        err_pick = err_i[source];
+      end
+    end
+  end
+
+  // System address of the failing line, slice-select bits restored.
+  if (Cfg.SliceWidth > 0) begin : g_sliced
+    assign err_addr = MaintAddrWidth'({
+      err_pick.laddr[LineAddrWidth-1:LowWidth],
+      slice_id_i[Cfg.SliceWidth-1:0],
+      err_pick.laddr[LowWidth-1:0],
+      LineOffsetWidth'(0)
+    });
+  end else begin : g_single
+    logic unused_slice;
+    assign unused_slice = ^slice_id_i;
+    assign err_addr = MaintAddrWidth'({err_pick.laddr, LineOffsetWidth'(0)});
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_valid_q <= 1'b0;
+      err_kind_q  <= ErrEccUncorrectable;
+      err_addr_q  <= '0;
+    end else if (!err_valid_q && err_any) begin
+      err_valid_q <= 1'b1;
+      err_kind_q  <= err_pick.kind;
+      err_addr_q  <= err_addr;
+    end else if (wrote(RegErrInfo) && apb_pwdata_i[0]) begin
+      err_valid_q <= 1'b0;
+    end
+  end
+
+  // INTERRUPTS
+  logic [IrqBits-1:0] irq_set;
+  logic [IrqBits-1:0] irq_status_q;
+
+  always_comb begin
+    irq_set = '0;
+    for (int unsigned source = 0; source < ErrSources; source++) begin
+      if (err_valid_i[source]) begin
+        case (err_i[source].kind)
+          ErrEccUncorrectable: irq_set[IrqEcc] = 1'b1;
+          ErrWriteBack: irq_set[IrqWriteBack] = 1'b1;
+          ErrFill: irq_set[IrqFill] = 1'b1;
+          default: ;
+        endcase
+      end
+    end
+    irq_set[IrqMaint] = status_i.maint_done;
+    irq_set[IrqPower] = status_i.power_done;
+  end
+
+  // A new event wins over a clear written in the same cycle.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      irq_status_q <= '0;
+      irq_o <= 1'b0;
+    end else begin
+      irq_status_q <= (irq_status_q & ~(wrote(
+          RegIrqStatus
+      ) ? apb_pwdata_i[IrqBits-1:0] : '0)) | irq_set;
+      irq_o <= |(irq_status_q & irq_enable_q);
+    end
+  end
+
+  // EVENT COUNTERS
+  // Several units may report the same event in one cycle, so each counter adds
+  // the number of pulses. A clear wins over a same-cycle event.
+  logic [Counters-1:0][CountWidth-1:0] counter_q;
+  logic [Counters-1:0][SourceCountWidth-1:0] pulses;
+  logic counter_clear;
+
+  assign counter_clear = wrote(RegCntClear) && apb_pwdata_i[0];
+
+  always_comb begin
+    pulses = '0;
+    for (int unsigned source = 0; source < EventSources; source++) begin
+      for (int unsigned event_bit = 0; event_bit < Counters; event_bit++) begin
+        pulses[event_bit] = pulses[event_bit] + SourceCountWidth'(events_i[source][event_bit]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      counter_q <= '0;
+    end else if (counter_clear) begin
+      counter_q <= '0;
+    end else begin
+      for (int unsigned event_bit = 0; event_bit < Counters; event_bit++) begin
+        counter_q[event_bit] <= counter_q[event_bit] + CountWidth'(pulses[event_bit]);
+      end
+    end
+  end
+
+  // READ DATA
+  // Counter k sits at offset 0x100 + 4k in the order of the event struct,
+  // whose first field is its most significant bit.
+  localparam int unsigned CounterIndexWidth = index_width(Counters);
+
+  logic mapped;
+  logic [ApbDataWidth-1:0] read_data;
+  logic [WordAddrWidth-1:0] counter_word;
+  logic [Counters-1:0][CountWidth-1:0] counter_view;
+
+  assign counter_word = word - RegCounter;
+
+  // The range check above the index uses the full word.
+  logic unused_counter_word;
+  assign unused_counter_word = ^counter_word[WordAddrWidth-1:CounterIndexWidth];
+
+  for (genvar index = 0; index < Counters; index++) begin : g_counter_view
+    assign counter_view[index] = counter_q[Counters-1-index];
+  end
+
+  always_comb begin
+    mapped = 1'b1;
+    read_data = '0;
+    case (word)
+      RegId: read_data = IdValue;
+      RegVersion: read_data = VersionValue;
+      RegCtrl: read_data[0] = scrub_enable_q;
+      RegStatus: read_data[2:0] = {status_i.power_busy, status_i.maint_busy, status_i.init_done};
+      RegWbHigh: read_data[WbufMarkWidth-1:0] = wbuf_high_q;
+      RegWbLow: read_data[WbufMarkWidth-1:0] = wbuf_low_q;
+      RegWbAge: read_data[AgeWidth-1:0] = wbuf_age_q;
+      RegScrubInterval: read_data[ScrubIntervalWidth-1:0] = scrub_interval_q;
+      RegMaintCmd: begin
+        read_data[1:0] = maint_op_q;
+        read_data[5:4] = maint_scope_q;
+        read_data[9:8] = maint_part_q;
+        read_data[31]  = status_i.maint_busy || maint_go_q;
+      end
+      RegMaintStartLo: read_data = maint_start_q[31:0];
+      RegMaintStartHi: read_data = maint_start_q[63:32];
+      RegMaintEndLo: read_data = maint_end_q[31:0];
+      RegMaintEndHi: read_data = maint_end_q[63:32];
+      RegMaintStatus: read_data[1:0] = {maint_done_q, status_i.maint_busy || maint_go_q};
+      RegPowerCtrl: read_data[3:0] = power_down_q;
+      RegPowerStatus: read_data[4:0] = {status_i.power_busy, status_i.regions_off};
+      RegIrqStatus: read_data[IrqBits-1:0] = irq_status_q;
+      RegIrqEnable: read_data[IrqBits-1:0] = irq_enable_q;
+      RegErrAddrLo: read_data = err_addr_q[31:0];
+      RegErrAddrHi: read_data = err_addr_q[63:32];
+      RegErrInfo: read_data[5:0] = {err_kind_q, 3'b000, err_valid_q};
+      RegCntClear: read_data = '0;
+      default: begin
+        if (word >= RegQuota && word < RegQuota + WordAddrWidth'(Partitions)) begin
+          read_data[QuotaWidth-1:0] = quota_q[word[1:0]];
+        end else if (word >= RegOccupancy && word < RegOccupancy + WordAddrWidth'(Partitions)) begin
+          read_data[QuotaWidth-1:0] = status_i.occupancy[word[1:0]];
+        end else if (word >= RegCounter && word < RegCounter + WordAddrWidth'(Counters)) begin
+          read_data = counter_view[counter_word[CounterIndexWidth-1:0]];
+        end else begin
+          mapped = 1'b0;
+        end
+      end
+    endcase
+  end
+
+  assign apb_prdata_o  = access && !apb_pwrite_i ? read_data : '0;
+  assign apb_pslverr_o = access && !mapped;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  apb_setup_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    apb_psel_i && !apb_penable_i |=> apb_psel_i && apb_penable_i);
+
+  apb_stable_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) apb_psel_i && !apb_penable_i |=> $stable(
+      apb_paddr_i
+  ) && $stable(
+      apb_pwrite_i
+  ));
+
+  go_single_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) maint_go_q |=> !maint_go_q);
+
+  power_zero_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !power_down_q[0]);
+`endif
 
 endmodule

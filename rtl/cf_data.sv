@@ -19,25 +19,25 @@ module cf_data
     output logic  dcmd_ready_o,
     input  dcmd_t dcmd_i,
 
-    output logic [EntryWidth-1:0] comp_rd_entry_o,
-    input  line_t                 comp_rd_stream_i,
-    input  line_t                 comp_rd_line_i,
-    output logic                  comp_release_valid_o,
-    output logic [EntryWidth-1:0] comp_release_entry_o,
+    output logic  [EntryWidth-1:0] comp_rd_entry_o,
+    input  line_t                  comp_rd_stream_i,
+    input  line_t                  comp_rd_line_i,
+    output logic                   comp_release_valid_o,
+    output logic  [EntryWidth-1:0] comp_release_entry_o,
 
-    output logic                         dec_valid_o,
-    input  logic                         dec_ready_i,
-    output logic [MaxCompressedBits-1:0] dec_stream_o,
-    output size_t                        dec_size_o,
-    output dec_ctx_t                     dec_ctx_o,
-    input  logic                         dec_out_valid_i,
-    input  logic                         dec_out_half_i,
-    input  beat_t                        dec_out_data_i,
-    input  logic                         dec_out_malformed_i,
-    input  dec_ctx_t                     dec_out_ctx_i,
+    output logic                             dec_valid_o,
+    input  logic                             dec_ready_i,
+    output logic     [MaxCompressedBits-1:0] dec_stream_o,
+    output size_t                            dec_size_o,
+    output dec_ctx_t                         dec_ctx_o,
+    input  logic                             dec_out_valid_i,
+    input  logic                             dec_out_half_i,
+    input  beat_t                            dec_out_data_i,
+    input  logic                             dec_out_malformed_i,
+    input  dec_ctx_t                         dec_out_ctx_i,
 
-    output logic ret_valid_o,
-    output ret_t ret_o,
+    output logic       ret_valid_o,
+    output ret_t       ret_o,
     output logic       mshr_valid_o,
     output mshr_data_t mshr_o,
     output logic       wbuf_valid_o,
@@ -54,24 +54,549 @@ module cf_data
     output cf_events_t events_o
 );
 
-  assign dcmd_ready_o = 1'b0;
-  assign comp_rd_entry_o = '0;
-  assign comp_release_valid_o = 1'b0;
-  assign comp_release_entry_o = '0;
-  assign dec_valid_o = 1'b0;
-  assign dec_stream_o = '0;
-  assign dec_size_o = '0;
-  assign dec_ctx_o = '0;
-  assign ret_valid_o = 1'b0;
-  assign ret_o = '0;
-  assign mshr_valid_o = 1'b0;
-  assign mshr_o = '0;
-  assign wbuf_valid_o = 1'b0;
-  assign wbuf_o = '0;
-  assign ecc_inv_valid_o = 1'b0;
-  assign ecc_inv_o = '0;
-  assign err_valid_o = 1'b0;
-  assign err_o = '0;
-  assign events_o = '0;
+  `include "cf_typedef.svh"
+  `CF_TYPEDEF_INDEX(Cfg)
+
+  localparam int unsigned RegionDepth = Cfg.Sets * RegionSlots;
+  localparam int unsigned RegionAddrWidth = index_width(RegionDepth);
+  localparam int unsigned Horizon = 8;  // output reservation window in cycles
+
+  // Cycles from the command handshake to each use of a shared resource.
+  localparam int unsigned RetRawOffset = 2;
+  localparam int unsigned DecInOffset = 2;
+  localparam int unsigned DecOutOffset = 5;
+  localparam int unsigned LineRawOffset = 3;
+  localparam int unsigned LineDecOffset = 7;
+
+  typedef logic [SubBlockBits-1:0] sub_block_t;
+  typedef logic [CodeWordBits-1:0] code_word_t;
+  typedef logic [Regions-1:0][RegionWidth-1:0] region_sel_t;
+  typedef logic [Horizon-1:0] horizon_t;
+
+  // Region holding sub-block k of a line placed in mask, and the inverse.
+  function automatic region_sel_t region_of_block(region_mask_t mask);
+    region_sel_t sel;
+    logic [RegionWidth:0] count;
+    sel   = '0;
+    count = '0;
+    for (int unsigned region = 0; region < Regions; region++) begin
+      if (mask[region]) begin
+        sel[count[RegionWidth-1:0]] = RegionWidth'(region);
+        count = count + 1'b1;
+      end
+    end
+    return sel;
+  endfunction
+
+  function automatic region_sel_t block_of_region(region_mask_t mask);
+    region_sel_t pos;
+    logic [RegionWidth:0] count;
+    pos   = '0;
+    count = '0;
+    for (int unsigned region = 0; region < Regions; region++) begin
+      pos[region] = count[RegionWidth-1:0];
+      if (mask[region]) count = count + 1'b1;
+    end
+    return pos;
+  endfunction
+
+  function automatic horizon_t bit_at(int unsigned offset);
+    return horizon_t'(1) << offset;
+  endfunction
+
+  // ACCEPT STAGE
+  logic is_read;
+  logic is_compressed;
+  logic is_write;
+  logic is_scrub;
+  logic is_wb_comp;
+  logic scrub_hold;
+  horizon_t ret_busy_q;
+  horizon_t dec_busy_q;
+  horizon_t mshr_busy_q;
+  horizon_t wbuf_busy_q;
+  horizon_t ret_need;
+  horizon_t dec_need;
+  horizon_t mshr_need;
+  horizon_t wbuf_need;
+  logic conflict;
+  logic accept;
+
+  assign is_read = dcmd_i.kind == DcRead;
+  assign is_compressed = is_read && dcmd_i.size != '0 && dcmd_i.size != size_t'(RawSize);
+  assign is_write = dcmd_i.kind == DcWrite;
+  assign is_scrub = dcmd_i.kind == DcScrub;
+  assign is_wb_comp = dcmd_i.kind == DcWbFromComp;
+
+  always_comb begin
+    ret_need  = '0;
+    dec_need  = '0;
+    mshr_need = '0;
+    wbuf_need = '0;
+    if (is_read && is_compressed) begin
+      dec_need = bit_at(DecInOffset) | bit_at(DecInOffset + 1);
+      case (dcmd_i.sink)
+        SinkReturn: ret_need = bit_at(DecOutOffset) | bit_at(DecOutOffset + 1);
+        SinkMshr: mshr_need = bit_at(LineDecOffset);
+        SinkWbuf: wbuf_need = bit_at(LineDecOffset);
+        default: ;
+      endcase
+    end else if (is_read) begin
+      case (dcmd_i.sink)
+        SinkReturn: ret_need = bit_at(RetRawOffset);
+        SinkMshr: mshr_need = bit_at(LineRawOffset);
+        SinkWbuf: wbuf_need = bit_at(LineRawOffset);
+        default: ;
+      endcase
+    end else if (is_wb_comp) begin
+      wbuf_need = bit_at(LineRawOffset);
+    end
+  end
+
+  assign conflict = |(ret_need & ret_busy_q) || |(dec_need & dec_busy_q) ||
+      |(mshr_need & mshr_busy_q) || |(wbuf_need & wbuf_busy_q);
+  assign dcmd_ready_o = !scrub_hold && !conflict;
+  assign accept = dcmd_valid_i && dcmd_ready_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ret_busy_q  <= '0;
+      dec_busy_q  <= '0;
+      mshr_busy_q <= '0;
+      wbuf_busy_q <= '0;
+    end else begin
+      ret_busy_q  <= (ret_busy_q | (accept ? ret_need : '0)) >> 1;
+      dec_busy_q  <= (dec_busy_q | (accept ? dec_need : '0)) >> 1;
+      mshr_busy_q <= (mshr_busy_q | (accept ? mshr_need : '0)) >> 1;
+      wbuf_busy_q <= (wbuf_busy_q | (accept ? wbuf_need : '0)) >> 1;
+    end
+  end
+
+  // Compressor entries are read in the handshake cycle and released at once.
+  assign comp_rd_entry_o = dcmd_i.entry;
+  assign comp_release_valid_o = accept && (is_write || is_wb_comp);
+  assign comp_release_entry_o = dcmd_i.entry;
+
+  // ACCESS STAGE
+  logic acc_valid_q;
+  dcmd_t acc_cmd_q;
+  line_t acc_data_q;
+  region_sel_t acc_block_q;
+  region_sel_t acc_region_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      acc_valid_q <= 1'b0;
+    end else begin
+      acc_valid_q <= accept;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (accept) begin
+      acc_cmd_q    <= dcmd_i;
+      acc_data_q   <= is_wb_comp ? comp_rd_line_i : comp_rd_stream_i;
+      acc_block_q  <= block_of_region(dcmd_i.mask);
+      acc_region_q <= region_of_block(dcmd_i.mask);
+    end
+  end
+
+  // Scrub write-back of corrected codewords, two cycles after the read.
+  logic scrub_write_q;
+  region_mask_t scrub_fix_q;
+  logic [RegionAddrWidth-1:0] scrub_addr_q;
+  code_word_t [Regions-1:0] scrub_code_q;
+  logic chk_valid_q;
+  dcmd_t chk_cmd_q;
+
+  assign scrub_hold = (acc_valid_q && acc_cmd_q.kind == DcScrub) ||
+      (chk_valid_q && chk_cmd_q.kind == DcScrub);
+
+  logic [Regions-1:0] ram_en;
+  logic [Regions-1:0] ram_we;
+  logic [Regions-1:0][RegionAddrWidth-1:0] ram_addr;
+  code_word_t [Regions-1:0] ram_wdata;
+  code_word_t [Regions-1:0] ram_rdata;
+
+  for (genvar region = 0; region < Regions; region++) begin : g_region
+    sub_block_t block;
+    code_word_t code;
+    logic region_clk;
+
+    assign block = acc_data_q[acc_block_q[region]*SubBlockBits+:SubBlockBits];
+
+    cf_secded_enc u_enc (
+        .data_i(block),
+        .code_o(code)
+    );
+
+    always_comb begin
+      ram_en[region] = 1'b0;
+      ram_we[region] = 1'b0;
+      ram_addr[region] = {acc_cmd_q.set, acc_cmd_q.slots[region]};
+      ram_wdata[region] = code;
+      if (acc_cmd_q.poison) begin
+        ram_wdata[region][CodeWordBits-1-:2] = ~code[CodeWordBits-1-:2];
+      end
+      if (scrub_write_q) begin
+        ram_en[region] = scrub_fix_q[region];
+        ram_we[region] = scrub_fix_q[region];
+        ram_addr[region] = scrub_addr_q;
+        ram_wdata[region] = scrub_code_q[region];
+      end else if (acc_valid_q && acc_cmd_q.mask[region]) begin
+        ram_en[region] = acc_cmd_q.kind != DcWbFromComp;
+        ram_we[region] = acc_cmd_q.kind == DcWrite;
+      end
+    end
+
+    cf_clock_gate u_region_gate (
+        .clk_i    (clk_i),
+        .en_i     (!region_off_i[region]),
+        .test_en_i(1'b0),
+        .clk_o    (region_clk)
+    );
+
+    cf_ram_1rw #(
+        .Depth(RegionDepth),
+        .Width(CodeWordBits)
+    ) u_region_ram (
+        .clk_i  (region_clk),
+        .en_i   (ram_en[region]),
+        .we_i   (ram_we[region]),
+        .addr_i (ram_addr[region]),
+        .wdata_i(ram_wdata[region]),
+        .rdata_o(ram_rdata[region]),
+        .pd_i   (region_off_i[region])
+    );
+  end
+
+  // CHECK STAGE
+  line_t chk_wb_line_q;
+  region_sel_t chk_region_q;
+  sub_block_t [Regions-1:0] fixed_block;
+  code_word_t [Regions-1:0] fixed_code;
+  logic [Regions-1:0] single_error;
+  logic [Regions-1:0] double_error;
+  logic [Regions-1:0][cf_secded_pkg::CheckWidth-1:0] unused_syndrome;
+  logic chk_read;
+  logic chk_scrub;
+  logic chk_compressed;
+  logic chk_corrected;
+  logic chk_uncorrectable;
+  line_t chk_line;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      chk_valid_q <= 1'b0;
+    end else begin
+      chk_valid_q <= acc_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (acc_valid_q) begin
+      chk_cmd_q     <= acc_cmd_q;
+      chk_region_q  <= acc_region_q;
+      chk_wb_line_q <= acc_data_q;
+    end
+  end
+
+  for (genvar region = 0; region < Regions; region++) begin : g_check
+    cf_secded_dec u_dec (
+        .code_i        (ram_rdata[region]),
+        .code_o        (fixed_code[region]),
+        .data_o        (fixed_block[region]),
+        .syndrome_o    (unused_syndrome[region]),
+        .single_error_o(single_error[region]),
+        .double_error_o(double_error[region])
+    );
+  end
+
+  assign chk_read = chk_valid_q && chk_cmd_q.kind == DcRead;
+  assign chk_scrub = chk_valid_q && chk_cmd_q.kind == DcScrub;
+  assign chk_compressed = chk_cmd_q.size != '0 && chk_cmd_q.size != size_t'(RawSize);
+  assign chk_corrected = (chk_read || chk_scrub) && |(single_error & chk_cmd_q.mask);
+  assign chk_uncorrectable = (chk_read || chk_scrub) && |(double_error & chk_cmd_q.mask);
+
+  // Gather sub-block k from the k-th lowest region; a zero line has no sub-block.
+  always_comb begin
+    chk_line = '0;
+    for (int unsigned block = 0; block < RawSize; block++) begin
+      if (size_t'(block) < chk_cmd_q.size) begin
+        chk_line[block*SubBlockBits+:SubBlockBits] = fixed_block[chk_region_q[block]];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scrub_write_q <= 1'b0;
+      scrub_fix_q   <= '0;
+    end else begin
+      scrub_write_q <= chk_scrub && |(single_error & chk_cmd_q.mask);
+      scrub_fix_q   <= single_error & chk_cmd_q.mask;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (chk_scrub) begin
+      scrub_addr_q <= {chk_cmd_q.set, chk_cmd_q.slots[0]};
+      scrub_code_q <= fixed_code;
+    end
+  end
+
+  // Raw and zero lines reach the return buffer straight from the decoders.
+  logic ret_raw;
+  assign ret_raw = chk_read && !chk_compressed && chk_cmd_q.sink == SinkReturn;
+
+  // Compressed lines enter the decompressor in the check cycle.
+  assign dec_valid_o = chk_read && chk_compressed;
+  assign dec_stream_o = chk_line[MaxCompressedBits-1:0];
+  assign dec_size_o = chk_cmd_q.size;
+
+  always_comb begin
+    dec_ctx_o       = '0;
+    dec_ctx_o.sink  = chk_cmd_q.sink;
+    dec_ctx_o.rslot = chk_cmd_q.rslot;
+    dec_ctx_o.mshr  = chk_cmd_q.mshr;
+    dec_ctx_o.wbuf  = chk_cmd_q.wbuf;
+    dec_ctx_o.laddr = chk_cmd_q.laddr;
+    dec_ctx_o.dirty = chk_cmd_q.dirty;
+    dec_ctx_o.error = chk_uncorrectable;
+  end
+
+  // Placement of compressed reads, kept beside the decompressor for the
+  // invalidation request of a clean line whose stream turns out malformed.
+  typedef struct packed {
+    set_t set;
+    region_mask_t mask;
+    region_slots_t slots;
+  } place_t;
+
+  place_t [DecOutOffset-DecInOffset-1:0] place_q;
+
+  always_ff @(posedge clk_i) begin
+    place_q[0] <= '{set: chk_cmd_q.set, mask: chk_cmd_q.mask, slots: chk_cmd_q.slots};
+    for (int unsigned stage = 1; stage < DecOutOffset - DecInOffset; stage++) begin
+      place_q[stage] <= place_q[stage-1];
+    end
+  end
+
+  // DECOMPRESSED OUTPUT
+  logic  dec_error;
+  logic  dec_lower_q;
+  beat_t dec_lower_data_q;
+
+  assign dec_error = dec_out_ctx_i.error || dec_out_malformed_i;
+
+  always_ff @(posedge clk_i) begin
+    if (dec_out_valid_i && !dec_out_half_i) begin
+      dec_lower_data_q <= dec_out_data_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dec_lower_q <= 1'b0;
+    end else if (dec_out_valid_i) begin
+      dec_lower_q <= !dec_out_half_i;
+    end
+  end
+
+  always_comb begin
+    ret_valid_o = 1'b0;
+    ret_o = '0;
+    if (ret_raw) begin
+      ret_valid_o  = 1'b1;
+      ret_o.rslot  = chk_cmd_q.rslot;
+      ret_o.halves = 2'b11;
+      ret_o.line   = chk_line;
+      ret_o.error  = chk_uncorrectable;
+    end else if (dec_out_valid_i && dec_out_ctx_i.sink == SinkReturn) begin
+      ret_valid_o  = 1'b1;
+      ret_o.rslot  = dec_out_ctx_i.rslot;
+      ret_o.halves = dec_out_half_i ? 2'b10 : 2'b01;
+      ret_o.line   = {dec_out_data_i, dec_out_data_i};
+      ret_o.error  = dec_error;
+    end
+  end
+
+  // LINE OUTPUTS
+  logic  line_valid;
+  sink_e line_sink;
+  line_t line_data;
+  logic  line_error;
+
+  always_comb begin
+    line_valid = 1'b0;
+    line_sink  = SinkNone;
+    line_data  = chk_line;
+    line_error = chk_uncorrectable;
+    if (chk_valid_q && chk_cmd_q.kind == DcWbFromComp) begin
+      line_valid = 1'b1;
+      line_sink  = SinkWbuf;
+      line_data  = chk_wb_line_q;
+      line_error = 1'b0;
+    end else if (chk_read && !chk_compressed && chk_cmd_q.sink != SinkReturn) begin
+      line_valid = 1'b1;
+      line_sink  = chk_cmd_q.sink;
+    end
+  end
+
+  logic mshr_valid_q;
+  logic wbuf_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mshr_valid_q <= 1'b0;
+      wbuf_valid_q <= 1'b0;
+    end else begin
+      mshr_valid_q <= (line_valid && line_sink == SinkMshr) ||
+          (dec_out_valid_i && dec_out_half_i && dec_out_ctx_i.sink == SinkMshr);
+      wbuf_valid_q <= (line_valid && line_sink == SinkWbuf) ||
+          (dec_out_valid_i && dec_out_half_i && dec_out_ctx_i.sink == SinkWbuf);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (dec_out_valid_i && dec_out_half_i) begin
+      mshr_o.mshr  <= dec_out_ctx_i.mshr;
+      mshr_o.line  <= {dec_out_data_i, dec_lower_data_q};
+      mshr_o.error <= dec_error;
+      wbuf_o.wbuf  <= dec_out_ctx_i.wbuf;
+      wbuf_o.line  <= {dec_out_data_i, dec_lower_data_q};
+      wbuf_o.error <= dec_error;
+    end else if (line_valid) begin
+      mshr_o.mshr  <= chk_cmd_q.mshr;
+      mshr_o.line  <= line_data;
+      mshr_o.error <= line_error;
+      wbuf_o.wbuf  <= chk_cmd_q.wbuf;
+      wbuf_o.line  <= line_data;
+      wbuf_o.error <= line_error;
+    end
+  end
+
+  assign mshr_valid_o = mshr_valid_q;
+  assign wbuf_valid_o = wbuf_valid_q;
+
+  // INVALIDATION OF CLEAN LINES
+  // One request per cycle is queued. A request that meets a full queue is dropped,
+  // and the line is invalidated after a later failing read instead.
+  logic inv_raw;
+  logic inv_dec;
+  logic inv_push;
+  logic unused_inv_ready;
+  maint_op_t inv_op;
+  logic [1:0] unused_inv_count;
+
+  assign inv_raw = chk_read && !chk_compressed && chk_cmd_q.sink != SinkWbuf &&
+      chk_uncorrectable && !chk_cmd_q.dirty;
+  assign inv_dec = dec_out_valid_i && !dec_out_half_i && dec_out_ctx_i.sink != SinkWbuf &&
+      dec_error && !dec_out_ctx_i.dirty;
+  assign inv_push = inv_raw || inv_dec;
+
+  always_comb begin
+    inv_op = '0;
+    inv_op.kind = TpEccInvalidate;
+    if (inv_dec) begin
+      inv_op.laddr = dec_out_ctx_i.laddr;
+      inv_op.set   = place_q[DecOutOffset-DecInOffset-1].set;
+      inv_op.mask  = place_q[DecOutOffset-DecInOffset-1].mask;
+      inv_op.slots = place_q[DecOutOffset-DecInOffset-1].slots;
+    end else begin
+      inv_op.laddr = chk_cmd_q.laddr;
+      inv_op.set   = chk_cmd_q.set;
+      inv_op.mask  = chk_cmd_q.mask;
+      inv_op.slots = chk_cmd_q.slots;
+    end
+  end
+
+  cf_fifo #(
+      .Depth (2),
+      .data_t(maint_op_t)
+  ) u_inv_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (inv_push),
+      .in_ready_o (unused_inv_ready),
+      .in_data_i  (inv_op),
+      .out_valid_o(ecc_inv_valid_o),
+      .out_ready_i(ecc_inv_ready_i),
+      .out_data_o (ecc_inv_o),
+      .count_o    (unused_inv_count)
+  );
+
+  // ERROR LOG AND EVENTS
+  logic dec_fault;
+  assign dec_fault = dec_out_valid_i && !dec_out_half_i && dec_error;
+
+  always_comb begin
+    err_valid_o = 1'b0;
+    err_o = '0;
+    err_o.kind = ErrEccUncorrectable;
+    if (dec_fault) begin
+      err_valid_o = 1'b1;
+      err_o.laddr = dec_out_ctx_i.laddr;
+    end else if (chk_uncorrectable && !(chk_read && chk_compressed)) begin
+      err_valid_o = 1'b1;
+      err_o.laddr = chk_cmd_q.laddr;
+    end
+  end
+
+  always_comb begin
+    events_o = '0;
+    events_o.ecc_corrected = chk_corrected;
+    events_o.ecc_uncorrectable = chk_uncorrectable ||
+        (dec_out_valid_i && !dec_out_half_i && dec_out_malformed_i);
+  end
+
+  // Fields the data path does not need, and signals read only by the assertions.
+  logic unused_cmd;
+  assign unused_cmd = ^{
+    chk_cmd_q.entry, chk_cmd_q.part, chk_cmd_q.poison, chk_cmd_q.kind[0], dec_ready_i, is_scrub, dec_lower_q
+  };
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+
+  dcmd_stable_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    dcmd_valid_i && !dcmd_ready_o |=> dcmd_valid_i && $stable(
+      dcmd_i
+  ));
+
+  dec_ready_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dec_valid_o |-> dec_ready_i);
+
+  off_region_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    accept && dcmd_i.kind != DcWbFromComp |-> (dcmd_i.mask & region_off_i) == '0);
+
+  read_size_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) accept && is_read |-> $countones(
+      dcmd_i.mask
+  ) == int'(dcmd_i.size));
+
+  scrub_row_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    accept && is_scrub |-> dcmd_i.slots[0] == dcmd_i.slots[1] &&
+      dcmd_i.slots[0] == dcmd_i.slots[2] && dcmd_i.slots[0] == dcmd_i.slots[3]);
+
+  one_return_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(ret_raw && dec_out_valid_i && dec_out_ctx_i.sink == SinkReturn));
+
+  one_line_out_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(line_valid && dec_out_valid_i && dec_out_half_i && dec_out_ctx_i.sink == line_sink));
+
+  dec_pairs_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    dec_out_valid_i && !dec_out_half_i |=> dec_out_valid_i && dec_out_half_i);
+
+  dec_lower_seen_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    dec_out_valid_i && dec_out_half_i |-> dec_lower_q);
+`endif
 
 endmodule

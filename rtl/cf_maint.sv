@@ -33,11 +33,11 @@ module cf_maint
     output logic      ecc_inv_ready_o,
     input  maint_op_t ecc_inv_i,
 
-    input logic [Cfg.Mshrs-1:0]                          mshr_busy_i,
-    input logic [Cfg.CompEntries-1:0]                    comp_busy_i,
-    input logic [Cfg.WbufEntries-1:0]                    wbuf_busy_i,
-    input logic [Cfg.WbufEntries-1:0][LineAddrWidth-1:0] wbuf_busy_laddr_i,
-    input logic [Cfg.WbufEntries-1:0][PartWidth-1:0]     wbuf_busy_part_i,
+    input  logic [      Cfg.Mshrs-1:0]                    mshr_busy_i,
+    input  logic [Cfg.CompEntries-1:0]                    comp_busy_i,
+    input  logic [Cfg.WbufEntries-1:0]                    wbuf_busy_i,
+    input  logic [Cfg.WbufEntries-1:0][LineAddrWidth-1:0] wbuf_busy_laddr_i,
+    input  logic [Cfg.WbufEntries-1:0][    PartWidth-1:0] wbuf_busy_part_i,
     output logic                                          wbuf_drain_o,
 
     output region_mask_t region_alloc_o,
@@ -52,21 +52,429 @@ module cf_maint
     output region_mask_t regions_off_o
 );
 
-  assign req_valid_o = 1'b0;
-  assign req_o = '0;
-  assign op_valid_o = 1'b0;
-  assign op_o = '0;
-  assign scrub_valid_o = 1'b0;
-  assign scrub_o = '0;
-  assign ecc_inv_ready_o = 1'b0;
-  assign wbuf_drain_o = 1'b0;
-  assign region_alloc_o = '1;
-  assign region_off_o = '0;
-  assign pd_req_o = '0;
-  assign maint_busy_o = 1'b0;
-  assign maint_done_o = 1'b0;
-  assign power_busy_o = 1'b0;
-  assign power_done_o = 1'b0;
-  assign regions_off_o = '0;
+  `include "cf_typedef.svh"
+  `CF_TYPEDEF_INDEX(Cfg)
+
+  localparam int unsigned SetWidth = set_width(Cfg);
+  localparam int unsigned WalkWidth = SetWidth + WayWidth;
+  localparam int unsigned LowWidth = Cfg.SliceLsb - LineOffsetWidth;  // line bits below the select
+  localparam int unsigned HighWidth = LineAddrWidth - LowWidth;  // bits above the select
+  localparam int unsigned PendingWidth = 16;
+
+  typedef enum logic [2:0] {
+    WalkIdle,
+    WalkMshrDrain,  // MSHRs present at the start install
+    WalkCompDrain,  // then the compressor entries present then
+    WalkIssue,
+    WalkPasses,     // wait for the last pass to leave T3
+    WalkWbuf        // wait for the write-backs in scope
+  } walk_state_e;
+
+  typedef enum logic [2:0] {
+    PowerIdle,
+    PowerEvict,    // eviction walk under way
+    PowerRequest,  // switch off requested
+    PowerWake      // switch on requested
+  } power_state_e;
+
+  typedef enum logic [1:0] {
+    JobMaint,
+    JobEvict
+  } job_e;
+
+  // SYSTEM ADDRESS TO LINE ADDRESS
+  // First line of this slice at or above an address, and last at or below.
+  logic [HighWidth-1:0] start_high;
+  logic [HighWidth-1:0] end_high;
+  logic [LowWidth-1:0] start_low;
+  logic [LowWidth-1:0] end_low;
+  logic [SliceIdWidth-1:0] start_slice;
+  logic [SliceIdWidth-1:0] end_slice;
+  logic [HighWidth:0] first_high;
+  logic [HighWidth:0] last_high;
+  logic [LowWidth-1:0] first_low;
+  logic [LowWidth-1:0] last_low;
+  logic [HighWidth+LowWidth:0] first_line;
+  logic [HighWidth+LowWidth:0] last_line;
+  logic range_empty;
+
+  if (Cfg.SliceWidth > 0) begin : g_sliced
+    assign start_slice = ctrl_i.maint_start[Cfg.SliceLsb+:Cfg.SliceWidth];
+    assign end_slice = ctrl_i.maint_end[Cfg.SliceLsb+:Cfg.SliceWidth];
+    assign start_high = ctrl_i.maint_start[Cfg.AddrWidth-1:Cfg.SliceLsb+Cfg.SliceWidth];
+    assign end_high = ctrl_i.maint_end[Cfg.AddrWidth-1:Cfg.SliceLsb+Cfg.SliceWidth];
+  end else begin : g_single
+    assign start_slice = '0;
+    assign end_slice = '0;
+    assign start_high = ctrl_i.maint_start[Cfg.AddrWidth-1:Cfg.SliceLsb];
+    assign end_high = ctrl_i.maint_end[Cfg.AddrWidth-1:Cfg.SliceLsb];
+  end
+
+  assign start_low = ctrl_i.maint_start[Cfg.SliceLsb-1:LineOffsetWidth];
+  assign end_low   = ctrl_i.maint_end[Cfg.SliceLsb-1:LineOffsetWidth];
+
+  always_comb begin
+    first_high = {1'b0, start_high};
+    first_low  = start_low;
+    if (start_slice > slice_id_i) begin
+      first_high = first_high + 1'b1;
+      first_low  = '0;
+    end else if (start_slice < slice_id_i) begin
+      first_low = '0;
+    end
+
+    last_high = {1'b0, end_high};
+    last_low  = end_low;
+    if (end_slice < slice_id_i) begin
+      last_high = last_high - 1'b1;
+      last_low  = '1;
+    end else if (end_slice > slice_id_i) begin
+      last_low = '1;
+    end
+  end
+
+  assign first_line = {first_high, first_low};
+  assign last_line = ctrl_i.maint_scope == ScopeAddress ? first_line : {last_high, last_low};
+  assign range_empty = last_line[HighWidth+LowWidth] || first_line > last_line ||
+      (ctrl_i.maint_scope == ScopeAddress && start_slice != slice_id_i);
+
+  // MAINTENANCE AND EVICTION WALKER
+  walk_state_e walk_state_q;
+  job_e job_q;
+  maint_op_e op_q;
+  maint_scope_e scope_q;
+  part_t part_q;
+  region_mask_t evict_regions_q;
+  laddr_t line_q;
+  laddr_t first_q;
+  laddr_t last_q;
+  logic empty_q;
+  logic [WalkWidth-1:0] walk_q;
+  logic [Cfg.Mshrs-1:0] mshr_wait_q;
+  logic [Cfg.CompEntries-1:0] comp_wait_q;
+  logic [Cfg.WbufEntries-1:0] wbuf_wait_q;
+  logic [PendingWidth-1:0] pending_q;
+  logic maint_start;
+  logic evict_start;
+  logic by_address;
+  logic walk_issue;
+  logic walk_last;
+  logic req_fire;
+  logic op_fire;
+  logic walk_op_fire;
+  logic inv_fire;
+  logic walk_done;
+  logic [Cfg.WbufEntries-1:0] wbuf_scope;
+  tp_kind_e walk_kind;
+
+  // The eviction walk of the power sequencer, started below.
+  logic evict_request;
+  region_mask_t evict_regions;
+
+  assign maint_start = ctrl_i.maint_go && walk_state_q == WalkIdle && init_done_i;
+  assign evict_start = evict_request && walk_state_q == WalkIdle && !maint_start && init_done_i;
+  assign by_address  = scope_q == ScopeAddress || scope_q == ScopeRange;
+
+  always_comb begin
+    case (op_q)
+      MaintClean: walk_kind = TpClean;
+      MaintInvalidate: walk_kind = TpInvalidate;
+      default: walk_kind = TpCleanInvalidate;
+    endcase
+    if (job_q == JobEvict) walk_kind = TpEvictRegions;
+  end
+
+  assign walk_issue = walk_state_q == WalkIssue;
+  assign walk_last = by_address && job_q == JobMaint ? line_q == last_q : &walk_q;
+
+  // by-address operations go through the ingress hold
+  assign req_valid_o = walk_issue && job_q == JobMaint && by_address;
+  assign req_o.op = op_q;
+  assign req_o.laddr = line_q;
+  assign req_fire = req_valid_o && req_ready_i;
+
+  // Walk passes share the channel with the invalidations asked for by the data path.
+  // An offer that is not taken stays selected until it is, to keep the payload stable.
+  logic walk_op_valid;
+  logic pick_inv;
+  logic lock_q;
+  logic lock_inv_q;
+
+  assign walk_op_valid = walk_issue && !(job_q == JobMaint && by_address);
+  assign pick_inv = lock_q ? lock_inv_q : ecc_inv_valid_i;
+
+  always_comb begin
+    op_o = '0;
+    op_o.kind = walk_kind;
+    op_o.set = walk_q[WalkWidth-1:WayWidth];
+    op_o.way = walk_q[WayWidth-1:0];
+    op_o.part_valid = job_q == JobMaint && scope_q == ScopePartition;
+    op_o.part = part_q;
+    op_o.regions = evict_regions_q;
+    if (pick_inv) op_o = ecc_inv_i;
+  end
+
+  assign op_valid_o = pick_inv ? ecc_inv_valid_i : walk_op_valid;
+  assign ecc_inv_ready_o = pick_inv && op_ready_i;
+  assign walk_op_fire = !pick_inv && walk_op_valid && op_ready_i;
+  assign inv_fire = ecc_inv_valid_i && ecc_inv_ready_o;
+  assign op_fire = walk_op_fire || inv_fire;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lock_q <= 1'b0;
+      lock_inv_q <= 1'b0;
+    end else begin
+      lock_q <= op_valid_o && !op_ready_i;
+      lock_inv_q <= pick_inv;
+    end
+  end
+
+  // Passes in flight, counted from issue to their exit from T3.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending_q <= '0;
+    end else begin
+      pending_q <= pending_q + PendingWidth'(req_fire || op_fire) - PendingWidth'(tp_done_i);
+    end
+  end
+
+  // Write-back entries within the operation's scope.
+  always_comb begin
+    for (int unsigned entry = 0; entry < Cfg.WbufEntries; entry++) begin
+      if (job_q == JobEvict || scope_q == ScopeAll) begin
+        wbuf_scope[entry] = 1'b1;
+      end else if (scope_q == ScopePartition) begin
+        wbuf_scope[entry] = wbuf_busy_part_i[entry] == part_q;
+      end else begin
+        wbuf_scope[entry] = !empty_q && wbuf_busy_laddr_i[entry] >= first_q &&
+            wbuf_busy_laddr_i[entry] <= last_q;
+      end
+    end
+  end
+
+  assign walk_done = walk_state_q == WalkWbuf && (wbuf_wait_q & wbuf_busy_i) == '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walk_state_q <= WalkIdle;
+      job_q <= JobMaint;
+      op_q <= MaintClean;
+      scope_q <= ScopeAddress;
+      part_q <= '0;
+      evict_regions_q <= '0;
+      line_q <= '0;
+      first_q <= '0;
+      last_q <= '0;
+      empty_q <= 1'b0;
+      walk_q <= '0;
+      mshr_wait_q <= '0;
+      comp_wait_q <= '0;
+      wbuf_wait_q <= '0;
+    end else begin
+      case (walk_state_q)
+        WalkIdle: begin
+          if (maint_start) begin
+            job_q <= JobMaint;
+            op_q <= ctrl_i.maint_op;
+            scope_q <= ctrl_i.maint_scope;
+            part_q <= ctrl_i.maint_part;
+            line_q <= laddr_t'(first_line);
+            first_q <= laddr_t'(first_line);
+            last_q <= laddr_t'(last_line);
+            empty_q <= range_empty;
+            walk_q <= '0;
+            mshr_wait_q <= mshr_busy_i;
+            if (ctrl_i.maint_scope == ScopeAddress || ctrl_i.maint_scope == ScopeRange) begin
+              walk_state_q <= range_empty ? WalkPasses : WalkIssue;
+            end else begin
+              walk_state_q <= WalkMshrDrain;
+            end
+          end else if (evict_start) begin
+            job_q <= JobEvict;
+            scope_q <= ScopeAll;
+            evict_regions_q <= evict_regions;
+            walk_q <= '0;
+            mshr_wait_q <= mshr_busy_i;
+            walk_state_q <= WalkMshrDrain;
+          end
+        end
+        WalkMshrDrain: begin
+          mshr_wait_q <= mshr_wait_q & mshr_busy_i;
+          if ((mshr_wait_q & mshr_busy_i) == '0) begin
+            comp_wait_q  <= comp_busy_i;
+            walk_state_q <= WalkCompDrain;
+          end
+        end
+        WalkCompDrain: begin
+          comp_wait_q <= comp_wait_q & comp_busy_i;
+          if ((comp_wait_q & comp_busy_i) == '0) begin
+            walk_state_q <= WalkIssue;
+          end
+        end
+        WalkIssue: begin
+          if (req_fire) begin
+            line_q <= line_q + 1'b1;
+            if (walk_last) walk_state_q <= WalkPasses;
+          end
+          if (walk_op_fire) begin
+            walk_q <= walk_q + 1'b1;
+            if (walk_last) walk_state_q <= WalkPasses;
+          end
+        end
+        WalkPasses: begin
+          if (pending_q == '0) begin
+            wbuf_wait_q  <= wbuf_busy_i & wbuf_scope;
+            walk_state_q <= WalkWbuf;
+          end
+        end
+        WalkWbuf: begin
+          wbuf_wait_q <= wbuf_wait_q & wbuf_busy_i;
+          if (walk_done) walk_state_q <= WalkIdle;
+        end
+        default: walk_state_q <= WalkIdle;
+      endcase
+    end
+  end
+
+  assign wbuf_drain_o = walk_state_q == WalkWbuf ||
+      (walk_state_q != WalkIdle && (scope_q == ScopeAll || job_q == JobEvict));
+  assign maint_busy_o = walk_state_q != WalkIdle && job_q == JobMaint;
+  assign maint_done_o = walk_done && job_q == JobMaint;
+
+  // REGION POWER SEQUENCER
+  power_state_e power_state_q;
+  region_mask_t off_q;  // powered down and acknowledged
+  region_mask_t alloc_q;
+  region_mask_t pd_req_q;
+  region_mask_t target;
+  region_mask_t going_down;
+  region_mask_t going_up;
+
+  // Region 0 always stays on.
+  assign target = ctrl_i.power_down & ~region_mask_t'(1);
+  assign going_down = target & ~off_q;
+  assign going_up = ~target & off_q;
+  assign evict_request = power_state_q == PowerEvict;
+  assign evict_regions = ~alloc_q & ~off_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      power_state_q <= PowerIdle;
+      off_q <= '0;
+      alloc_q <= '1;
+      pd_req_q <= '0;
+      power_done_o <= 1'b0;
+    end else begin
+      power_done_o <= 1'b0;
+      case (power_state_q)
+        PowerIdle: begin
+          if (init_done_i && going_down != '0) begin
+            alloc_q <= alloc_q & ~going_down;
+            power_state_q <= PowerEvict;
+          end else if (init_done_i && going_up != '0) begin
+            pd_req_q <= pd_req_q & ~going_up;
+            power_state_q <= PowerWake;
+          end
+        end
+        PowerEvict: begin
+          if (walk_done && job_q == JobEvict) begin
+            pd_req_q <= ~alloc_q;
+            power_state_q <= PowerRequest;
+          end
+        end
+        PowerRequest: begin
+          if ((pd_ack_i & pd_req_q) == pd_req_q) begin
+            off_q <= pd_req_q;
+            power_done_o <= 1'b1;
+            power_state_q <= PowerIdle;
+          end
+        end
+        PowerWake: begin
+          if ((pd_ack_i & ~pd_req_q) == '0) begin
+            off_q <= pd_req_q;
+            alloc_q <= ~pd_req_q;
+            power_done_o <= 1'b1;
+            power_state_q <= PowerIdle;
+          end
+        end
+        default: power_state_q <= PowerIdle;
+      endcase
+    end
+  end
+
+  assign region_alloc_o = alloc_q;
+  assign region_off_o = off_q;
+  assign pd_req_o = pd_req_q;
+  assign power_busy_o = power_state_q != PowerIdle;
+  assign regions_off_o = off_q;
+
+  // SCRUBBER
+  logic [ScrubIntervalWidth-1:0] scrub_timer_q;
+  logic scrub_pending_q;
+  logic [SetWidth+SlotWidth-1:0] scrub_row_q;
+  logic scrub_fire;
+
+  assign scrub_fire = scrub_valid_o && scrub_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scrub_timer_q <= '0;
+      scrub_pending_q <= 1'b0;
+      scrub_row_q <= '0;
+    end else begin
+      if (scrub_fire) begin
+        scrub_pending_q <= 1'b0;
+        scrub_row_q <= scrub_row_q + 1'b1;
+      end
+      if (!ctrl_i.scrub_enable || ctrl_i.scrub_interval == '0 || !init_done_i) begin
+        scrub_timer_q <= '0;
+      end else if (scrub_timer_q >= ctrl_i.scrub_interval - 1'b1) begin
+        scrub_timer_q   <= '0;
+        scrub_pending_q <= 1'b1;
+      end else begin
+        scrub_timer_q <= scrub_timer_q + 1'b1;
+      end
+    end
+  end
+
+  assign scrub_valid_o = scrub_pending_q;
+  assign scrub_o.set   = scrub_row_q[SetWidth+SlotWidth-1:SlotWidth];
+  assign scrub_o.slot  = scrub_row_q[SlotWidth-1:0];
+
+  // Register fields used by other units.
+  logic unused_ctrl;
+  assign unused_ctrl = ^{ctrl_i.wbuf_high, ctrl_i.wbuf_low, ctrl_i.wbuf_age, ctrl_i.quota};
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  req_stable_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    req_valid_o && !req_ready_i |=> req_valid_o && $stable(
+      req_o
+  ));
+
+  op_stable_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    op_valid_o && !op_ready_i |=> op_valid_o && $stable(
+      op_o
+  ));
+
+  scrub_stable_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    scrub_valid_o && !scrub_ready_i |=> scrub_valid_o && $stable(
+      scrub_o
+  ));
+
+  pending_range_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    tp_done_i |-> pending_q != '0 || req_fire || op_fire);
+
+  region_zero_on_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_q[0] && !off_q[0] && !pd_req_q[0]);
+
+  off_not_allocatable_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (off_q & alloc_q) == '0);
+`endif
 
 endmodule

@@ -4,14 +4,19 @@
 
 // Declares every inter-unit struct for configuration CFG inside a module or
 // testbench. Units receive these as type parameters.
-`define CF_TYPEDEF_ALL(CFG) \
+// Index and address types only, for units that also take the structs as type
+// parameters and so cannot redeclare them.
+`define CF_TYPEDEF_INDEX(CFG) \
   typedef logic [cf_pkg::line_addr_width(CFG)-1:0] laddr_t; \
   typedef logic [cf_pkg::set_width(CFG)-1:0] set_t; \
   typedef logic [cf_pkg::index_width(CFG.ReturnSlots)-1:0] rslot_t; \
   typedef logic [cf_pkg::index_width(CFG.WriteSlots)-1:0] wslot_t; \
   typedef logic [cf_pkg::index_width(CFG.Mshrs)-1:0] mshr_idx_t; \
   typedef logic [cf_pkg::index_width(CFG.WbufEntries)-1:0] wbuf_idx_t; \
-  typedef logic [cf_pkg::index_width(CFG.CompEntries)-1:0] comp_idx_t; \
+  typedef logic [cf_pkg::index_width(CFG.CompEntries)-1:0] comp_idx_t;
+
+`define CF_TYPEDEF_ALL(CFG) \
+  `CF_TYPEDEF_INDEX(CFG) \
   \
   typedef struct packed { \
     cf_pkg::tp_kind_e kind; \
