@@ -18,47 +18,47 @@ module cf_ingress
     input logic rst_ni,
     input logic init_done_i,
 
-    input  logic [UpIdWidth-1:0] s_axi_awid_i,
-    input  logic [AddrWidth-1:0] s_axi_awaddr_i,
-    input  logic [7:0] s_axi_awlen_i,
-    input  logic [2:0] s_axi_awsize_i,
-    input  logic [1:0] s_axi_awburst_i,
-    input  logic s_axi_awlock_i,
-    input  logic [AxiUserWidth-1:0] s_axi_awuser_i,
-    input  logic s_axi_awvalid_i,
+    input logic [UpIdWidth-1:0] s_axi_awid_i,
+    input logic [AddrWidth-1:0] s_axi_awaddr_i,
+    input logic [7:0] s_axi_awlen_i,
+    input logic [2:0] s_axi_awsize_i,
+    input logic [1:0] s_axi_awburst_i,
+    input logic s_axi_awlock_i,
+    input logic [AxiUserWidth-1:0] s_axi_awuser_i,
+    input logic s_axi_awvalid_i,
     output logic s_axi_awready_o,
-    input  logic [BeatBits-1:0] s_axi_wdata_i,
-    input  logic [BeatBytes-1:0] s_axi_wstrb_i,
-    input  logic s_axi_wlast_i,
-    input  logic s_axi_wvalid_i,
+    input logic [BeatBits-1:0] s_axi_wdata_i,
+    input logic [BeatBytes-1:0] s_axi_wstrb_i,
+    input logic s_axi_wlast_i,
+    input logic s_axi_wvalid_i,
     output logic s_axi_wready_o,
     output logic [UpIdWidth-1:0] s_axi_bid_o,
     output logic [1:0] s_axi_bresp_o,
     output logic s_axi_bvalid_o,
-    input  logic s_axi_bready_i,
-    input  logic [UpIdWidth-1:0] s_axi_arid_i,
-    input  logic [AddrWidth-1:0] s_axi_araddr_i,
-    input  logic [7:0] s_axi_arlen_i,
-    input  logic [2:0] s_axi_arsize_i,
-    input  logic [1:0] s_axi_arburst_i,
-    input  logic s_axi_arlock_i,
-    input  logic [AxiUserWidth-1:0] s_axi_aruser_i,
-    input  logic s_axi_arvalid_i,
+    input logic s_axi_bready_i,
+    input logic [UpIdWidth-1:0] s_axi_arid_i,
+    input logic [AddrWidth-1:0] s_axi_araddr_i,
+    input logic [7:0] s_axi_arlen_i,
+    input logic [2:0] s_axi_arsize_i,
+    input logic [1:0] s_axi_arburst_i,
+    input logic s_axi_arlock_i,
+    input logic [AxiUserWidth-1:0] s_axi_aruser_i,
+    input logic s_axi_arvalid_i,
     output logic s_axi_arready_o,
     output logic [UpIdWidth-1:0] s_axi_rid_o,
     output logic [BeatBits-1:0] s_axi_rdata_o,
     output logic [1:0] s_axi_rresp_o,
     output logic s_axi_rlast_o,
     output logic s_axi_rvalid_o,
-    input  logic s_axi_rready_i,
+    input logic s_axi_rready_i,
 
     output logic    tp_req_valid_o,
     input  logic    tp_req_ready_i,
     output tp_req_t tp_req_o,
 
-    input logic [TpStages-1:0]                        tp_busy_valid_i,
-    input logic [TpStages-1:0][LineAddrWidth-1:0]     tp_busy_laddr_i,
-    input logic [Cfg.CompEntries-1:0]                 comp_busy_valid_i,
+    input logic [       TpStages-1:0]                    tp_busy_valid_i,
+    input logic [       TpStages-1:0][LineAddrWidth-1:0] tp_busy_laddr_i,
+    input logic [Cfg.CompEntries-1:0]                    comp_busy_valid_i,
     input logic [Cfg.CompEntries-1:0][LineAddrWidth-1:0] comp_busy_laddr_i,
 
     output logic [LineAddrWidth-1:0] mshr_lookup_laddr_o,
@@ -73,7 +73,7 @@ module cf_ingress
     input logic                  wr_ack_valid_i,
     input logic [WslotWidth-1:0] wr_ack_wslot_i,
     input logic                  tp_credit_return_i,
-    input logic [1:0]            mshr_credit_return_i,
+    input logic [           1:0] mshr_credit_return_i,
 
     input logic ret_valid_i,
     input ret_t ret_i,
@@ -82,11 +82,11 @@ module cf_ingress
     output logic      fill_ret_ready_o,
     input  fill_ret_t fill_ret_i,
 
-    input  logic                  wdb_rd_valid_i,
-    output logic                  wdb_rd_ready_o,
-    input  logic [WslotWidth-1:0] wdb_rd_wslot_i,
-    output logic                  wdb_rd_data_valid_o,
-    output wdata_t                wdb_rd_data_o,
+    input  logic                    wdb_rd_valid_i,
+    output logic                    wdb_rd_ready_o,
+    input  logic   [WslotWidth-1:0] wdb_rd_wslot_i,
+    output logic                    wdb_rd_data_valid_o,
+    output wdata_t                  wdb_rd_data_o,
 
     input logic                  wslot_release_valid_i,
     input logic [WslotWidth-1:0] wslot_release_i,
@@ -98,27 +98,319 @@ module cf_ingress
     output cf_events_t events_o
 );
 
-  assign s_axi_awready_o = 1'b0;
-  assign s_axi_wready_o = 1'b0;
-  assign s_axi_bid_o = '0;
-  assign s_axi_bresp_o = '0;
-  assign s_axi_bvalid_o = 1'b0;
-  assign s_axi_arready_o = 1'b0;
-  assign s_axi_rid_o = '0;
-  assign s_axi_rdata_o = '0;
-  assign s_axi_rresp_o = '0;
-  assign s_axi_rlast_o = 1'b0;
-  assign s_axi_rvalid_o = 1'b0;
-  assign tp_req_valid_o = 1'b0;
-  assign tp_req_o = '0;
-  assign mshr_lookup_laddr_o = '0;
-  assign comp_valid_o = 1'b0;
-  assign comp_o = '0;
-  assign fill_ret_ready_o = 1'b0;
-  assign wdb_rd_ready_o = 1'b0;
-  assign wdb_rd_data_valid_o = 1'b0;
-  assign wdb_rd_data_o = '0;
-  assign maint_req_ready_o = 1'b0;
-  assign events_o = '0;
+  localparam int unsigned QueueDepth = 16;
+  localparam int unsigned EntryWidth = index_width(QueueDepth);
+  localparam int unsigned RslotWidth = index_width(Cfg.ReturnSlots);
+  localparam int unsigned IllegalCountWidth = 8;
+
+  typedef logic [LineAddrWidth-1:0] laddr_t;
+
+  // Squeezes the slice-select bits out of a system address.
+  function automatic laddr_t line_address(logic [AddrWidth-1:0] address);
+    logic [AddrWidth-1:0] upper;
+    logic [AddrWidth-1:0] lower;
+    upper = address >> (Cfg.SliceLsb + Cfg.SliceWidth);
+    lower = address & ((AddrWidth'(1) << Cfg.SliceLsb) - 1'b1);
+    return LineAddrWidth'(((upper << Cfg.SliceLsb) | lower) >> LineOffsetWidth);
+  endfunction
+
+  // One or two full beats inside one line.
+  function automatic logic legal_request(logic [7:0] len, logic [2:0] size, logic [1:0] burst,
+                                         logic upper);
+    logic two_beats;
+    two_beats = len == 8'd1;
+    return size == SizeBeat && len <= 8'd1 && burst != 2'b11
+        && (!two_beats || (burst == BurstIncr && !upper) || burst == BurstWrap);
+  endfunction
+
+  logic                           accepting_q;  // out of reset and initialized
+  logic                           running_q;  // out of reset
+  logic                           fill_valid;
+  logic                           fill_ready;
+  logic                           wdb_read_valid;
+  logic                           aw_fire;
+  logic                           aw_legal;
+  logic                           ar_fire;
+  logic                           ar_legal;
+  logic                           maint_fire;
+
+  logic   [       QueueDepth-1:0] queue_free;
+  logic                           queue_one_free;
+  logic                           queue_two_free;
+  logic   [       EntryWidth-1:0] write_entry;
+  logic   [       EntryWidth-1:0] read_entry;
+  logic   [  Cfg.ReturnSlots-1:0] rslot_free;
+  logic   [       RslotWidth-1:0] rslot;
+  logic   [   Cfg.WriteSlots-1:0] wslot_free;
+  logic   [       WslotWidth-1:0] wslot;
+
+  logic                           done_valid;
+  logic   [       EntryWidth-1:0] done_entry;
+  logic                           done_full;
+  logic                           own_read_valid;
+  logic                           own_read_ready;
+  logic   [       WslotWidth-1:0] own_read_slot;
+  logic                           own_data_valid;
+  wdata_t                         read_data;
+  logic                           comp_release_valid;
+  logic   [       WslotWidth-1:0] comp_release_slot;
+
+  logic   [IllegalCountWidth-1:0] illegal_backlog_q;
+  logic   [  IllegalCountWidth:0] illegal_total;
+
+  // FREE SLOTS AND ENTRIES
+  // Writes take the lowest free entry and reads or maintenance the highest, so both fit
+  // in one cycle when two entries are free.
+  assign queue_one_free = |queue_free;
+  assign queue_two_free = (queue_free & (queue_free - 1'b1)) != '0;
+
+  always_comb begin
+    write_entry = '0;
+    for (int entry = QueueDepth - 1; entry >= 0; entry--) begin
+      if (queue_free[entry]) begin
+        write_entry = EntryWidth'(entry);
+      end
+    end
+    read_entry = '0;
+    for (int entry = 0; entry < QueueDepth; entry++) begin
+      if (queue_free[entry]) begin
+        read_entry = EntryWidth'(entry);
+      end
+    end
+    rslot = '0;
+    for (int slot = Cfg.ReturnSlots - 1; slot >= 0; slot--) begin
+      if (rslot_free[slot]) begin
+        rslot = RslotWidth'(slot);
+      end
+    end
+    wslot = '0;
+    for (int slot = Cfg.WriteSlots - 1; slot >= 0; slot--) begin
+      if (wslot_free[slot]) begin
+        wslot = WslotWidth'(slot);
+      end
+    end
+  end
+
+  // READY AFTER RESET
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      running_q   <= 1'b0;
+      accepting_q <= 1'b0;
+    end else begin
+      running_q   <= 1'b1;
+      accepting_q <= init_done_i;
+    end
+  end
+
+  assign fill_valid = fill_ret_valid_i && running_q;
+  assign fill_ret_ready_o = fill_ready && running_q;
+  assign wdb_read_valid = wdb_rd_valid_i && running_q;
+
+  // ADDRESS CHANNELS
+  // Maintenance requests take the read side of the queue, so AR waits while one is offered.
+  assign s_axi_awready_o = accepting_q && |wslot_free && queue_one_free;
+  assign s_axi_arready_o = accepting_q && |rslot_free && queue_two_free && !maint_req_valid_i;
+  assign maint_req_ready_o = accepting_q && queue_two_free;
+
+  assign aw_fire = s_axi_awvalid_i && s_axi_awready_o;
+  assign ar_fire = s_axi_arvalid_i && s_axi_arready_o;
+  assign maint_fire = maint_req_valid_i && maint_req_ready_o;
+  assign aw_legal = legal_request(
+      s_axi_awlen_i, s_axi_awsize_i, s_axi_awburst_i, s_axi_awaddr_i[5]
+  );
+  assign ar_legal = legal_request(
+      s_axi_arlen_i, s_axi_arsize_i, s_axi_arburst_i, s_axi_araddr_i[5]
+  );
+
+  // REQUEST QUEUE AND DISPATCH
+  cf_ingress_queue #(
+      .Cfg      (Cfg),
+      .tp_req_t (tp_req_t),
+      .comp_in_t(comp_in_t),
+      .Depth    (QueueDepth)
+  ) u_queue (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .write_insert_valid_i (aw_fire && aw_legal),
+      .write_insert_entry_i (write_entry),
+      .write_insert_laddr_i (line_address(s_axi_awaddr_i)),
+      .write_insert_part_i  (s_axi_awuser_i),
+      .write_insert_slot_i  (wslot),
+      .read_insert_valid_i  ((ar_fire && ar_legal) || maint_fire),
+      .read_insert_entry_i  (read_entry),
+      .read_insert_maint_i  (maint_fire),
+      .read_insert_op_i     (maint_req_i.op),
+      .read_insert_laddr_i  (maint_fire ? maint_req_i.laddr : line_address(s_axi_araddr_i)),
+      .read_insert_part_i   (maint_fire ? '0 : s_axi_aruser_i),
+      .read_insert_slot_i   (rslot),
+      .free_o               (queue_free),
+      .done_valid_i         (done_valid),
+      .done_entry_i         (done_entry),
+      .done_full_i          (done_full),
+      .tp_busy_valid_i      (tp_busy_valid_i),
+      .tp_busy_laddr_i      (tp_busy_laddr_i),
+      .comp_busy_valid_i    (comp_busy_valid_i),
+      .comp_busy_laddr_i    (comp_busy_laddr_i),
+      .mshr_lookup_laddr_o  (mshr_lookup_laddr_o),
+      .mshr_lookup_hit_i    (mshr_lookup_hit_i),
+      .mshr_lookup_closing_i(mshr_lookup_closing_i),
+      .mshr_lookup_full_i   (mshr_lookup_full_i),
+      .tp_req_valid_o       (tp_req_valid_o),
+      .tp_req_ready_i       (tp_req_ready_i),
+      .tp_req_o             (tp_req_o),
+      .tp_credit_return_i   (tp_credit_return_i),
+      .mshr_credit_return_i (mshr_credit_return_i),
+      .own_read_valid_o     (own_read_valid),
+      .own_read_ready_i     (own_read_ready),
+      .own_read_slot_o      (own_read_slot),
+      .own_data_valid_i     (own_data_valid),
+      .own_data_line_i      (read_data.line),
+      .comp_valid_o         (comp_valid_o),
+      .comp_ready_i         (comp_ready_i),
+      .comp_o               (comp_o),
+      .comp_release_valid_o (comp_release_valid),
+      .comp_release_slot_o  (comp_release_slot)
+  );
+
+  // WRITE DATA AND B
+  cf_ingress_wbuf #(
+      .Cfg       (Cfg),
+      .wdata_t   (wdata_t),
+      .QueueDepth(QueueDepth)
+  ) u_wbuf (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .alloc_valid_i       (aw_fire),
+      .alloc_slot_i        (wslot),
+      .alloc_id_i          (s_axi_awid_i),
+      .alloc_len_i         (s_axi_awlen_i),
+      .alloc_upper_i       (s_axi_awaddr_i[5]),
+      .alloc_illegal_i     (!aw_legal),
+      .alloc_entry_i       (write_entry),
+      .free_o              (wslot_free),
+      .wdata_i             (s_axi_wdata_i),
+      .wstrb_i             (s_axi_wstrb_i),
+      .wlast_i             (s_axi_wlast_i),
+      .wvalid_i            (s_axi_wvalid_i),
+      .wready_o            (s_axi_wready_o),
+      .done_valid_o        (done_valid),
+      .done_entry_o        (done_entry),
+      .done_full_o         (done_full),
+      .wr_ack_valid_i      (wr_ack_valid_i),
+      .wr_ack_slot_i       (wr_ack_wslot_i),
+      .release_valid_i     (wslot_release_valid_i),
+      .release_slot_i      (wslot_release_i),
+      .comp_release_valid_i(comp_release_valid),
+      .comp_release_slot_i (comp_release_slot),
+      .mshr_read_valid_i   (wdb_read_valid),
+      .mshr_read_slot_i    (wdb_rd_wslot_i),
+      .mshr_data_valid_o   (wdb_rd_data_valid_o),
+      .own_read_valid_i    (own_read_valid),
+      .own_read_ready_o    (own_read_ready),
+      .own_read_slot_i     (own_read_slot),
+      .own_data_valid_o    (own_data_valid),
+      .read_data_o         (read_data),
+      .bid_o               (s_axi_bid_o),
+      .bresp_o             (s_axi_bresp_o),
+      .bvalid_o            (s_axi_bvalid_o),
+      .bready_i            (s_axi_bready_i)
+  );
+
+  assign wdb_rd_ready_o = running_q;
+  assign wdb_rd_data_o  = read_data;
+
+  // READ RETURN AND R
+  cf_ingress_rbuf #(
+      .Cfg       (Cfg),
+      .ret_t     (ret_t),
+      .fill_ret_t(fill_ret_t)
+  ) u_rbuf (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .alloc_valid_i   (ar_fire),
+      .alloc_slot_i    (rslot),
+      .alloc_id_i      (s_axi_arid_i),
+      .alloc_len_i     (s_axi_arlen_i),
+      .alloc_upper_i   (s_axi_araddr_i[5]),
+      .alloc_illegal_i (!ar_legal),
+      .free_o          (rslot_free),
+      .ret_valid_i     (ret_valid_i),
+      .ret_i           (ret_i),
+      .fill_ret_valid_i(fill_valid),
+      .fill_ret_ready_o(fill_ready),
+      .fill_ret_i      (fill_ret_i),
+      .rid_o           (s_axi_rid_o),
+      .rdata_o         (s_axi_rdata_o),
+      .rresp_o         (s_axi_rresp_o),
+      .rlast_o         (s_axi_rlast_o),
+      .rvalid_o        (s_axi_rvalid_o),
+      .rready_i        (s_axi_rready_i)
+  );
+
+  // ILLEGAL REQUEST EVENTS
+  // An illegal AW and AR can arrive together, so the second pulse is sent a cycle later.
+  assign illegal_total = {1'b0, illegal_backlog_q} + (IllegalCountWidth + 1)'(aw_fire && !aw_legal)
+      + (IllegalCountWidth + 1)'(ar_fire && !ar_legal);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      illegal_backlog_q <= '0;
+    end else if (illegal_total != '0) begin
+      illegal_backlog_q <= IllegalCountWidth'(illegal_total - 1'b1);
+    end
+  end
+
+  always_comb begin
+    events_o = '0;
+    events_o.illegal_request = illegal_total != '0;
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  aw_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    s_axi_awvalid_i && !s_axi_awready_o |=> s_axi_awvalid_i && $stable(
+      {s_axi_awid_i, s_axi_awaddr_i, s_axi_awlen_i, s_axi_awsize_i, s_axi_awburst_i,
+       s_axi_awlock_i, s_axi_awuser_i}
+  ));
+
+  w_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    s_axi_wvalid_i && !s_axi_wready_o |=> s_axi_wvalid_i && $stable(
+      {s_axi_wdata_i, s_axi_wstrb_i, s_axi_wlast_i}
+  ));
+
+  ar_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    s_axi_arvalid_i && !s_axi_arready_o |=> s_axi_arvalid_i && $stable(
+      {s_axi_arid_i, s_axi_araddr_i, s_axi_arlen_i, s_axi_arsize_i, s_axi_arburst_i,
+       s_axi_arlock_i, s_axi_aruser_i}
+  ));
+
+  maint_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    maint_req_valid_i && !maint_req_ready_o |=> maint_req_valid_i && $stable(
+      maint_req_i
+  ));
+
+  fill_ret_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    fill_ret_valid_i && !fill_ret_ready_o |=> fill_ret_valid_i && $stable(
+      fill_ret_i
+  ));
+
+  wdb_read_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    wdb_rd_valid_i && !wdb_rd_ready_o |=> wdb_rd_valid_i && $stable(
+      wdb_rd_wslot_i
+  ));
+
+  nothing_accepted_before_init :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !accepting_q |-> !s_axi_awready_o && !s_axi_arready_o && !maint_req_ready_o);
+
+  illegal_backlog_bounded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) illegal_backlog_q != '1);
+`endif
 
 endmodule
