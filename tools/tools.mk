@@ -1,12 +1,12 @@
-# Tool commands and options, included by the top Makefile. Variables $(1) to $(4) of the
-# simulator macros are the file list, top module, seed and run folder.
+# Tool commands and options, included by the top Makefile. Variables $(1) to $(5) of the
+# simulator macros are the file list, top module, seed, run folder and test name.
 
 # SIMULATOR
 # Poppy compiles and runs in one step. The build step only checks that the test compiles,
 # so that a compile error is told apart from a failing run.
 SIM_FLAGS       ?= --timescale 1ns/1ps
 SIM_BUILD        = cd $(4) && poppy sim --lint-only $(SIM_FLAGS) -F $(1) --top $(2)
-SIM_RUN          = cd $(4) && poppy sim $(SIM_FLAGS) -F $(1) --top $(2) --seed $(3) +seed=$(3)
+SIM_RUN          = cd $(4) && poppy sim $(SIM_FLAGS) -F $(1) --top $(2) --seed $(3) +seed=$(3) +test=$(5)
 
 # VERILATOR
 VERILATOR       ?= verilator
@@ -16,7 +16,7 @@ VERILATOR_FLAGS ?= --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
                    -j $(VERILATOR_JOBS) -O1
 VERILATOR_BUILD  = $(VERILATOR) $(VERILATOR_FLAGS) -F $(1) --top-module $(2) \
                    -Mdir $(4)/obj --prefix Vtb
-VERILATOR_RUN    = cd $(4) && ./obj/Vtb +verilator+seed+$(3) +verilator+rand+reset+2 +seed=$(3)
+VERILATOR_RUN    = cd $(4) && ./obj/Vtb +verilator+seed+$(3) +verilator+rand+reset+2 +seed=$(3) +test=$(5)
 
 # LINT
 # $(1) file list, $(2) top module (empty for a library list), $(3) more options or files.
