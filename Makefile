@@ -72,7 +72,7 @@ run-build:
 	@$(call $(SIMULATOR)_BUILD,$(abspath $(LIST)),$(TOP),$(SEED),$(abspath $(RUN_DIR)))
 
 run-sim:
-	@$(call $(SIMULATOR)_RUN,$(abspath $(LIST)),$(TOP),$(SEED),$(abspath $(RUN_DIR)))
+	@$(call $(SIMULATOR)_RUN,$(abspath $(LIST)),$(TOP),$(SEED),$(abspath $(RUN_DIR)),$(TEST))
 
 # ELABORATION
 elab:

@@ -3,6 +3,7 @@
 # Builds and runs one test through the make targets run-build and run-sim and prints one
 # word: PASS, FAIL, BUILD (no build), TIMEOUT or CRASH. SIMULATOR is SIM or VERILATOR.
 # TREE names the source tree that the file lists take as CF_ROOT (the project by default).
+# TEST_NAME reaches the testbench as +test=NAME, for benches that hold several tests.
 set -uo pipefail
 
 simulator=$1
@@ -23,7 +24,7 @@ step() {
   timeout --kill-after=10 "$time_limit" \
     env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL "${MAKE:-make}" -s --no-print-directory -C "$root" \
     "$1" CF_ROOT="$tree" SIMULATOR="$simulator" LIST="$list" TOP="$top" SEED="$seed" \
-    RUN_DIR="$run_dir"
+    RUN_DIR="$run_dir" TEST="${TEST_NAME:-}"
 }
 
 if [[ ! -f $list ]]; then

@@ -40,7 +40,7 @@ done < "$test_list"
 run_job() {
   IFS=$'\t' read -r name simulator list top seed reason <<< "$1"
   run_dir=$out_dir/$name.${simulator,,}
-  result=$("$here/run_one.sh" "$simulator" "$list" "$top" "$seed" "$run_dir" "$time_limit")
+  result=$(TEST_NAME=$name "$here/run_one.sh" "$simulator" "$list" "$top" "$seed" "$run_dir" "$time_limit")
   echo "$result" > "$run_dir/result"
 }
 export -f run_job

@@ -64,7 +64,7 @@ run_test() {
     return
   fi
   read -r _ list top seed _ <<< "$line"
-  TREE=$copy "$root/dv/run_one.sh" SIM "$copy/$list" "$top" "$seed" "$run_dir" "$time_limit"
+  TREE=$copy TEST_NAME=$name "$root/dv/run_one.sh" SIM "$copy/$list" "$top" "$seed" "$run_dir" "$time_limit"
 }
 
 run_row() {
