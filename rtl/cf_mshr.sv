@@ -24,13 +24,13 @@ module cf_mshr
     output logic                     ing_lookup_closing_o,
     output logic                     ing_lookup_full_o,
 
-    input  logic [LineAddrWidth-1:0] tp_lookup_laddr_i,
-    output logic                     tp_lookup_hit_o,
-    output logic [MshrWidth-1:0]     tp_lookup_idx_o,
-    output logic                     free_valid_o,
-    output logic [MshrWidth-1:0]     free_idx_o,
-    input  logic                     req_valid_i,
-    input  mshr_req_t                req_i,
+    input  logic      [LineAddrWidth-1:0] tp_lookup_laddr_i,
+    output logic                          tp_lookup_hit_o,
+    output logic      [    MshrWidth-1:0] tp_lookup_idx_o,
+    output logic                          free_valid_o,
+    output logic      [    MshrWidth-1:0] free_idx_o,
+    input  logic                          req_valid_i,
+    input  mshr_req_t                     req_i,
 
     input logic [TpStages-1:0]                    tp_busy_valid_i,
     input logic [TpStages-1:0][LineAddrWidth-1:0] tp_busy_laddr_i,
@@ -63,11 +63,11 @@ module cf_mshr
     input  logic      fill_ret_ready_i,
     output fill_ret_t fill_ret_o,
 
-    output logic                  wdb_rd_valid_o,
-    input  logic                  wdb_rd_ready_i,
-    output logic [WslotWidth-1:0] wdb_rd_wslot_o,
-    input  logic                  wdb_rd_data_valid_i,
-    input  wdata_t                wdb_rd_data_i,
+    output logic                    wdb_rd_valid_o,
+    input  logic                    wdb_rd_ready_i,
+    output logic   [WslotWidth-1:0] wdb_rd_wslot_o,
+    input  logic                    wdb_rd_data_valid_i,
+    input  wdata_t                  wdb_rd_data_i,
 
     output logic                  wslot_release_valid_o,
     output logic [WslotWidth-1:0] wslot_release_o,
@@ -83,33 +83,727 @@ module cf_mshr
     output cf_events_t events_o
 );
 
-  assign ing_lookup_hit_o = 1'b0;
-  assign ing_lookup_closing_o = 1'b0;
-  assign ing_lookup_full_o = 1'b0;
-  assign tp_lookup_hit_o = 1'b0;
-  assign tp_lookup_idx_o = '0;
-  assign free_valid_o = 1'b0;
-  assign free_idx_o = '0;
-  assign credit_return_o = '0;
-  assign rd_req_valid_o = 1'b0;
-  assign rd_req_o = '0;
-  assign rd_beat_ready_o = 1'b0;
-  assign wbuf_lookup_valid_o = 1'b0;
-  assign wbuf_lookup_laddr_o = '0;
-  assign fwd_ready_o = 1'b0;
-  assign comp_valid_o = 1'b0;
-  assign comp_o = '0;
-  assign fill_ret_valid_o = 1'b0;
-  assign fill_ret_o = '0;
-  assign wdb_rd_valid_o = 1'b0;
-  assign wdb_rd_wslot_o = '0;
-  assign wslot_release_valid_o = 1'b0;
-  assign wslot_release_o = '0;
-  assign wb_part_valid_o = 1'b0;
-  assign wb_part_o = '0;
-  assign busy_o = '0;
-  assign err_valid_o = 1'b0;
-  assign err_o = '0;
-  assign events_o = '0;
+  localparam int unsigned Entries = Cfg.Mshrs;
+  localparam int unsigned Targets = Cfg.MshrTargets;
+  localparam int unsigned CountWidth = $clog2(Targets + 1);
+  localparam int unsigned TargetDepth = Entries * Targets;
+  localparam int unsigned TargetAddrWidth = index_width(TargetDepth);
+  localparam int unsigned RslotWidth = index_width(Cfg.ReturnSlots);
+
+  typedef logic [Entries-1:0] entry_mask_t;
+  typedef logic [LineAddrWidth-1:0] laddr_t;
+  typedef logic [MshrWidth-1:0] idx_t;
+  typedef logic [CountWidth-1:0] count_t;
+  typedef logic [TargetAddrWidth-1:0] target_addr_t;
+
+  typedef struct packed {
+    logic write;
+    logic full;  // write covers the whole line
+    logic [RslotWidth-1:0] rslot;
+    logic [WslotWidth-1:0] wslot;
+  } target_t;
+
+  typedef enum logic {
+    WalkIdle,
+    WalkRun
+  } walk_state_e;
+
+  function automatic idx_t encode(entry_mask_t mask);
+    idx_t index;
+    index = '0;
+    for (int unsigned entry = 0; entry < Entries; entry++) begin
+      if (mask[entry]) begin
+        index |= idx_t'(entry);
+      end
+    end
+    return index;
+  endfunction
+
+  function automatic target_addr_t target_addr(idx_t entry, count_t position);
+    return target_addr_t'(entry) * target_addr_t'(Targets) + target_addr_t'(position);
+  endfunction
+
+  // ENTRY STATE
+  entry_mask_t valid_q;
+  laddr_t [Entries-1:0] laddr_q;
+  part_t [Entries-1:0] part_q;
+  mshr_src_e [Entries-1:0] src_q;
+  entry_mask_t dirty_q;  // cached source line was dirty
+  entry_mask_t need_read_q;  // memory read not yet sent
+  entry_mask_t first_beat_q;  // lower half has arrived
+  entry_mask_t complete_q;  // whole line in the line buffer, waiting for its walk
+  entry_mask_t closing_q;
+  entry_mask_t error_q;  // reads of this line answer with an error
+  entry_mask_t poison_q;  // install with uncorrectable check bits
+  count_t [Entries-1:0] count_q;
+  count_t [Entries-1:0] write_end_q;  // position after the last write target, 0 if none
+
+  // TAGPIPE BUSY COMPARE
+  function automatic logic line_in_tagpipe(laddr_t laddr, logic [TpStages-1:0] busy_valid,
+                                           logic [TpStages-1:0][LineAddrWidth-1:0] busy_laddr);
+    logic busy;
+    busy = 1'b0;
+    for (int unsigned stage = 0; stage < TpStages; stage++) begin
+      busy |= busy_valid[stage] && busy_laddr[stage] == laddr;
+    end
+    return busy;
+  endfunction
+
+  // LOOKUPS
+  entry_mask_t ing_match;
+  entry_mask_t tp_match;
+  entry_mask_t list_full;
+  entry_mask_t free_mask;
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < Entries; entry++) begin
+      ing_match[entry] = valid_q[entry] && laddr_q[entry] == ing_lookup_laddr_i;
+      tp_match[entry]  = valid_q[entry] && laddr_q[entry] == tp_lookup_laddr_i;
+      list_full[entry] = count_q[entry] == count_t'(Targets);
+    end
+  end
+
+  assign ing_lookup_hit_o = ing_match != '0;
+  assign ing_lookup_closing_o = (ing_match & closing_q) != '0;
+  assign ing_lookup_full_o = (ing_match & list_full) != '0;
+  assign tp_lookup_hit_o = tp_match != '0;
+  assign tp_lookup_idx_o = encode(tp_match);
+
+  assign free_mask = ~valid_q & (valid_q + 1'b1);
+  assign free_valid_o = valid_q != '1;
+  assign free_idx_o = encode(free_mask);
+
+  // TARGET LIST
+  target_t      new_target;
+  logic         target_we;
+  target_addr_t target_waddr;
+  logic         target_re;
+  target_addr_t target_raddr;
+  target_t      target_rdata;
+
+  assign new_target.write = req_i.write;
+  assign new_target.full = req_i.full;
+  assign new_target.rslot = req_i.rslot;
+  assign new_target.wslot = req_i.wslot;
+
+  assign target_we = req_valid_i;
+  assign target_waddr = target_addr(req_i.idx, req_i.alloc ? '0 : count_q[req_i.idx]);
+
+  cf_ram_1r1w #(
+      .Depth(TargetDepth),
+      .Width($bits(target_t))
+  ) u_targets (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .re_i   (target_re),
+      .raddr_i(target_raddr),
+      .rdata_o(target_rdata),
+      .we_i   (target_we),
+      .waddr_i(target_waddr),
+      .wdata_i(new_target)
+  );
+
+  // MEMORY READS
+  // A request that was not taken keeps its entry locked, so it stays valid and stable. The
+  // write-back buffer cannot gain an entry for a line that is in an MSHR, so a lookup that
+  // missed keeps missing.
+  entry_mask_t read_grant;
+  logic        read_locked_q;
+  idx_t        read_lock_idx_q;
+  logic        read_candidate;
+  idx_t        read_idx;
+  logic        read_sent;
+
+  cf_rr_arbiter #(
+      .N(Entries)
+  ) u_read_arbiter (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .req_i   (need_read_q),
+      .gnt_o   (read_grant),
+      .accept_i(!read_locked_q && read_grant != '0 && (read_sent || wbuf_lookup_hit_i))
+  );
+
+  assign read_candidate = read_locked_q || read_grant != '0;
+  assign read_idx = read_locked_q ? read_lock_idx_q : encode(read_grant);
+  assign wbuf_lookup_valid_o = read_candidate;
+  assign wbuf_lookup_laddr_o = laddr_q[read_idx];
+  assign rd_req_valid_o = read_candidate && !wbuf_lookup_hit_i;
+  assign rd_req_o.mshr = read_idx;
+  assign rd_req_o.laddr = laddr_q[read_idx];
+  assign read_sent = rd_req_valid_o && rd_req_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_locked_q   <= 1'b0;
+      read_lock_idx_q <= '0;
+    end else begin
+      read_locked_q   <= rd_req_valid_o && !rd_req_ready_i;
+      read_lock_idx_q <= read_idx;
+    end
+  end
+
+  // LINE BUFFER
+  // Two half-line RAMs, so each fill beat is written on its own without a byte mask.
+  logic       hold_valid_q;  // old line from the cache, written one cycle late
+  mshr_data_t hold_q;
+  logic       fwd_take;
+  logic       beat_take;
+  logic       beat_upper;
+  logic       beat_fast;
+  logic       lower_we;
+  logic       upper_we;
+  idx_t       buffer_waddr;
+  beat_t      lower_wdata;
+  beat_t      upper_wdata;
+  logic       buffer_re;
+  idx_t       buffer_raddr;
+  beat_t      lower_rdata;
+  beat_t      upper_rdata;
+
+  always_comb begin
+    lower_we = 1'b0;
+    upper_we = 1'b0;
+    buffer_waddr = rd_beat_i.mshr;
+    lower_wdata = rd_beat_i.data;
+    upper_wdata = rd_beat_i.data;
+    if (hold_valid_q) begin
+      lower_we = 1'b1;
+      upper_we = 1'b1;
+      buffer_waddr = hold_q.mshr;
+      lower_wdata = hold_q.line[0+:BeatBits];
+      upper_wdata = hold_q.line[BeatBits+:BeatBits];
+    end else if (fwd_take) begin
+      lower_we = 1'b1;
+      upper_we = 1'b1;
+      buffer_waddr = fwd_i.mshr;
+      lower_wdata = fwd_i.line[0+:BeatBits];
+      upper_wdata = fwd_i.line[BeatBits+:BeatBits];
+    end else if (beat_take && !beat_fast) begin
+      lower_we = !beat_upper;
+      upper_we = beat_upper;
+    end
+  end
+
+  cf_ram_1r1w #(
+      .Depth(Entries),
+      .Width(BeatBits)
+  ) u_lower (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .re_i   (buffer_re),
+      .raddr_i(buffer_raddr),
+      .rdata_o(lower_rdata),
+      .we_i   (lower_we),
+      .waddr_i(buffer_waddr),
+      .wdata_i(lower_wdata)
+  );
+
+  cf_ram_1r1w #(
+      .Depth(Entries),
+      .Width(BeatBits)
+  ) u_upper (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .re_i   (buffer_re),
+      .raddr_i(buffer_raddr),
+      .rdata_o(upper_rdata),
+      .we_i   (upper_we),
+      .waddr_i(buffer_waddr),
+      .wdata_i(upper_wdata)
+  );
+
+  // CACHE AND FORWARDED DATA
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_valid_q <= 1'b0;
+    end else begin
+      hold_valid_q <= cache_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (cache_valid_i) begin
+      hold_q <= cache_i;
+    end
+  end
+
+  assign fwd_ready_o = !hold_valid_q;
+  assign fwd_take = fwd_valid_i && fwd_ready_o;
+
+  // A clean line whose old copy is bad is fetched again from memory.
+  logic hold_refetch;
+
+  assign hold_refetch = hold_valid_q && hold_q.error && !dirty_q[hold_q.mshr];
+
+  // FILL BEATS
+  // The fast path judges the tagpipe a cycle or more after the first beat, once the closing
+  // hold is visible to ingress, so no target can join after the choice.
+  idx_t  beat_idx;
+  logic  low_valid_q;  // lower half of the latest first beat
+  idx_t  low_idx_q;
+  beat_t low_q;
+  logic  fast_ok;
+  logic  walker_free;
+  logic  normal_start;
+  logic  fast_load;
+  logic  beat_error;
+
+  assign beat_idx = rd_beat_i.mshr;
+  assign beat_upper = first_beat_q[beat_idx];
+  assign beat_error = rd_beat_i.error || error_q[beat_idx];
+  assign fast_ok = beat_upper && src_q[beat_idx] == SrcMemory && write_end_q[beat_idx] == '0 &&
+      !beat_error && low_valid_q && low_idx_q == beat_idx &&
+      !line_in_tagpipe(
+      laddr_q[beat_idx], tp_busy_valid_i, tp_busy_laddr_i
+  );
+  assign beat_fast = fast_ok;
+  assign rd_beat_ready_o = fast_ok ? walker_free && !normal_start : !hold_valid_q && !fwd_valid_i;
+  assign beat_take = rd_beat_valid_i && rd_beat_ready_o;
+  assign fast_load = beat_take && fast_ok;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      low_valid_q <= 1'b0;
+      low_idx_q   <= '0;
+    end else if (beat_take && !beat_upper) begin
+      low_valid_q <= 1'b1;
+      low_idx_q   <= beat_idx;
+    end else if (beat_take && low_idx_q == beat_idx) begin
+      low_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (beat_take && !beat_upper) begin
+      low_q <= rd_beat_i.data;
+    end
+  end
+
+  // WALKER
+  walk_state_e                  walk_state_q;
+  idx_t                         walk_idx_q;
+  logic                         walk_first_q;  // line buffer data arrives this cycle
+  count_t                       exec_ptr_q;
+  line_t                        line_q;
+  strb_t                        strb_q;
+  logic                         pending_q;  // write data merges this cycle
+  logic                         pending_full_q;
+  logic        [WslotWidth-1:0] pending_wslot_q;
+  logic                         handed_q;
+  logic                         prefer_normal_q;
+
+  count_t                       walk_count;
+  count_t                       walk_write_end;
+  logic                         walk_error;
+  logic                         walk_poison;
+  logic                         walk_fill_error;
+  logic                         walk_dirty;
+  logic                         run;
+  logic                         targets_left;
+  logic                         target_write;
+  logic                         target_read;
+  logic                         line_settling;
+  logic                         advance;
+  count_t                       exec_ptr_next;
+  logic                         writes_done;
+  logic                         need_handoff;
+  logic                         handoff_valid;
+  logic                         handoff_take;
+  logic                         walk_done;
+
+  assign run = walk_state_q == WalkRun;
+  assign walk_count = count_q[walk_idx_q];
+  assign walk_write_end = write_end_q[walk_idx_q];
+  assign walk_error = error_q[walk_idx_q];
+  assign walk_poison = poison_q[walk_idx_q];
+  assign walk_fill_error = walk_error && !walk_poison;
+  assign walk_dirty = src_q[walk_idx_q] == SrcCache && dirty_q[walk_idx_q];
+
+  assign targets_left = exec_ptr_q != walk_count;
+  assign target_write = run && targets_left && target_rdata.write;
+  assign target_read = run && targets_left && !target_rdata.write;
+  assign line_settling = walk_first_q || pending_q;
+
+  // Writes issue back to back, and a read waits one cycle for the merge before it.
+  assign wdb_rd_valid_o = target_write;
+  assign wdb_rd_wslot_o = target_rdata.wslot;
+  assign fill_ret_valid_o = target_read && !line_settling;
+  assign fill_ret_o.rslot = target_rdata.rslot;
+  assign fill_ret_o.line = line_q;
+  assign fill_ret_o.error = walk_error;
+
+  assign advance = (wdb_rd_valid_o && wdb_rd_ready_i) || (fill_ret_valid_o && fill_ret_ready_i);
+  assign exec_ptr_next = exec_ptr_q + count_t'(advance);
+
+  // The line is final once the last write has merged, so the hand-off runs beside the reads
+  // that follow it.
+  assign writes_done = exec_ptr_q >= walk_write_end;
+  assign need_handoff = !walk_fill_error || walk_write_end != '0;
+  assign handoff_valid = run && !handed_q && need_handoff && writes_done && !line_settling;
+  assign comp_valid_o = handoff_valid && !walk_fill_error;
+  assign wb_part_valid_o = handoff_valid && walk_fill_error;
+  assign handoff_take = (comp_valid_o && comp_ready_i) || (wb_part_valid_o && wb_part_ready_i);
+
+  assign comp_o.laddr = laddr_q[walk_idx_q];
+  assign comp_o.part = part_q[walk_idx_q];
+  assign comp_o.line = line_q;
+  assign comp_o.dirty = walk_write_end != '0 || walk_dirty || walk_poison;
+  assign comp_o.poison = walk_poison;
+  assign comp_o.ack = 1'b0;
+  assign comp_o.wslot = '0;
+
+  assign wb_part_o.laddr = laddr_q[walk_idx_q];
+  assign wb_part_o.part = part_q[walk_idx_q];
+  assign wb_part_o.line = line_q;
+  assign wb_part_o.strb = strb_q;
+
+  assign walk_done = run && exec_ptr_next == walk_count && (handed_q || !need_handoff ||
+      handoff_take);
+  assign walker_free = !run || (walk_done && !prefer_normal_q);
+
+  // Next walk, taken only when no op on its line is left in the tagpipe
+  entry_mask_t walk_grant;
+  idx_t        walk_candidate;
+  logic        candidate_ready;
+  logic        candidate_blocked;
+
+  cf_rr_arbiter #(
+      .N(Entries)
+  ) u_walk_arbiter (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .req_i   (complete_q),
+      .gnt_o   (walk_grant),
+      .accept_i(!run && walk_grant != '0 && (normal_start || candidate_blocked))
+  );
+
+  assign walk_candidate = encode(walk_grant);
+  assign candidate_blocked = line_in_tagpipe(
+      laddr_q[walk_candidate], tp_busy_valid_i, tp_busy_laddr_i
+  );
+  assign candidate_ready = walk_grant != '0 && !candidate_blocked;
+  assign normal_start = !run && candidate_ready &&
+      (prefer_normal_q || !(rd_beat_valid_i && fast_ok));
+
+  assign buffer_re = normal_start;
+  assign buffer_raddr = walk_candidate;
+
+  always_comb begin
+    target_re = 1'b0;
+    target_raddr = target_addr(walk_idx_q, exec_ptr_next);
+    if (normal_start) begin
+      target_re = 1'b1;
+      target_raddr = target_addr(walk_candidate, '0);
+    end else if (fast_load) begin
+      target_re = 1'b1;
+      target_raddr = target_addr(beat_idx, '0);
+    end else if (run && exec_ptr_next != walk_count) begin
+      target_re = 1'b1;
+    end
+  end
+
+  // Merge of one write's strobed bytes
+  strb_t merge_strb;
+  line_t merged_line;
+
+  assign merge_strb = pending_full_q ? '1 : wdb_rd_data_i.strb;
+
+  always_comb begin
+    merged_line = line_q;
+    for (int unsigned byte_index = 0; byte_index < LineBytes; byte_index++) begin
+      if (merge_strb[byte_index]) begin
+        merged_line[byte_index*8+:8] = wdb_rd_data_i.line[byte_index*8+:8];
+      end
+    end
+  end
+
+  assign wslot_release_valid_o = pending_q;
+  assign wslot_release_o = pending_wslot_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walk_state_q    <= WalkIdle;
+      walk_idx_q      <= '0;
+      walk_first_q    <= 1'b0;
+      exec_ptr_q      <= '0;
+      pending_q       <= 1'b0;
+      pending_full_q  <= 1'b0;
+      pending_wslot_q <= '0;
+      handed_q        <= 1'b0;
+      prefer_normal_q <= 1'b0;
+    end else begin
+      pending_q       <= wdb_rd_valid_o && wdb_rd_ready_i;
+      pending_full_q  <= target_rdata.full;
+      pending_wslot_q <= target_rdata.wslot;
+      if (normal_start || fast_load) begin
+        walk_state_q <= WalkRun;
+        walk_idx_q   <= normal_start ? walk_candidate : beat_idx;
+        walk_first_q <= normal_start;
+        exec_ptr_q   <= '0;
+        handed_q     <= 1'b0;
+      end else if (walk_done) begin
+        walk_state_q <= WalkIdle;
+        walk_first_q <= 1'b0;
+      end else if (run) begin
+        walk_first_q <= 1'b0;
+        exec_ptr_q   <= exec_ptr_next;
+        if (handoff_take) begin
+          handed_q <= 1'b1;
+        end
+      end
+      if (normal_start) begin
+        prefer_normal_q <= 1'b0;
+      end else if (fast_load && candidate_ready) begin
+        prefer_normal_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (fast_load) begin
+      line_q <= {rd_beat_i.data, low_q};
+      strb_q <= '0;
+    end else if (walk_first_q) begin
+      line_q <= {upper_rdata, lower_rdata};
+      strb_q <= '0;
+    end else if (pending_q) begin
+      line_q <= merged_line;
+      strb_q <= strb_q | merge_strb;
+    end
+  end
+
+  // ENTRY UPDATES
+  entry_mask_t freed;
+  entry_mask_t allocated;
+
+  always_comb begin
+    freed = '0;
+    allocated = '0;
+    if (walk_done) begin
+      freed[walk_idx_q] = 1'b1;
+    end
+    if (req_valid_i && req_i.alloc) begin
+      allocated[req_i.idx] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q      <= '0;
+      laddr_q      <= '0;
+      part_q       <= '0;
+      src_q        <= '{default: SrcMemory};
+      dirty_q      <= '0;
+      need_read_q  <= '0;
+      first_beat_q <= '0;
+      complete_q   <= '0;
+      closing_q    <= '0;
+      error_q      <= '0;
+      poison_q     <= '0;
+      count_q      <= '0;
+      write_end_q  <= '0;
+    end else begin
+      for (int unsigned entry = 0; entry < Entries; entry++) begin
+        if (allocated[entry]) begin
+          valid_q[entry]      <= 1'b1;
+          laddr_q[entry]      <= req_i.laddr;
+          part_q[entry]       <= req_i.part;
+          src_q[entry]        <= req_i.src;
+          dirty_q[entry]      <= req_i.dirty;
+          need_read_q[entry]  <= req_i.src == SrcMemory;
+          first_beat_q[entry] <= 1'b0;
+          complete_q[entry]   <= 1'b0;
+          closing_q[entry]    <= 1'b0;
+          error_q[entry]      <= 1'b0;
+          poison_q[entry]     <= 1'b0;
+          count_q[entry]      <= count_t'(1);
+          write_end_q[entry]  <= req_i.write ? count_t'(1) : '0;
+        end else begin
+          if (freed[entry]) begin
+            valid_q[entry]   <= 1'b0;
+            closing_q[entry] <= 1'b0;
+          end
+
+          // joins
+          if (req_valid_i && req_i.idx == idx_t'(entry)) begin
+            count_q[entry] <= count_q[entry] + 1'b1;
+            if (req_i.write) begin
+              write_end_q[entry] <= count_q[entry] + 1'b1;
+            end
+          end
+
+          // memory
+          if (read_sent && read_idx == idx_t'(entry)) begin
+            need_read_q[entry] <= 1'b0;
+          end
+          if (beat_take && beat_idx == idx_t'(entry)) begin
+            error_q[entry] <= beat_error;
+            if (!beat_upper) begin
+              first_beat_q[entry] <= 1'b1;
+              closing_q[entry]    <= 1'b1;
+            end else if (!beat_fast) begin
+              complete_q[entry] <= 1'b1;
+            end
+          end
+
+          // write-back buffer
+          if (fwd_take && fwd_i.mshr == idx_t'(entry)) begin
+            complete_q[entry] <= 1'b1;
+            closing_q[entry]  <= 1'b1;
+            error_q[entry]    <= fwd_i.error;
+            poison_q[entry]   <= fwd_i.error;
+          end
+
+          // cache
+          if (hold_valid_q && hold_q.mshr == idx_t'(entry)) begin
+            if (hold_refetch) begin
+              src_q[entry]       <= SrcMemory;
+              need_read_q[entry] <= 1'b1;
+            end else begin
+              complete_q[entry] <= 1'b1;
+              closing_q[entry]  <= 1'b1;
+              error_q[entry]    <= hold_q.error;
+              poison_q[entry]   <= hold_q.error;
+            end
+          end
+
+          if (normal_start && walk_candidate == idx_t'(entry)) begin
+            complete_q[entry] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  assign credit_return_o = {1'b0, walk_done};
+  assign busy_o = valid_q;
+
+  // ERRORS AND EVENTS
+  logic     err_valid_q;
+  err_log_t err_q;
+  logic     fill_q;
+  logic     forward_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_valid_q <= 1'b0;
+      err_q       <= '0;
+      fill_q      <= 1'b0;
+      forward_q   <= 1'b0;
+    end else begin
+      err_valid_q <= beat_take && beat_upper && beat_error;
+      if (beat_take && beat_upper && beat_error) begin
+        err_q.kind  <= ErrFill;
+        err_q.laddr <= laddr_q[beat_idx];
+      end
+      fill_q    <= beat_take && beat_upper;
+      forward_q <= fwd_take;
+    end
+  end
+
+  assign err_valid_o = err_valid_q;
+  assign err_o = err_q;
+
+  always_comb begin
+    events_o = '0;
+    events_o.fill = fill_q;
+    events_o.forward = forward_q;
+  end
+
+  // The line source of a forward is known to the buffer, and beats are counted per entry.
+  logic unused_inputs;
+  assign unused_inputs = ^{rd_beat_i.last, req_i.wbuf};
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  for (genvar first = 0; first < Entries; first++) begin : g_line_pairs
+    for (genvar second = first + 1; second < Entries; second++) begin : g_other
+      one_entry_per_line :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        valid_q[first] && valid_q[second] |-> laddr_q[first] != laddr_q[second]);
+    end
+  end
+
+  alloc_on_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    req_valid_i && req_i.alloc |-> !valid_q[req_i.idx]);
+
+  alloc_unique_line :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    req_valid_i && req_i.alloc |-> (valid_q & tp_match) == '0 || tp_lookup_laddr_i != req_i.laddr);
+
+  join_open_entry :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    req_valid_i && !req_i.alloc |-> valid_q[req_i.idx] && !(run && walk_idx_q == req_i.idx) &&
+        laddr_q[req_i.idx] == req_i.laddr);
+
+  list_never_overflows :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    req_valid_i && !req_i.alloc |-> count_q[req_i.idx] < count_t'(Targets));
+
+  credits_within_entries :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) walk_done |-> valid_q[walk_idx_q]);
+
+  beat_for_open_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rd_beat_valid_i |-> valid_q[beat_idx] && !need_read_q[beat_idx] &&
+        src_q[beat_idx] == SrcMemory && rd_beat_i.last == beat_upper);
+
+  cache_for_cache_source :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cache_valid_i |-> valid_q[cache_i.mshr] && src_q[cache_i.mshr] == SrcCache &&
+        !complete_q[cache_i.mshr]);
+
+  forward_for_buffer_source :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    fwd_valid_i |-> valid_q[fwd_i.mshr] && src_q[fwd_i.mshr] == SrcWbuf &&
+        !complete_q[fwd_i.mshr]);
+
+  write_data_follows_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wdb_rd_data_valid_i == pending_q);
+
+  rd_req_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rd_req_valid_o && !rd_req_ready_i |=> rd_req_valid_o && $stable(
+      rd_req_o
+  ));
+
+  fill_ret_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    fill_ret_valid_o && !fill_ret_ready_i |=> fill_ret_valid_o && $stable(
+      fill_ret_o
+  ));
+
+  comp_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    comp_valid_o && !comp_ready_i |=> comp_valid_o && $stable(
+      comp_o
+  ));
+
+  wb_part_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    wb_part_valid_o && !wb_part_ready_i |=> wb_part_valid_o && $stable(
+      wb_part_o
+  ));
+
+  wdb_rd_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    wdb_rd_valid_o && !wdb_rd_ready_i |=> wdb_rd_valid_o && $stable(
+      wdb_rd_wslot_o
+  ));
+
+  fwd_in_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    fwd_valid_i && !fwd_ready_o |=> fwd_valid_i && $stable(
+      fwd_i
+  ));
+
+  rd_beat_in_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rd_beat_valid_i && !rd_beat_ready_o |=> rd_beat_valid_i && $stable(
+      rd_beat_i
+  ));
+`endif
 
 endmodule

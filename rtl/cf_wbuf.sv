@@ -17,19 +17,19 @@ module cf_wbuf
     input logic clk_i,
     input logic rst_ni,
 
-    input  logic [LineAddrWidth-1:0] fwd_laddr_i,
-    output logic                     fwd_hit_o,
-    output logic [WbufWidth-1:0]     fwd_idx_o,
-    input  logic [LineAddrWidth-1:0] alloc_laddr_i,
-    output logic                     alloc_ok_o,
-    output logic                     alloc_wait_o,
-    output logic                     alloc_overwrite_o,
-    output logic [WbufWidth-1:0]     alloc_idx_o,
-    input  logic                     tp_waiting_i,
-    input  logic                     alloc_valid_i,
-    input  wb_alloc_t                alloc_i,
-    input  logic                     fwd_req_valid_i,
-    input  fwd_req_t                 fwd_req_i,
+    input  logic      [LineAddrWidth-1:0] fwd_laddr_i,
+    output logic                          fwd_hit_o,
+    output logic      [    WbufWidth-1:0] fwd_idx_o,
+    input  logic      [LineAddrWidth-1:0] alloc_laddr_i,
+    output logic                          alloc_ok_o,
+    output logic                          alloc_wait_o,
+    output logic                          alloc_overwrite_o,
+    output logic      [    WbufWidth-1:0] alloc_idx_o,
+    input  logic                          tp_waiting_i,
+    input  logic                          alloc_valid_i,
+    input  wb_alloc_t                     alloc_i,
+    input  logic                          fwd_req_valid_i,
+    input  fwd_req_t                      fwd_req_i,
 
     output logic       fwd_valid_o,
     input  logic       fwd_ready_i,
@@ -54,36 +54,559 @@ module cf_wbuf
 
     input logic [WbufMarkWidth-1:0] high_mark_i,
     input logic [WbufMarkWidth-1:0] low_mark_i,
-    input logic [AgeWidth-1:0]      age_limit_i,
+    input logic [     AgeWidth-1:0] age_limit_i,
     input logic                     drain_all_i,
     input logic                     read_queue_empty_i,
 
     output logic [Cfg.WbufEntries-1:0]                    busy_o,
     output logic [Cfg.WbufEntries-1:0][LineAddrWidth-1:0] busy_laddr_o,
-    output logic [Cfg.WbufEntries-1:0][PartWidth-1:0]     busy_part_o,
+    output logic [Cfg.WbufEntries-1:0][    PartWidth-1:0] busy_part_o,
 
     output logic       err_valid_o,
     output err_log_t   err_o,
     output cf_events_t events_o
 );
 
-  assign fwd_hit_o = 1'b0;
-  assign fwd_idx_o = '0;
-  assign alloc_ok_o = 1'b0;
-  assign alloc_wait_o = 1'b0;
-  assign alloc_overwrite_o = 1'b0;
-  assign alloc_idx_o = '0;
-  assign fwd_valid_o = 1'b0;
-  assign fwd_o = '0;
-  assign mshr_lookup_hit_o = 1'b0;
-  assign part_ready_o = 1'b0;
-  assign wr_valid_o = 1'b0;
-  assign wr_o = '0;
-  assign busy_o = '0;
-  assign busy_laddr_o = '0;
-  assign busy_part_o = '0;
-  assign err_valid_o = 1'b0;
-  assign err_o = '0;
-  assign events_o = '0;
+  localparam int unsigned Entries = Cfg.WbufEntries;
+  localparam int unsigned MshrWidth = index_width(Cfg.Mshrs);
+  localparam int unsigned CountWidth = $clog2(Entries + 1);
+  localparam int unsigned StoreWidth = LineBits + LineBytes;  // line and its strobes
+
+  typedef enum logic [1:0] {
+    EntryFree,
+    EntryAwaiting,  // reserved, victim data not yet arrived
+    EntryQueued,
+    EntryIssued
+  } entry_state_e;
+
+  typedef logic [Entries-1:0] entry_mask_t;
+  typedef logic [LineAddrWidth-1:0] laddr_t;
+  typedef logic [WbufWidth-1:0] idx_t;
+
+  function automatic idx_t encode(entry_mask_t mask);
+    idx_t index;
+    index = '0;
+    for (int unsigned entry = 0; entry < Entries; entry++) begin
+      if (mask[entry]) begin
+        index |= idx_t'(entry);
+      end
+    end
+    return index;
+  endfunction
+
+  function automatic entry_mask_t lowest(entry_mask_t mask);
+    return mask & (~mask + 1'b1);
+  endfunction
+
+  function automatic entry_mask_t highest(entry_mask_t mask);
+    entry_mask_t pick;
+    pick = '0;
+    for (int entry = Entries - 1; entry >= 0; entry--) begin
+      if (mask[entry] && pick == '0) begin
+        pick[entry] = 1'b1;
+      end
+    end
+    return pick;
+  endfunction
+
+  // ENTRY STATE
+  entry_state_e [Entries-1:0] state_q;
+  laddr_t [Entries-1:0] laddr_q;
+  part_t [Entries-1:0] part_q;
+  entry_mask_t full_q;  // every byte strobed
+  entry_mask_t urgent_q;  // an MSHR or a partial line waits on it
+  entry_mask_t acked_q;  // B returned while pinned
+  entry_mask_t pin_q;  // forward not yet sent
+  entry_mask_t pin_read_q;
+  logic [Entries-1:0][MshrWidth-1:0] pin_mshr_q;
+  entry_mask_t dep_valid_q;  // waits for the B of an older entry of its line
+  idx_t [Entries-1:0] dep_idx_q;
+  logic [Entries-1:0][AgeWidth-1:0] age_q;
+  entry_mask_t [Entries-1:0] older_q;  // older_q[i][j]: entry i was allocated before j
+
+  entry_mask_t valid;
+  entry_mask_t awaiting;
+  entry_mask_t queued;
+  entry_mask_t issued;
+  entry_mask_t unissued;
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < Entries; entry++) begin
+      valid[entry]    = state_q[entry] != EntryFree;
+      awaiting[entry] = state_q[entry] == EntryAwaiting;
+      queued[entry]   = state_q[entry] == EntryQueued;
+      issued[entry]   = state_q[entry] == EntryIssued;
+    end
+  end
+
+  assign unissued = awaiting | queued;
+
+  // LINE MATCHES
+  entry_mask_t alloc_match;
+  entry_mask_t new_match;
+  entry_mask_t fwd_match;
+  entry_mask_t mshr_match;
+  entry_mask_t part_match;
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < Entries; entry++) begin
+      alloc_match[entry] = valid[entry] && laddr_q[entry] == alloc_laddr_i;
+      new_match[entry]   = valid[entry] && laddr_q[entry] == alloc_i.laddr;
+      fwd_match[entry]   = valid[entry] && laddr_q[entry] == fwd_laddr_i;
+      mshr_match[entry]  = valid[entry] && laddr_q[entry] == mshr_lookup_laddr_i;
+      part_match[entry]  = valid[entry] && laddr_q[entry] == part_i.laddr;
+    end
+  end
+
+  // ISSUE CHOICE
+  logic        [CountWidth-1:0] unissued_count;
+  logic                         draining_q;
+  logic                         tp_waiting_q;
+  logic                         part_waiting_q;
+  logic                         drain;
+  entry_mask_t                  aged;
+  entry_mask_t                  eligible;
+  entry_mask_t                  candidates;
+  entry_mask_t                  oldest;
+  entry_mask_t                  issue_pick;
+  entry_mask_t                  fwd_pick;
+  logic                         issue_go;
+  logic                         fwd_go;
+  logic                         issue_inflight_q;
+  logic                         fwd_inflight_q;
+  idx_t                         read_idx_q;
+  logic                         wr_valid_q;
+  logic                         fwd_valid_q;
+
+  always_comb begin
+    unissued_count = '0;
+    for (int unsigned entry = 0; entry < Entries; entry++) begin
+      unissued_count += CountWidth'(unissued[entry]);
+      aged[entry] = age_limit_i != '0 && age_q[entry] >= age_limit_i;
+    end
+  end
+
+  assign eligible = queued & ~dep_valid_q;
+  assign drain = draining_q || tp_waiting_q || part_waiting_q || read_queue_empty_i || drain_all_i;
+
+  // Waited-on entries go first, then aged ones, then the oldest when draining.
+  always_comb begin
+    if ((eligible & urgent_q) != '0) begin
+      candidates = eligible & urgent_q;
+    end else if ((eligible & aged) != '0) begin
+      candidates = eligible & aged;
+    end else if (drain) begin
+      candidates = eligible;
+    end else begin
+      candidates = '0;
+    end
+    for (int unsigned entry = 0; entry < Entries; entry++) begin
+      oldest[entry] = candidates[entry];
+      for (int unsigned other = 0; other < Entries; other++) begin
+        if (candidates[other] && older_q[other][entry]) begin
+          oldest[entry] = 1'b0;
+        end
+      end
+    end
+  end
+
+  // The data RAM has one read port. Forwards take it first, because an MSHR waits on them.
+  assign fwd_pick = lowest(pin_q & ~pin_read_q);
+  assign fwd_go = fwd_pick != '0 && !fwd_inflight_q && (!fwd_valid_q || fwd_ready_i);
+  assign issue_go = oldest != '0 && !fwd_go && !issue_inflight_q && (!wr_valid_q || wr_ready_i);
+  assign issue_pick = issue_go ? oldest : '0;
+
+  // TAGPIPE LOOKUPS
+  // An entry issued in this cycle already counts as issued, so a new write-back of its
+  // line takes a fresh entry instead of overwriting data that is on its way out.
+  entry_mask_t line_unissued;
+  entry_mask_t line_issued;
+  entry_mask_t free_low;
+  entry_mask_t free_high;
+  entry_mask_t fwd_youngest;
+  logic [CountWidth-1:0] free_count;
+
+  assign line_unissued = alloc_match & unissued & ~issue_pick;
+  assign line_issued = new_match & (issued | issue_pick);
+  assign free_low = lowest(~valid);
+  assign free_high = highest(~valid);
+
+  always_comb begin
+    free_count = '0;
+    for (int unsigned entry = 0; entry < Entries; entry++) begin
+      free_count += CountWidth'(!valid[entry]);
+    end
+  end
+
+  assign alloc_wait_o = (line_unissued & awaiting) != '0;
+  assign alloc_overwrite_o = (line_unissued & queued) != '0;
+  assign alloc_ok_o = alloc_overwrite_o || (line_unissued == '0 && free_low != '0);
+  assign alloc_idx_o = alloc_overwrite_o ? encode(line_unissued) : encode(free_low);
+
+  assign fwd_youngest = (fwd_match & unissued) != '0 ? fwd_match & unissued : fwd_match & issued;
+  assign fwd_hit_o = (fwd_youngest & full_q & ~awaiting) != '0;
+  assign fwd_idx_o = encode(fwd_youngest);
+
+  // MSHR LOOKUP
+  assign mshr_lookup_hit_o = mshr_lookup_valid_i && mshr_match != '0;
+
+  logic        data_valid_q;
+  wbuf_data_t  data_q;
+
+  // PARTIAL LINES
+  // A partial line takes the highest free entry and only when another entry stays free,
+  // so it never collides with an allocation from the tagpipe in the same cycle.
+  entry_mask_t part_blocker;
+  entry_mask_t part_after;
+  logic        part_take;
+
+  assign part_blocker = part_match & unissued;
+  assign part_after = part_match & (issued | issue_pick);
+  assign part_ready_o = !data_valid_q && free_count >= CountWidth'(2) && part_blocker == '0;
+  assign part_take = part_valid_i && part_ready_o;
+
+  // VICTIM DATA
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      data_valid_q <= 1'b0;
+    end else begin
+      data_valid_q <= data_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (data_valid_i) begin
+      data_q <= data_i;
+    end
+  end
+
+  // DATA RAM
+  logic                  ram_we;
+  idx_t                  ram_waddr;
+  logic [StoreWidth-1:0] ram_wdata;
+  logic                  ram_re;
+  idx_t                  ram_raddr;
+  logic [StoreWidth-1:0] ram_rdata;
+
+  assign ram_we = data_valid_q || part_take;
+  assign ram_waddr = data_valid_q ? data_q.wbuf : encode(free_high);
+  assign ram_wdata = data_valid_q ? {{LineBytes{1'b1}}, data_q.line} : {part_i.strb, part_i.line};
+  assign ram_re = fwd_go || issue_go;
+  assign ram_raddr = fwd_go ? encode(fwd_pick) : encode(issue_pick);
+
+  cf_ram_1r1w #(
+      .Depth(Entries),
+      .Width(StoreWidth)
+  ) u_data (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .re_i   (ram_re),
+      .raddr_i(ram_raddr),
+      .rdata_o(ram_rdata),
+      .we_i   (ram_we),
+      .waddr_i(ram_waddr),
+      .wdata_i(ram_wdata)
+  );
+
+  // OUTPUT STAGES
+  wb_req_t    wr_q;
+  mshr_data_t fwd_q;
+  idx_t       fwd_entry_q;
+  logic       wr_done;
+  logic       fwd_done;
+
+  assign wr_done  = wr_valid_q && wr_ready_i;
+  assign fwd_done = fwd_valid_q && fwd_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issue_inflight_q <= 1'b0;
+      fwd_inflight_q   <= 1'b0;
+      read_idx_q       <= '0;
+      wr_valid_q       <= 1'b0;
+      fwd_valid_q      <= 1'b0;
+      fwd_entry_q      <= '0;
+    end else begin
+      issue_inflight_q <= issue_go;
+      fwd_inflight_q   <= fwd_go;
+      if (ram_re) begin
+        read_idx_q <= ram_raddr;
+      end
+      if (issue_inflight_q) begin
+        wr_valid_q <= 1'b1;
+      end else if (wr_done) begin
+        wr_valid_q <= 1'b0;
+      end
+      if (fwd_inflight_q) begin
+        fwd_valid_q <= 1'b1;
+        fwd_entry_q <= read_idx_q;
+      end else if (fwd_done) begin
+        fwd_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (issue_inflight_q) begin
+      wr_q.wbuf  <= read_idx_q;
+      wr_q.laddr <= laddr_q[read_idx_q];
+      wr_q.line  <= ram_rdata[LineBits-1:0];
+      wr_q.strb  <= ram_rdata[LineBits+:LineBytes];
+    end
+    if (fwd_inflight_q) begin
+      fwd_q.mshr  <= pin_mshr_q[read_idx_q];
+      fwd_q.line  <= ram_rdata[LineBits-1:0];
+      fwd_q.error <= 1'b0;
+    end
+  end
+
+  assign wr_valid_o  = wr_valid_q;
+  assign wr_o        = wr_q;
+  assign fwd_valid_o = fwd_valid_q;
+  assign fwd_o       = fwd_q;
+
+  // ENTRY UPDATES
+  entry_mask_t alloc_new;
+  entry_mask_t alloc_over;
+  entry_mask_t part_new;
+  entry_mask_t freed;
+  entry_mask_t unpinned;
+  entry_mask_t responded;
+
+  always_comb begin
+    alloc_new  = '0;
+    alloc_over = '0;
+    part_new   = '0;
+    unpinned   = '0;
+    responded  = '0;
+    if (alloc_valid_i) begin
+      if (alloc_i.overwrite) begin
+        alloc_over[alloc_i.idx] = 1'b1;
+      end else begin
+        alloc_new[alloc_i.idx] = 1'b1;
+      end
+    end
+    if (part_take) begin
+      part_new = free_high;
+    end
+    if (fwd_done) begin
+      unpinned[fwd_entry_q] = 1'b1;
+    end
+    if (rsp_valid_i) begin
+      responded[rsp_i.wbuf] = 1'b1;
+    end
+  end
+
+  assign freed = ((responded | acked_q) & ~(pin_q & ~unpinned));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q     <= '{default: EntryFree};
+      laddr_q     <= '0;
+      part_q      <= '0;
+      full_q      <= '0;
+      urgent_q    <= '0;
+      acked_q     <= '0;
+      pin_q       <= '0;
+      pin_read_q  <= '0;
+      pin_mshr_q  <= '0;
+      dep_valid_q <= '0;
+      dep_idx_q   <= '0;
+      age_q       <= '0;
+      older_q     <= '0;
+    end else begin
+      for (int unsigned entry = 0; entry < Entries; entry++) begin
+        // ages
+        if (alloc_new[entry] || part_new[entry]) begin
+          age_q[entry] <= '0;
+        end else if (unissued[entry] && age_q[entry] != '1) begin
+          age_q[entry] <= age_q[entry] + 1'b1;
+        end
+
+        // order, a partial line counting as older than an allocation in the same cycle
+        if (alloc_new[entry]) begin
+          older_q[entry] <= '0;
+        end else if (part_new[entry]) begin
+          older_q[entry] <= alloc_new;
+        end else if (valid[entry]) begin
+          older_q[entry] <= older_q[entry] | alloc_new | part_new;
+        end
+
+        // waiting for an older write of the line
+        if (alloc_new[entry]) begin
+          dep_valid_q[entry] <= (line_issued & ~freed) != '0;
+          dep_idx_q[entry]   <= encode(line_issued);
+        end else if (part_new[entry]) begin
+          dep_valid_q[entry] <= (part_after & ~freed) != '0;
+          dep_idx_q[entry]   <= encode(part_after);
+        end else if (freed[dep_idx_q[entry]]) begin
+          dep_valid_q[entry] <= 1'b0;
+        end
+
+        // urgency
+        if (issue_pick[entry] || alloc_new[entry] || part_new[entry]) begin
+          urgent_q[entry] <= 1'b0;
+        end else if ((mshr_lookup_valid_i && mshr_match[entry]) ||
+                     (part_valid_i && part_blocker[entry])) begin
+          urgent_q[entry] <= 1'b1;
+        end
+
+        // forwarding pins
+        if (fwd_req_valid_i && fwd_req_i.wbuf == idx_t'(entry)) begin
+          pin_q[entry]      <= 1'b1;
+          pin_read_q[entry] <= 1'b0;
+          pin_mshr_q[entry] <= fwd_req_i.mshr;
+        end else begin
+          if (fwd_go && fwd_pick[entry]) begin
+            pin_read_q[entry] <= 1'b1;
+          end
+          if (unpinned[entry]) begin
+            pin_q[entry] <= 1'b0;
+          end
+        end
+
+        // responses
+        if (freed[entry]) begin
+          acked_q[entry] <= 1'b0;
+        end else if (responded[entry]) begin
+          acked_q[entry] <= 1'b1;
+        end
+
+        // state
+        if (alloc_new[entry]) begin
+          state_q[entry] <= EntryAwaiting;
+          laddr_q[entry] <= alloc_i.laddr;
+          part_q[entry]  <= alloc_i.part;
+          full_q[entry]  <= 1'b0;
+        end else if (alloc_over[entry]) begin
+          state_q[entry] <= EntryAwaiting;
+        end else if (part_new[entry]) begin
+          state_q[entry] <= EntryQueued;
+          laddr_q[entry] <= part_i.laddr;
+          part_q[entry]  <= part_i.part;
+          full_q[entry]  <= &part_i.strb;
+        end else if (data_valid_q && data_q.wbuf == idx_t'(entry)) begin
+          state_q[entry] <= EntryQueued;
+          full_q[entry]  <= 1'b1;
+        end else if (issue_pick[entry]) begin
+          state_q[entry] <= EntryIssued;
+        end else if (freed[entry]) begin
+          state_q[entry] <= EntryFree;
+        end
+      end
+    end
+  end
+
+  // DRAIN TRIGGERS
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      draining_q     <= 1'b0;
+      tp_waiting_q   <= 1'b0;
+      part_waiting_q <= 1'b0;
+    end else begin
+      draining_q <= unissued_count >= CountWidth'(high_mark_i) ||
+          (draining_q && unissued_count > CountWidth'(low_mark_i));
+      tp_waiting_q <= tp_waiting_i;
+      part_waiting_q <= part_valid_i && !part_ready_o;
+    end
+  end
+
+  // ERRORS AND EVENTS
+  logic     err_valid_q;
+  err_log_t err_q;
+  logic     writeback_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_valid_q <= 1'b0;
+      err_q       <= '0;
+      writeback_q <= 1'b0;
+    end else begin
+      err_valid_q <= rsp_valid_i && rsp_i.error;
+      if (rsp_valid_i && rsp_i.error) begin
+        err_q.kind  <= ErrWriteBack;
+        err_q.laddr <= laddr_q[rsp_i.wbuf];
+      end
+      writeback_q <= wr_done;
+    end
+  end
+
+  assign err_valid_o = err_valid_q;
+  assign err_o = err_q;
+
+  always_comb begin
+    events_o = '0;
+    events_o.writeback = writeback_q;
+  end
+
+  assign busy_o = valid;
+  assign busy_laddr_o = laddr_q;
+  assign busy_part_o = part_q;
+
+  // The uncorrectable flag of victim data was logged by the data path.
+  logic unused_data_error;
+  assign unused_data_error = data_q.error;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  for (genvar first = 0; first < Entries; first++) begin : g_line_pairs
+    for (genvar second = first + 1; second < Entries; second++) begin : g_other
+      one_unissued_per_line :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        unissued[first] && unissued[second] |-> laddr_q[first] != laddr_q[second]);
+
+      one_issued_per_line :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        issued[first] && issued[second] |-> laddr_q[first] != laddr_q[second]);
+    end
+  end
+
+  response_for_issued :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_valid_i |-> issued[rsp_i.wbuf]);
+
+  data_for_awaiting :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) data_valid_i |-> awaiting[data_i.wbuf]);
+
+  new_alloc_on_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    alloc_valid_i && !alloc_i.overwrite |-> !valid[alloc_i.idx]);
+
+  overwrite_on_queued :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    alloc_valid_i && alloc_i.overwrite |-> queued[alloc_i.idx] && !issue_pick[alloc_i.idx] &&
+        !pin_q[alloc_i.idx] && laddr_q[alloc_i.idx] == alloc_i.laddr);
+
+  new_alloc_no_unissued :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    alloc_valid_i && !alloc_i.overwrite |-> (new_match & unissued & ~issue_pick) == '0);
+
+  forward_has_data :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    fwd_req_valid_i |-> (queued[fwd_req_i.wbuf] || issued[fwd_req_i.wbuf]) &&
+        full_q[fwd_req_i.wbuf] && !pin_q[fwd_req_i.wbuf]);
+
+  wr_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    wr_valid_o && !wr_ready_i |=> wr_valid_o && $stable(
+      wr_o
+  ));
+
+  fwd_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    fwd_valid_o && !fwd_ready_i |=> fwd_valid_o && $stable(
+      fwd_o
+  ));
+
+  part_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    part_valid_i && !part_ready_o |=> part_valid_i && $stable(
+      part_i
+  ));
+
+  issue_without_dependency :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    issue_go |-> (issue_pick & dep_valid_q) == '0);
+`endif
 
 endmodule
