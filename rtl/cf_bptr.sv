@@ -1,0 +1,267 @@
+// Back-pointer array, slot match, victim choice and sub-block allocation.
+module cf_bptr
+  import cf_pkg::*;
+  import cf_tagpipe_pkg::*;
+#(
+    parameter cf_cfg_t Cfg = CfDefaultCfg,
+    localparam int unsigned SetWidth = set_width(Cfg)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // ARRAY ACCESS
+    input logic                read_i,
+    input logic [SetWidth-1:0] read_set_i,
+    input logic                advance_i,
+    input logic                clear_i,
+    input logic [SetWidth-1:0] clear_set_i,
+    input logic                commit_i,
+    input logic                write_i,
+    input logic [SetWidth-1:0] commit_set_i,
+
+    // T2 CONTEXT FROM THE TAGS
+    input line_idx_t                                   line_i,
+    input logic        [SuperTags-1:0]                 tag_hit_i,
+    input way_t                                        group_way_i,
+    input logic        [SuperTags-1:0][SuperLines-1:0] victim_ok_i,
+    input cold_group_t                                 cold_group_i,
+    input slot_t                                       scrub_slot_i,
+
+    // T3 VIEW OF THE SET
+    output location_t                     own_o,
+    output location_t    [SuperLines-1:0] group_o,
+    output victim_t      [   Regions-1:0] victim_o,
+    output region_mask_t                  scrub_mask_o,
+
+    // T3 ALLOCATION
+    input  logic                          place_i,
+    input  logic                          block_i,
+    input  size_t                         size_i,
+    input  region_mask_t                  region_alloc_i,
+    input  logic                          restrict_i,
+    input  logic                          own_free_i,
+    input  logic         [SuperLines-1:0] evict_group_i,
+    input  logic         [SuperLines-1:0] super_victim_i,
+    input  way_t                          owner_way_i,
+    input  line_idx_t                     owner_line_i,
+    output logic                          placed_o,
+    output location_t                     alloc_o,
+    output region_mask_t                  victim_evict_o,
+    output bptr_row_t                     new_row_o
+);
+
+  // ARRAY AND FORWARDING
+  bptr_row_t row;
+
+  cf_tagpipe_array #(
+      .Sets (Cfg.Sets),
+      .Width($bits(bptr_row_t))
+  ) u_array (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .read_i      (read_i),
+      .read_set_i  (read_set_i),
+      .advance_i   (advance_i),
+      .clear_i     (clear_i),
+      .clear_set_i (clear_set_i),
+      .commit_i    (commit_i),
+      .write_i     (write_i),
+      .commit_set_i(commit_set_i),
+      .commit_row_i(new_row_o),
+      .row_o       (row)
+  );
+
+  // T2 MATCH
+  slot_mask_t own_mask;
+  slot_mask_t [SuperLines-1:0] group_mask;
+  region_mask_t scrub_mask;
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < SetSlots; slot++) begin
+      own_mask[slot] = row[slot].valid && tag_hit_i[row[slot].way] && row[slot].line == line_i;
+      for (int unsigned line = 0; line < SuperLines; line++) begin
+        group_mask[line][slot] = row[slot].valid && row[slot].way == group_way_i &&
+            row[slot].line == line_idx_t'(line);
+      end
+    end
+    for (int unsigned region = 0; region < Regions; region++) begin
+      scrub_mask[region] = row[region*RegionSlots+32'(scrub_slot_i)].valid;
+    end
+  end
+
+  // T2 VICTIM LINE PER REGION
+  // Lines of the cold group come first, then the lowest slot. The line being placed is
+  // never a victim, and the tags say which owners are allowed (partition at quota).
+  victim_t [Regions-1:0] victim;
+  slot_mask_t [Regions-1:0] victim_owned;
+
+  for (genvar region = 0; region < Regions; region++) begin : g_victim
+    logic [RegionSlots-1:0] candidate;
+    logic [RegionSlots-1:0] cold;
+    slot_t pick;
+    way_t owner_way;
+    line_idx_t owner_line;
+
+    always_comb begin
+      for (int unsigned slot = 0; slot < RegionSlots; slot++) begin
+        bptr_t entry;
+        entry = row[region*RegionSlots+slot];
+        candidate[slot] = entry.valid && !own_mask[region*RegionSlots+slot] &&
+            victim_ok_i[entry.way][entry.line];
+        cold[slot] = candidate[slot] && entry.way[WayWidth-1-:ColdGroupWidth] == cold_group_i;
+      end
+      pick = (|cold) ? lowest_slot(cold) : lowest_slot(candidate);
+      owner_way = row[region*RegionSlots+32'(pick)].way;
+      owner_line = row[region*RegionSlots+32'(pick)].line;
+      for (int unsigned slot = 0; slot < SetSlots; slot++) begin
+        victim_owned[region][slot] = row[slot].valid && row[slot].way == owner_way &&
+            row[slot].line == owner_line;
+      end
+    end
+
+    assign victim[region].valid = |candidate;
+    assign victim[region].way   = owner_way;
+    assign victim[region].line  = owner_line;
+    assign victim[region].place = location_of(victim_owned[region]);
+  end
+
+  // T3 REGISTERS
+  bptr_row_t t3_row_q;
+  slot_mask_t own_mask_q;
+  location_t own_q;
+  slot_mask_t [SuperLines-1:0] group_mask_q;
+  location_t [SuperLines-1:0] group_q;
+  victim_t [Regions-1:0] victim_q;
+  slot_mask_t [Regions-1:0] victim_mask_q;
+  region_mask_t scrub_mask_q;
+
+  always_ff @(posedge clk_i) begin
+    if (advance_i) begin
+      t3_row_q      <= row;
+      own_mask_q    <= own_mask;
+      own_q         <= location_of(own_mask);
+      group_mask_q  <= group_mask;
+      victim_q      <= victim;
+      victim_mask_q <= victim_owned;
+      scrub_mask_q  <= scrub_mask;
+      for (int unsigned line = 0; line < SuperLines; line++) begin
+        group_q[line] <= location_of(group_mask[line]);
+      end
+    end
+  end
+
+  assign own_o = own_q;
+  assign group_o = group_q;
+  assign victim_o = victim_q;
+  assign scrub_mask_o = scrub_mask_q;
+
+  // T3 ALLOCATION
+  // One merge of the free map and one priority pass. Victim regions are the lowest
+  // allocatable regions left without a free slot once the line's own slots and a
+  // super-block victim have been freed.
+  slot_mask_t allowed;
+  slot_mask_t free_map;
+  slot_mask_t super_mask;
+  slot_mask_t group_clear;
+  slot_mask_t base;
+  slot_mask_t merged;
+  slot_mask_t victim_mask;
+  slot_mask_t clear;
+  slot_mask_t alloc_mask;
+  region_mask_t base_regions;
+  region_mask_t merged_regions;
+  region_mask_t victim_regions;
+  region_mask_t victim_valid;
+  region_mask_t victim_dup;
+  count_t alloc_count;
+  count_t base_count;
+  count_t missing;
+  logic too_big;
+  logic victim_fail;
+
+  always_comb begin
+    allowed = region_slots_mask(region_alloc_i);
+    for (int unsigned slot = 0; slot < SetSlots; slot++) begin
+      free_map[slot] = !t3_row_q[slot].valid;
+    end
+
+    super_mask  = '0;
+    group_clear = '0;
+    for (int unsigned line = 0; line < SuperLines; line++) begin
+      if (super_victim_i[line]) super_mask |= group_mask_q[line];
+      if (evict_group_i[line]) group_clear |= group_mask_q[line];
+    end
+
+    base = ((restrict_i ? '0 : free_map) | (own_free_i ? own_mask_q : '0) | super_mask) & allowed;
+    for (int unsigned region = 0; region < Regions; region++) begin
+      base_regions[region] = |base[region*RegionSlots+:RegionSlots];
+      victim_valid[region] = victim_q[region].valid;
+    end
+
+    alloc_count = region_count(region_alloc_i);
+    base_count = region_count(base_regions);
+    too_big = size_i > alloc_count;
+    missing = (base_count >= size_i) ? '0 : count_t'(size_i) - base_count;
+    victim_regions = lowest_regions(region_alloc_i & ~base_regions, missing);
+    victim_fail = |(victim_regions & ~victim_valid);
+    placed_o = place_i && !block_i && !too_big && !victim_fail;
+
+    victim_mask = '0;
+    for (int unsigned region = 0; region < Regions; region++) begin
+      if (victim_regions[region]) victim_mask |= victim_mask_q[region];
+    end
+    merged = base | (victim_mask & allowed);
+
+    alloc_o = '0;
+    alloc_mask = '0;
+    for (int unsigned region = 0; region < Regions; region++) begin
+      merged_regions[region] = |merged[region*RegionSlots+:RegionSlots];
+    end
+    alloc_o.regions = lowest_regions(merged_regions, count_t'(size_i));
+    for (int unsigned region = 0; region < Regions; region++) begin
+      alloc_o.slots[region] = lowest_slot(merged[region*RegionSlots+:RegionSlots]);
+      if (alloc_o.regions[region]) begin
+        alloc_mask[region*RegionSlots+32'(alloc_o.slots[region])] = 1'b1;
+      end
+    end
+
+    // One line can be the victim of two regions.
+    victim_dup = '0;
+    for (int unsigned region = 1; region < Regions; region++) begin
+      for (int unsigned lower = 0; lower < region; lower++) begin
+        if (victim_regions[lower] && victim_q[lower].way == victim_q[region].way &&
+            victim_q[lower].line == victim_q[region].line) begin
+          victim_dup[region] = 1'b1;
+        end
+      end
+    end
+    victim_evict_o = placed_o ? (victim_regions & ~victim_dup) : '0;
+
+    // NEW ROW
+    clear = group_clear | (own_free_i ? own_mask_q : '0) |
+        (placed_o ? (super_mask | victim_mask) : '0);
+    for (int unsigned slot = 0; slot < SetSlots; slot++) begin
+      new_row_o[slot] = clear[slot] ? '0 : t3_row_q[slot];
+      if (placed_o && alloc_mask[slot]) begin
+        new_row_o[slot] = '{valid: 1'b1, way: owner_way_i, line: owner_line_i};
+      end
+    end
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  placed_size_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) placed_o |-> region_count(
+      alloc_o.regions
+  ) == count_t'(size_i));
+
+  placed_allocatable_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      placed_o |-> (alloc_o.regions & ~region_alloc_i) == '0);
+
+  victim_exists_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      place_i && !restrict_i && !too_big |-> !victim_fail);
+`endif
+
+endmodule

@@ -1,0 +1,174 @@
+// Arbitration of the four operation sources at T0.
+module cf_tagpipe_arb
+  import cf_pkg::*;
+#(
+    parameter cf_cfg_t Cfg = CfDefaultCfg,
+    parameter type op_t = logic,
+    parameter type tp_req_t = logic,
+    parameter type install_t = logic,
+    parameter type maint_op_t = logic,
+    parameter type scrub_op_t = logic,
+    localparam int unsigned LineAddrWidth = line_addr_width(Cfg),
+    localparam int unsigned SetWidth = set_width(Cfg)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic                                   can_accept_i,
+    input logic                                   t1_valid_i,
+    input logic [SetWidth-1:0]                    t1_set_i,
+    input logic                                   t1_changes_occupancy_i,
+    input logic [TpStages-1:0]                    busy_valid_i,
+    input logic [TpStages-1:0][LineAddrWidth-1:0] busy_laddr_i,
+
+    input  logic    req_valid_i,
+    output logic    req_ready_o,
+    input  tp_req_t req_i,
+
+    input  logic     install_valid_i,
+    output logic     install_ready_o,
+    input  install_t install_i,
+
+    input  logic      maint_valid_i,
+    output logic      maint_ready_o,
+    input  maint_op_t maint_i,
+
+    input  logic      scrub_valid_i,
+    output logic      scrub_ready_o,
+    input  scrub_op_t scrub_i,
+
+    output logic accept_o,
+    output op_t  accept_op_o
+);
+
+  localparam int unsigned TagWidth = tag_width(Cfg);
+  localparam int unsigned SetLsb = LineIndexWidth;
+  localparam int unsigned SetMsb = SetWidth + LineIndexWidth - 1;
+  localparam int unsigned StarveWidth = $clog2(Cfg.ScrubStarveLimit + 1);
+
+  typedef logic [TagWidth-1:0] tag_t;
+  typedef logic [LineIndexWidth-1:0] line_idx_t;
+  typedef logic [StarveWidth-1:0] starve_t;
+
+  // CANDIDATES
+  op_t install_op;
+  op_t maint_op;
+  op_t ingress_op;
+  op_t scrub_op;
+
+  always_comb begin
+    install_op = '0;
+    install_op.kind = TpInstall;
+    install_op.has_line = 1'b1;
+    install_op.laddr = install_i.laddr;
+    install_op.part = install_i.part;
+    install_op.size = install_i.size;
+    install_op.dirty = install_i.dirty;
+    install_op.poison = install_i.poison;
+    install_op.ack = install_i.ack;
+    install_op.wslot = install_i.wslot;
+    install_op.entry = install_i.entry;
+
+    maint_op = '0;
+    maint_op.kind = maint_i.kind;
+    maint_op.maint = 1'b1;
+    maint_op.walk = maint_i.kind != TpEccInvalidate;
+    maint_op.has_line = maint_i.kind == TpEccInvalidate;
+    maint_op.laddr = maint_op.has_line ? maint_i.laddr : {tag_t'(0), maint_i.set, line_idx_t'(0)};
+    maint_op.way = maint_i.way;
+    maint_op.part_valid = maint_i.part_valid;
+    maint_op.filter_part = maint_i.part;
+    maint_op.regions = maint_i.regions;
+    maint_op.mask = maint_i.mask;
+    maint_op.slots = maint_i.slots;
+
+    ingress_op = '0;
+    ingress_op.kind = req_i.kind;
+    ingress_op.maint    = req_i.kind == TpClean || req_i.kind == TpInvalidate ||
+                          req_i.kind == TpCleanInvalidate;
+    ingress_op.has_line = 1'b1;
+    ingress_op.laddr = req_i.laddr;
+    ingress_op.part = req_i.part;
+    ingress_op.rslot = req_i.rslot;
+    ingress_op.wslot = req_i.wslot;
+    ingress_op.full = req_i.full;
+    ingress_op.credit = req_i.credit;
+
+    scrub_op = '0;
+    scrub_op.kind = TpScrub;
+    scrub_op.laddr = {tag_t'(0), scrub_i.set, line_idx_t'(0)};
+    scrub_op.scrub_slot = scrub_i.slot;
+  end
+
+  // ARBITRATION
+  // Back-to-back passes on one set take one bubble, because T3 cannot forward its row to
+  // T2 in the same cycle. An install also waits one cycle behind a pass that can change
+  // occupancy, because the quota check is made at T2.
+  logic install_ok;
+  logic maint_ok;
+  logic ingress_ok;
+  logic scrub_ok;
+  logic ecc_line_busy;
+  logic scrub_starved;
+  starve_t scrub_wait_q;
+
+  always_comb begin
+    ecc_line_busy = 1'b0;
+    for (int unsigned stage = 0; stage < TpStages; stage++) begin
+      if (busy_valid_i[stage] && busy_laddr_i[stage] == maint_i.laddr) ecc_line_busy = 1'b1;
+    end
+  end
+
+  assign install_ok = install_valid_i && !(t1_valid_i && t1_set_i == install_i.laddr[SetMsb:SetLsb])
+      && !t1_changes_occupancy_i;
+  assign maint_ok = maint_valid_i && !(t1_valid_i && t1_set_i == maint_op.laddr[SetMsb:SetLsb]) &&
+      !(maint_op.has_line && ecc_line_busy);
+  assign ingress_ok = req_valid_i && !(t1_valid_i && t1_set_i == req_i.laddr[SetMsb:SetLsb]);
+  assign scrub_ok = scrub_valid_i && !(t1_valid_i && t1_set_i == scrub_i.set);
+  assign scrub_starved = scrub_wait_q >= starve_t'(Cfg.ScrubStarveLimit);
+
+  always_comb begin
+    install_ready_o = 1'b0;
+    maint_ready_o   = 1'b0;
+    req_ready_o     = 1'b0;
+    scrub_ready_o   = 1'b0;
+    accept_op_o     = scrub_op;
+    if (can_accept_i) begin
+      if (install_ok) begin
+        install_ready_o = 1'b1;
+        accept_op_o     = install_op;
+      end else if (maint_ok) begin
+        maint_ready_o = 1'b1;
+        accept_op_o   = maint_op;
+      end else if (scrub_ok && scrub_starved) begin
+        scrub_ready_o = 1'b1;
+      end else if (ingress_ok) begin
+        req_ready_o = 1'b1;
+        accept_op_o = ingress_op;
+      end else if (scrub_ok) begin
+        scrub_ready_o = 1'b1;
+      end
+    end
+  end
+
+  assign accept_o = install_ready_o || maint_ready_o || req_ready_o || scrub_ready_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scrub_wait_q <= '0;
+    end else if (!scrub_valid_i || scrub_ready_o) begin
+      scrub_wait_q <= '0;
+    end else if (!scrub_starved) begin
+      scrub_wait_q <= scrub_wait_q + 1'b1;
+    end
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  one_grant_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      {req_ready_o, install_ready_o, maint_ready_o, scrub_ready_o}
+  ));
+`endif
+
+endmodule

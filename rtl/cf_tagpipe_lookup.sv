@@ -1,0 +1,118 @@
+// Super-tag compare, quota check and super-block victim of the set at T2.
+module cf_tagpipe_lookup
+  import cf_pkg::*;
+  import cf_tagpipe_pkg::*;
+#(
+    parameter cf_cfg_t Cfg = CfDefaultCfg,
+    parameter type tag_row_t = logic,
+    parameter type lookup_t = logic,
+    localparam int unsigned TagWidth = tag_width(Cfg)
+) (
+    input tag_row_t                                   tags_i,
+    input lru_t                                       lru_i,
+    input logic      [  TagWidth-1:0]                 tag_i,
+    input line_idx_t                                  line_i,
+    input logic                                       install_i,
+    input logic                                       walk_i,
+    input way_t                                       walk_way_i,
+    input part_t                                      part_i,
+    input size_t                                      size_i,
+    input logic      [Partitions-1:0][QuotaWidth-1:0] occupancy_i,
+    input logic      [Partitions-1:0][QuotaWidth-1:0] quota_i,
+
+    output lookup_t                                     look_o,
+    output logic        [SuperTags-1:0]                 tag_hit_o,
+    output logic        [SuperTags-1:0][SuperLines-1:0] victim_ok_o,
+    output cold_group_t                                 cold_group_o
+);
+
+  // TAG COMPARE
+  logic [SuperTags-1:0] tag_valid;
+
+  assign cold_group_o = lru_cold_group(lru_i);
+
+  always_comb begin
+    for (int unsigned way = 0; way < SuperTags; way++) begin
+      tag_valid[way] = 1'b0;
+      for (int unsigned line = 0; line < SuperLines; line++) begin
+        tag_valid[way] |= tags_i[way].lines[line].valid;
+      end
+      tag_hit_o[way] = tag_valid[way] && tags_i[way].tag == tag_i;
+    end
+  end
+
+  // SET STATE
+  // The weighted victim is the member of the cold group that frees the most sub-blocks,
+  // the lowest index on a tie. At quota only super-blocks wholly of the install's own
+  // partition may be chosen.
+  logic [SuperLines-1:0][FreedWidth-1:0] freed;
+  logic [SuperLines-1:0] eligible;
+  logic [FreedWidth-1:0] best_freed;
+  logic super_found;
+  part_t charge_part;  // partition the install is charged to
+  logic [QuotaWidth:0] charge;
+  logic [QuotaWidth:0] limit;
+
+  always_comb begin
+    look_o = '0;
+    for (int way = SuperTags - 1; way >= 0; way--) begin
+      if (tag_hit_o[way]) begin
+        look_o.match_found = 1'b1;
+        look_o.match_way   = way_t'(way);
+      end
+      if (!tag_valid[way]) begin
+        look_o.free_tag = 1'b1;
+        look_o.free_way = way_t'(way);
+      end
+    end
+    look_o.line = tags_i[look_o.match_way].lines[line_i];
+    look_o.present = look_o.match_found && look_o.line.valid;
+    if (!look_o.present) begin
+      look_o.line = '0;
+    end
+
+    charge_part = look_o.present ? look_o.line.part : part_i;
+    charge = (QuotaWidth + 1)'(occupancy_i[charge_part]) + (QuotaWidth + 1)'(size_i);
+    limit = (QuotaWidth + 1)'(quota_i[charge_part]) + (QuotaWidth + 1)'(look_o.line.size);
+    look_o.at_quota = install_i && charge > limit;
+
+    for (int unsigned member = 0; member < SuperLines; member++) begin
+      line_state_t [SuperLines-1:0] lines;
+      lines = tags_i[{cold_group_o, line_idx_t'(member)}].lines;
+      freed[member] = '0;
+      eligible[member] = 1'b1;
+      for (int unsigned line = 0; line < SuperLines; line++) begin
+        if (lines[line].valid) begin
+          freed[member] += FreedWidth'(lines[line].size);
+          if (lines[line].part != charge_part) eligible[member] = !look_o.at_quota;
+        end
+      end
+    end
+    super_found = 1'b0;
+    best_freed  = '0;
+    for (int unsigned member = 0; member < SuperLines; member++) begin
+      if (eligible[member] && (!super_found || freed[member] > best_freed)) begin
+        super_found = 1'b1;
+        best_freed = freed[member];
+        look_o.super_way = {cold_group_o, line_idx_t'(member)};
+      end
+    end
+    look_o.super_fail = !super_found;
+
+    if (walk_i) begin
+      look_o.group_way = walk_way_i;
+    end else if (install_i && !look_o.match_found) begin
+      look_o.group_way = look_o.free_tag ? look_o.free_way : look_o.super_way;
+    end else begin
+      look_o.group_way = look_o.match_way;
+    end
+
+    for (int unsigned way = 0; way < SuperTags; way++) begin
+      for (int unsigned line = 0; line < SuperLines; line++) begin
+        victim_ok_o[way][line] = tags_i[way].lines[line].valid &&
+            (!look_o.at_quota || tags_i[way].lines[line].part == charge_part);
+      end
+    end
+  end
+
+endmodule
