@@ -23,7 +23,8 @@ VERILATOR_RUN    = cd $(4) && ./obj/Vtb +verilator+seed+$(3) +verilator+rand+res
 # The synthesis view adds the port declarations of the PDK macros.
 LINT_VERILATOR   = $(VERILATOR) --lint-only -Wall --assert rtl/lint/verilator.vlt \
                    $(if $(2),--top-module $(2)) $(3) -F $(1)
-LINT_SLANG       = slang --quiet -Wextra -Werror $(if $(2),--top $(2)) $(3) -F $(1)
+# Casts to a width parameter are useless only in the configurations where the widths meet.
+LINT_SLANG       = slang --quiet -Wextra -Werror -Wno-useless-cast $(if $(2),--top $(2)) $(3) -F $(1)
 LINT_MACROS      = rtl/lint/asap7_macros.sv
 # Signals read only by assertions are unused once SYNTHESIS drops the assertions, so the
 # synthesis view does not report unused signals; the simulation view does.
