@@ -1,10 +1,19 @@
 +incdir+${CF_ROOT}/rtl
 ${CF_ROOT}/rtl/cf_pkg.sv
-${CF_ROOT}/rtl/cf_reset_sync.sv
-${CF_ROOT}/rtl/cf_sync.sv
+-f ${CF_ROOT}/rtl/cf_common.f
+${CF_ROOT}/rtl/cf_comp_engine.sv
 ${CF_ROOT}/rtl/cf_comp.sv
 ${CF_ROOT}/rtl/cf_decomp.sv
+${CF_ROOT}/rtl/cf_ingress_order.sv
+${CF_ROOT}/rtl/cf_ingress_rbuf.sv
+${CF_ROOT}/rtl/cf_ingress_wbuf.sv
+${CF_ROOT}/rtl/cf_ingress_queue.sv
 ${CF_ROOT}/rtl/cf_ingress.sv
+${CF_ROOT}/rtl/cf_tagpipe_pkg.sv
+${CF_ROOT}/rtl/cf_tagpipe_array.sv
+${CF_ROOT}/rtl/cf_tagpipe_lookup.sv
+${CF_ROOT}/rtl/cf_tagpipe_arb.sv
+${CF_ROOT}/rtl/cf_bptr.sv
 ${CF_ROOT}/rtl/cf_tagpipe.sv
 ${CF_ROOT}/rtl/cf_data.sv
 ${CF_ROOT}/rtl/cf_mshr.sv

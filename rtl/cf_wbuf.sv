@@ -505,8 +505,8 @@ module cf_wbuf
       tp_waiting_q   <= 1'b0;
       part_waiting_q <= 1'b0;
     end else begin
-      draining_q <= unissued_count >= CountWidth'(high_mark_i) ||
-          (draining_q && unissued_count > CountWidth'(low_mark_i));
+      draining_q <= 32'(unissued_count) >= 32'(high_mark_i) ||
+          (draining_q && 32'(unissued_count) > 32'(low_mark_i));
       tp_waiting_q <= tp_waiting_i;
       part_waiting_q <= part_valid_i && !part_ready_o;
     end
