@@ -10,7 +10,9 @@ TEST_LIST      ?= dv/tests/tests.list
 TEST_TIMEOUT   ?= 900
 MUTANT_TIMEOUT ?= 600
 MODEL_TIMEOUT  ?= 300
-LINT_LISTS     ?= $(wildcard rtl/*.f)
+# Unit lists such as cf_comp.f are subsets of cf_slice.f whose tops take their structs from
+# a testbench, so the shipped builds linted are the common pieces and the slice.
+LINT_LISTS     ?= rtl/cf_common.f rtl/cf_slice.f
 ELAB_TOP       ?= cf_slice
 ELAB_LIST      ?= rtl/cf_slice.f
 SYNTH_TOP      ?= cf_slice

@@ -114,12 +114,14 @@ module cf_ingress
     return LineAddrWidth'(((upper << Cfg.SliceLsb) | lower) >> LineOffsetWidth);
   endfunction
 
-  // One or two full beats inside one line.
+  // One or two full beats inside one line. A WRAP burst has two beats and starts on a
+  // beat boundary, as AXI requires of wrapping bursts.
   function automatic logic legal_request(logic [7:0] len, logic [2:0] size, logic [1:0] burst,
-                                         logic upper);
+                                         logic upper, logic [4:0] offset);
     logic two_beats;
     two_beats = len == 8'd1;
     return size == SizeBeat && len <= 8'd1 && burst != 2'b11
+        && (burst != BurstWrap || (two_beats && offset == '0))
         && (!two_beats || (burst == BurstIncr && !upper) || burst == BurstWrap);
   endfunction
 
@@ -216,10 +218,10 @@ module cf_ingress
   assign ar_fire = s_axi_arvalid_i && s_axi_arready_o;
   assign maint_fire = maint_req_valid_i && maint_req_ready_o;
   assign aw_legal = legal_request(
-      s_axi_awlen_i, s_axi_awsize_i, s_axi_awburst_i, s_axi_awaddr_i[5]
+      s_axi_awlen_i, s_axi_awsize_i, s_axi_awburst_i, s_axi_awaddr_i[5], s_axi_awaddr_i[4:0]
   );
   assign ar_legal = legal_request(
-      s_axi_arlen_i, s_axi_arsize_i, s_axi_arburst_i, s_axi_araddr_i[5]
+      s_axi_arlen_i, s_axi_arsize_i, s_axi_arburst_i, s_axi_araddr_i[5], s_axi_araddr_i[4:0]
   );
 
   // REQUEST QUEUE AND DISPATCH

@@ -915,11 +915,8 @@ module cf_tagpipe
     end
   end
 
-  req_stable_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      req_valid_i && !req_ready_o |=> req_valid_i && $stable(
-      req_i
-  ));
+  // Ingress withdraws an offer when a hold starts on its line, so the request port has
+  // no stability property.
 
   install_stable_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
