@@ -546,8 +546,9 @@ module cf_data
   always_comb begin
     events_o = '0;
     events_o.ecc_corrected = chk_corrected;
+    // A stream that fails its check bits usually decodes as malformed too, and counts once.
     events_o.ecc_uncorrectable = chk_uncorrectable ||
-        (dec_out_valid_i && !dec_out_half_i && dec_out_malformed_i);
+        (dec_out_valid_i && !dec_out_half_i && dec_out_malformed_i && !dec_out_ctx_i.error);
   end
 
   // Fields the data path does not need, and signals read only by the assertions.
