@@ -1,0 +1,872 @@
+// Testbench state is shared by every monitor and model, and the reference records are
+// classes kept beside the functions that use them.
+/* verilator lint_off DECLFILENAME */
+/* verilator lint_off UNUSEDPARAM */
+/* verilator lint_off UNUSEDSIGNAL */
+package cf_tb_pkg;
+  import cf_pkg::*;
+  import cf_ref_comp_pkg::*;
+
+  // GEOMETRY
+  localparam cf_cfg_t TbCfg = CfTestCfg;
+  localparam int unsigned Slices = 4;
+  localparam int unsigned SliceBits = 2;
+  localparam int unsigned TbSetWidth = 4;
+  localparam int unsigned TbAddrWidth = 40;
+  localparam int unsigned KeyWidth = TbAddrWidth - LineOffsetWidth;
+  localparam int unsigned TbLineAddrWidth = TbAddrWidth - LineOffsetWidth - SliceBits;
+  localparam int unsigned DataRegionDepth = 16 * RegionSlots;  // TbCfg.Sets sets
+  localparam int unsigned TbSets = 16;
+  localparam int unsigned UpIds = 256;
+
+  typedef logic [KeyWidth-1:0] key_t;  // system line address, bits [39:6]
+  typedef logic [TbAddrWidth-1:0] addr_t;
+  typedef logic [TbLineAddrWidth-1:0] tb_laddr_t;
+
+  // REGISTER OFFSETS
+  localparam logic [11:0] RegId = 12'h000;
+  localparam logic [11:0] RegVersion = 12'h004;
+  localparam logic [11:0] RegCtrl = 12'h008;
+  localparam logic [11:0] RegStatus = 12'h00C;
+  localparam logic [11:0] RegWbHigh = 12'h010;
+  localparam logic [11:0] RegWbLow = 12'h014;
+  localparam logic [11:0] RegWbAge = 12'h018;
+  localparam logic [11:0] RegScrubInterval = 12'h01C;
+  localparam logic [11:0] RegQuota0 = 12'h020;
+  localparam logic [11:0] RegMaintCmd = 12'h040;
+  localparam logic [11:0] RegMaintStartLo = 12'h044;
+  localparam logic [11:0] RegMaintStartHi = 12'h048;
+  localparam logic [11:0] RegMaintEndLo = 12'h04C;
+  localparam logic [11:0] RegMaintEndHi = 12'h050;
+  localparam logic [11:0] RegMaintStatus = 12'h054;
+  localparam logic [11:0] RegPowerCtrl = 12'h060;
+  localparam logic [11:0] RegPowerStatus = 12'h064;
+  localparam logic [11:0] RegIrqStatus = 12'h070;
+  localparam logic [11:0] RegIrqEnable = 12'h074;
+  localparam logic [11:0] RegErrAddrLo = 12'h080;
+  localparam logic [11:0] RegErrInfo = 12'h088;
+  localparam logic [11:0] RegCntClear = 12'h0FC;
+  localparam logic [11:0] RegCntReadHit = 12'h100;
+  localparam logic [11:0] RegCntReadMiss = 12'h104;
+  localparam logic [11:0] RegCntWriteHit = 12'h108;
+  localparam logic [11:0] RegCntWriteMiss = 12'h10C;
+  localparam logic [11:0] RegCntFill = 12'h110;
+  localparam logic [11:0] RegCntEviction = 12'h114;
+  localparam logic [11:0] RegCntWriteBack = 12'h118;
+  localparam logic [11:0] RegCntForward = 12'h11C;
+  localparam logic [11:0] RegCntMshrMerge = 12'h120;
+  localparam logic [11:0] RegCntEccCorr = 12'h124;
+  localparam logic [11:0] RegCntEccUncorr = 12'h128;
+  localparam logic [11:0] RegCntDownReadError = 12'h12C;
+  localparam logic [11:0] RegCntDownWriteError = 12'h130;
+  localparam logic [11:0] RegCntIllegal = 12'h134;
+
+  localparam logic [31:0] MaintGo = 32'h8000_0000;
+  localparam int unsigned MaintScopeShift = 4;
+  localparam int unsigned MaintPartShift = 8;
+
+  // read response expectations per line
+  typedef enum int {
+    ModeOkay,
+    ModeSlvErr,
+    ModeEither
+  } line_mode_e;
+
+  // TESTBENCH STATE
+  int unsigned cycle;  // index of the cycle that the current edge ends
+  int unsigned errors;
+  int unsigned last_progress;
+  int unsigned resets;
+
+  // Upstream ready knobs, in percent
+  int unsigned rready_pct = 100;
+  int unsigned bready_pct = 100;
+  int unsigned request_gap_pct = 0;
+  int unsigned wvalid_gap_pct = 0;
+
+  // Memory knobs per slice
+  int unsigned mem_latency[Slices] = '{20, 20, 20, 20};
+  int unsigned mem_jitter[Slices] = '{0, 0, 0, 0};
+  int unsigned mem_ar_stall_pct[Slices] = '{0, 0, 0, 0};
+  int unsigned mem_aw_stall_pct[Slices] = '{0, 0, 0, 0};
+  int unsigned mem_w_stall_pct[Slices] = '{0, 0, 0, 0};
+  int unsigned mem_r_gap_pct[Slices] = '{0, 0, 0, 0};
+  int unsigned mem_b_delay[Slices] = '{4, 4, 4, 4};
+  bit mem_fixed_stalls[Slices] = '{0, 0, 0, 0};  // one cycle in eight
+  bit mem_in_order[Slices] = '{1, 1, 1, 1};
+  bit mem_hold_b[Slices] = '{0, 0, 0, 0};  // no B while set
+  int unsigned mem_read_errors[key_t];  // error on the next n reads of a line
+  int unsigned mem_write_errors[key_t];  // error on the next n writes of a line
+
+  // Downstream activity
+  int unsigned mem_writes[Slices];
+  int unsigned mem_reads[Slices];
+  int unsigned mem_r_beats[Slices];
+
+  // Upstream activity
+  int unsigned up_r_beats[Slices];
+  int unsigned up_reads_done;
+  int unsigned up_writes_done;
+  int unsigned up_slverr_beats;
+  int unsigned last_read_latency;
+  int unsigned last_read_first_half;
+
+  // MESSAGES
+  function automatic void fail(string message);
+    errors++;
+    $error("[%0d] %s", cycle, message);
+  endfunction
+
+  // ADDRESSES
+  function automatic addr_t line_address(int unsigned slice, int unsigned set, int unsigned tag,
+                                         int unsigned line);
+    addr_t address;
+    address = '0;
+    address[7:6] = line[1:0];
+    address[9:8] = slice[1:0];
+    address[13:10] = set[3:0];
+    address[39:14] = tag[25:0];
+    return address;
+  endfunction
+
+  function automatic key_t key_of(addr_t address);
+    return address[TbAddrWidth-1:LineOffsetWidth];
+  endfunction
+
+  function automatic int unsigned slice_of(addr_t address);
+    return int'(address[9:8]);
+  endfunction
+
+  function automatic key_t key_of_laddr(int unsigned slice, tb_laddr_t laddr);
+    return {laddr[TbLineAddrWidth-1:2], slice[1:0], laddr[1:0]};
+  endfunction
+
+  function automatic int unsigned set_of_key(key_t key);
+    return int'(key[7:4]);
+  endfunction
+
+  // LINE DATA
+  int unsigned random_state = 32'h1234_5678;
+
+  function automatic int unsigned next_random();
+    random_state ^= random_state << 13;
+    random_state ^= random_state >> 17;
+    random_state ^= random_state << 5;
+    return random_state;
+  endfunction
+
+  function automatic int unsigned hash32(longint unsigned value);
+    longint unsigned mixed;
+    mixed = value * 64'h9E37_79B9_7F4A_7C15;
+    mixed ^= mixed >> 29;
+    mixed = mixed * 64'hBF58_476D_1CE4_E5B9;
+    mixed ^= mixed >> 32;
+    return int'(mixed[31:0]);
+  endfunction
+
+  function automatic logic [31:0] sext_word(int unsigned seed);
+    logic [7:0] low;
+    low = 8'(hash32(seed));
+    return {{24{low[7]}}, low};
+  endfunction
+
+  // Words built to land in a size class: small sign-extended bytes, zeros and literals.
+  function automatic line_t pattern_line(int unsigned kind, longint unsigned seed);
+    line_t line;
+    line = '0;
+    for (int unsigned word = 0; word < LineWords; word++) begin
+      int unsigned value;
+      value = hash32(seed * 64 + 64'(word));
+      case (kind)
+        0: line[word*32+:32] = '0;
+        1: line[word*32+:32] = (word % 2 == 0) ? sext_word(value) : '0;
+        2: line[word*32+:32] = sext_word(value) | 32'h1;
+        3:
+        line[word*32+:32] = (word % 2 == 0) ? {value[31:8] | 24'h800000, 8'h5A} : sext_word(value);
+        default: line[word*32+:32] = {value[31:24] ^ 8'(word * 17), value[23:0]};
+      endcase
+    end
+    return line;
+  endfunction
+
+  function automatic line_t initial_line(key_t key);
+    int unsigned kind;
+    kind = hash32(longint'(key) + 64'h5151) % 5;
+    return pattern_line(kind, longint'(key));
+  endfunction
+
+  // A fresh line whose reference encoding has the given size (0 to 4).
+  function automatic line_t make_line(int unsigned size);
+    line_t line;
+    ref_enc_t encoding;
+    int unsigned kind;
+    if (size == 0) begin
+      return '0;
+    end
+    kind = (size == 4) ? 4 : size;
+    for (int unsigned attempt = 0; attempt < 1000; attempt++) begin
+      line = pattern_line(kind, {next_random(), next_random()});
+      encoding = cf_ref_encode(line);
+      if (int'(encoding.size) == int'(size)) begin
+        return line;
+      end
+      // mix in zeros or literals to reach the size
+      for (int unsigned word = 0; word < LineWords; word++) begin
+        if (next_random() % 3 == 0) begin
+          line[word*32+:32] = (int'(encoding.size) > int'(size)) ? 32'h0 : next_random();
+        end
+      end
+      encoding = cf_ref_encode(line);
+      if (int'(encoding.size) == int'(size)) begin
+        return line;
+      end
+    end
+    fail($sformatf("no line of size %0d found", size));
+    return line;
+  endfunction
+
+  function automatic int unsigned ref_size(line_t line);
+    ref_enc_t encoding;
+    encoding = cf_ref_encode(line);
+    return int'(encoding.size);
+  endfunction
+
+  function automatic line_t merge_line(line_t old_line, line_t data, strb_t strb);
+    line_t merged;
+    merged = old_line;
+    for (int unsigned byte_index = 0; byte_index < LineBytes; byte_index++) begin
+      if (strb[byte_index]) begin
+        merged[byte_index*8+:8] = data[byte_index*8+:8];
+      end
+    end
+    return merged;
+  endfunction
+
+  function automatic line_t strobe_mask(strb_t strb);
+    line_t mask;
+    for (int unsigned byte_index = 0; byte_index < LineBytes; byte_index++) begin
+      mask[byte_index*8+:8] = {8{strb[byte_index]}};
+    end
+    return mask;
+  endfunction
+
+  // MEMORY CONTENTS
+  line_t mem_store[key_t];
+
+  function automatic line_t memory_line(key_t key);
+    if (mem_store.exists(key)) begin
+      return mem_store[key];
+    end
+    return initial_line(key);
+  endfunction
+
+  // REFERENCE MODEL
+  // Every legal write takes the next version of its line in AW order. A read sees the
+  // version that was current when its AR was accepted.
+  class line_history;
+    line_t values[$];  // values[v] after the first v writes
+    int unsigned accepted;  // writes accepted
+    int unsigned acknowledged;  // highest version whose B was sent
+    line_mode_e mode;
+    bit lost;  // a write-back of this line failed, memory decides
+    function new(line_t base);
+      values.push_back(base);
+      accepted = 0;
+      acknowledged = 0;
+      mode = ModeOkay;
+      lost = 0;
+    endfunction
+  endclass
+
+  class write_txn;
+    int unsigned slice;
+    int unsigned id;
+    addr_t address;
+    int unsigned len;
+    logic [1:0] burst;
+    bit legal;
+    key_t key;
+    int unsigned version;
+    int unsigned beats;
+    line_t data;
+    strb_t strb;
+  endclass
+
+  class read_txn;
+    int unsigned slice;
+    int unsigned id;
+    addr_t address;
+    int unsigned len;
+    logic [1:0] burst;
+    bit legal;
+    key_t key;
+    int unsigned version;
+    int unsigned beats;
+    int unsigned start_cycle;
+  endclass
+
+  line_history lines[key_t];
+  write_txn w_order[Slices][$];
+  write_txn b_pending[int][$];
+  read_txn r_pending[int][$];
+  int unsigned reads_open;
+  int unsigned writes_open;
+
+  function automatic line_history history(key_t key);
+    if (!lines.exists(key)) begin
+      line_history created;
+      created = new(memory_line(key));
+      lines[key] = created;
+    end
+    return lines[key];
+  endfunction
+
+  function automatic line_t current_line(key_t key);
+    line_history entry;
+    entry = history(key);
+    return entry.values[entry.values.size()-1];
+  endfunction
+
+  function automatic void set_mode(key_t key, line_mode_e mode);
+    line_history entry;
+    entry = history(key);
+    entry.mode = mode;
+  endfunction
+
+  function automatic bit request_legal(logic [2:0] size, logic [7:0] len, logic [1:0] burst,
+                                       addr_t address);
+    if (size != SizeBeat || len > 8'd1) begin
+      return 0;
+    end
+    case (burst)
+      BurstFixed: return len == 8'd0;
+      BurstIncr: return len == 8'd0 || !address[5];
+      BurstWrap: return len == 8'd1 && address[4:0] == '0;
+      default: return 0;
+    endcase
+  endfunction
+
+  // Half of the line carried by a beat.
+  function automatic int unsigned beat_half(addr_t address, logic [1:0] burst, int unsigned beat);
+    if (burst == BurstIncr) begin
+      return int'(address[5]) + beat;
+    end
+    return int'(address[5]) ^ beat;
+  endfunction
+
+  function automatic int txn_tag(int unsigned slice, int unsigned id);
+    return int'(slice * UpIds + id);
+  endfunction
+
+  // UPSTREAM MONITOR HOOKS
+  function automatic void on_aw(int unsigned slice, int unsigned id, addr_t address,
+                                logic [7:0] len, logic [2:0] size, logic [1:0] burst);
+    write_txn txn;
+    txn = new();
+    txn.slice = slice;
+    txn.id = id;
+    txn.address = address;
+    txn.len = int'(len);
+    txn.burst = burst;
+    txn.legal = request_legal(size, len, burst, address);
+    txn.key = key_of(address);
+    txn.beats = 0;
+    txn.data = '0;
+    txn.strb = '0;
+    if (txn.legal) begin
+      line_history entry;
+      entry = history(txn.key);
+      entry.accepted++;
+      txn.version = entry.accepted;
+    end
+    w_order[slice].push_back(txn);
+    b_pending[txn_tag(slice, id)].push_back(txn);
+    writes_open++;
+  endfunction
+
+  function automatic void on_w(int unsigned slice, beat_t data, logic [BeatBytes-1:0] strb,
+                               logic last);
+    write_txn txn;
+    int unsigned half;
+    if (w_order[slice].size() == 0) begin
+      fail($sformatf("slice %0d accepted a W beat with no AW", slice));
+      return;
+    end
+    txn  = w_order[slice][0];
+    half = beat_half(txn.address, txn.burst, txn.beats);
+    if (txn.legal) begin
+      txn.data[half*BeatBits+:BeatBits]   = data;
+      txn.strb[half*BeatBytes+:BeatBytes] = strb;
+    end
+    txn.beats++;
+    if (txn.beats == txn.len + 1) begin
+      void'(w_order[slice].pop_front());
+      if (txn.legal) begin
+        line_history entry;
+        entry = history(txn.key);
+        if (entry.values.size() != txn.version) begin
+          fail($sformatf(
+               "write data of line %h out of order (version %0d, known %0d)",
+               txn.key,
+               txn.version,
+               entry.values.size()
+               ));
+        end else begin
+          entry.values.push_back(merge_line(entry.values[txn.version-1], txn.data, txn.strb));
+        end
+      end
+    end
+    last = last;
+  endfunction
+
+  function automatic void on_ar(int unsigned slice, int unsigned id, addr_t address,
+                                logic [7:0] len, logic [2:0] size, logic [1:0] burst);
+    read_txn txn;
+    txn = new();
+    txn.slice = slice;
+    txn.id = id;
+    txn.address = address;
+    txn.len = int'(len);
+    txn.burst = burst;
+    txn.legal = request_legal(size, len, burst, address);
+    txn.key = key_of(address);
+    txn.beats = 0;
+    txn.start_cycle = cycle;
+    if (txn.legal) begin
+      line_history entry;
+      entry = history(txn.key);
+      txn.version = entry.accepted;
+    end
+    r_pending[txn_tag(slice, id)].push_back(txn);
+    reads_open++;
+  endfunction
+
+  function automatic void on_r(int unsigned slice, int unsigned id, beat_t data, logic [1:0] resp,
+                               logic last);
+    read_txn txn;
+    int tag;
+    tag = txn_tag(slice, id);
+    up_r_beats[slice]++;
+    if (!r_pending.exists(tag) || r_pending[tag].size() == 0) begin
+      fail($sformatf("slice %0d sent R for ID %0d with no read open", slice, id));
+      return;
+    end
+    txn = r_pending[tag][0];
+    if (txn.beats == 0) begin
+      last_read_latency = cycle - txn.start_cycle;
+      last_read_first_half = beat_half(txn.address, txn.burst, 0);
+    end
+    if (last != (txn.beats == txn.len)) begin
+      fail($sformatf(
+           "RLAST %0d on beat %0d of a %0d-beat read of %h",
+           last,
+           txn.beats,
+           txn.len + 1,
+           txn.address
+           ));
+    end
+    if (resp == RespSlvErr) begin
+      up_slverr_beats++;
+    end
+    if (!txn.legal) begin
+      if (resp != RespSlvErr || data != '0) begin
+        fail($sformatf(
+             "illegal read of %h (ARLEN %0d ARBURST %0d) answered %0d with data %h",
+             txn.address,
+             txn.len,
+             txn.burst,
+             resp,
+             data
+             ));
+      end
+    end else begin
+      line_history entry;
+      line_t expected;
+      int unsigned half;
+      entry = history(txn.key);
+      half  = beat_half(txn.address, txn.burst, txn.beats);
+      if (entry.mode == ModeSlvErr && resp != RespSlvErr) begin
+        fail($sformatf("read of %h answered %0d, SLVERR expected", txn.address, resp));
+      end else if (entry.mode == ModeOkay && resp != RespOkay) begin
+        fail($sformatf(
+             "read of %h (slice %0d ID %0d) answered %0d, OKAY expected",
+             txn.address,
+             slice,
+             id,
+             resp
+             ));
+      end else if (resp == RespOkay && !entry.lost) begin
+        if (entry.values.size() <= txn.version) begin
+          fail($sformatf(
+               "read of %h answered before the data of write version %0d arrived",
+               txn.address,
+               txn.version
+               ));
+        end else begin
+          expected = entry.values[txn.version];
+          if (data != expected[half*BeatBits+:BeatBits]) begin
+            fail($sformatf(
+                 {
+                   "read of %h (slice %0d ID %0d, version %0d, half %0d) returned %h, ",
+                   "expected %h"
+                 },
+                 txn.address,
+                 slice,
+                 id,
+                 txn.version,
+                 half,
+                 data,
+                 expected[half*BeatBits+:BeatBits]
+                 ));
+          end
+        end
+      end
+    end
+    txn.beats++;
+    if (txn.beats > txn.len) begin
+      void'(r_pending[tag].pop_front());
+      reads_open--;
+      up_reads_done++;
+    end
+  endfunction
+
+  function automatic void on_b(int unsigned slice, int unsigned id, logic [1:0] resp);
+    write_txn txn;
+    int tag;
+    tag = txn_tag(slice, id);
+    if (!b_pending.exists(tag) || b_pending[tag].size() == 0) begin
+      fail($sformatf("slice %0d sent B for ID %0d with no write open", slice, id));
+      return;
+    end
+    txn = b_pending[tag].pop_front();
+    if (txn.beats != txn.len + 1) begin
+      fail($sformatf("B for write %h sent before its W beats", txn.address));
+    end
+    if (txn.legal && resp != RespOkay) begin
+      fail($sformatf("write of %h answered %0d, OKAY expected", txn.address, resp));
+    end
+    if (!txn.legal && resp != RespSlvErr) begin
+      fail($sformatf(
+           "illegal write of %h (AWLEN %0d AWBURST %0d) answered %0d, SLVERR expected",
+           txn.address,
+           txn.len,
+           txn.burst,
+           resp
+           ));
+    end
+    if (txn.legal) begin
+      line_history entry;
+      entry = history(txn.key);
+      if (txn.version > entry.acknowledged) begin
+        entry.acknowledged = txn.version;
+      end
+    end
+    writes_open--;
+    up_writes_done++;
+  endfunction
+
+  function automatic void report_open();
+    foreach (b_pending[tag, index]) begin
+      begin
+        $display("open write: slice %0d ID %0d address %h beats %0d of %0d", tag / UpIds,
+                 tag % UpIds, b_pending[tag][index].address, b_pending[tag][index].beats,
+                 b_pending[tag][index].len + 1);
+      end
+    end
+    foreach (r_pending[tag, index]) begin
+      begin
+        $display("open read: slice %0d ID %0d address %h beats %0d of %0d", tag / UpIds,
+                 tag % UpIds, r_pending[tag][index].address, r_pending[tag][index].beats,
+                 r_pending[tag][index].len + 1);
+      end
+    end
+  endfunction
+
+  // A version of the line between the last acknowledged write and the last accepted one.
+  function automatic bit line_is_current(key_t key, line_t line);
+    line_history entry;
+    entry = history(key);
+    for (int unsigned version = entry.acknowledged; version <= entry.accepted; version++) begin
+      if (version < entry.values.size() && entry.values[version] == line) begin
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  // Every downstream write carries bytes that its line held at some time.
+  function automatic void on_memory_write(key_t key, line_t data, strb_t strb);
+    line_history entry;
+    line_t mask;
+    bit found;
+    entry = history(key);
+    mask  = strobe_mask(strb);
+    found = 0;
+    foreach (entry.values[version]) begin
+      if (((entry.values[version] ^ data) & mask) == '0) begin
+        found = 1;
+      end
+    end
+    if (!found && entry.mode == ModeOkay && !entry.lost) begin
+      fail($sformatf(
+           "write-back of line %h with strobes %h matches no version of the line", key, strb));
+    end
+  endfunction
+
+  // A failed write-back leaves memory as it was, so the line starts again from memory.
+  function automatic void forget_line(key_t key);
+    line_history entry;
+    entry = new(memory_line(key));
+    lines[key] = entry;
+  endfunction
+
+  // Reset abandons everything in flight and the cache contents.
+  function automatic void reset_model();
+    key_t key;
+    for (int unsigned slice = 0; slice < Slices; slice++) begin
+      w_order[slice].delete();
+    end
+    b_pending.delete();
+    r_pending.delete();
+    reads_open  = 0;
+    writes_open = 0;
+    if (lines.first(key) != 0) begin
+      do begin
+        line_history entry;
+        entry = new(memory_line(key));
+        entry.mode = lines[key].mode;
+        lines[key] = entry;
+      end while (lines.next(
+          key
+      ) != 0);
+    end
+  endfunction
+
+  // After a whole-slice clean every touched line must be in memory.
+  function automatic int unsigned compare_memory();
+    key_t key;
+    int unsigned compared;
+    compared = 0;
+    if (lines.first(key) != 0) begin
+      do begin
+        line_history entry;
+        entry = lines[key];
+        if (entry.mode == ModeOkay && !entry.lost) begin
+          compared++;
+          if (memory_line(key) != entry.values[entry.values.size()-1]) begin
+            fail($sformatf(
+                 "memory line %h is %h, expected %h",
+                 key,
+                 memory_line(
+                     key
+                 ),
+                 entry.values[entry.values.size()-1]
+                 ));
+          end
+        end
+      end while (lines.next(
+          key
+      ) != 0);
+    end
+    return compared;
+  endfunction
+
+  // DATA PATH SHADOW
+  // Last placement of each line seen on the data commands.
+  typedef struct {
+    region_mask_t  mask;
+    region_slots_t slots;
+    int unsigned   set;
+    int unsigned   size;
+  } placement_t;
+
+  placement_t placements[Slices][key_t];
+
+  typedef struct {
+    int unsigned   cycle;
+    int unsigned   set;
+    region_mask_t  mask;
+    region_slots_t slots;
+  } recent_write_t;
+
+  recent_write_t recent_writes[Slices][$];
+
+  // expected SRAM enables from the commands
+  int unsigned expected_region_reads[Slices];
+  int unsigned expected_region_writes[Slices];
+  int unsigned scrub_commands[Slices];
+  int unsigned tagpipe_passes[Slices];
+  int unsigned pass_kinds[Slices][4];  // requests, installs, maintenance, scrub
+  int unsigned installs_checked[Slices];
+
+  // RAM PROBES
+  int unsigned probe_count;
+  string probe_path[int unsigned];
+  int unsigned probe_slice[int unsigned];
+  int unsigned probe_width[int unsigned];
+  int unsigned probe_depth[int unsigned];
+  bit probe_dual[int unsigned];
+  int unsigned probe_reads[int unsigned];
+  int unsigned probe_writes[int unsigned];
+  int unsigned probe_reads_base[int unsigned];  // counts at the end of initialization
+  int unsigned probe_writes_base[int unsigned];
+  region_mask_t probe_regions[int unsigned];  // regions still possible for a data RAM
+
+  // bit flip in a data region RAM
+  bit flip_valid;
+  int unsigned flip_slice;
+  region_mask_t flip_regions;  // regions that hold the target sub-block at the address
+  int flip_probe = -1;  // a given RAM, or any that fits
+  int unsigned flip_address;
+  int unsigned flip_bit;
+  bit flip_done;
+  int flip_actor;
+
+  function automatic int unsigned register_probe(string path, int unsigned width,
+                                                 int unsigned depth, bit dual);
+    int unsigned index;
+    int unsigned slice;
+    index = probe_count++;
+    slice = Slices;
+    for (int unsigned position = 0; position + 10 <= path.len(); position++) begin
+      if (path.substr(position, position + 7) == "g_slice[") begin
+        slice = int'(path.getc(position + 8)) - int'("0");
+      end
+    end
+    probe_path[index] = path;
+    probe_slice[index] = slice;
+    probe_width[index] = width;
+    probe_depth[index] = depth;
+    probe_dual[index] = dual;
+    probe_reads[index] = 0;
+    probe_writes[index] = 0;
+    probe_reads_base[index] = 0;
+    probe_writes_base[index] = 0;
+    probe_regions[index] = '1;
+    return index;
+  endfunction
+
+  function automatic bit path_has(string path, string part);
+    for (int unsigned position = 0; position + part.len() <= path.len(); position++) begin
+      if (path.substr(position, position + part.len() - 1) == part) begin
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  function automatic bit is_data_region(int unsigned index);
+    return !probe_dual[index] && probe_width[index] == CodeWordBits &&
+        probe_depth[index] == DataRegionDepth && path_has(probe_path[index], "u_data");
+  endfunction
+
+  function automatic bit is_tag_array(int unsigned index);
+    return probe_dual[index] && probe_depth[index] == TbSets &&
+        path_has(probe_path[index], "u_tagpipe");
+  endfunction
+
+  // Narrows the regions a data RAM can be from its writes and the recent install commands.
+  function automatic void learn_region(int unsigned index, int unsigned address);
+    region_mask_t possible;
+    int unsigned  slice;
+    slice = probe_slice[index];
+    if (slice >= Slices) begin
+      return;
+    end
+    possible = '0;
+    for (int unsigned entry = 0; entry < recent_writes[slice].size(); entry++) begin
+      recent_write_t recent;
+      recent = recent_writes[slice][entry];
+      if (recent.cycle + 3 >= cycle) begin
+        for (int unsigned region = 0; region < Regions; region++) begin
+          if (recent.mask[region] &&
+              address == recent.set * RegionSlots + int'(recent.slots[region])) begin
+            possible[region] = 1;
+          end
+        end
+      end
+    end
+    if (possible != '0 && (probe_regions[index] & possible) != '0) begin
+      probe_regions[index] &= possible;
+    end
+  endfunction
+
+  // Counters restart when a slice finishes its reset initialization.
+  function automatic void restart_activity(int unsigned slice);
+    foreach (probe_slice[index]) begin
+      if (probe_slice[index] == slice) begin
+        probe_reads_base[index]  = probe_reads[index];
+        probe_writes_base[index] = probe_writes[index];
+      end
+    end
+    expected_region_reads[slice] = 0;
+    expected_region_writes[slice] = 0;
+    scrub_commands[slice] = 0;
+    tagpipe_passes[slice] = 0;
+    pass_kinds[slice] = '{0, 0, 0, 0};
+  endfunction
+
+  // SRAM activity against the commands and passes seen on the slice wiring.
+  function automatic void check_activity(int unsigned slice);
+    int unsigned region_reads;
+    int unsigned region_writes;
+    int unsigned regions_found;
+    int unsigned arrays_found;
+    region_reads  = 0;
+    region_writes = 0;
+    regions_found = 0;
+    arrays_found  = 0;
+    foreach (probe_slice[index]) begin
+      if (probe_slice[index] == slice) begin
+        if (is_data_region(index)) begin
+          regions_found++;
+          region_reads += probe_reads[index] - probe_reads_base[index];
+          region_writes += probe_writes[index] - probe_writes_base[index];
+        end else if (is_tag_array(index)) begin
+          arrays_found++;
+          if (probe_reads[index] - probe_reads_base[index] != tagpipe_passes[slice]) begin
+            fail($sformatf(
+                 "slice %0d %s read %0d times for %0d tagpipe passes",
+                 slice,
+                 probe_path[index],
+                 probe_reads[index] - probe_reads_base[index],
+                 tagpipe_passes[slice]
+                 ));
+          end
+        end
+      end
+    end
+    if (regions_found != Regions) begin
+      fail($sformatf("slice %0d has %0d data region RAMs", slice, regions_found));
+    end
+    if (arrays_found < 2) begin
+      fail($sformatf("slice %0d has %0d set-indexed arrays in the tagpipe", slice, arrays_found));
+    end
+    if (scrub_commands[slice] == 0) begin
+      if (region_reads != expected_region_reads[slice]) begin
+        fail($sformatf(
+             "slice %0d region reads %0d, data commands need %0d",
+             slice,
+             region_reads,
+             expected_region_reads[slice]
+             ));
+      end
+      if (region_writes != expected_region_writes[slice]) begin
+        fail($sformatf(
+             "slice %0d region writes %0d, data commands need %0d",
+             slice,
+             region_writes,
+             expected_region_writes[slice]
+             ));
+      end
+    end
+    $display("passes slice %0d: %0d requests, %0d installs, %0d maintenance, %0d scrub", slice,
+             pass_kinds[slice][0], pass_kinds[slice][1], pass_kinds[slice][2],
+             pass_kinds[slice][3]);
+    $display(
+        "activity slice %0d: passes %0d region reads %0d (commands %0d) writes %0d (commands %0d)",
+        slice, tagpipe_passes[slice], region_reads, expected_region_reads[slice], region_writes,
+        expected_region_writes[slice]);
+  endfunction
+
+endpackage

@@ -1,0 +1,13 @@
+-f ${CF_ROOT}/rtl/cf_slice.f
++incdir+${CF_ROOT}/dv/top
+${CF_ROOT}/dv/model/cf_ref_comp_pkg.sv
+${CF_ROOT}/dv/top/cf_tb_pkg.sv
+${CF_ROOT}/dv/top/cf_tb_ram_probe.sv
+${CF_ROOT}/dv/top/cf_tb_regfile_probe.sv
+${CF_ROOT}/dv/top/cf_tb_axi_master.sv
+${CF_ROOT}/dv/top/cf_tb_interleaver.sv
+${CF_ROOT}/dv/top/cf_tb_axi_memory.sv
+${CF_ROOT}/dv/top/cf_tb_apb_master.sv
+${CF_ROOT}/dv/top/cf_tb_power_ack.sv
+${CF_ROOT}/dv/top/cf_tb_slice_monitor.sv
+${CF_ROOT}/dv/top/tb_cf_top.sv
