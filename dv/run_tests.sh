@@ -1,7 +1,8 @@
 #!/usr/bin/env bash
 # Usage: dv/run_tests.sh TEST_LIST OUT_DIR
 # Runs every test of the list in both simulators, JOBS at a time, and ends with the line
-# "test: N passed, N failed". Known failures are run and reported but fail nothing.
+# "test: N passed, N failed, N skipped". Known failures are run and reported but fail
+# nothing. Testbenches named in simulator_only.list beside the test list skip Verilator.
 set -euo pipefail
 
 test_list=$1
@@ -17,6 +18,16 @@ if [[ ! -f $test_list ]]; then
 fi
 
 mkdir -p "$out_dir"
+declare -A sim_only=()
+sim_only_list=$(dirname "$test_list")/simulator_only.list
+if [[ -f $sim_only_list ]]; then
+  while read -r top reason; do
+    [[ -z ${top:-} || $top == \#* ]] && continue
+    sim_only[$top]=$reason
+  done < "$sim_only_list"
+fi
+skip_file=$out_dir/skipped.log
+: > "$skip_file"
 jobs_file=$out_dir/jobs.txt
 : > "$jobs_file"
 declare -A seen=()
@@ -32,6 +43,10 @@ while read -r name list top seed reason; do
   fi
   seen[$name]=1
   for simulator in SIM VERILATOR; do
+    if [[ $simulator == VERILATOR && -n ${sim_only[$top]:-} ]]; then
+      echo "SKIP   $name  verilator  (${sim_only[$top]})" >> "$skip_file"
+      continue
+    fi
     printf '%s\t%s\t%s\t%s\t%s\t%s\n' "$name" "$simulator" "$list" "$top" "$seed" "${reason:-}" \
       >> "$jobs_file"
   done
@@ -67,8 +82,12 @@ done < "$jobs_file" | tee "$out_dir/summary.log"
 passed=$(grep -c '^PASS' "$out_dir/summary.log" || true)
 failed=$(($(grep -c '^FAIL' "$out_dir/summary.log" || true) + bad_lines))
 known=$(grep -c '^KNOWN' "$out_dir/summary.log" || true)
+skipped=$(grep -c '^SKIP' "$skip_file" || true)
+if ((skipped > 0)); then
+  cat "$skip_file"
+fi
 if ((known > 0)); then
   echo "test: $known known failures"
 fi
-echo "test: $passed passed, $failed failed"
+echo "test: $passed passed, $failed failed, $skipped skipped"
 ((failed == 0))
