@@ -458,18 +458,26 @@ module cf_data
     end
   end
 
+  // Each output loads only the line meant for it, because a decompressed line for one
+  // sink can finish in the cycle that a raw line leaves the check stage for another.
   always_ff @(posedge clk_i) begin
-    if (dec_out_valid_i && dec_out_half_i) begin
+    if (dec_out_valid_i && dec_out_half_i && dec_out_ctx_i.sink == SinkMshr) begin
       mshr_o.mshr  <= dec_out_ctx_i.mshr;
       mshr_o.line  <= {dec_out_data_i, dec_lower_data_q};
       mshr_o.error <= dec_error;
-      wbuf_o.wbuf  <= dec_out_ctx_i.wbuf;
-      wbuf_o.line  <= {dec_out_data_i, dec_lower_data_q};
-      wbuf_o.error <= dec_error;
-    end else if (line_valid) begin
+    end else if (line_valid && line_sink == SinkMshr) begin
       mshr_o.mshr  <= chk_cmd_q.mshr;
       mshr_o.line  <= line_data;
       mshr_o.error <= line_error;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (dec_out_valid_i && dec_out_half_i && dec_out_ctx_i.sink == SinkWbuf) begin
+      wbuf_o.wbuf  <= dec_out_ctx_i.wbuf;
+      wbuf_o.line  <= {dec_out_data_i, dec_lower_data_q};
+      wbuf_o.error <= dec_error;
+    end else if (line_valid && line_sink == SinkWbuf) begin
       wbuf_o.wbuf  <= chk_cmd_q.wbuf;
       wbuf_o.line  <= line_data;
       wbuf_o.error <= line_error;
