@@ -343,10 +343,14 @@ module cf_maint
   assign maint_done_o = walk_done && job_q == JobMaint;
 
   // REGION POWER SEQUENCER
+  // One sequence first powers up the regions released, then evicts and powers down the
+  // regions newly requested off, and reports done once at its end.
   power_state_e power_state_q;
   region_mask_t off_q;  // powered down and acknowledged
   region_mask_t alloc_q;
   region_mask_t pd_req_q;
+  region_mask_t up_q;
+  region_mask_t down_q;
   region_mask_t target;
   region_mask_t going_down;
   region_mask_t going_up;
@@ -356,7 +360,7 @@ module cf_maint
   assign going_down = target & ~off_q;
   assign going_up = ~target & off_q;
   assign evict_request = power_state_q == PowerEvict;
-  assign evict_regions = ~alloc_q & ~off_q;
+  assign evict_regions = down_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -364,36 +368,46 @@ module cf_maint
       off_q <= '0;
       alloc_q <= '1;
       pd_req_q <= '0;
+      up_q <= '0;
+      down_q <= '0;
       power_done_o <= 1'b0;
     end else begin
       power_done_o <= 1'b0;
       case (power_state_q)
         PowerIdle: begin
-          if (init_done_i && going_down != '0) begin
-            alloc_q <= alloc_q & ~going_down;
-            power_state_q <= PowerEvict;
-          end else if (init_done_i && going_up != '0) begin
+          if (init_done_i && going_up != '0) begin
+            up_q <= going_up;
             pd_req_q <= pd_req_q & ~going_up;
             power_state_q <= PowerWake;
+          end else if (init_done_i && going_down != '0) begin
+            down_q <= going_down;
+            alloc_q <= alloc_q & ~going_down;
+            power_state_q <= PowerEvict;
+          end
+        end
+        PowerWake: begin
+          if ((pd_ack_i & up_q) == '0) begin
+            off_q   <= off_q & ~up_q;
+            alloc_q <= alloc_q | up_q;
+            if ((going_down & ~up_q) != '0) begin
+              down_q <= going_down & ~up_q;
+              alloc_q <= (alloc_q | up_q) & ~(going_down & ~up_q);
+              power_state_q <= PowerEvict;
+            end else begin
+              power_done_o  <= 1'b1;
+              power_state_q <= PowerIdle;
+            end
           end
         end
         PowerEvict: begin
           if (walk_done && job_q == JobEvict) begin
-            pd_req_q <= ~alloc_q;
+            pd_req_q <= pd_req_q | down_q;
             power_state_q <= PowerRequest;
           end
         end
         PowerRequest: begin
-          if ((pd_ack_i & pd_req_q) == pd_req_q) begin
-            off_q <= pd_req_q;
-            power_done_o <= 1'b1;
-            power_state_q <= PowerIdle;
-          end
-        end
-        PowerWake: begin
-          if ((pd_ack_i & ~pd_req_q) == '0) begin
-            off_q <= pd_req_q;
-            alloc_q <= ~pd_req_q;
+          if ((pd_ack_i & down_q) == down_q) begin
+            off_q <= off_q | down_q;
             power_done_o <= 1'b1;
             power_state_q <= PowerIdle;
           end
