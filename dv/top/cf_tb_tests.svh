@@ -441,7 +441,9 @@ task automatic test_victims_at_high_watermark();
     mem_aw_stall_pct[slice] = 100;
   end
   evict_by_filling(9, 1, 16);
-  wait_idle();
+  // With every AW stalled the set and the full buffer cannot take all of these lines,
+  // so the writes complete only once the stall is lifted below.
+  clocks(1500);
   evict_by_filling(9, 17, 3);
   clocks(1500);
   for (int unsigned slice = 0; slice < Slices; slice++) begin
