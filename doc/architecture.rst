@@ -721,3 +721,85 @@ internal reset is released. The data RAMs are not cleared. Nothing reads an
 unowned slot except the scrubber, which ignores it. After reset ``pd_req_o`` is
 zero, and a region takes allocations only once its synchronized acknowledge is
 low.
+
+Rules settled in the implementation
+-----------------------------------
+
+The rules below were left open above and were fixed while the units were built.
+The tests hold the design to them.
+
+Tag pipeline and allocation:
+
+* Slot s of a set is region s / 16, slot s mod 16. A back pointer holds a valid
+  bit, the super-tag index and the line index. An invalid line is stored as all
+  zeros, and a super-tag is free when none of its lines is valid.
+* T0 is the handshake cycle itself, so ``busy`` lists the operations in T1, T2
+  and T3 and in the cycle after T3. Walk and scrub passes show no line.
+* Every pair of back-to-back operations on one set is separated by one bubble,
+  because whether the first one writes is only known at T3. An install is held
+  one more cycle behind a pass that can change occupancy, because quotas are
+  checked at T2. A quota change applies to passes that reach T2 from the cycle
+  after the register is written.
+* The cold group is the four super-tags chosen by the root LRU bit and the bit
+  below it. The super-block victim is the member that frees the most sub-blocks,
+  the lowest index on a tie. A free super-tag is taken at the lowest index. The
+  victim line of a region is the lowest slot owned by a cold-group line, or else
+  the lowest slot, and never the line being placed.
+* A line whose size is unchanged is rewritten in place only while every region
+  it holds can still take allocations. Otherwise it is handled as a size change,
+  so a region under power-down never receives new data.
+* The new dirty bit of an install is its own dirty bit or that of the line it
+  replaces. A line keeps the partition it was installed with.
+* ``install_done`` is sent in the handshake cycle of the install's last data
+  command, and the data path may read the compressor entry in that same cycle.
+
+Ingress:
+
+* The ingress may withdraw an offered request when a hold starts on its line,
+  so the tag pipeline never waits on a stale request.
+* Full writes sent to the compressor and maintenance requests take no MSHR
+  credit. Reads and partial writes take one.
+* A write slot stays allocated until its B has been sent, so a write slot names
+  exactly one unacknowledged write.
+* WREADY stays low until the write's AW has been accepted. R bursts of
+  different IDs are never interleaved.
+
+Miss path:
+
+* The fill fast path is taken only for a memory fill with read targets alone,
+  no error on either beat, and no operation on its line in the tag pipeline at
+  the last beat. The entry is freed once the compressor has taken the line and
+  the last read has been answered.
+* One walker serves the MSHRs, so at most one entry is freed per cycle. A walk
+  of n targets takes about n + 2 cycles.
+* A strobed partial line from a failed fill never merges into an unissued
+  entry. It takes an entry of its own, which waits for the older entry's B.
+* The write-back buffer issues first the entries that an MSHR or a partial line
+  waits on, then entries past the age bound, then the oldest entry while
+  draining. The age counts cycles from allocation and saturates.
+* A miss forwards from the buffer only when the line's youngest entry holds a
+  full line. Otherwise the MSHR waits for the B of every entry of the line.
+* Downstream reads and writes use AxLEN 1, AxSIZE 5, INCR, AxCACHE 0011 and
+  AxPROT 000. The read ID is the MSHR index and the write ID the buffer index.
+
+Data path:
+
+* The data path reserves, at the command handshake, the cycles in which a
+  command will use the return port, the MSHR and buffer outputs and the
+  decompressor input, and holds a command whose cycles are taken. Compressed
+  reads reach the decompressor at most every other cycle.
+* A scrub pass reads, checks and writes back its slot row before the next
+  command is taken. An uncorrectable error found by the scrubber is counted and
+  logged with the set in the address.
+* An uncorrectable error or a malformed stream on a clean line read for a return
+  slot or an MSHR asks for one invalidation pass. Requests that find the
+  two-entry request queue full are dropped, and a later read of the line asks
+  again.
+* The compressor takes seven cycles from its input handshake to the install
+  header. The decompressor gives words 0 to 7 three cycles after its input
+  handshake and words 8 to 15 one cycle later.
+
+Power:
+
+* One power sequence first powers up the regions released, then evicts and
+  powers down the regions newly requested off, and reports done once.

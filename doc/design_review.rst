@@ -10,7 +10,9 @@ faults they could show with a failing case (DR1 to DR12). The second review
 (SR1 to SR5) was done the same way, by reading only, and nothing was run. Every
 finding below held for the plan, and the fix is part of the architecture note.
 
-The tests named below are planned and do not exist yet.
+Every test named below is a directed top-level test of ``dv/tests/tests.list`` and passes
+in the simulator under ``make test``. Verilator does not run the top-level testbench yet (see
+the known issues in the README). Checks marked "not run" have not been done.
 
 .. list-table::
    :header-rows: 1
@@ -28,7 +30,7 @@ The tests named below are planned and do not exist yet.
      - high
      - At T3 an MSHR match takes precedence over the tag result for every
        operation.
-     - test_dr1_partial_hit_then_read (planned)
+     - test_dr1_partial_hit_then_read
    * - DR2
      - A read of X is dispatched while X's MSHR is open. The fill hands off
        and frees the entry before the read reaches T3, so the read opens a
@@ -36,15 +38,14 @@ The tests named below are planned and do not exist yet.
      - high
      - An entry whose data has arrived is closing. Ingress holds its line, and
        it hands off only when no operation on the line is left in T0 to T3.
-     - test_dr2_read_before_fill_close (planned), tagpipe model check
-       (planned)
+     - test_dr2_read_before_fill_close, tagpipe model check
    * - DR3
      - Dirty X waits unissued in the write-back buffer. A partial write miss
        on X reads memory and merges onto stale bytes.
      - medium
      - A miss is sourced from the write-back buffer when it holds a full entry
        for the line.
-     - test_dr3_partial_miss_queued_writeback (planned)
+     - test_dr3_partial_miss_queued_writeback
    * - DR4
      - X is evicted twice and has two buffer entries. The older may be issued
        last, or a read may forward from it, and the newer write is lost.
@@ -52,7 +53,7 @@ The tests named below are planned and do not exist yet.
      - At most one unissued entry per line, which a new write-back overwrites.
        A new entry behind an issued one waits for its B. Forwarding takes the
        youngest full entry.
-     - test_dr4_evict_rewrite_evict (planned)
+     - test_dr4_evict_rewrite_evict
    * - DR5
      - An AW and an AR to X are accepted in the same cycle. The AR dispatches
        before the W beats arrive and returns old data. A read waiting for a
@@ -60,8 +61,8 @@ The tests named below are planned and do not exist yet.
      - medium
      - Ingress holds a request while an earlier-accepted request to the same
        line is still in ingress.
-     - test_dr5_aw_ar_same_cycle_late_w (planned),
-       test_dr5_credits_exhausted_random (planned)
+     - test_dr5_aw_ar_same_cycle_late_w,
+       test_dr5_credits_exhausted_random
    * - DR6
      - A failed fill leaves a partial entry below the high watermark while the
        read queue never empties. A read of the line waits for its B forever,
@@ -69,7 +70,7 @@ The tests named below are planned and do not exist yet.
      - high
      - An entry that an MSHR or a maintenance operation waits on is issued at
        once, and every entry has an age bound.
-     - test_dr6_fill_error_partial_entry (planned)
+     - test_dr6_fill_error_partial_entry
    * - DR7
      - A partial write miss is acknowledged. A clean of X passes T3 while X is
        only in the MSHR and reports completion, and the write installs dirty
@@ -78,8 +79,8 @@ The tests named below are planned and do not exist yet.
      - Maintenance by address and range passes the ingress hold. A walk starts
        after the MSHR and compressor entries present at its start have
        installed.
-     - test_dr7_clean_after_partial_miss (planned),
-       test_dr7_flush_under_writes (planned)
+     - test_dr7_clean_after_partial_miss,
+       test_dr7_flush_under_writes
    * - DR8
      - A scrub finds a single-bit error in a slot that a same-size write
        rewrites one cycle later. The correction lands afterwards and restores
@@ -88,36 +89,37 @@ The tests named below are planned and do not exist yet.
      - The scrub read, check and correction are one command of the in-order
        data path. The ECC invalidation checks that the line is still clean and
        owns the same slots.
-     - test_dr8_scrub_vs_same_size_write (planned),
-       test_dr8_ecc_invalidate_vs_write (planned)
+     - test_dr8_scrub_vs_same_size_write,
+       test_dr8_ecc_invalidate_vs_write
    * - DR9
      - Hit data written to the return buffer and read back gives the first R
        beat at cycle 9 for raw lines and 12 for compressed lines.
      - high
      - The R register is loaded straight from the SECDED or decompressor
        output when the read is its ID's oldest and R is idle.
-     - test_dr9_idle_hit_latency (planned)
+     - test_dr9_idle_hit_latency
    * - DR10
      - Victim choice, free-map merge, victim lines and a second allocation
        pass in series at T3 take about 4.1 ns against 3.125 ns.
      - high
      - Everything that depends only on the set state moves to T2. T3 keeps one
        merge and one priority pass, with no fifth stage.
-     - synthesis timing of cf_tagpipe and cf_bptr at full size (planned)
+     - test_dr10_same_set_back_to_back, synthesis timing of cf_tagpipe and
+       cf_bptr at full size (not run)
    * - DR11
      - An MSHR credit lives about 70 cycles, and memory backpressure adds 6
        more. Streaming misses then reach 84% of the downstream R beats.
      - medium
      - Fills with only read targets take the fast path and free the entry on
        hand-off. The backpressure profile of the measurement is specified.
-     - test_dr11_streaming_miss_utilization (planned)
+     - test_dr11_streaming_miss_utilization
    * - DR12
      - One-beat reads of compressed lines hold the decompressor for two
        cycles each, capping R at 50%.
      - medium
      - None in the design. The targets are measured on line-sized reads, and
        the one-beat limit is documented and reported.
-     - test_dr12_line_read_utilization (planned)
+     - test_dr12_line_read_utilization
    * - SR1
      - A fill takes the fast path while a partial write to its line is in T2.
        The write joins the entry as it is freed and is never merged, or it
@@ -125,7 +127,7 @@ The tests named below are planned and do not exist yet.
      - high
      - The closing hold starts at the first beat. The fast path is taken only
        if no operation on the line is in the input register or T0 to T3 then.
-     - test_sr1_fast_path_vs_late_write (planned)
+     - test_sr1_fast_path_vs_late_write
    * - SR2
      - An install evicts dirty X and its victim read is still in flight. A
        newer write-back of X overwrites the unissued entry, and the late victim
@@ -133,7 +135,7 @@ The tests named below are planned and do not exist yet.
      - high
      - A new write-back holds T3 while the line's unissued entry waits for
        victim data, then overwrites it.
-     - test_sr2_victim_data_vs_newer_writeback (planned)
+     - test_sr2_victim_data_vs_newer_writeback
    * - SR3
      - A partial write hits a dirty line with a double error. The merge
        installs the line with fresh check bits, and later reads return
@@ -141,14 +143,14 @@ The tests named below are planned and do not exist yet.
      - high
      - A clean line is refetched from memory and merged. A dirty line is
        installed poisoned, raw and with check bits forced uncorrectable.
-     - test_sr3_partial_write_double_error (planned)
+     - test_sr3_partial_write_double_error
    * - SR4
      - A flush finds no dirty line and completes while an earlier eviction of
        X is still queued. A reset then loses X.
      - high
      - Completion waits for the B of every buffer entry in the operation's
        scope that existed when its last pass finished.
-     - test_sr4_flush_waits_for_queued_writeback (planned)
+     - test_sr4_flush_waits_for_queued_writeback
    * - SR5
      - Reset release and the power acknowledge enter flops without
        synchronizers. Flops leave reset in different cycles and the
@@ -158,5 +160,5 @@ The tests named below are planned and do not exist yet.
      - A reset synchronizer with asynchronous assertion and synchronous
        release, and a two-flop synchronizer on each acknowledge, behind
        wrappers.
-     - recovery and removal timing of the internal reset (planned),
-       test_sr5_power_ack_sync (planned)
+     - recovery and removal timing of the internal reset (not run),
+       test_sr5_power_ack_sync
