@@ -9,7 +9,6 @@ JOBS           ?= $(shell nproc)
 TEST_LIST      ?= dv/tests/tests.list
 TEST_TIMEOUT   ?= 900
 MUTANT_TIMEOUT ?= 600
-MODEL_TIMEOUT  ?= 300
 # Unit lists such as cf_comp.f are subsets of cf_slice.f whose tops take their structs from
 # a testbench, so the shipped builds linted are the common pieces and the slice.
 LINT_LISTS     ?= rtl/cf_common.f rtl/cf_slice.f
@@ -18,8 +17,6 @@ ELAB_LIST      ?= rtl/cf_slice.f
 SYNTH_TOP      ?= cf_slice
 SYNTH_LIST     ?= rtl/cf_slice.f
 SYNTH_SDC      ?= syn/cf_slice.sdc
-MODEL_DIR      ?= dv/protocol
-MODELS         ?= $(wildcard $(MODEL_DIR)/*.m)
 
 # File lists name their files from CF_ROOT. A mutant run sets it to its own copy.
 CF_ROOT := $(CURDIR)
@@ -30,7 +27,7 @@ export CF_ROOT MAKE JOBS TEST_TIMEOUT MUTANT_TIMEOUT
 
 help:
 	@echo "make ci        lint, test, elab and mutants, as run by CI"
-	@echo "make lint      Verilator and slang on every rtl/*.f, simulation and synthesis views"
+	@echo "make lint      Verilator and slang on the shipped builds, simulation and synthesis views"
 	@echo "make test      every test of $(TEST_LIST) in the simulator and in Verilator"
 	@echo "make elab      chip-rule elaboration of $(ELAB_TOP) (no latch, loop or bad net)"
 	@echo "make model     the Murphi models of dv/protocol (not part of CI)"
@@ -85,19 +82,7 @@ elab:
 	@echo "elab: $(ELAB_TOP) clean"
 
 # MODEL CHECKING
-model: $(patsubst $(MODEL_DIR)/%.m,$(BUILD_DIR)/model/%.log,$(MODELS))
-	@test -n "$(MODELS)" || { echo "model: no Murphi model in $(MODEL_DIR)"; exit 1; }
-	@echo "model: $(words $(MODELS)) checked clean"
-
-$(BUILD_DIR)/model/%.log: $(MODEL_DIR)/%.m FORCE
-	@mkdir -p $(BUILD_DIR)/model
-	@echo "model: $<"
-	@$(RUMUR) $(MODEL_RUMUR_FLAGS) $(MODEL_RUMUR_FLAGS_$*) --output $(BUILD_DIR)/model/$*.c $<
-	@$(MODEL_CC) -o $(BUILD_DIR)/model/$* $(BUILD_DIR)/model/$*.c -lpthread
-	@timeout $(MODEL_TIMEOUT) $(BUILD_DIR)/model/$* $(MODEL_RUN_FLAGS) $(MODEL_RUN_FLAGS_$*) \
-	  > $@.part 2>&1 || { tail -n 20 $@.part; echo "model: $* failed or ran past $(MODEL_TIMEOUT) s"; exit 1; }
-	@grep -q "No error found" $@.part || { cat $@.part; echo "model: $* did not finish clean"; exit 1; }
-	@mv $@.part $@
+# The model target and its runs are defined in dv/protocol/model.mk.
 	@tail -n 4 $@
 
 FORCE:
