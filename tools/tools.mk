@@ -6,17 +6,19 @@
 # so that a compile error is told apart from a failing run.
 SIM_FLAGS       ?= --timescale 1ns/1ps
 SIM_BUILD        = cd $(4) && poppy sim --lint-only $(SIM_FLAGS) -F $(1) --top $(2)
-SIM_RUN          = cd $(4) && poppy sim $(SIM_FLAGS) -F $(1) --top $(2) --seed $(3) +seed=$(3) +test=$(5)
+SIM_RUN          = cd $(4) && poppy sim $(SIM_FLAGS) -F $(1) --top $(2) --seed $(3) +seed=$(3) +test=$(5) +cf_root=$(CF_ROOT)
 
 # VERILATOR
 VERILATOR       ?= verilator
 VERILATOR_JOBS  ?= 2
+# Loops are unrolled only when short, which keeps the C++ of the testbench models small.
 VERILATOR_FLAGS ?= --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+                   --unroll-count 4 --unroll-stmts 200 \
                    --timescale 1ns/1ps --x-assign unique --x-initial unique \
                    -j $(VERILATOR_JOBS) -O1
 VERILATOR_BUILD  = $(VERILATOR) $(VERILATOR_FLAGS) -F $(1) --top-module $(2) \
                    -Mdir $(4)/obj --prefix Vtb
-VERILATOR_RUN    = cd $(4) && ./obj/Vtb +verilator+seed+$(3) +verilator+rand+reset+2 +seed=$(3) +test=$(5)
+VERILATOR_RUN    = cd $(4) && ./obj/Vtb +verilator+seed+$(3) +verilator+rand+reset+2 +seed=$(3) +test=$(5) +cf_root=$(CF_ROOT)
 
 # LINT
 # $(1) file list, $(2) top module (empty for a library list), $(3) more options or files.
