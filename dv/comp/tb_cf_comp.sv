@@ -1,5 +1,10 @@
 `include "cf_typedef.svh"
 
+// The runner names the tree under test with +cf_root, else the path is taken from here.
+`ifndef CF_EXAMPLES_FILE
+`define CF_EXAMPLES_FILE "dv/tests/cases/compression_examples.txt"
+`endif
+
 // Testbench code runs on clock edges with blocking updates of its own state,
 // reads model results field by field and uses the reset as a checker enable.
 /* verilator lint_off BLKSEQ */
@@ -1718,7 +1723,11 @@ module tb_cf_comp;
     if (!$value$plusargs("lines=%d", lines)) lines = DefaultLines;
     if (!$value$plusargs("seed=%d", seed)) seed = $urandom();
     if (!$value$plusargs("examples=%s", examples)) begin
-      examples = "dv/tests/cases/compression_examples.txt";
+      string root;
+      examples = `CF_EXAMPLES_FILE;
+      if ($value$plusargs("cf_root=%s", root)) begin
+        examples = {root, "/dv/tests/cases/compression_examples.txt"};
+      end
     end
     rng_state = {32'h9e37_79b9, seed} ^ 64'h0123_4567_89ab_cdef;
     $display("tb_cf_comp: seed %0d, %0d lines", seed, lines);

@@ -100,9 +100,10 @@ as the decompressor takes two cycles a line. This is reported, not held to the t
 
 ## Known issues
 
-- Verilator does not run the top-level and compressor testbenches. Its C++ build of them
-  takes more than 15 to 30 minutes a test, so `make test` runs them in the simulator alone
-  and reports each Verilator run as skipped (`dv/tests/simulator_only.list`).
+- Verilator does not run the top-level testbench. Its build of that testbench takes tens of
+  minutes and the test runner builds it once per test, so `make test` runs the top-level
+  tests in the simulator alone and reports each Verilator run as skipped
+  (`dv/tests/simulator_only.list`).
 - The effective capacity target has no test yet.
 - The top-level tests start the slice from unknown values in the four-state simulator, not
   from a random two-state start.
