@@ -1,0 +1,309 @@
+Protocol models
+===============
+
+Same-line ordering across ingress, the tagpipe, the MSHRs, the write-back
+buffer and memory is checked in two Murphi models before the hold logic,
+cf_mshr and cf_wbuf are written. Both run at the smallest size at which
+requests collide: one set that holds one line, two lines, two upstream IDs,
+two MSHRs with two targets each, two write-back entries and two cf_comp
+entries. Because the set holds one line, installing either line evicts the
+other.
+
+The message model (``dv/protocol/cf_msg.m``) treats each unit as a state
+machine that exchanges messages with the others in any order. The pipeline
+model (``dv/protocol/cf_pipe.m``) runs T0 to T3 one clock cycle per step,
+because the tagpipe reads the tracker and the set state in one cycle and
+writes them in a later one.
+
+Data
+----
+
+Data is kept as a version age per line. Age 0 is the newest accepted write
+and age k is k writes older. Accepting a write ages every copy of its line,
+in the cache, the MSHR line buffers and targets, cf_comp, the write-back
+buffer, memory and the operations in flight. A partial write merged onto any
+base other than the version just before it yields a corrupt value, which no
+later write can repair. A full write replaces the line. Ages saturate at 3
+in the message model and at 4 in the pipeline model, and both models assert
+that a pending write or read never ages that far.
+
+Message model
+-------------
+
+The model contains these parts:
+
+- Upstream has two IDs with one request each. It sends reads, full writes,
+  partial writes, and a partial write and read to one line accepted in the
+  same cycle (write first) whose W beats arrive later.
+- Ingress keeps requests in acceptance order and applies the four hold
+  conditions and the MSHR credits. A full write goes to cf_comp, or as a merge
+  through the tagpipe when its line has an MSHR.
+- The tagpipe holds the operations in T0 to T3 as an ordered list. T3 is one
+  atomic step and holds only for a write-back entry.
+- Each MSHR is sourced from memory, the write-back buffer or the cache, keeps
+  its target list, closes, hands off and takes the fast path from the first R
+  beat to the last. A failed fill answers its reads with SLVERR, writes its
+  merged writes back strobed and installs nothing.
+- cf_comp keeps its entries in order until their install passes T3. An
+  install may be placed (evicting the other line) or not placed, which stands
+  for size, region power and quota.
+- The write-back buffer receives victim data some time after T3, overwrites
+  the line's unissued entry, keeps one write per line outstanding, forwards
+  from the youngest full entry, issues forced entries and frees on B.
+- Memory has AR, R, AW, W and B per MSHR and per entry, each on its own ID,
+  so responses reorder freely. Memory reads the line when it sends the first
+  R beat and takes a write when it sends B.
+- Maintenance covers clean and clean-and-invalidate by address through the
+  ingress hold, and a flush that drains the MSHR and cf_comp snapshot, walks
+  the set and completes by the completion rule.
+
+A message that its receiver does not expect is an assertion, for example an
+install that meets an MSHR of its line, a merge that finds no MSHR, a fill
+installed onto a present line or a maintenance operation that meets an MSHR.
+
+The full model does not finish in five minutes, so ``make model`` runs it in
+four configurations that together cover every part:
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - contents
+   * - msg_requests
+     - reads, full and partial writes, same-cycle pairs, fast path, installs
+       not placed, no fill errors, no maintenance
+   * - msg_errors
+     - reads, full and partial writes, fast path, fill errors, no installs
+       left unplaced, no same-cycle pairs, no maintenance
+   * - msg_clean
+     - one upstream ID, reads and partial writes, clean-and-invalidate by
+       address, no writes accepted while it runs, no fast path
+   * - msg_flush
+     - one upstream ID, reads and partial writes, flush started between
+       requests, no writes accepted while it runs, no fast path
+
+In every run an acknowledged write that has not been merged yet still counts
+against the two IDs, which keeps writes from piling up in the target lists.
+
+Pipeline model
+--------------
+
+The pipeline model holds the stage registers T0 to T3, the set state, the MSHR
+table, the write-back table, cf_comp and the ingress queue. One rule firing is
+one cycle, and every decision in it reads the registers as they stood at the
+start of the cycle:
+
+- T0 arbitration takes an install before ingress. One bubble follows an
+  install, which is the only operation here that writes the set.
+- T1 reads the set. T2 compares on the set state taken from the write of the
+  older operation when there is one (same-set forwarding). T3 decides on the
+  T2 result and the exact tracker tables.
+- The ingress hold covers an earlier request to the line still in ingress,
+  the line in T0 to T3 or cf_comp, a closing MSHR, a full target list and a
+  first beat of the line arriving in the same cycle.
+- Outside events come at most one per cycle: first or last R beat, local data
+  for an MSHR, MSHR hand-off to cf_comp, a write-back completed, or cf_comp
+  done with a line.
+
+Up to three requests and unmerged acknowledged writes are in flight, so a
+target list can fill and hold ingress. T3 acts on the T2 result as the RTL does. A
+stale set state therefore shows up as a read of another line's slots or an
+install over a line it did not evict.
+
+Properties
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - property
+     - check
+   * - ownership
+     - one MSHR per line, one cf_comp entry per line, a line is never cached
+       while a fill of it is in an MSHR or cf_comp, one operation per line in
+       T0 to T3 (pipeline), credits balance (message)
+   * - data
+     - no read returns a corrupt line, an acknowledged write always has a copy
+       in the cache, an MSHR, cf_comp, the write-back buffer or memory, and a
+       line with nothing in flight holds its last write
+   * - order
+     - a read returns exactly the last write accepted before it on its line,
+       which is never older than the last acknowledged one. A clean completes
+       only once every write accepted before it is in memory, and a flush
+       once every write acknowledged before it started is.
+   * - progress
+     - deadlock check in both, and in the message model every accepted
+       request and maintenance operation can still complete from every state
+
+Results
+-------
+
+``make model`` on two cores of the shared build machine gave the following.
+The machine was loaded by other jobs, and the same runs took up to 2.5 times
+as long earlier in the day. The whole target took 2.5 minutes with the
+verifiers already built and 4.5 minutes when it built them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - states
+     - time (s)
+   * - msg_requests
+     - 451,532
+     - 34
+   * - msg_errors
+     - 525,530
+     - 36
+   * - msg_clean
+     - 340,316
+     - 26
+   * - msg_flush
+     - 135,840
+     - 8
+   * - pipe
+     - 518,050
+     - 61
+
+Every run reported no error. ``make model`` fails on an error, an invariant,
+a deadlock, a liveness failure, a run over 300 s, a run over 1,500,000 states
+or a missing result line.
+
+Review findings
+---------------
+
+Each finding is prevented by a rule that the models contain, and each rule has
+a constant that removes it. ``make model-switches`` sets one constant at a
+time and requires a counterexample. Every one appeared within a second, after
+fewer than 15,000 states.
+
+.. list-table::
+   :header-rows: 1
+
+   * - finding
+     - rule
+     - constant
+     - counterexample
+   * - DR1
+     - an MSHR match takes precedence over a tag hit at T3
+     - NoMshrFirst
+     - a read after a partial write hit misses the write (both models)
+   * - DR2
+     - an MSHR hands off only when no operation on its line is in T0 to T3
+     - NoClosingWait
+     - a second MSHR or cf_comp entry for a line (both models)
+   * - DR4
+     - one unissued entry per line, one write outstanding per line,
+       forwarding from the youngest full entry
+     - NoSingleUnissued
+     - memory ends with the older of two write-backs
+   * - DR5
+     - a request waits for an earlier request to its line still in ingress
+     - NoIngressOrder
+     - a read passes a write waiting for its W beats
+   * - DR6
+     - an entry that an MSHR or maintenance waits on is issued, with an age
+       bound
+     - NoForcedIssue
+     - deadlock after a failed fill with a merged write
+   * - DR7
+     - maintenance by address passes the ingress hold
+     - NoMaintHold
+     - clean-and-invalidate completes while the write is in an MSHR
+   * - DR7
+     - a flush walk starts after the MSHR and cf_comp snapshot installs
+     - NoWalkDrain
+     - flush completes before an acknowledged write reached memory
+   * - SR1
+     - fast path only with no operation on the line in T0 to T3 at the first
+       beat, hold from the first beat
+     - NoFastPathCheck
+     - second fill of a line that is in cf_comp (both models)
+   * - SR2
+     - a write-back waits while the line's unissued entry awaits victim data
+     - NoVictimWait
+     - late victim data replaces an acknowledged write
+   * - SR4
+     - completion waits for every entry in scope at the end of the last pass
+     - OwnWritebacksOnly
+     - flush completes with an older eviction still queued
+
+The pipeline model also removes its own rules. Without the bubble or without
+forwarding, T3 acts on a stale set state, and an install overwrites a line it
+did not evict or a read hits on the slots of another line.
+
+What the models found
+---------------------
+
+Two counterexamples appeared with the design's rules as the architecture
+states them. Both are fixed by the first and third rules below, which the
+models contain (constants NoBeatHold and NoMaintMshrHold remove them again),
+and each must become a directed test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - directed test
+   * - A read of X is dispatched in the cycle in which the first R beat of
+       X's fill arrives. The stages were empty at the start of that cycle, so
+       the fill takes the fast path, frees its MSHR on the last beat and
+       installs X while the read is still in T1. The read then misses and
+       starts a second fill of X.
+     - test_fast_path_same_cycle_dispatch
+   * - A read miss on X leaves an open MSHR that is not yet closing. A
+       clean-and-invalidate of X passes the four hold conditions and meets
+       the MSHR at T3, where the architecture gives it no action.
+     - test_clean_behind_open_mshr
+
+Rules settled by the models
+---------------------------
+
+The architecture left these points open. The models use them and the
+specification must state them:
+
+- The MSHR lookup port reports a line as closing in the cycle its first R
+  beat arrives, so ingress dispatches no operation on that line in that cycle.
+- The operation in T3 counts as in T0 to T3 during its decision cycle, for
+  the ingress hold, the closing wait and the fast-path test.
+- Maintenance by address is also held while its line has any MSHR entry, and
+  takes effect in acceptance order with the requests to its line.
+- The fast path is taken only if cf_comp can accept the line at the first
+  beat. Otherwise the fill is written to the line buffer and closes normally.
+- A fill is failed if any of its beats carries an error. On the fast path
+  cf_comp drops the streamed line at the last beat and the reads get SLVERR.
+- The merged writes of a failed fill form one write-back entry, which is full
+  if a full write is among them. The MSHR hands off only once that entry is
+  allocated.
+- An install that is not placed removes the line's old copy in the same T3
+  update. It is written back if dirty and dropped if clean.
+- T3 holds a new write-back of a line while the line's unissued entry still
+  waits for victim data, whatever the source of the new data. It also holds a
+  miss whose forwarding entry still waits for victim data.
+- A full write sent to cf_comp takes no MSHR credit. A full write sent as a
+  merge takes one, which T3 returns.
+- A line whose partial write hit is still in its MSHR may be chosen as a
+  victim. Its install then places the merged line again.
+- The bubble follows every operation that writes the tag or back-pointer
+  arrays. Read hits update only LRU bits and take no bubble, because a stale
+  LRU read only changes a victim choice.
+
+Left out
+--------
+
+- Slots, sizes, regions, LRU and super-blocks. A line is present at most once
+  by construction, and not placing an install stands for size, power and
+  quota.
+- cf_data timing except the delay of victim data. Slot reads are taken at T3,
+  which is sound because cf_data executes commands in order.
+- Watermark drains and the drain on an empty read queue, which only add
+  issue opportunities. The age bound is modelled as an entry being free to
+  issue at any time.
+- Scrub, double-error invalidation, partial writes onto uncorrectable old
+  data, partitions, range maintenance and partition walks.
+- Clean by address without invalidate, writes during maintenance, the fast
+  path together with maintenance, and the credit-wait case of DR5 (it needs
+  three requests and unmerged writes in flight).
+- The pipeline model also leaves out full writes, maintenance, fill errors,
+  late W beats and liveness. A write-back entry is written to memory and freed in one
+  step, so the pipeline model does not see DR4, DR6 or SR2.

@@ -1,0 +1,1357 @@
+const
+  LineCount: 2;
+  RequestCount: 2;        -- upstream IDs, one request outstanding each
+  InFlightLimit: 2;       -- outstanding requests plus acknowledged writes not yet merged
+  MshrCount: 2;
+  TargetCount: 2;
+  WbufCount: 2;
+  CompCount: 2;
+  PipeDepth: 4;           -- T0 to T3
+  IngressDepth: 3;        -- upstream requests plus one maintenance operation
+  AgeStale: 3;
+  AgeBad: 4;
+
+  FullWrites: true;
+  SameCyclePairs: true;   -- AW and AR to one line in one cycle, W beats late
+  FillErrors: true;
+  NotPlaced: true;        -- an install may find no room (size, power, quota)
+  FastPath: true;
+  MaintByAddress: true;   -- clean-and-invalidate by address
+  AddressClean: true;     -- clean by address as well
+  MaintWalk: true;        -- whole-slice flush walk
+  WritesInMaint: true;    -- upstream writes accepted while maintenance runs
+
+  -- RULE SWITCHES
+  -- Each switch removes the rule that prevents one review finding. All are
+  -- false in the checked model. Setting one must produce a counterexample.
+  NoMshrFirst: false;       -- DR1
+  NoClosingWait: false;     -- DR2
+  NoSingleUnissued: false;  -- DR4
+  NoIngressOrder: false;    -- DR5
+  NoForcedIssue: false;     -- DR6
+  NoMaintHold: false;       -- DR7, maintenance by address
+  NoMaintMshrHold: false;   -- maintenance by address passes an open MSHR
+  NoWalkDrain: false;       -- DR7, flush walk
+  NoFastPathCheck: false;   -- SR1
+  NoVictimWait: false;      -- SR2
+  OwnWritebacksOnly: false; -- SR4
+
+type
+  Line: scalarset(LineCount);
+  MshrIdx: scalarset(MshrCount);
+  WbIdx: scalarset(WbufCount);
+  Age: 0..AgeBad;
+  Rank: 0..WbufCount-1;
+
+  RequestKind: enum { ReqRead, ReqFull, ReqPartial, ReqClean, ReqCleanInv };
+  Request: record
+    kind: RequestKind;
+    line: Line;
+    age: Age;             -- write: own version, read: version it must return
+    beats: boolean;       -- write data arrived
+  end;
+
+  OpKind: enum { OpRead, OpPartial, OpMerge, OpInstall, OpClean, OpCleanInv, OpWalk };
+  Source: enum { SrcMemory, SrcWbuf, SrcCache, SrcWrite };
+  Op: record
+    kind: OpKind;
+    line: Line;
+    age: Age;
+    dirty: boolean;
+    source: Source;
+  end;
+
+  MshrState: enum {
+    MsWaitWb,             -- read request blocked by a write-back entry of the line
+    MsRead,               -- AR issued
+    MsLocal,              -- data coming from the cache or the write-back buffer
+    MsFast,               -- first beat taken on the fast path
+    MsClosing             -- line arriving or present, waits for its line to leave T0..T3
+  };
+  TargetKind: enum { TgRead, TgPartial, TgFull };
+  Target: record
+    kind: TargetKind;
+    age: Age;
+  end;
+  Mshr: record
+    valid: boolean;
+    line: Line;
+    source: Source;
+    state: MshrState;
+    data: Age;
+    failed: boolean;
+    count: 0..TargetCount;
+    target: array [0..TargetCount-1] of Target;
+  end;
+
+  CompEntry: record
+    line: Line;
+    data: Age;
+    dirty: boolean;
+    source: Source;
+    ready: boolean;       -- false while a fast-path fill is still arriving
+    issued: boolean;      -- install is in T0..T3
+    snap: boolean;        -- in the flush snapshot
+  end;
+
+  WbState: enum { WbUnissued, WbIssued };
+  WbEntry: record
+    valid: boolean;
+    line: Line;
+    full: boolean;
+    need: Age;            -- partial entry: version its strobes apply to
+    data: Age;
+    victim: boolean;      -- victim data still on its way from the data path
+    victimData: Age;
+    state: WbState;
+    rank: Rank;           -- allocation order among entries of the line
+  end;
+
+  MaintKind: enum { MaintClean, MaintCleanInv, MaintFlush };
+  MaintState: enum { MtIdle, MtAddress, MtDrain, MtWalk, MtWait };
+  Maint: record
+    state: MaintState;
+    kind: MaintKind;
+    line: Line;
+    expect: Age;
+    walked: boolean;
+    wait: array [WbIdx] of boolean;
+    caused: array [WbIdx] of boolean;
+    mshrSnap: array [MshrIdx] of boolean;
+    flushExpect: array [Line] of Age;
+  end;
+
+  CacheSet: record
+    valid: boolean;
+    line: Line;
+    dirty: boolean;
+    data: Age;
+  end;
+
+var
+  set: CacheSet;
+  memory: array [Line] of Age;
+  lastAck: array [Line] of Age;
+  busy: 0..RequestCount;
+  credit: 0..MshrCount;
+  ingress: array [0..IngressDepth-1] of Request;
+  ingressCount: 0..IngressDepth;
+  pipe: array [0..PipeDepth-1] of Op;
+  pipeCount: 0..PipeDepth;
+  mshr: array [MshrIdx] of Mshr;
+  comp: array [0..CompCount-1] of CompEntry;
+  compCount: 0..CompCount;
+  wb: array [WbIdx] of WbEntry;
+  maint: Maint;
+
+-- VERSION AGES
+-- Data is a version age per line. 0 is the newest accepted write and k is k
+-- writes older. AgeStale stands for anything older still, AgeBad for bytes
+-- merged onto the wrong base. Accepting a write ages every copy of its line.
+
+function Inc(a: Age): Age;
+begin
+  if a = AgeBad then return AgeBad; endif;
+  if a >= AgeStale then return AgeStale; endif;
+  return a + 1;
+end;
+
+-- Pending writes and read expectations must stay exact, or a merge onto a
+-- stale base could look correct.
+function Later(a: Age): Age;
+begin
+  assert a + 2 < AgeStale "version counter too small";
+  return a + 1;
+end;
+
+function Merge(base: Age; write: Age): Age;
+begin
+  if base != AgeBad & base = write + 1 then return write; endif;
+  return AgeBad;
+end;
+
+function Apply(base: Age; e: WbIdx): Age;
+begin
+  if wb[e].full then return wb[e].data; endif;
+  if base != AgeBad & base = wb[e].need then return wb[e].data; endif;
+  return AgeBad;
+end;
+
+function Newer(a: Age; b: Age): Age;
+begin
+  if a = AgeBad then return b; endif;
+  if b = AgeBad then return a; endif;
+  if a < b then return a; endif;
+  return b;
+end;
+
+function IsWrite(k: RequestKind): boolean;
+begin
+  return k = ReqFull | k = ReqPartial;
+end;
+
+function IsMaint(k: RequestKind): boolean;
+begin
+  return k = ReqClean | k = ReqCleanInv;
+end;
+
+-- Age every copy of line l because a write to it was accepted.
+procedure Bump(l: Line);
+begin
+  if set.valid & set.line = l then set.data := Inc(set.data); endif;
+  memory[l] := Inc(memory[l]);
+  lastAck[l] := Inc(lastAck[l]);
+
+  for i: 0..IngressDepth-1 do
+    if i < ingressCount & ingress[i].line = l then
+      if !IsMaint(ingress[i].kind) then
+        ingress[i].age := Later(ingress[i].age);
+      endif;
+    endif;
+  endfor;
+
+  for i: 0..PipeDepth-1 do
+    if i < pipeCount & pipe[i].kind != OpWalk & pipe[i].line = l then
+      switch pipe[i].kind
+      case OpRead, OpPartial, OpMerge:
+        pipe[i].age := Later(pipe[i].age);
+      case OpInstall:
+        pipe[i].age := Inc(pipe[i].age);
+      else
+      endswitch;
+    endif;
+  endfor;
+
+  for m: MshrIdx do
+    if mshr[m].valid & mshr[m].line = l then
+      if !isundefined(mshr[m].data) then mshr[m].data := Inc(mshr[m].data); endif;
+      for t: 0..TargetCount-1 do
+        if t < mshr[m].count then
+          mshr[m].target[t].age := Later(mshr[m].target[t].age);
+        endif;
+      endfor;
+    endif;
+  endfor;
+
+  for i: 0..CompCount-1 do
+    if i < compCount & comp[i].line = l & !isundefined(comp[i].data) then
+      comp[i].data := Inc(comp[i].data);
+    endif;
+  endfor;
+
+  for e: WbIdx do
+    if wb[e].valid & wb[e].line = l then
+      if !isundefined(wb[e].data) then wb[e].data := Inc(wb[e].data); endif;
+      if !wb[e].full then wb[e].need := Inc(wb[e].need); endif;
+      if wb[e].victim then wb[e].victimData := Inc(wb[e].victimData); endif;
+    endif;
+  endfor;
+
+  if maint.state != MtIdle then
+    if maint.kind = MaintFlush then
+      maint.flushExpect[l] := Inc(maint.flushExpect[l]);
+    elsif maint.line = l then
+      maint.expect := Inc(maint.expect);
+    endif;
+  endif;
+end;
+
+-- LOOKUPS
+
+function Present(l: Line): boolean;
+begin
+  return set.valid & set.line = l;
+end;
+
+function InPipe(l: Line): boolean;
+begin
+  for i: 0..PipeDepth-1 do
+    if i < pipeCount & pipe[i].kind != OpWalk & pipe[i].line = l then return true; endif;
+  endfor;
+  return false;
+end;
+
+function InComp(l: Line): boolean;
+begin
+  for i: 0..CompCount-1 do
+    if i < compCount & comp[i].line = l then return true; endif;
+  endfor;
+  return false;
+end;
+
+function HasMshr(l: Line): boolean;
+begin
+  return exists m: MshrIdx do mshr[m].valid & mshr[m].line = l endexists;
+end;
+
+function Closing(m: MshrIdx): boolean;
+begin
+  return mshr[m].state = MsFast | mshr[m].state = MsClosing;
+end;
+
+function HasWriteTarget(m: MshrIdx): boolean;
+begin
+  for t: 0..TargetCount-1 do
+    if t < mshr[m].count & mshr[m].target[t].kind != TgRead then return true; endif;
+  endfor;
+  return false;
+end;
+
+function AnyWb(l: Line): boolean;
+begin
+  return exists e: WbIdx do wb[e].valid & wb[e].line = l endexists;
+end;
+
+function FreeWb(): boolean;
+begin
+  return exists e: WbIdx do !wb[e].valid endexists;
+end;
+
+function Unissued(e: WbIdx; l: Line): boolean;
+begin
+  return wb[e].valid & wb[e].line = l & wb[e].state = WbUnissued;
+end;
+
+-- Forwarding source of a miss. DR4 is prevented by taking the youngest full
+-- entry. Without the rule the oldest is taken.
+function IsForwardSource(e: WbIdx; l: Line): boolean;
+begin
+  if !(wb[e].valid & wb[e].line = l & wb[e].full) then return false; endif;
+  return forall f: WbIdx do
+           (f != e & wb[f].valid & wb[f].line = l & wb[f].full) ->
+             (NoSingleUnissued ? wb[f].rank > wb[e].rank : wb[f].rank < wb[e].rank)
+         endforall;
+end;
+
+function HasForwardSource(l: Line): boolean;
+begin
+  return exists e: WbIdx do IsForwardSource(e, l) endexists;
+end;
+
+-- A new write-back of line l needs the line's unissued entry or a free one.
+-- SR2 is prevented by holding while that unissued entry still waits for victim
+-- data, which would otherwise land on top of the newer line.
+function CanWriteBack(l: Line; victim: boolean): boolean;
+begin
+  if !NoSingleUnissued then
+    for e: WbIdx do
+      if Unissued(e, l) then
+        return !wb[e].victim | (NoVictimWait & !victim);
+      endif;
+    endfor;
+  endif;
+  return FreeWb();
+end;
+
+-- HOLD AND DECISION
+
+-- DR5 is prevented by the first condition, DR2 and SR1 by the closing hold,
+-- DR7 by sending maintenance by address through this hold and keeping it
+-- behind any MSHR of its line.
+function Held(i: 0..IngressDepth-1): boolean;
+var l: Line;
+begin
+  l := ingress[i].line;
+  if !NoIngressOrder then
+    for j: 0..IngressDepth-1 do
+      if j < i & ingress[j].line = l then return true; endif;
+    endfor;
+  endif;
+  if InPipe(l) | InComp(l) then return true; endif;
+  for m: MshrIdx do
+    if mshr[m].valid & mshr[m].line = l then
+      if Closing(m) | mshr[m].count = TargetCount | (IsMaint(ingress[i].kind) & !NoMaintMshrHold) then
+        return true;
+      endif;
+    endif;
+  endfor;
+  return false;
+end;
+
+function Dispatchable(i: 0..IngressDepth-1): boolean;
+begin
+  switch ingress[i].kind
+  case ReqRead:
+    return credit > 0 & pipeCount < PipeDepth;
+  case ReqPartial:
+    return ingress[i].beats & credit > 0 & pipeCount < PipeDepth;
+  case ReqFull:
+    if !ingress[i].beats then return false; endif;
+    if HasMshr(ingress[i].line) then return credit > 0 & pipeCount < PipeDepth; endif;
+    return compCount < CompCount;
+  else
+    return pipeCount < PipeDepth;
+  endswitch;
+end;
+
+-- The decision stage holds only for write-back entries.
+function T3Ready(skip: boolean): boolean;
+var l: Line;
+begin
+  if pipeCount = 0 then return false; endif;
+  if pipe[0].kind = OpWalk then
+    return !set.valid | !set.dirty | CanWriteBack(set.line, true);
+  endif;
+  l := pipe[0].line;
+  switch pipe[0].kind
+  case OpRead, OpPartial:
+    if HasMshr(l) | Present(l) then return true; endif;
+    for e: WbIdx do
+      if IsForwardSource(e, l) then return !wb[e].victim; endif;
+    endfor;
+    return true;
+  case OpInstall:
+    if skip then
+      return !pipe[0].dirty | CanWriteBack(l, false);
+    endif;
+    if !set.valid | Present(l) | !set.dirty then return true; endif;
+    return CanWriteBack(set.line, true);
+  case OpClean, OpCleanInv:
+    if Present(l) & set.dirty then return CanWriteBack(l, true); endif;
+    return true;
+  else
+    return true;
+  endswitch;
+end;
+
+-- ACTIONS
+
+-- A read must return exactly the last write accepted before it on its line.
+-- That version is never older than the last acknowledged one, so the data
+-- check needs no bound of its own.
+procedure CheckRead(got: Age; expect: Age);
+begin
+  assert got != AgeBad "read returns corrupt data";
+  assert got = expect "read does not see exactly the writes accepted before it";
+end;
+
+procedure Ack(l: Line; age: Age);
+begin
+  lastAck[l] := Newer(lastAck[l], age);
+  busy := busy - 1;
+end;
+
+procedure PopIngress(i: 0..IngressDepth-1);
+begin
+  for j: 0..IngressDepth-2 do
+    if j >= i & j + 1 < ingressCount then ingress[j] := ingress[j + 1]; endif;
+  endfor;
+  ingressCount := ingressCount - 1;
+  undefine ingress[ingressCount];
+end;
+
+procedure PushPipe(kind: OpKind; l: Line; age: Age);
+begin
+  undefine pipe[pipeCount];
+  pipe[pipeCount].kind := kind;
+  pipe[pipeCount].line := l;
+  if kind != OpClean & kind != OpCleanInv then pipe[pipeCount].age := age; endif;
+  pipeCount := pipeCount + 1;
+end;
+
+procedure PopPipe();
+begin
+  for j: 0..PipeDepth-2 do
+    if j + 1 < pipeCount then pipe[j] := pipe[j + 1]; endif;
+  endfor;
+  pipeCount := pipeCount - 1;
+  undefine pipe[pipeCount];
+end;
+
+-- A line handed off by an MSHR of the flush snapshot stays in it.
+procedure PushComp(l: Line; data: Age; dirty: boolean; source: Source; ready: boolean; snap: boolean);
+begin
+  undefine comp[compCount];
+  comp[compCount].line := l;
+  comp[compCount].data := data;
+  comp[compCount].dirty := dirty;
+  comp[compCount].source := source;
+  comp[compCount].ready := ready;
+  comp[compCount].issued := false;
+  comp[compCount].snap := snap;
+  compCount := compCount + 1;
+end;
+
+procedure PushCompNoData(l: Line; source: Source; snap: boolean);
+begin
+  undefine comp[compCount];
+  comp[compCount].line := l;
+  comp[compCount].dirty := false;
+  comp[compCount].source := source;
+  comp[compCount].ready := false;
+  comp[compCount].issued := false;
+  comp[compCount].snap := snap;
+  compCount := compCount + 1;
+end;
+
+procedure RemoveComp(i: 0..CompCount-1);
+begin
+  for j: 0..CompCount-2 do
+    if j >= i & j + 1 < compCount then comp[j] := comp[j + 1]; endif;
+  endfor;
+  compCount := compCount - 1;
+  undefine comp[compCount];
+end;
+
+procedure FreeMshr(m: MshrIdx);
+begin
+  undefine mshr[m];
+  mshr[m].valid := false;
+  maint.mshrSnap[m] := false;
+  credit := credit + 1;
+end;
+
+procedure AddTarget(m: MshrIdx; kind: TargetKind; age: Age);
+var t: 0..TargetCount;
+begin
+  t := mshr[m].count;
+  assert t < TargetCount "target list overflow";
+  undefine mshr[m].target[t];
+  mshr[m].target[t].kind := kind;
+  mshr[m].target[t].age := age;
+  mshr[m].count := t + 1;
+end;
+
+-- Allocate an MSHR for a miss. The credit taken at dispatch moves to it.
+procedure Allocate(l: Line; fromCache: boolean; var slot: MshrIdx);
+var found: boolean;
+begin
+  found := false;
+  for m: MshrIdx do
+    if !found & !mshr[m].valid then
+      found := true;
+      slot := m;
+    endif;
+  endfor;
+  assert found "no free MSHR at the decision stage";
+  undefine mshr[slot];
+  mshr[slot].valid := true;
+  mshr[slot].line := l;
+  mshr[slot].failed := false;
+  mshr[slot].count := 0;
+  if fromCache then
+    mshr[slot].source := SrcCache;
+    mshr[slot].state := MsLocal;
+    mshr[slot].data := set.data;
+  elsif HasForwardSource(l) then
+    mshr[slot].source := SrcWbuf;
+    mshr[slot].state := MsLocal;
+    for e: WbIdx do
+      if IsForwardSource(e, l) then mshr[slot].data := wb[e].data; endif;
+    endfor;
+  else
+    mshr[slot].source := SrcMemory;
+    mshr[slot].state := AnyWb(l) ? MsWaitWb : MsRead;
+  endif;
+end;
+
+procedure WriteBack(l: Line; full: boolean; need: Age; data: Age; victim: boolean; victimData: Age;
+                    var slot: WbIdx);
+var done: boolean;
+begin
+  done := false;
+
+  -- overwrite the unissued entry
+  if !NoSingleUnissued then
+    for e: WbIdx do
+      if !done & Unissued(e, l) then
+        done := true;
+        slot := e;
+        if victim then
+          assert !wb[e].victim "victim data overtaken";
+          wb[e].victim := true;
+          wb[e].victimData := victimData;
+          wb[e].full := true;
+          undefine wb[e].data;
+          undefine wb[e].need;
+        elsif full then
+          wb[e].full := true;
+          wb[e].data := data;
+          undefine wb[e].need;
+        elsif wb[e].victim then
+          error "strobed write-back onto pending victim data";
+        elsif wb[e].full then
+          wb[e].data := Merge(wb[e].data, data);
+        elsif wb[e].data = need then
+          wb[e].data := data;
+        else
+          wb[e].data := AgeBad;
+        endif;
+      endif;
+    endfor;
+  endif;
+
+  -- new entry
+  if !done then
+    for e: WbIdx do
+      if !done & !wb[e].valid then
+        done := true;
+        slot := e;
+        undefine wb[e];
+        wb[e].valid := true;
+        wb[e].line := l;
+        wb[e].full := full;
+        wb[e].state := WbUnissued;
+        wb[e].rank := 0;
+        wb[e].victim := victim;
+        if victim then
+          wb[e].victimData := victimData;
+        else
+          wb[e].data := data;
+          if !full then wb[e].need := need; endif;
+        endif;
+      endif;
+    endfor;
+    for f: WbIdx do
+      if wb[f].valid & f != slot & wb[f].line = l then wb[slot].rank := wb[slot].rank + 1; endif;
+    endfor;
+  endif;
+
+  assert done "no write-back entry at the decision stage";
+end;
+
+-- Maintenance completion waits for the buffer entries in scope that exist at
+-- the end of its last pass. SR4 is prevented by counting every such entry,
+-- not only those the operation caused.
+procedure StartWait(all: boolean);
+begin
+  for e: WbIdx do
+    maint.wait[e] := wb[e].valid & (all | wb[e].line = maint.line)
+                     & (!OwnWritebacksOnly | maint.caused[e]);
+  endfor;
+  maint.state := MtWait;
+end;
+
+-- Victim data is read from the slots at T3, so its version is taken now.
+procedure Evict(byMaint: boolean);
+var slot: WbIdx;
+begin
+  if set.dirty then
+    WriteBack(set.line, true, 0, 0, true, set.data, slot);
+    if byMaint & OwnWritebacksOnly then maint.caused[slot] := true; endif;
+  endif;
+  undefine set;
+  set.valid := false;
+end;
+
+procedure Place(l: Line; data: Age; dirty: boolean);
+begin
+  set.valid := true;
+  set.line := l;
+  set.data := data;
+  set.dirty := dirty;
+end;
+
+procedure Decide(skip: boolean);
+var op: Op;
+var l: Line;
+var slot: MshrIdx;
+var entry: WbIdx;
+var joined: boolean;
+begin
+  op := pipe[0];
+  PopPipe();
+
+  if op.kind = OpWalk then
+    if set.valid then Evict(true); endif;
+    StartWait(true);
+    return;
+  endif;
+
+  l := op.line;
+  joined := false;
+  switch op.kind
+  case OpRead, OpPartial, OpMerge:
+    -- DR1 is prevented by an MSHR match taking precedence over a tag hit.
+    for m: MshrIdx do
+      if mshr[m].valid & mshr[m].line = l & (!NoMshrFirst | !Present(l) | op.kind = OpMerge) then
+        joined := true;
+        if op.kind = OpRead then
+          AddTarget(m, TgRead, op.age);
+        else
+          AddTarget(m, op.kind = OpMerge ? TgFull : TgPartial, op.age);
+          Ack(l, op.age);
+        endif;
+        credit := credit + 1;
+      endif;
+    endfor;
+    if !joined then
+      if op.kind = OpMerge then
+        error "merge finds no MSHR";
+      elsif op.kind = OpRead & Present(l) then
+        CheckRead(set.data, op.age);
+        busy := busy - 1;
+        credit := credit + 1;
+      elsif op.kind = OpRead then
+        Allocate(l, false, slot);
+        AddTarget(slot, TgRead, op.age);
+      else
+        Allocate(l, Present(l), slot);
+        AddTarget(slot, TgPartial, op.age);
+        Ack(l, op.age);
+      endif;
+    endif;
+
+  case OpInstall:
+    assert !HasMshr(l) "install meets an MSHR of its line";
+    if (op.source = SrcMemory | op.source = SrcWbuf) & Present(l) then
+      error "fill installs onto a present line";
+    endif;
+    if skip then
+      -- not placed, the old copy goes in the same update
+      if Present(l) then
+        undefine set;
+        set.valid := false;
+      endif;
+      if op.dirty then WriteBack(l, true, 0, op.age, false, 0, entry); endif;
+    else
+      if set.valid & !Present(l) then Evict(false); endif;
+      Place(l, op.age, op.dirty);
+    endif;
+    if op.source = SrcWrite then Ack(l, op.age); endif;
+    assert compCount > 0 & comp[0].issued & comp[0].line = l "install is not the oldest in cf_comp";
+    RemoveComp(0);
+
+  case OpClean, OpCleanInv:
+    if !NoMaintHold then
+      assert !HasMshr(l) "maintenance meets an MSHR of its line";
+    endif;
+    if Present(l) then
+      if set.dirty then
+        WriteBack(l, true, 0, 0, true, set.data, entry);
+        if OwnWritebacksOnly then maint.caused[entry] := true; endif;
+        set.dirty := false;
+      endif;
+      if op.kind = OpCleanInv then
+        undefine set;
+        set.valid := false;
+      endif;
+    endif;
+    StartWait(false);
+  else
+    error "unknown operation at the decision stage";
+  endswitch;
+end;
+
+-- MSHR hand-off: walk the targets in order, then install or, after a failed
+-- fill, write the merged bytes back strobed.
+procedure HandOff(m: MshrIdx);
+var data: Age;
+var have: boolean;
+var full: boolean;
+var need: Age;
+var dirty: boolean;
+var entry: WbIdx;
+begin
+  have := false;
+  full := false;
+  dirty := mshr[m].source = SrcCache;
+  if !mshr[m].failed then data := mshr[m].data; endif;
+  need := 0;
+
+  for t: 0..TargetCount-1 do
+    if t < mshr[m].count then
+      alias tg: mshr[m].target[t] do
+        if mshr[m].failed then
+          switch tg.kind
+          case TgRead:
+          case TgFull:
+            have := true;
+            full := true;
+            data := tg.age;
+          case TgPartial:
+            if !have then
+              have := true;
+              need := tg.age + 1;
+              data := tg.age;
+            else
+              data := Merge(data, tg.age);
+            endif;
+          endswitch;
+        else
+          switch tg.kind
+          case TgRead:
+            CheckRead(data, tg.age);
+          case TgFull:
+            data := tg.age;
+            dirty := true;
+          case TgPartial:
+            data := Merge(data, tg.age);
+            dirty := true;
+          endswitch;
+        endif;
+        if tg.kind = TgRead then busy := busy - 1; endif;
+      endalias;
+    endif;
+  endfor;
+
+  if mshr[m].failed then
+    if have then WriteBack(mshr[m].line, full, need, data, false, 0, entry); endif;
+  else
+    PushComp(mshr[m].line, data, dirty, mshr[m].source, true, maint.mshrSnap[m]);
+  endif;
+  FreeMshr(m);
+end;
+
+function HandOffReady(m: MshrIdx): boolean;
+begin
+  if !NoClosingWait & InPipe(mshr[m].line) then return false; endif;
+  if mshr[m].failed then
+    return !HasWriteTarget(m) | CanWriteBack(mshr[m].line, false);
+  endif;
+  return compCount < CompCount;
+end;
+
+-- Write-back issue. DR6 is prevented because an entry that an MSHR or a
+-- maintenance operation waits on is issued at once and every entry has an age
+-- bound, which the model reads as "may issue at any time". Without them the
+-- buffer issues only when T3 waits for an entry.
+function Triggered(e: WbIdx): boolean;
+begin
+  if !NoForcedIssue then return true; endif;
+  return pipeCount > 0 & !T3Ready(false);
+end;
+
+-- One write per line outstanding downstream (DR4).
+function OtherOutstanding(e: WbIdx): boolean;
+begin
+  return exists f: WbIdx do
+           f != e & wb[f].valid & wb[f].line = wb[e].line & wb[f].state != WbUnissued
+         endexists;
+end;
+
+function CreditsHeld(): 0..MshrCount + PipeDepth + MshrCount;
+var n: 0..MshrCount + PipeDepth + MshrCount;
+begin
+  n := credit;
+  for m: MshrIdx do
+    if mshr[m].valid then n := n + 1; endif;
+  endfor;
+  for i: 0..PipeDepth-1 do
+    if i < pipeCount & (pipe[i].kind = OpRead | pipe[i].kind = OpPartial | pipe[i].kind = OpMerge) then
+      n := n + 1;
+    endif;
+  endfor;
+  return n;
+end;
+
+-- Value a read of l would get once everything in flight has settled.
+function Visible(l: Line): Age;
+var v: Age;
+begin
+  if Present(l) then return set.data; endif;
+  v := memory[l];
+  for r: Rank do
+    for e: WbIdx do
+      if wb[e].valid & wb[e].line = l & wb[e].rank = r then
+        v := Apply(v, e);
+      endif;
+    endfor;
+  endfor;
+  return v;
+end;
+
+function Settled(l: Line): boolean;
+begin
+  if InPipe(l) | InComp(l) | HasMshr(l) then return false; endif;
+  for i: 0..IngressDepth-1 do
+    if i < ingressCount & ingress[i].line = l then return false; endif;
+  endfor;
+  return !exists e: WbIdx do wb[e].valid & wb[e].line = l & wb[e].victim endexists;
+end;
+
+-- Newest copy of l held anywhere in the slice or memory.
+function Newest(l: Line): Age;
+var v: Age;
+begin
+  v := memory[l];
+  if Present(l) then v := Newer(v, set.data); endif;
+  for m: MshrIdx do
+    if mshr[m].valid & mshr[m].line = l then
+      if !isundefined(mshr[m].data) then v := Newer(v, mshr[m].data); endif;
+      for t: 0..TargetCount-1 do
+        if t < mshr[m].count & mshr[m].target[t].kind != TgRead then
+          v := Newer(v, mshr[m].target[t].age);
+        endif;
+      endfor;
+    endif;
+  endfor;
+  for i: 0..CompCount-1 do
+    if i < compCount & comp[i].line = l & !isundefined(comp[i].data) then
+      v := Newer(v, comp[i].data);
+    endif;
+  endfor;
+  for e: WbIdx do
+    if wb[e].valid & wb[e].line = l then
+      if !isundefined(wb[e].data) then v := Newer(v, wb[e].data); endif;
+      if wb[e].victim then v := Newer(v, wb[e].victimData); endif;
+    endif;
+  endfor;
+  return v;
+end;
+
+function AckedPending(): 0..MshrCount * TargetCount;
+var n: 0..MshrCount * TargetCount;
+begin
+  n := 0;
+  for m: MshrIdx do
+    if mshr[m].valid then
+      for t: 0..TargetCount-1 do
+        if t < mshr[m].count & mshr[m].target[t].kind != TgRead then n := n + 1; endif;
+      endfor;
+    endif;
+  endfor;
+  return n;
+end;
+
+function WriteAllowed(): boolean;
+begin
+  return WritesInMaint | maint.state = MtIdle;
+end;
+
+function CanAccept(count: 1..2): boolean;
+begin
+  return busy + count <= RequestCount & ingressCount + count <= IngressDepth
+         & busy + count + AckedPending() <= InFlightLimit;
+end;
+
+-- Write beats come with the AW except in the AW and AR pair below.
+procedure Accept(kind: RequestKind; l: Line; beats: boolean);
+begin
+  if IsWrite(kind) then Bump(l); endif;
+  undefine ingress[ingressCount];
+  ingress[ingressCount].kind := kind;
+  ingress[ingressCount].line := l;
+  ingress[ingressCount].age := 0;
+  if kind != ReqRead then ingress[ingressCount].beats := beats; endif;
+  ingressCount := ingressCount + 1;
+  busy := busy + 1;
+end;
+
+-- START STATE
+
+startstate
+  undefine set;
+  set.valid := false;
+  for l: Line do
+    memory[l] := 0;
+    lastAck[l] := 0;
+  endfor;
+  busy := 0;
+  credit := MshrCount;
+  undefine ingress;
+  ingressCount := 0;
+  undefine pipe;
+  pipeCount := 0;
+  for m: MshrIdx do
+    undefine mshr[m];
+    mshr[m].valid := false;
+  endfor;
+  undefine comp;
+  compCount := 0;
+  for e: WbIdx do
+    undefine wb[e];
+    wb[e].valid := false;
+  endfor;
+  undefine maint;
+  maint.state := MtIdle;
+  for e: WbIdx do
+    maint.wait[e] := false;
+    maint.caused[e] := false;
+  endfor;
+  for m: MshrIdx do
+    maint.mshrSnap[m] := false;
+  endfor;
+endstartstate;
+
+-- UPSTREAM
+
+ruleset l: Line do
+  rule "accept read"
+    CanAccept(1)
+  ==>
+  begin
+    Accept(ReqRead, l, false);
+  end;
+
+  rule "accept full write"
+    FullWrites & WriteAllowed() & CanAccept(1)
+  ==>
+  begin
+    Accept(ReqFull, l, true);
+  end;
+
+  rule "accept partial write"
+    WriteAllowed() & CanAccept(1)
+  ==>
+  begin
+    Accept(ReqPartial, l, true);
+  end;
+
+  -- AW and AR to one line in the same cycle are ordered write first
+  rule "accept partial write and read together"
+    SameCyclePairs & WriteAllowed() & CanAccept(2)
+  ==>
+  begin
+    Accept(ReqPartial, l, false);
+    Accept(ReqRead, l, false);
+  end;
+endruleset;
+
+-- W beats arrive in AW order
+ruleset i: 0..IngressDepth-1 do
+  rule "write beats"
+    i < ingressCount & IsWrite(ingress[i].kind) & !ingress[i].beats
+    & !exists j: 0..IngressDepth-1 do
+         j < i & IsWrite(ingress[j].kind) & !ingress[j].beats
+       endexists
+  ==>
+  begin
+    ingress[i].beats := true;
+  end;
+endruleset;
+
+-- INGRESS DISPATCH
+
+ruleset i: 0..IngressDepth-1 do
+  rule "dispatch"
+    i < ingressCount & !Held(i) & Dispatchable(i)
+  ==>
+  var request: Request;
+  begin
+    request := ingress[i];
+    PopIngress(i);
+    switch request.kind
+    case ReqRead:
+      credit := credit - 1;
+      PushPipe(OpRead, request.line, request.age);
+    case ReqPartial:
+      credit := credit - 1;
+      PushPipe(OpPartial, request.line, request.age);
+    case ReqFull:
+      if HasMshr(request.line) then
+        credit := credit - 1;
+        PushPipe(OpMerge, request.line, request.age);
+      else
+        PushComp(request.line, request.age, true, SrcWrite, true, false);
+      endif;
+    case ReqClean:
+      PushPipe(OpClean, request.line, 0);
+    case ReqCleanInv:
+      PushPipe(OpCleanInv, request.line, 0);
+    endswitch;
+  end;
+endruleset;
+
+-- CF_COMP
+
+ruleset i: 0..CompCount-1 do
+  rule "install enters T0"
+    i < compCount & comp[i].ready & !comp[i].issued & pipeCount < PipeDepth
+    & forall j: 0..CompCount-1 do j < i -> comp[j].issued endforall
+  ==>
+  begin
+    comp[i].issued := true;
+    PushPipe(OpInstall, comp[i].line, comp[i].data);
+    pipe[pipeCount - 1].dirty := comp[i].dirty;
+    pipe[pipeCount - 1].source := comp[i].source;
+  end;
+endruleset;
+
+-- TAGPIPE DECISION
+
+rule "decide"
+  T3Ready(false)
+==>
+begin
+  Decide(false);
+end;
+
+rule "decide, install not placed"
+  NotPlaced & pipeCount > 0 & pipe[0].kind = OpInstall & pipe[0].dirty & T3Ready(true)
+==>
+begin
+  Decide(true);
+end;
+
+-- MSHR AND MEMORY READS
+
+ruleset m: MshrIdx do
+  rule "MSHR issues AR"
+    mshr[m].valid & mshr[m].state = MsWaitWb & !AnyWb(mshr[m].line)
+  ==>
+  begin
+    mshr[m].state := MsRead;
+  end;
+
+  -- The ingress hold starts here. SR1 is prevented by taking the fast path
+  -- only when no operation on the line is in T0..T3 at this beat. Memory
+  -- reads the line when it sends the first beat, because no write of the
+  -- line can be outstanding while its read is.
+  ruleset failed: boolean do
+  rule "first R beat"
+    mshr[m].valid & mshr[m].state = MsRead & (FillErrors | !failed)
+  ==>
+  begin
+    mshr[m].failed := failed;
+    if !failed then mshr[m].data := memory[mshr[m].line]; endif;
+    if FastPath & !HasWriteTarget(m) & (NoFastPathCheck | !InPipe(mshr[m].line)) & compCount < CompCount then
+      mshr[m].state := MsFast;
+      if mshr[m].failed then
+        PushCompNoData(mshr[m].line, SrcMemory, maint.mshrSnap[m]);
+      else
+        PushComp(mshr[m].line, mshr[m].data, false, SrcMemory, false, maint.mshrSnap[m]);
+      endif;
+    else
+      mshr[m].state := MsClosing;
+    endif;
+  end;
+  endruleset;
+
+  rule "last R beat, fast path"
+    mshr[m].valid & mshr[m].state = MsFast
+  ==>
+  var found: boolean;
+  begin
+    found := false;
+    for i: 0..CompCount-1 do
+      if !found & i < compCount & comp[i].line = mshr[m].line & !comp[i].ready then
+        found := true;
+        if mshr[m].failed then RemoveComp(i); else comp[i].ready := true; endif;
+      endif;
+    endfor;
+    assert found "fast-path fill has no cf_comp entry";
+
+    -- write targets can only be here without the SR1 rule, and are dropped
+    for t: 0..TargetCount-1 do
+      if t < mshr[m].count & mshr[m].target[t].kind = TgRead then
+        if !mshr[m].failed then
+          CheckRead(mshr[m].data, mshr[m].target[t].age);
+        endif;
+        busy := busy - 1;
+      endif;
+    endfor;
+    FreeMshr(m);
+  end;
+
+  rule "local data arrives"
+    mshr[m].valid & mshr[m].state = MsLocal
+  ==>
+  begin
+    mshr[m].state := MsClosing;
+  end;
+
+  -- DR2 is prevented by handing off only once no operation on the line is
+  -- left in T0..T3.
+  rule "MSHR hands off"
+    mshr[m].valid & mshr[m].state = MsClosing & HandOffReady(m)
+  ==>
+  begin
+    HandOff(m);
+  end;
+endruleset;
+
+-- WRITE-BACK BUFFER AND MEMORY WRITES
+
+ruleset e: WbIdx do
+  rule "victim data arrives"
+    wb[e].valid & wb[e].victim
+  ==>
+  begin
+    wb[e].data := wb[e].victimData;
+    wb[e].victim := false;
+    undefine wb[e].victimData;
+  end;
+
+  rule "issue write-back"
+    wb[e].valid & wb[e].state = WbUnissued & !wb[e].victim
+    & (NoSingleUnissued | !OtherOutstanding(e)) & Triggered(e)
+  ==>
+  begin
+    wb[e].state := WbIssued;
+  end;
+
+  -- memory takes the write when it sends B
+  rule "B response"
+    wb[e].valid & wb[e].state = WbIssued
+  ==>
+  begin
+    memory[wb[e].line] := Apply(memory[wb[e].line], e);
+    for f: WbIdx do
+      if wb[f].valid & wb[f].line = wb[e].line & wb[f].rank > wb[e].rank then
+        wb[f].rank := wb[f].rank - 1;
+      endif;
+    endfor;
+    undefine wb[e];
+    wb[e].valid := false;
+    maint.wait[e] := false;
+    maint.caused[e] := false;
+  end;
+endruleset;
+
+-- MAINTENANCE
+
+ruleset l: Line do
+  rule "clean by address"
+    MaintByAddress & AddressClean & maint.state = MtIdle
+    & (NoMaintHold ? pipeCount < PipeDepth : ingressCount < IngressDepth)
+  ==>
+  begin
+    maint.state := MtAddress;
+    maint.kind := MaintClean;
+    maint.line := l;
+    maint.expect := 0;
+    if NoMaintHold then
+      PushPipe(OpClean, l, 0);
+    else
+      undefine ingress[ingressCount];
+      ingress[ingressCount].kind := ReqClean;
+      ingress[ingressCount].line := l;
+      ingressCount := ingressCount + 1;
+    endif;
+  end;
+
+  rule "clean and invalidate by address"
+    MaintByAddress & maint.state = MtIdle & (NoMaintHold ? pipeCount < PipeDepth : ingressCount < IngressDepth)
+  ==>
+  begin
+    maint.state := MtAddress;
+    maint.kind := MaintCleanInv;
+    maint.line := l;
+    maint.expect := 0;
+    if NoMaintHold then
+      PushPipe(OpCleanInv, l, 0);
+    else
+      undefine ingress[ingressCount];
+      ingress[ingressCount].kind := ReqCleanInv;
+      ingress[ingressCount].line := l;
+      ingressCount := ingressCount + 1;
+    endif;
+  end;
+endruleset;
+
+-- DR7 is prevented for walks by draining the MSHRs and cf_comp entries
+-- present at the start of the flush. The RTL drains the MSHR snapshot and then
+-- takes a cf_comp snapshot, which waits for these lines and possibly more.
+--
+-- The flush starts between requests to keep the state count down. Writes
+-- acknowledged earlier can still sit in MSHRs, cf_comp or the write-back
+-- buffer.
+rule "flush starts"
+  MaintWalk & maint.state = MtIdle & busy = 0 & ingressCount = 0
+==>
+begin
+  maint.kind := MaintFlush;
+  maint.walked := false;
+  for l: Line do
+    maint.flushExpect[l] := lastAck[l];
+  endfor;
+  if NoWalkDrain then
+    maint.state := MtWalk;
+  else
+    for m: MshrIdx do
+      maint.mshrSnap[m] := mshr[m].valid;
+    endfor;
+    for i: 0..CompCount-1 do
+      if i < compCount then comp[i].snap := true; endif;
+    endfor;
+    maint.state := MtDrain;
+  endif;
+end;
+
+rule "flush starts walk"
+  maint.state = MtDrain
+  & forall m: MshrIdx do !maint.mshrSnap[m] endforall
+  & forall i: 0..CompCount-1 do i < compCount -> !comp[i].snap endforall
+==>
+begin
+  maint.state := MtWalk;
+end;
+
+rule "walk pass enters T0"
+  maint.state = MtWalk & !maint.walked & pipeCount < PipeDepth
+==>
+begin
+  undefine pipe[pipeCount];
+  pipe[pipeCount].kind := OpWalk;
+  pipeCount := pipeCount + 1;
+  maint.walked := true;
+end;
+
+rule "maintenance completes"
+  maint.state = MtWait & forall e: WbIdx do !maint.wait[e] endforall
+==>
+begin
+  if maint.kind = MaintFlush then
+    for l: Line do
+      assert memory[l] != AgeBad & memory[l] <= maint.flushExpect[l]
+        "flush completes before an acknowledged write reached memory";
+    endfor;
+  else
+    assert memory[maint.line] != AgeBad & memory[maint.line] <= maint.expect
+      "clean completes before an earlier write reached memory";
+  endif;
+  undefine maint;
+  maint.state := MtIdle;
+  for e: WbIdx do
+    maint.wait[e] := false;
+    maint.caused[e] := false;
+  endfor;
+  for m: MshrIdx do
+    maint.mshrSnap[m] := false;
+  endfor;
+end;
+
+-- OWNERSHIP
+
+invariant "one MSHR per line"
+  forall m: MshrIdx do forall n: MshrIdx do
+    (m != n & mshr[m].valid & mshr[n].valid) -> mshr[m].line != mshr[n].line
+  endforall endforall;
+
+invariant "line cached while its fill is in flight"
+  forall m: MshrIdx do
+    (mshr[m].valid & mshr[m].source != SrcCache) -> !Present(mshr[m].line)
+  endforall
+  & forall i: 0..CompCount-1 do
+    (i < compCount & (comp[i].source = SrcMemory | comp[i].source = SrcWbuf)) -> !Present(comp[i].line)
+  endforall;
+
+-- a fast-path fill streams into cf_comp before its entry is freed
+invariant "line in an MSHR and cf_comp at once"
+  forall m: MshrIdx do
+    mshr[m].valid -> !exists i: 0..CompCount-1 do
+                        i < compCount & comp[i].line = mshr[m].line
+                        & !(mshr[m].state = MsFast & !comp[i].ready)
+                      endexists
+  endforall;
+
+invariant "one cf_comp entry per line"
+  forall i: 0..CompCount-1 do forall j: 0..CompCount-1 do
+    (i < j & j < compCount) -> comp[i].line != comp[j].line
+  endforall endforall;
+
+invariant "MSHR credits balance"
+  CreditsHeld() = MshrCount;
+
+invariant "memory read passes a write-back"
+  forall m: MshrIdx do
+    (mshr[m].valid & mshr[m].state = MsRead) -> !AnyWb(mshr[m].line)
+  endforall;
+
+-- DATA
+
+invariant "acknowledged write lost"
+  forall l: Line do
+    Newest(l) != AgeBad & Newest(l) <= lastAck[l]
+  endforall;
+
+invariant "settled line does not hold its last write"
+  forall l: Line do
+    Settled(l) -> Visible(l) = 0
+  endforall;
+
+-- PROGRESS
+
+liveness "every accepted request completes"
+  busy = 0 & ingressCount = 0 & maint.state = MtIdle;

@@ -1,0 +1,795 @@
+const
+  LineCount: 2;
+  RequestCount: 2;
+  InFlightLimit: 3;       -- outstanding requests plus acknowledged writes not yet merged
+  MshrCount: 2;
+  TargetCount: 2;
+  WbufCount: 2;
+  CompCount: 2;
+  IngressDepth: 2;
+  AgeStale: 4;
+  AgeBad: 5;
+
+  -- RULE SWITCHES
+  -- Each switch removes one rule of the design. All are false in the checked
+  -- model. Setting one must produce a counterexample.
+  NoMshrFirst: false;       -- DR1
+  NoClosingWait: false;     -- DR2
+  NoFastPathCheck: false;   -- SR1
+  NoBeatHold: false;        -- fast path against a same-cycle dispatch
+  NoBubble: false;          -- back-to-back writes of the set
+  NoForwarding: false;      -- T2 takes the T1 array read
+
+type
+  Line: scalarset(LineCount);
+  MshrIdx: scalarset(MshrCount);
+  WbIdx: scalarset(WbufCount);
+  Age: 0..AgeBad;
+  Stage: 0..3;
+
+  RequestKind: enum { ReqRead, ReqPartial };
+  Request: record
+    kind: RequestKind;
+    line: Line;
+    age: Age;
+  end;
+
+  OpKind: enum { OpRead, OpPartial, OpInstall };
+  Source: enum { SrcMemory, SrcWbuf, SrcCache };
+  Op: record
+    valid: boolean;
+    kind: OpKind;
+    line: Line;
+    age: Age;
+    dirty: boolean;       -- install
+    source: Source;       -- install
+    readValid: boolean;   -- T1 array read, kept only without forwarding
+    readLine: Line;
+    hit: boolean;         -- T2 result
+    occupied: boolean;    -- T2 result: the way holds another line
+  end;
+
+  MshrState: enum { MsRead, MsLocal, MsFast, MsClosing };
+  TargetKind: enum { TgRead, TgPartial };
+  Target: record
+    kind: TargetKind;
+    age: Age;
+  end;
+  Mshr: record
+    valid: boolean;
+    line: Line;
+    source: Source;
+    state: MshrState;
+    data: Age;
+    count: 0..TargetCount;
+    target: array [0..TargetCount-1] of Target;
+  end;
+
+  CompEntry: record
+    line: Line;
+    data: Age;
+    dirty: boolean;
+    source: Source;
+    streaming: boolean;   -- fast-path fill still arriving
+    ready: boolean;
+    issued: boolean;
+  end;
+
+  WbEntry: record
+    valid: boolean;
+    line: Line;
+    data: Age;
+  end;
+
+  CacheSet: record
+    valid: boolean;
+    line: Line;
+    dirty: boolean;
+    data: Age;
+  end;
+
+  -- one event from outside the tagpipe per cycle
+  Event: enum { EvNone, EvFillOk, EvLastBeat, EvLocal, EvHandOff, EvWbDone, EvCompDone };
+  Arrival: enum { AccNone, AccRead, AccPartial };
+
+var
+  set: CacheSet;
+  memory: array [Line] of Age;
+  lastAck: array [Line] of Age;
+  busy: 0..RequestCount;
+  credit: 0..MshrCount;
+  ingress: array [0..IngressDepth-1] of Request;
+  ingressCount: 0..IngressDepth;
+  stage: array [Stage] of Op;
+  mshr: array [MshrIdx] of Mshr;
+  comp: array [0..CompCount-1] of CompEntry;
+  compCount: 0..CompCount;
+  wb: array [WbIdx] of WbEntry;
+
+-- VERSION AGES
+-- Version age per line, 0 being the newest accepted write.
+
+function Inc(a: Age): Age;
+begin
+  if a = AgeBad then return AgeBad; endif;
+  if a >= AgeStale then return AgeStale; endif;
+  return a + 1;
+end;
+
+function Later(a: Age): Age;
+begin
+  assert a + 2 < AgeStale "version counter too small";
+  return a + 1;
+end;
+
+function Merge(base: Age; write: Age): Age;
+begin
+  if base != AgeBad & base = write + 1 then return write; endif;
+  return AgeBad;
+end;
+
+function Newer(a: Age; b: Age): Age;
+begin
+  if a = AgeBad then return b; endif;
+  if b = AgeBad then return a; endif;
+  if a < b then return a; endif;
+  return b;
+end;
+
+procedure Bump(l: Line);
+begin
+  if set.valid & set.line = l then set.data := Inc(set.data); endif;
+  memory[l] := Inc(memory[l]);
+  lastAck[l] := Inc(lastAck[l]);
+  for i: 0..IngressDepth-1 do
+    if i < ingressCount & ingress[i].line = l then ingress[i].age := Later(ingress[i].age); endif;
+  endfor;
+  for s: Stage do
+    if stage[s].valid & stage[s].line = l then
+      if stage[s].kind = OpInstall then
+        stage[s].age := Inc(stage[s].age);
+      else
+        stage[s].age := Later(stage[s].age);
+      endif;
+    endif;
+  endfor;
+  for m: MshrIdx do
+    if mshr[m].valid & mshr[m].line = l then
+      if !isundefined(mshr[m].data) then mshr[m].data := Inc(mshr[m].data); endif;
+      for t: 0..TargetCount-1 do
+        if t < mshr[m].count then
+          mshr[m].target[t].age := Later(mshr[m].target[t].age);
+        endif;
+      endfor;
+    endif;
+  endfor;
+  for i: 0..CompCount-1 do
+    if i < compCount & comp[i].line = l then comp[i].data := Inc(comp[i].data); endif;
+  endfor;
+  for e: WbIdx do
+    if wb[e].valid & wb[e].line = l then wb[e].data := Inc(wb[e].data); endif;
+  endfor;
+end;
+
+-- LOOKUPS
+
+function Present(l: Line): boolean;
+begin
+  return set.valid & set.line = l;
+end;
+
+function InStages(l: Line): boolean;
+begin
+  return exists s: Stage do stage[s].valid & stage[s].line = l endexists;
+end;
+
+function InComp(l: Line): boolean;
+begin
+  return exists i: 0..CompCount-1 do i < compCount & comp[i].line = l endexists;
+end;
+
+function HasMshr(l: Line): boolean;
+begin
+  return exists m: MshrIdx do mshr[m].valid & mshr[m].line = l endexists;
+end;
+
+function Closing(m: MshrIdx): boolean;
+begin
+  return mshr[m].state = MsFast | mshr[m].state = MsClosing;
+end;
+
+function HasWriteTarget(m: MshrIdx): boolean;
+begin
+  return exists t: 0..TargetCount-1 do
+           t < mshr[m].count & mshr[m].target[t].kind = TgPartial
+         endexists;
+end;
+
+function AckedPending(): 0..MshrCount * TargetCount;
+var n: 0..MshrCount * TargetCount;
+begin
+  n := 0;
+  for m: MshrIdx do
+    for t: 0..TargetCount-1 do
+      if mshr[m].valid & t < mshr[m].count & mshr[m].target[t].kind = TgPartial then n := n + 1; endif;
+    endfor;
+  endfor;
+  return n;
+end;
+
+function WbOf(l: Line): boolean;
+begin
+  return exists e: WbIdx do wb[e].valid & wb[e].line = l endexists;
+end;
+
+function CanWriteBack(l: Line): boolean;
+begin
+  return WbOf(l) | exists e: WbIdx do !wb[e].valid endexists;
+end;
+
+-- Is the first beat of a fill of l arriving this cycle?
+function BeatOn(l: Line; event: Event; m: MshrIdx): boolean;
+begin
+  return event = EvFillOk & mshr[m].valid & mshr[m].line = l;
+end;
+
+-- DR5 is prevented by the first condition, DR2 and SR1 by the closing hold.
+-- Writes bring their beats with them here, so DR5 itself is only seen in the
+-- message model.
+--
+-- The hold also covers a first beat of the line arriving in this cycle,
+-- because the fast-path decision and this dispatch are taken in the same
+-- cycle. A registered closing flag would let a read in under the fast path.
+function Held(i: 0..IngressDepth-1; event: Event; m: MshrIdx): boolean;
+var l: Line;
+begin
+  l := ingress[i].line;
+  if i > 0 & ingress[0].line = l then return true; endif;
+  if InStages(l) | InComp(l) then return true; endif;
+  if !NoBeatHold & BeatOn(l, event, m) then return true; endif;
+  return exists n: MshrIdx do
+           mshr[n].valid & mshr[n].line = l & (Closing(n) | mshr[n].count = TargetCount)
+         endexists;
+end;
+
+function T3Ready(): boolean;
+begin
+  if !stage[3].valid | stage[3].kind != OpInstall then return true; endif;
+  if stage[3].hit | !set.valid | !set.dirty then return true; endif;
+  return CanWriteBack(set.line);
+end;
+
+-- ACTIONS
+
+procedure CheckRead(got: Age; expect: Age);
+begin
+  assert got != AgeBad "read returns corrupt data";
+  assert got = expect "read does not see exactly the writes accepted before it";
+end;
+
+procedure Ack(l: Line; age: Age);
+begin
+  lastAck[l] := Newer(lastAck[l], age);
+  busy := busy - 1;
+end;
+
+procedure AddTarget(m: MshrIdx; kind: TargetKind; age: Age);
+var t: 0..TargetCount;
+begin
+  t := mshr[m].count;
+  assert t < TargetCount "target list overflow";
+  mshr[m].target[t].kind := kind;
+  mshr[m].target[t].age := age;
+  mshr[m].count := t + 1;
+end;
+
+procedure FreeMshr(m: MshrIdx);
+begin
+  undefine mshr[m];
+  mshr[m].valid := false;
+  credit := credit + 1;
+end;
+
+procedure RemoveComp(i: 0..CompCount-1);
+begin
+  for j: 0..CompCount-2 do
+    if j >= i & j + 1 < compCount then comp[j] := comp[j + 1]; endif;
+  endfor;
+  compCount := compCount - 1;
+  undefine comp[compCount];
+end;
+
+procedure PushComp(l: Line; data: Age; dirty: boolean; source: Source; streaming: boolean);
+begin
+  undefine comp[compCount];
+  comp[compCount].line := l;
+  comp[compCount].data := data;
+  comp[compCount].dirty := dirty;
+  comp[compCount].source := source;
+  comp[compCount].streaming := streaming;
+  comp[compCount].ready := false;
+  comp[compCount].issued := false;
+  compCount := compCount + 1;
+end;
+
+procedure Allocate(l: Line; kind: TargetKind; age: Age; fromCache: boolean);
+var found: boolean;
+begin
+  found := false;
+  for m: MshrIdx do
+    if !found & !mshr[m].valid then
+      found := true;
+      undefine mshr[m];
+      mshr[m].valid := true;
+      mshr[m].line := l;
+      mshr[m].count := 0;
+      if fromCache then
+        mshr[m].source := SrcCache;
+        mshr[m].state := MsLocal;
+        mshr[m].data := set.data;
+      elsif WbOf(l) then
+        mshr[m].source := SrcWbuf;
+        mshr[m].state := MsLocal;
+        for e: WbIdx do
+          if wb[e].valid & wb[e].line = l then mshr[m].data := wb[e].data; endif;
+        endfor;
+      else
+        mshr[m].source := SrcMemory;
+        mshr[m].state := MsRead;
+      endif;
+      AddTarget(m, kind, age);
+    endif;
+  endfor;
+  assert found "no free MSHR at the decision stage";
+end;
+
+-- The line's entry is overwritten, or a free one taken.
+procedure WriteBack(l: Line; data: Age);
+var done: boolean;
+begin
+  done := false;
+  for e: WbIdx do
+    if !done & wb[e].valid & wb[e].line = l then
+      done := true;
+      wb[e].data := data;
+    endif;
+  endfor;
+  for e: WbIdx do
+    if !done & !wb[e].valid then
+      done := true;
+      wb[e].valid := true;
+      wb[e].line := l;
+      wb[e].data := data;
+    endif;
+  endfor;
+  assert done "no write-back entry at the decision stage";
+end;
+
+-- T3 acts on the T2 result, as the RTL does, so a stale set state shows up
+-- as one of the errors below.
+procedure Decide(op: Op);
+var joined: boolean;
+begin
+  joined := false;
+  if op.kind = OpInstall then
+    assert !HasMshr(op.line) "install meets an MSHR of its line";
+    if op.hit then
+      if op.source != SrcCache then error "fill installs onto a present line"; endif;
+      if !Present(op.line) then error "install rewrites slots of another line"; endif;
+    elsif op.occupied then
+      if Present(op.line) then error "install evicts its own line"; endif;
+      if set.valid & set.dirty then WriteBack(set.line, set.data); endif;
+    elsif set.valid then
+      error "install overwrites a line it did not evict";
+    endif;
+    set.valid := true;
+    set.line := op.line;
+    set.dirty := op.dirty;
+    set.data := op.age;
+    assert compCount > 0 & comp[0].issued & comp[0].line = op.line "install is not the oldest in cf_comp";
+    RemoveComp(0);
+    return;
+  endif;
+
+  -- DR1 is prevented by an MSHR match taking precedence over the tag hit.
+  for m: MshrIdx do
+    if mshr[m].valid & mshr[m].line = op.line & (!NoMshrFirst | !op.hit) then
+      joined := true;
+      AddTarget(m, op.kind = OpRead ? TgRead : TgPartial, op.age);
+      if op.kind = OpPartial then Ack(op.line, op.age); endif;
+      credit := credit + 1;
+    endif;
+  endfor;
+  if joined then return; endif;
+
+  if op.hit then
+    if !Present(op.line) then error "hit on slots of another line"; endif;
+    if op.kind = OpRead then
+      CheckRead(set.data, op.age);
+      busy := busy - 1;
+      credit := credit + 1;
+    else
+      Allocate(op.line, TgPartial, op.age, true);
+      Ack(op.line, op.age);
+    endif;
+  else
+    Allocate(op.line, op.kind = OpRead ? TgRead : TgPartial, op.age, false);
+    if op.kind = OpPartial then Ack(op.line, op.age); endif;
+  endif;
+end;
+
+procedure HandOff(m: MshrIdx);
+var data: Age;
+var dirty: boolean;
+begin
+  data := mshr[m].data;
+  dirty := mshr[m].source = SrcCache;
+  for t: 0..TargetCount-1 do
+    if t < mshr[m].count then
+      if mshr[m].target[t].kind = TgRead then
+        CheckRead(data, mshr[m].target[t].age);
+        busy := busy - 1;
+      else
+        data := Merge(data, mshr[m].target[t].age);
+        dirty := true;
+      endif;
+    endif;
+  endfor;
+  PushComp(mshr[m].line, data, dirty, mshr[m].source, false);
+  FreeMshr(m);
+end;
+
+-- Events that arrive from outside the tagpipe. The busy test is on the
+-- stages as they were at the start of the cycle.
+procedure Deliver(event: Event; m: MshrIdx; e: WbIdx; var busyLine: array [Line] of boolean);
+var found: boolean;
+begin
+  switch event
+  case EvFillOk:
+    -- SR1 is prevented by taking the fast path only when no operation on
+    -- the line is in T0..T3 at the first beat.
+    mshr[m].data := memory[mshr[m].line];
+    if !HasWriteTarget(m) & (NoFastPathCheck | !busyLine[mshr[m].line]) & compCount < CompCount then
+      mshr[m].state := MsFast;
+      PushComp(mshr[m].line, mshr[m].data, false, SrcMemory, true);
+    else
+      mshr[m].state := MsClosing;
+    endif;
+  case EvLastBeat:
+    found := false;
+    for i: 0..CompCount-1 do
+      if !found & i < compCount & comp[i].line = mshr[m].line & comp[i].streaming then
+        found := true;
+        comp[i].streaming := false;
+        comp[i].ready := true;
+      endif;
+    endfor;
+    assert found "fast-path fill has no cf_comp entry";
+    -- write targets can only be here without the SR1 rule, and are dropped
+    for t: 0..TargetCount-1 do
+      if t < mshr[m].count & mshr[m].target[t].kind = TgRead then
+        CheckRead(mshr[m].data, mshr[m].target[t].age);
+        busy := busy - 1;
+      endif;
+    endfor;
+    FreeMshr(m);
+  case EvLocal:
+    mshr[m].state := MsClosing;
+  case EvHandOff:
+    HandOff(m);
+  case EvWbDone:
+    memory[wb[e].line] := wb[e].data;
+    undefine wb[e];
+    wb[e].valid := false;
+  case EvCompDone:
+    found := false;
+    for i: 0..CompCount-1 do
+      if !found & i < compCount & !comp[i].ready & !comp[i].streaming then
+        found := true;
+        comp[i].ready := true;
+      endif;
+    endfor;
+  else
+  endswitch;
+end;
+
+-- MSHR hand-off waits for its line to leave T0..T3 (DR2). It is taken when
+-- cf_comp accepts the line, at any cycle after that.
+function HandOffValid(m: MshrIdx): boolean;
+begin
+  return mshr[m].valid & mshr[m].state = MsClosing
+         & (NoClosingWait | !InStages(mshr[m].line)) & compCount < CompCount;
+end;
+
+function MshrEventValid(event: Event; m: MshrIdx): boolean;
+begin
+  switch event
+  case EvFillOk:
+    return mshr[m].valid & mshr[m].state = MsRead;
+  case EvLastBeat:
+    return mshr[m].valid & mshr[m].state = MsFast;
+  case EvLocal:
+    return mshr[m].valid & mshr[m].state = MsLocal;
+  case EvHandOff:
+    return HandOffValid(m);
+  else
+    return false;
+  endswitch;
+end;
+
+function CompDoneValid(): boolean;
+begin
+  return exists i: 0..CompCount-1 do i < compCount & !comp[i].ready & !comp[i].streaming endexists;
+end;
+
+function ArrivalValid(arrival: Arrival): boolean;
+begin
+  return arrival = AccNone
+         | (busy < RequestCount & ingressCount < IngressDepth & busy + 1 + AckedPending() <= InFlightLimit);
+end;
+
+procedure Accept(kind: RequestKind; l: Line);
+begin
+  if kind = ReqPartial then Bump(l); endif;
+  ingress[ingressCount].kind := kind;
+  ingress[ingressCount].line := l;
+  ingress[ingressCount].age := 0;
+  ingressCount := ingressCount + 1;
+  busy := busy + 1;
+end;
+
+
+-- START STATE
+
+startstate
+  undefine set;
+  set.valid := false;
+  for l: Line do
+    memory[l] := 0;
+    lastAck[l] := 0;
+  endfor;
+  busy := 0;
+  credit := MshrCount;
+  undefine ingress;
+  ingressCount := 0;
+  for s: Stage do
+    undefine stage[s];
+    stage[s].valid := false;
+  endfor;
+  for m: MshrIdx do
+    undefine mshr[m];
+    mshr[m].valid := false;
+  endfor;
+  undefine comp;
+  compCount := 0;
+  for e: WbIdx do
+    undefine wb[e];
+    wb[e].valid := false;
+  endfor;
+endstartstate;
+
+-- CLOCK CYCLE
+-- One rule firing is one clock cycle. Every decision in it reads the
+-- registers as they stood at the start of the cycle.
+
+procedure Cycle(arrival: Arrival; l: Line; event: Event; m: MshrIdx; e: WbIdx);
+  var busyLine: array [Line] of boolean;
+  var startSet: CacheSet;
+  var bubble: boolean;
+  var install: boolean;
+  var dispatch: boolean;
+  var pick: 0..IngressDepth-1;
+  var stall: boolean;
+  var entering: Op;
+  var request: Request;
+  begin
+    -- STATE AT THE START OF THE CYCLE
+    for k: Line do busyLine[k] := InStages(k); endfor;
+    startSet := set;
+
+    -- T0 arbitration: installs, then ingress. One bubble follows a set write.
+    bubble := !NoBubble & stage[0].valid & stage[0].kind = OpInstall;
+    install := compCount > 0 & !comp[0].issued & comp[0].ready;
+    for i: 1..CompCount-1 do
+      if i < compCount & comp[i - 1].issued & !comp[i].issued & comp[i].ready then install := true; endif;
+    endfor;
+    dispatch := false;
+    for i: 0..IngressDepth-1 do
+      if !dispatch & i < ingressCount & !Held(i, event, m) & credit > 0 then
+        dispatch := true;
+        pick := i;
+      endif;
+    endfor;
+
+    -- T3
+    stall := !T3Ready();
+    if stage[3].valid & !stall then
+      Decide(stage[3]);
+      undefine stage[3];
+      stage[3].valid := false;
+    endif;
+
+    -- OUTSIDE EVENTS
+    Deliver(event, m, e, busyLine);
+
+    if !stall then
+      -- T2 compare on the forwarded set state, or on the T1 read without it
+      if stage[2].valid then
+        if NoForwarding then
+          stage[2].hit := stage[2].readValid & stage[2].readLine = stage[2].line;
+          stage[2].occupied := stage[2].readValid & stage[2].readLine != stage[2].line;
+          undefine stage[2].readValid;
+          undefine stage[2].readLine;
+        else
+          stage[2].hit := startSet.valid & startSet.line = stage[2].line;
+          stage[2].occupied := startSet.valid & startSet.line != stage[2].line;
+        endif;
+      endif;
+
+      -- T1 array read
+      if NoForwarding & stage[1].valid then
+        stage[1].readValid := startSet.valid;
+        if startSet.valid then stage[1].readLine := startSet.line; endif;
+      endif;
+
+      -- advance
+      stage[3] := stage[2];
+      stage[2] := stage[1];
+      stage[1] := stage[0];
+      undefine entering;
+      entering.valid := false;
+      if !bubble & install then
+        for i: 0..CompCount-1 do
+          if !entering.valid & i < compCount & !comp[i].issued then
+            comp[i].issued := true;
+            entering.valid := true;
+            entering.kind := OpInstall;
+            entering.line := comp[i].line;
+            entering.age := comp[i].data;
+            entering.dirty := comp[i].dirty;
+            entering.source := comp[i].source;
+          endif;
+        endfor;
+      elsif !bubble & dispatch then
+        request := ingress[pick];
+        for j: 0..IngressDepth-2 do
+          if j >= pick & j + 1 < ingressCount then ingress[j] := ingress[j + 1]; endif;
+        endfor;
+        ingressCount := ingressCount - 1;
+        undefine ingress[ingressCount];
+        credit := credit - 1;
+        entering.valid := true;
+        entering.kind := request.kind = ReqRead ? OpRead : OpPartial;
+        entering.line := request.line;
+        entering.age := request.age;
+      endif;
+      stage[0] := entering;
+    endif;
+
+    -- AR or AW accepted this cycle
+    switch arrival
+    case AccRead:
+      Accept(ReqRead, l);
+    case AccPartial:
+      Accept(ReqPartial, l);
+    else
+    endswitch;
+  end;
+
+-- An unused index is passed undefined and never read.
+ruleset arrival: Arrival; l: Line do
+  rule "cycle"
+    ArrivalValid(arrival)
+  ==>
+  var none: MshrIdx;
+  var noEntry: WbIdx;
+  begin
+    Cycle(arrival, l, EvNone, none, noEntry);
+  end;
+
+  rule "cycle, cf_comp done"
+    ArrivalValid(arrival) & CompDoneValid()
+  ==>
+  var none: MshrIdx;
+  var noEntry: WbIdx;
+  begin
+    Cycle(arrival, l, EvCompDone, none, noEntry);
+  end;
+
+  ruleset m: MshrIdx; event: Event do
+    rule "cycle, MSHR event"
+      ArrivalValid(arrival) & MshrEventValid(event, m)
+    ==>
+    var noEntry: WbIdx;
+    begin
+      Cycle(arrival, l, event, m, noEntry);
+    end;
+  endruleset;
+
+  ruleset e: WbIdx do
+    rule "cycle, write-back done"
+      ArrivalValid(arrival) & wb[e].valid
+    ==>
+    var none: MshrIdx;
+    begin
+      Cycle(arrival, l, EvWbDone, none, e);
+    end;
+  endruleset;
+endruleset;
+
+-- OWNERSHIP AND ORDER
+
+invariant "one operation per line in T0..T3"
+  forall s: Stage do forall t: Stage do
+    (s < t & stage[s].valid & stage[t].valid) -> stage[s].line != stage[t].line
+  endforall endforall;
+
+invariant "one MSHR per line"
+  forall m: MshrIdx do forall n: MshrIdx do
+    (m != n & mshr[m].valid & mshr[n].valid) -> mshr[m].line != mshr[n].line
+  endforall endforall;
+
+invariant "line cached while its fill is in flight"
+  forall m: MshrIdx do
+    (mshr[m].valid & mshr[m].source != SrcCache) -> !Present(mshr[m].line)
+  endforall
+  & forall i: 0..CompCount-1 do
+    (i < compCount & comp[i].source != SrcCache) -> !Present(comp[i].line)
+  endforall;
+
+invariant "one cf_comp entry per line"
+  forall i: 0..CompCount-1 do forall j: 0..CompCount-1 do
+    (i < j & j < compCount) -> comp[i].line != comp[j].line
+  endforall endforall;
+
+-- DATA
+
+function Newest(l: Line): Age;
+var v: Age;
+begin
+  v := memory[l];
+  if Present(l) then v := Newer(v, set.data); endif;
+  for m: MshrIdx do
+    if mshr[m].valid & mshr[m].line = l then
+      if !isundefined(mshr[m].data) then v := Newer(v, mshr[m].data); endif;
+      for t: 0..TargetCount-1 do
+        if t < mshr[m].count & mshr[m].target[t].kind = TgPartial then
+          v := Newer(v, mshr[m].target[t].age);
+        endif;
+      endfor;
+    endif;
+  endfor;
+  for i: 0..CompCount-1 do
+    if i < compCount & comp[i].line = l then v := Newer(v, comp[i].data); endif;
+  endfor;
+  for e: WbIdx do
+    if wb[e].valid & wb[e].line = l then v := Newer(v, wb[e].data); endif;
+  endfor;
+  return v;
+end;
+
+function Visible(l: Line): Age;
+begin
+  if Present(l) then return set.data; endif;
+  for e: WbIdx do
+    if wb[e].valid & wb[e].line = l then return wb[e].data; endif;
+  endfor;
+  return memory[l];
+end;
+
+function Settled(l: Line): boolean;
+begin
+  return !InStages(l) & !InComp(l) & !HasMshr(l)
+         & !exists i: 0..IngressDepth-1 do i < ingressCount & ingress[i].line = l endexists;
+end;
+
+invariant "acknowledged write lost"
+  forall l: Line do
+    Newest(l) != AgeBad & Newest(l) <= lastAck[l]
+  endforall;
+
+invariant "settled line does not hold its last write"
+  forall l: Line do
+    Settled(l) -> Visible(l) = 0
+  endforall;
+
