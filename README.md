@@ -113,6 +113,10 @@ as the decompressor takes two cycles a line. This is reported, not held to the t
   write-back buffer's allocation lookup, which itself depends on the buffer's issue choice.
 - The reset pins are false paths in `syn/cf_slice.sdc`, so recovery and removal of the
   synchronized reset are not timed yet.
+- The two counterexamples of the protocol models (`doc/protocol_models.rst`) have no directed
+  test yet (`test_fast_path_same_cycle_dispatch`, `test_clean_behind_open_mshr`). The rules
+  that prevent them are in the RTL. The message model runs in four cut-down configurations,
+  because the full one does not finish within five minutes.
 - cf_bptr has no testbench of its own. The mutant shares of the units tested only at the top
   level (tag pipeline, data path, MSHRs, write-back buffer, downstream master, maintenance,
   registers) are not drawn yet.
