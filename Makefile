@@ -83,7 +83,6 @@ elab:
 
 # MODEL CHECKING
 # The model target and its runs are defined in dv/protocol/model.mk.
-	@tail -n 4 $@
 
 FORCE:
 
