@@ -117,6 +117,8 @@ as the decompressor takes two cycles a line. This is reported, not held to the t
   test yet (`test_fast_path_same_cycle_dispatch`, `test_clean_behind_open_mshr`). The rules
   that prevent them are in the RTL. The message model runs in four cut-down configurations,
   because the full one does not finish within five minutes.
+- Partition quotas and maintenance by range or by partition are built but no top-level test
+  exercises them yet.
 - cf_bptr has no testbench of its own. The mutant shares of the units tested only at the top
   level (tag pipeline, data path, MSHRs, write-back buffer, downstream master, maintenance,
   registers) are not drawn yet.
