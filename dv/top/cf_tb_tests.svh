@@ -1247,7 +1247,15 @@ initial begin
     "test_four_slice_interleave": test_four_slice_interleave();
     "test_reset_mid_traffic": test_reset_mid_traffic();
     "test_first_access_after_init": test_first_access_after_init();
-    default: fail($sformatf("no test named \"%s\" (select one with +test=NAME)", test_name));
+    default: begin
+      bit found;
+      found = 0;
+      run_power_test(test_name, found);
+      if (!found) run_partition_test(test_name, found);
+      if (!found) run_random_test(test_name, found);
+      if (!found) run_stall_test(test_name, found);
+      if (!found) fail($sformatf("no test named \"%s\" (select one with +test=NAME)", test_name));
+    end
   endcase
   finish_test();
 end

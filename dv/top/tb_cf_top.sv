@@ -455,6 +455,10 @@ module tb_cf_top;
     end
   end
 
+  `include "cf_tb_tests_power.svh"
+  `include "cf_tb_tests_partition.svh"
+  `include "cf_tb_tests_random.svh"
+  `include "cf_tb_tests_stall.svh"
   `include "cf_tb_tests.svh"
 
 endmodule

@@ -1,0 +1,9 @@
+// Partition, quota, range and partition maintenance and capacity tests.
+
+// DISPATCH
+task automatic run_partition_test(input string name, output bit found);
+  found = 1'b1;
+  case (name)
+    default: found = 1'b0;
+  endcase
+endtask

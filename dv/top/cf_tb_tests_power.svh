@@ -1,0 +1,9 @@
+// Region power-down, scrub, error and counter tests.
+
+// DISPATCH
+task automatic run_power_test(input string name, output bit found);
+  found = 1'b1;
+  case (name)
+    default: found = 1'b0;
+  endcase
+endtask
