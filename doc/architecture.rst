@@ -258,23 +258,70 @@ stage would need two bubbles between same-set writers and would cut installs
 into one super-block to one per three cycles, below the streaming target.
 
 The tagpipe also holds an input register in front of T0. The line address and
-valid bit of the input register and of each stage are exported to the tracker.
+valid bit of the input register, of each stage and of each holding entry are
+exported to the tracker.
+
+Flow control
+~~~~~~~~~~~~
+
+T0 never looks at the outcome of T3 in the same cycle. Its grant, and with it
+every array's read address and enable, depends only on registered state and on
+the requests offered to it. This keeps the decision logic of T3 off the path to
+the array macros, which have a long address setup.
+
+* A registered count holds the passes that T0 has granted and that have not yet
+  left T3. T0 grants a pass only while the count is below 4. The count is
+  updated at the end of each cycle with the grant and the pass that left T3.
+* A pass leaves T1 into T2 when T2 is empty or its pass moves on in that cycle.
+  Otherwise it enters a two-entry holding queue together with the rows it read.
+  T2 always takes the oldest held pass before the pass in T1, so passes keep
+  their order.
+* With the count limited to 4, at most one pass is granted after T3 stops, and a
+  pass that is in T1 when T3 stops also has to wait. Two holding entries are
+  therefore enough. An idle pipeline grants at once and the holding queue is
+  bypassed, so the idle read-hit budget below is unchanged.
+* A held pass keeps the rows it read and never reads the arrays again, so every
+  pass reads super-tags, back pointers and LRU bits exactly once.
+
+When a stall ends, the holding queue refills T2 while T0 restarts from the
+registered count, so the stall costs no cycle beyond its own length.
 
 Same-set forwarding and the interlock
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A pass in T2 takes its set state from the newest write of an older pass to the
-same set when that write has not yet reached the arrays. T3 cannot feed a pass
-that is in T2 in the same cycle, so the only interlock is one bubble. A pass is
-never in T2 while an older pass of the same set is in T3. Because the decision
-to write is made at T3, the bubble is taken for every back-to-back pair on one
-set. Installs arrive at most one every two cycles, so streaming fills into one
+Every write of T3 also updates the rows of every younger pass of the same set
+that has already read the arrays: the pass in T2, the passes in the holding
+queue and a pass whose T1 read meets the write. No pass therefore works on a set
+state older than the newest decided write.
+
+The pass in T2 computes from its rows in the cycle it holds them. When the pass
+that leaves T3 writes the set of the pass in T2, the T2 results are stale. The
+pass in T2 then stays in T2 for one more cycle, its rows are replaced by the
+written ones, and T3 is empty in the next cycle. The same happens when the pass
+leaving T3 changes a partition's occupancy and the pass in T2 is an install,
+because the quota check is made at T2. This is the only interlock, one bubble,
+and it is taken only when the older pass really writes. T0 does not compare
+sets. Installs arrive at most one every two cycles, so streaming fills into one
 super-block lose nothing.
 
-When T3 holds (victim reads, waiting for write-back buffer entries, or a
-write-back waiting for victim data), T0 to T2 hold with it. A held pass keeps
-the array data it read and never reads the arrays again. It takes the held
-pass's write by forwarding.
+T3 outputs
+~~~~~~~~~~
+
+No ready signal from another unit reaches the decision of T3 in the same cycle.
+
+* Data commands enter a four-entry command queue in front of ``cf_data``. T3
+  sees only the registered count of free queue entries and issues a command
+  while one is free. An empty queue passes a command straight to ``cf_data``
+  when ``cf_data`` can take it, so an idle read hit still registers its region
+  addresses in cycle 4. ``cf_data``'s own hold for reserved output cycles acts
+  on the head of the queue. The queue is a FIFO, so the order rule of the data
+  path holds.
+* The write-back buffer answers an allocation lookup one cycle after T3 presents
+  the line address, from registered state (see the write-back buffer). T3
+  presents the address of its next write-back while it allocates the current
+  one, so a pass with k write-backs holds T3 for k + 1 cycles instead of k.
+* MSHR requests, forward requests, write acknowledgements and install done
+  signals are valid-only and need no ready.
 
 Idle read-hit latency
 ~~~~~~~~~~~~~~~~~~~~~
@@ -350,7 +397,8 @@ measured with this memory model:
 Data path
 ---------
 
-``cf_data`` executes data commands from T3 strictly in order, one per cycle.
+``cf_data`` executes data commands from T3 strictly in order, one per cycle,
+taking them from the command queue described under T3 outputs.
 The commands are read regions to a sink, write regions from a compressor entry,
 copy a compressor entry's original line to the write-back buffer, and scrub one
 slot row. A pass with k dirty victims holds T3 for k extra cycles and issues the
@@ -554,6 +602,16 @@ or by ``cf_mshr`` (partial lines). The rules for one line are:
 * At most one write of a line is outstanding downstream, and an entry is freed
   only when its B returns.
 
+T3 allocates through a registered lookup. It presents a line address, and in the
+next cycle the buffer answers from its registered state: a free entry is
+reserved for T3, the line's unissued entry can be overwritten, or T3 must wait
+(the unissued entry still waits for its victim data, or no entry is free). The
+answer is used only while T3 still presents the same address. While a lookup is
+outstanding the buffer does not issue the unissued entry of that line, and the
+partial-line port of ``cf_mshr`` cannot take the reserved entry, so an answer
+stays true until T3 uses it. Neither the issue choice nor the downstream AW and
+W ready signals reach the answer in the same cycle.
+
 A miss on a line looks the buffer up. If the youngest entry of the line is full,
 the MSHR is sourced from it (forwarding). If the youngest entry is partial, the
 MSHR waits until every entry of the line has received its B and then reads
@@ -613,16 +671,21 @@ inclusive address range, one partition, and the whole slice.
   is discarded.
 * Clean-and-invalidate writes dirty lines back and drops every line.
 
-Operations by address and by range are sent line by line to ingress through its
-maintenance request port. They pass the ingress hold like requests, so they act
+Operations by address, and by a range that holds no more of this slice's lines
+than a whole-slice walk has passes (sets x 16), are sent line by line to ingress
+through its maintenance request port. They pass the ingress hold like requests, so they act
 after every request to the line accepted before them and after the line's MSHR
 and compressor work has installed. Range lines whose slice-select bits differ
 from ``slice_id_i`` belong to other slices and are skipped, and so is an
 address of another slice. A range whose end lies below its start acts on no
 line.
 
-Partition and whole-slice operations walk the arrays directly, one super-tag
-per pass, which bounds a pass to four write-backs. A walk waits first for the
+Partition and whole-slice operations, and ranges larger than that, walk the
+arrays directly, one super-tag per pass, which bounds a pass to four
+write-backs. For a range walk, ``cf_maint`` turns the range once into the first
+and last line address of this slice, and each walk pass acts only on the lines
+of its super-tag that lie between them. A range operation therefore never takes
+more passes than a whole-slice walk, whatever the size of the range. A walk waits first for the
 MSHR entries present at its start to be freed, then for the compressor entries
 present at that point to install. Every write acknowledged before the walk
 started has then reached the tags. A partition walk acts only on lines of its
@@ -733,11 +796,11 @@ Tag pipeline and allocation:
 * Slot s of a set is region s / 16, slot s mod 16. A back pointer holds a valid
   bit, the super-tag index and the line index. An invalid line is stored as all
   zeros, and a super-tag is free when none of its lines is valid.
-* T0 is the handshake cycle itself, so ``busy`` lists the operations in T1, T2
-  and T3 and in the cycle after T3. Walk and scrub passes show no line.
-* Every pair of back-to-back operations on one set is separated by one bubble,
-  because whether the first one writes is only known at T3. An install is held
-  one more cycle behind a pass that can change occupancy, because quotas are
+* T0 is the handshake cycle itself, so ``busy`` lists the operations in T1, T2,
+  the holding queue and T3 and in the cycle after T3. Walk and scrub passes
+  show no line.
+* A pass in T2 is held one cycle when the pass leaving T3 writes its set, or
+  changes occupancy while the pass in T2 is an install, because quotas are
   checked at T2. A quota change applies to passes that reach T2 from the cycle
   after the register is written.
 * The cold group is the four super-tags chosen by the root LRU bit and the bit
