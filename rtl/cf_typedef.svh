@@ -60,6 +60,9 @@
     cf_pkg::way_t way; \
     logic part_valid; \
     cf_pkg::part_t part; \
+    logic range_valid; \
+    laddr_t range_first; \
+    laddr_t range_last; \
     cf_pkg::region_mask_t regions; \
     laddr_t laddr; \
     cf_pkg::region_mask_t mask; \
