@@ -59,22 +59,36 @@ task automatic expect_occupancy(input int unsigned slice, input int unsigned par
   end
 endtask
 
-// Starts an operation with full 64-bit addresses and waits for DONE, BUSY low and the
-// MAINT_DONE interrupt status. A limit of zero uses the poll limit alone.
+// Operations are set up first and started later, so that GO can follow the last write of a
+// case as closely as the APB allows.
+task automatic maint_setup(input int unsigned slice, input logic [63:0] first,
+                           input logic [63:0] last);
+  reg_write(slice, RegIrqStatus, IrqMaintDone);
+  reg_write(slice, RegMaintStartLo, first[31:0]);
+  reg_write(slice, RegMaintStartHi, first[63:32]);
+  reg_write(slice, RegMaintEndLo, last[31:0]);
+  reg_write(slice, RegMaintEndHi, last[63:32]);
+endtask
+
 task automatic run_maint(input int unsigned slice, input maint_op_e op, input maint_scope_e scope,
                          input logic [63:0] first, input logic [63:0] last,
                          input int unsigned part = 0, input int unsigned cycle_limit = 0);
+  maint_setup(slice, first, last);
+  maint_go_wait(slice, op, scope, first, last, part, cycle_limit);
+endtask
+
+// Sets GO and waits for DONE, BUSY low and the MAINT_DONE interrupt status. A limit of zero
+// uses the poll limit alone.
+task automatic maint_go_wait(input int unsigned slice, input maint_op_e op,
+                             input maint_scope_e scope, input logic [63:0] first,
+                             input logic [63:0] last, input int unsigned part = 0,
+                             input int unsigned cycle_limit = 0);
   logic [31:0] status;
   logic [31:0] irq_status;
   int unsigned start_cycle;
   int unsigned start_passes;
   int unsigned polls;
 
-  reg_write(slice, RegIrqStatus, IrqMaintDone);
-  reg_write(slice, RegMaintStartLo, first[31:0]);
-  reg_write(slice, RegMaintStartHi, first[63:32]);
-  reg_write(slice, RegMaintEndLo, last[31:0]);
-  reg_write(slice, RegMaintEndHi, last[63:32]);
   start_passes = tagpipe_passes[slice];
   start_cycle  = cycle;
   reg_write(slice, RegMaintCmd,
@@ -158,6 +172,12 @@ task automatic probe_line(input addr_t address, input int unsigned part, output 
   wait_idle(2);
   read_counter(slice, RegCntReadHit, hits_after);
   present = hits_after != hits_before;
+endtask
+
+task automatic wait_writes_acknowledged();
+  while (!u_master.idle() || writes_open != 0) begin
+    @(posedge clk);
+  end
 endtask
 
 function automatic bit is_tracked(addr_t address);
@@ -326,23 +346,33 @@ endfunction
 task automatic range_case(input string what, input maint_op_e op, input maint_scope_e scope,
                           input logic [63:0] first, input logic [63:0] last,
                           input int unsigned traffic_tag, input int unsigned lines[$]);
-  for (int unsigned index = 0; index < lines.size() / 4; index++) begin
-    addr_t address;
-    bit in_scope;
-    address = line_at(lines[4*index], lines[4*index+1], lines[4*index+2], lines[4*index+3]);
-    in_scope = scope == ScopeAddress ? slice_of(address) == 0 && key_of(address) ==
-        first[TbAddrWidth-1:LineOffsetWidth] : range_covers(address, 0, first, last);
-    track_line(address, index % 4, index % 3 != 2, in_scope);
+  // clean lines first, then dirty ones with GO right after their B
+  for (int unsigned dirty = 0; dirty < 2; dirty++) begin
+    for (int unsigned index = 0; index < lines.size() / 4; index++) begin
+      addr_t address;
+      bit in_scope;
+      address = line_at(lines[4*index], lines[4*index+1], lines[4*index+2], lines[4*index+3]);
+      in_scope = scope == ScopeAddress ? slice_of(address) == 0 && key_of(address) ==
+          first[TbAddrWidth-1:LineOffsetWidth] : range_covers(address, 0, first, last);
+      if ((index % 3 != 2) == (dirty == 1)) begin
+        track_line(address, index % 4, dirty == 1, in_scope);
+      end
+    end
+    if (dirty == 0) begin
+      wait_idle();
+      reg_write(0, RegCntClear, 1);
+      maint_setup(0, first, last);
+    end
   end
-  wait_idle();
+  wait_writes_acknowledged();
   foreach (tracked_lines[index]) begin
     tracked_lines[index].memory_before = memory_line(key_of(tracked_lines[index].address));
   end
-  reg_write(0, RegCntClear, 1);
 
-  side_traffic(60, traffic_tag, 1, 4'hF);
-  run_maint(0, op, scope, first, last);
-  side_traffic(20, traffic_tag, 1, 4'hF);
+  fork
+    side_traffic(80, traffic_tag, 1, 4'hF);
+    maint_go_wait(0, op, scope, first, last);
+  join
   wait_idle();
   check_maint_outcome(what, op, scope == ScopeAddress ? slice_of(addr_t'(first)
                       ) != 0 : first > last);
@@ -601,27 +631,37 @@ task automatic test_maint_partition(input maint_op_e op);
   int unsigned occupancy_after;
   logic [3:0] traffic_parts;
   target = 2;
-  for (int unsigned part = 0; part < Partitions; part++) begin
-    for (int unsigned index = 0; index < 8; index++) begin
-      track_line(line_at((part * 5 + index * 3) % TbSets, 20 + part, index % SuperLines), part,
-                 index % 4 != 3, part == target);
+  // clean lines first, then dirty ones with GO right after their B
+  for (int unsigned dirty = 0; dirty < 2; dirty++) begin
+    for (int unsigned part = 0; part < Partitions; part++) begin
+      for (int unsigned index = 0; index < 8; index++) begin
+        if ((index % 4 != 3) == (dirty == 1)) begin
+          track_line(line_at((part * 5 + index * 3) % TbSets, 20 + part, index % SuperLines), part,
+                     dirty == 1, part == target);
+        end
+      end
+    end
+    if (dirty == 0) begin
+      wait_idle();
+      for (int unsigned part = 0; part < Partitions; part++) begin
+        read_occupancy(0, part, occupancy_before[part]);
+      end
+      reg_write(0, RegCntClear, 1);
+      maint_setup(0, '0, '0);
     end
   end
-  wait_idle();
+  wait_writes_acknowledged();
   foreach (tracked_lines[index]) begin
     tracked_lines[index].memory_before = memory_line(key_of(tracked_lines[index].address));
   end
-  for (int unsigned part = 0; part < Partitions; part++) begin
-    read_occupancy(0, part, occupancy_before[part]);
-  end
-  reg_write(0, RegCntClear, 1);
 
   // Traffic of the target partition runs only beside a clean, because lines that it brings
   // in during an invalidate may fall on either side.
   traffic_parts = op == MaintClean ? 4'hF : 4'hF & ~(4'h1 << target);
-  side_traffic(80, 40, 1, traffic_parts);
-  run_maint(0, op, ScopePartition, '0, '0, target);
-  side_traffic(20, 40, 1, traffic_parts);
+  fork
+    side_traffic(100, 40, 1, traffic_parts);
+    maint_go_wait(0, op, ScopePartition, '0, '0, target);
+  join
   wait_idle();
   if (op != MaintClean) begin
     expect_occupancy(0, target, 0, "partition walk");
@@ -637,6 +677,62 @@ task automatic test_maint_partition(input maint_op_e op);
     end
   end
   check_maint_outcome($sformatf("partition %0d", target), op, 1'b0);
+  flush_and_compare();
+endtask
+
+// The four dirty raw lines of partition 2 fill the coldest super-tag of an otherwise sparse
+// set, so the next new super-block evicts them. Their write-backs reach memory, but B is held,
+// so an operation whose scope holds the entries must stay busy until B returns.
+task automatic test_maint_waits_for_writeback();
+  for (int unsigned round = 0; round < 2; round++) begin
+    int unsigned set;
+    logic [31:0] status;
+    int unsigned written;
+    set = 6 + round;
+    for (int unsigned line = 0; line < SuperLines; line++) begin
+      write_part(line_at(set, 1, line), fresh_line(line_at(set, 1, line), RawSize), 2, 1 + line);
+    end
+    wait_idle();
+    for (int unsigned tag = 2; tag <= SuperTags; tag++) begin
+      write_part(line_at(set, tag), make_line(1), 0, 1 + tag % 8);
+    end
+    wait_idle();
+
+    mem_hold_b[0] = 1'b1;
+    write_part(line_at(set, SuperTags + 1), make_line(1), 0, 5);
+    wait_idle(100);
+    written = 0;
+    for (int unsigned line = 0; line < SuperLines; line++) begin
+      key_t key;
+      key = key_of(line_at(set, 1, line));
+      written += int'(memory_line(key) == current_line(key));
+    end
+    if (written != SuperLines) begin
+      fail($sformatf("%0d of the partition's lines written back by the super-block victim", written
+           ));
+    end
+
+    if (round == 0) begin
+      maint_setup(0, '0, '0);
+      reg_write(0, RegMaintCmd,
+                MaintGo | (32'(2) << MaintPartShift) |
+                                (32'(ScopePartition) << MaintScopeShift) | 32'(MaintClean));
+    end else begin
+      maint_setup(0, 64'(line_at(set, 1, 0)), 64'(line_at(set, 1, 3)));
+      reg_write(0, RegMaintCmd, MaintGo | (32'(ScopeRange) << MaintScopeShift) | 32'(MaintClean));
+    end
+    clocks(500);
+    reg_read(0, RegMaintStatus, status);
+    if (status !== 32'h1) begin
+      fail($sformatf(
+           "%s clean reads MAINT_STATUS %h while its write-backs wait for B",
+           round == 0 ? "partition" : "range",
+           status
+           ));
+    end
+    mem_hold_b[0] = 1'b0;
+    wait_maint_done(0);
+  end
   flush_and_compare();
 endtask
 
@@ -1260,6 +1356,7 @@ task automatic run_partition_test(input string name, output bit found);
     "test_maint_partition_invalidate": test_maint_partition(MaintInvalidate);
     "test_maint_partition_clean_invalidate": test_maint_partition(MaintCleanInvalidate);
     "test_maint_status_irq": test_maint_status_irq();
+    "test_maint_waits_for_writeback": test_maint_waits_for_writeback();
     "test_capacity_dense_super_blocks": capacity_run(1'b0);
     "test_capacity_eviction_count": capacity_run(1'b1);
     default: found = 1'b0;
