@@ -10,7 +10,7 @@ localparam logic [11:0] RegOccupancy0 = 12'h030;
 localparam logic [31:0] IrqMaintDone = 32'h8;
 localparam logic [63:0] LargestRangeEnd = 64'hFFFF_FFFF_FFFF_FFC0;
 
-// The completion bound of a range walk, taken as one walk pass every PassCycles cycles over
+// The completion bound of a range walk, taken as one walk pass every RangePassCycles cycles over
 // sets x 16 passes. The drain allowance covers the wait for MSHR and compressor entries at
 // the start and the last write-backs through 16 buffer entries at the memory model's latency.
 localparam int unsigned RangePassCycles = 4;
@@ -1241,7 +1241,7 @@ endtask
 // Each partition holds lines of one size (1 or 2), so OCCUPANCY1 + OCCUPANCY2 / 2 is the number
 // of valid lines. The figure is then counted a second way: with QUOTA3 at zero and no line of
 // partition 3 cached, a read of every footprint line from partition 3 hits exactly the lines
-// present and installs nothing. With counters set, every round also holds misses less
+// present and installs nothing. With check_counters set, every round also holds misses less
 // evictions to the same number, since reads alone install one line per miss.
 task automatic capacity_run(input bit check_counters);
   int unsigned occupancy[Partitions];
