@@ -280,13 +280,12 @@ module cf_tb_axi_memory
           forget_line(response.key);
         end
       end
+      // the response taken in this cycle has already left the queue
       if (!bvalid_o || bready_i) begin
-        int unsigned queued;
-        queued = (bvalid_o && bready_i) ? 1 : 0;
-        if (responses.size() > queued && responses[queued].ready_cycle <= cycle + 1 &&
+        if (responses.size() != 0 && responses[0].ready_cycle <= cycle + 1 &&
             !mem_hold_b[Slice]) begin
-          bid_o    <= responses[queued].id;
-          bresp_o  <= responses[queued].resp;
+          bid_o    <= responses[0].id;
+          bresp_o  <= responses[0].resp;
           bvalid_o <= 1'b1;
         end else begin
           bvalid_o <= 1'b0;
