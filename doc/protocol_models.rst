@@ -256,6 +256,10 @@ and each must become a directed test.
        the MSHR at T3, where the architecture gives it no action.
      - test_clean_behind_open_mshr
 
+Both tests drive these sequences at the top level, and they fail if X is
+fetched from memory twice or is still cached after the clean-and-invalidate
+completes.
+
 Rules settled by the models
 ---------------------------
 
