@@ -1,0 +1,534 @@
+// Testbench of cf_bptr passes, one at a time, against a reference allocator.
+module tb_cf_bptr;
+  import cf_pkg::*;
+  import cf_tagpipe_pkg::*;
+
+  localparam cf_cfg_t Cfg = CfTestCfg;
+  localparam int unsigned SetWidth = set_width(Cfg);
+  localparam int unsigned RandomPasses = 6000;
+  localparam int unsigned RandomSets = 3;
+  localparam int unsigned DirectedSet = 8;  // and the three sets above
+  localparam int unsigned MaxErrors = 20;
+  localparam int unsigned WatchdogCycles = 200000;
+
+  typedef logic [SuperTags-1:0][SuperLines-1:0] line_mask_t;
+
+  // Context of one pass at T2 and T3. The group is always the super-tag of the line, which the
+  // allocator takes as the owner of the slots that it frees.
+  typedef struct {
+    int unsigned  set;
+    way_t         way;
+    line_idx_t    line;
+    logic         hit;
+    way_t         group_way;
+    cold_group_t  cold_group;
+    slot_t        scrub_slot;
+    line_mask_t   victim_ok;
+    logic         place;
+    size_t        size;
+    region_mask_t region_alloc;
+  } pass_t;
+
+  // Outcome of one pass as the reference sees it.
+  typedef struct {
+    location_t    own;
+    location_t    group[SuperLines];
+    victim_t      victim[Regions];
+    region_mask_t scrub_mask;
+    logic         placed;
+    location_t    alloc;
+    region_mask_t victim_evict;
+    bptr_row_t    new_row;
+  } result_t;
+
+  logic clk;
+  logic rst_n;
+  int unsigned errors;
+  int unsigned seed;
+  int unsigned passes;
+  int unsigned victim_passes;  // placements that evicted at least one victim
+  int unsigned multi_victim_passes;  // placements that evicted three or more
+
+  bptr_row_t rows[int unsigned];
+
+  // DUT PORTS
+  logic read;
+  logic [SetWidth-1:0] read_set;
+  logic advance;
+  logic clear;
+  logic [SetWidth-1:0] clear_set;
+  logic commit;
+  logic write;
+  logic [SetWidth-1:0] commit_set;
+  line_idx_t line;
+  logic [SuperTags-1:0] tag_hit;
+  way_t group_way;
+  line_mask_t victim_ok;
+  cold_group_t cold_group;
+  slot_t scrub_slot;
+  location_t own;
+  location_t [SuperLines-1:0] group;
+  victim_t [Regions-1:0] victim;
+  region_mask_t scrub_mask;
+  logic place;
+  logic block;
+  size_t size;
+  region_mask_t region_alloc;
+  logic restrict_alloc;
+  logic own_free;
+  logic [SuperLines-1:0] evict_group;
+  logic [SuperLines-1:0] super_victim;
+  way_t owner_way;
+  line_idx_t owner_line;
+  logic placed;
+  location_t alloc;
+  region_mask_t victim_evict;
+  bptr_row_t new_row;
+
+  cf_bptr #(
+      .Cfg(Cfg)
+  ) u_dut (
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .read_i        (read),
+      .read_set_i    (read_set),
+      .advance_i     (advance),
+      .clear_i       (clear),
+      .clear_set_i   (clear_set),
+      .commit_i      (commit),
+      .write_i       (write),
+      .commit_set_i  (commit_set),
+      .line_i        (line),
+      .tag_hit_i     (tag_hit),
+      .group_way_i   (group_way),
+      .victim_ok_i   (victim_ok),
+      .cold_group_i  (cold_group),
+      .scrub_slot_i  (scrub_slot),
+      .own_o         (own),
+      .group_o       (group),
+      .victim_o      (victim),
+      .scrub_mask_o  (scrub_mask),
+      .place_i       (place),
+      .block_i       (block),
+      .size_i        (size),
+      .region_alloc_i(region_alloc),
+      .restrict_i    (restrict_alloc),
+      .own_free_i    (own_free),
+      .evict_group_i (evict_group),
+      .super_victim_i(super_victim),
+      .owner_way_i   (owner_way),
+      .owner_line_i  (owner_line),
+      .placed_o      (placed),
+      .alloc_o       (alloc),
+      .victim_evict_o(victim_evict),
+      .new_row_o     (new_row)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = !clk;
+  end
+
+  initial begin
+    repeat (WatchdogCycles) @(posedge clk);
+    $fatal(1, "watchdog: no end after %0d cycles", WatchdogCycles);
+  end
+
+  // REFERENCE ALLOCATOR
+  function automatic int unsigned slot_index(int unsigned region, int unsigned slot);
+    return region * RegionSlots + slot;
+  endfunction
+
+  function automatic location_t location_in(bptr_row_t row, way_t way, line_idx_t line_index);
+    location_t place_found;
+    place_found = '0;
+    for (int unsigned region = 0; region < Regions; region++) begin
+      for (int unsigned slot = 0; slot < RegionSlots; slot++) begin
+        bptr_t entry;
+        entry = row[slot_index(region, slot)];
+        if (entry.valid && entry.way == way && entry.line == line_index) begin
+          place_found.regions[region] = 1'b1;
+          place_found.slots[region]   = slot_t'(slot);
+        end
+      end
+    end
+    return place_found;
+  endfunction
+
+  function automatic int unsigned count_regions(region_mask_t mask);
+    int unsigned count;
+    count = 0;
+    for (int unsigned region = 0; region < Regions; region++) begin
+      count += int'(mask[region]);
+    end
+    return count;
+  endfunction
+
+  // The victim of a region is the lowest slot owned by a cold-group line, or else the lowest
+  // slot, among lines that may be evicted and never the line being placed.
+  function automatic victim_t region_victim(bptr_row_t row, pass_t pass, int unsigned region);
+    victim_t chosen;
+    int found_cold;
+    int found_any;
+    found_cold = -1;
+    found_any  = -1;
+    for (int slot = RegionSlots - 1; slot >= 0; slot--) begin
+      bptr_t entry;
+      entry = row[slot_index(region, slot)];
+      if (entry.valid && !(entry.way == pass.way && entry.line == pass.line) &&
+          pass.victim_ok[entry.way][entry.line]) begin
+        found_any = slot;
+        if (entry.way / 4 == pass.cold_group) begin
+          found_cold = slot;
+        end
+      end
+    end
+    chosen = '0;
+    if (found_cold >= 0 || found_any >= 0) begin
+      bptr_t entry;
+      entry = row[slot_index(region, found_cold>=0?found_cold : found_any)];
+      chosen.valid = 1'b1;
+      chosen.way = entry.way;
+      chosen.line = entry.line;
+      chosen.place = location_in(row, entry.way, entry.line);
+    end
+    return chosen;
+  endfunction
+
+  function automatic bptr_row_t drop_line(bptr_row_t row, way_t way, line_idx_t line_index);
+    for (int unsigned slot = 0; slot < SetSlots; slot++) begin
+      if (row[slot].valid && row[slot].way == way && row[slot].line == line_index) begin
+        row[slot] = '0;
+      end
+    end
+    return row;
+  endfunction
+
+  function automatic result_t reference(bptr_row_t row, pass_t pass);
+    result_t result;
+    bptr_row_t free_row;
+    region_mask_t with_free;
+    region_mask_t evict_regions;
+    int unsigned missing;
+
+    // T2 VIEW
+    result.own = pass.hit ? location_in(row, pass.way, pass.line) : '0;
+    for (int unsigned member = 0; member < SuperLines; member++) begin
+      result.group[member] = location_in(row, pass.group_way, line_idx_t'(member));
+    end
+    for (int unsigned region = 0; region < Regions; region++) begin
+      result.victim[region] = region_victim(row, pass, region);
+      result.scrub_mask[region] = row[slot_index(region, pass.scrub_slot)].valid;
+    end
+
+    // OWN SLOTS
+    result.placed = 1'b0;
+    result.alloc = '0;
+    result.victim_evict = '0;
+    result.new_row = row;
+    if (!pass.place) begin
+      return result;
+    end
+    free_row = pass.hit ? drop_line(row, pass.way, pass.line) : row;
+    if (count_regions(pass.region_alloc) < pass.size) begin
+      return result;
+    end
+
+    // VICTIMS FOR REGIONS WITHOUT A FREE SLOT
+    with_free = '0;
+    for (int unsigned region = 0; region < Regions; region++) begin
+      for (int unsigned slot = 0; slot < RegionSlots; slot++) begin
+        if (pass.region_alloc[region] && !free_row[slot_index(region, slot)].valid) begin
+          with_free[region] = 1'b1;
+        end
+      end
+    end
+    missing = count_regions(with_free) >= pass.size ? 0 : pass.size - count_regions(with_free);
+    evict_regions = '0;
+    for (int unsigned region = 0; region < Regions && missing != 0; region++) begin
+      if (pass.region_alloc[region] && !with_free[region]) begin
+        if (!result.victim[region].valid) begin
+          return result;
+        end
+        evict_regions[region] = 1'b1;
+        missing--;
+      end
+    end
+    for (int unsigned region = 0; region < Regions; region++) begin
+      if (evict_regions[region]) begin
+        free_row = drop_line(free_row, result.victim[region].way, result.victim[region].line);
+      end
+    end
+
+    // LOWEST FREE SLOT IN EACH OF THE LOWEST REGIONS
+    result.new_row = free_row;
+    for (int unsigned region = 0, taken = 0; region < Regions && taken < pass.size; region++) begin
+      if (pass.region_alloc[region]) begin
+        for (int unsigned slot = 0; slot < RegionSlots; slot++) begin
+          if (!result.alloc.regions[region] && !free_row[slot_index(region, slot)].valid) begin
+            result.alloc.regions[region] = 1'b1;
+            result.alloc.slots[region] = slot_t'(slot);
+            result.new_row[slot_index(region, slot)] = '{valid: 1'b1, way: pass.way,
+                                                         line: pass.line};
+            taken++;
+          end
+        end
+      end
+    end
+    result.placed = 1'b1;
+    result.victim_evict = evict_regions;
+    return result;
+  endfunction
+
+  // CHECKS
+  // Slot fields of regions that a location does not hold are left open.
+  function automatic location_t held(location_t place_seen);
+    for (int unsigned region = 0; region < Regions; region++) begin
+      if (!place_seen.regions[region]) begin
+        place_seen.slots[region] = '0;
+      end
+    end
+    return place_seen;
+  endfunction
+
+  task automatic check(string what, logic [511:0] seen, logic [511:0] expected);
+    if (seen !== expected) begin
+      errors++;
+      if (errors <= MaxErrors) begin
+        $error("pass %0d: %s is %0h, expected %0h", passes, what, seen, expected);
+      end
+    end
+  endtask
+
+  // A line that is the victim of two regions may be named by either or both of them.
+  function automatic line_mask_t evicted_lines(region_mask_t regions,
+                                               victim_t [Regions-1:0] chosen);
+    line_mask_t lines;
+    lines = '0;
+    for (int unsigned region = 0; region < Regions; region++) begin
+      if (regions[region]) begin
+        lines[chosen[region].way][chosen[region].line] = 1'b1;
+      end
+    end
+    return lines;
+  endfunction
+
+  task automatic describe(pass_t pass);
+    bptr_row_t row;
+    string text;
+    row = rows.exists(pass.set) ? rows[pass.set] : '0;
+    $display("  set %0d line %0d.%0d hit %b size %0d regions %b cold group %0d place %b", pass.set,
+             pass.way, pass.line, pass.hit, pass.size, pass.region_alloc, pass.cold_group,
+             pass.place);
+    for (int unsigned region = 0; region < Regions; region++) begin
+      text = "";
+      for (int unsigned slot = 0; slot < RegionSlots; slot++) begin
+        bptr_t entry;
+        entry = row[slot_index(region, slot)];
+        text  = {text, entry.valid ? $sformatf(" %2d.%0d", entry.way, entry.line) : "   --"};
+      end
+      $display("  region %0d:%s", region, text);
+    end
+  endtask
+
+  task automatic compare(pass_t pass, result_t expected);
+    int unsigned errors_before;
+    errors_before = errors;
+    if (pass.hit) begin
+      check("own_o", 512'(held(own)), 512'(expected.own));
+    end
+    for (int unsigned member = 0; member < SuperLines; member++) begin
+      check($sformatf("group_o[%0d]", member), 512'(held(group[member])),
+            512'(expected.group[member]));
+    end
+    for (int unsigned region = 0; region < Regions; region++) begin
+      check($sformatf("victim_o[%0d].valid", region), 512'(victim[region].valid),
+            512'(expected.victim[region].valid));
+      if (expected.victim[region].valid) begin
+        check($sformatf("victim_o[%0d] line", region), 512'({victim[region].way, victim[region].line
+              }), 512'({expected.victim[region].way, expected.victim[region].line}));
+        check($sformatf("victim_o[%0d] place", region), 512'(held(victim[region].place)),
+              512'(expected.victim[region].place));
+      end
+    end
+    check("scrub_mask_o", 512'(scrub_mask), 512'(expected.scrub_mask));
+    if (pass.place) begin
+      check("placed_o", 512'(placed), 512'(expected.placed));
+      if (expected.placed) begin
+        check("alloc_o", 512'(held(alloc)), 512'(expected.alloc));
+        check("lines named by victim_evict_o", 512'(evicted_lines(victim_evict, victim)),
+              512'(evicted_lines(expected.victim_evict, victim)));
+        for (int unsigned slot = 0; slot < SetSlots; slot++) begin
+          check($sformatf("new_row_o[%0d]", slot), 512'(new_row[slot]),
+                512'(expected.new_row[slot]));
+        end
+      end
+    end
+    if (errors != errors_before && errors_before < MaxErrors) begin
+      describe(pass);
+    end
+  endtask
+
+  // PASS SEQUENCE
+  // Each pass is read at T0 and reaches T3 two advances later. Only a pass that places its line
+  // commits, since a commit tells the array that the pass wrote its set. The next pass starts
+  // after that.
+  task automatic run_pass(pass_t pass);
+    result_t   expected;
+    bptr_row_t row;
+    row = rows.exists(pass.set) ? rows[pass.set] : '0;
+    expected = reference(row, pass);
+
+    @(negedge clk);
+    read = 1'b1;
+    advance = 1'b1;
+    read_set = SetWidth'(pass.set);
+    line = pass.line;
+    tag_hit = pass.hit ? SuperTags'(1) << pass.way : '0;
+    group_way = pass.group_way;
+    victim_ok = pass.victim_ok;
+    cold_group = pass.cold_group;
+    scrub_slot = pass.scrub_slot;
+    @(negedge clk);
+    read = 1'b0;
+    @(negedge clk);
+
+    // T3
+    @(negedge clk);
+    place = pass.place;
+    size = pass.size;
+    region_alloc = pass.region_alloc;
+    own_free = pass.hit;
+    owner_way = pass.way;
+    owner_line = pass.line;
+    #1;
+    compare(pass, expected);
+    commit = pass.place && expected.placed;
+    write = commit;
+    commit_set = SetWidth'(pass.set);
+    @(negedge clk);
+    {commit, write, place, advance} = '0;
+
+    if (pass.place && expected.placed) begin
+      rows[pass.set] = expected.new_row;
+      if (expected.victim_evict != '0) begin
+        victim_passes++;
+      end
+      if (count_regions(expected.victim_evict) >= 3) begin
+        multi_victim_passes++;
+      end
+    end
+    passes++;
+  endtask
+
+  function automatic pass_t place_pass(int unsigned set, way_t way, line_idx_t line_index,
+                                       size_t line_size);
+    pass_t pass;
+    bptr_row_t row;
+    row = rows.exists(set) ? rows[set] : '0;
+    pass.set = set;
+    pass.way = way;
+    pass.line = line_index;
+    pass.hit = location_in(row, way, line_index).regions != '0 || line_size == 0;
+    pass.group_way = way;
+    pass.cold_group = cold_group_t'(way / 4 + 1);
+    pass.scrub_slot = '0;
+    pass.victim_ok = '1;
+    pass.victim_ok[way][line_index] = 1'b0;
+    pass.place = 1'b1;
+    pass.size = line_size;
+    pass.region_alloc = '1;
+    return pass;
+  endfunction
+
+  // DIRECTED
+  // The set is filled with 64 lines of one sub-block. Two lines of region 0 become zero lines,
+  // so every free slot lies in region 0, and a line of region 0 then grows from one to four.
+  task automatic grow_one_to_four(int unsigned set, cold_group_t cold);
+    pass_t pass;
+    for (int unsigned index = 0; index < SetSlots; index++) begin
+      run_pass(place_pass(set, way_t'(index / SuperLines), line_idx_t'(index % SuperLines), 1));
+    end
+    run_pass(place_pass(set, 0, 1, 0));
+    run_pass(place_pass(set, 0, 2, 0));
+    pass = place_pass(set, 0, 0, RawSize);
+    pass.cold_group = cold;
+    run_pass(pass);
+    if (location_in(rows[set], 0, 0).regions != '1) begin
+      errors++;
+      $error("grown line holds regions %b", location_in(rows[set], 0, 0).regions);
+    end
+  endtask
+
+  // RANDOM
+  // A line keeps its size only through a rewrite in place, which the tag pipeline decides
+  // without the allocator, so every placement here changes the size.
+  task automatic random_pass();
+    pass_t pass;
+    bptr_row_t row;
+    pass.set = $urandom_range(RandomSets - 1);
+    row = rows.exists(pass.set) ? rows[pass.set] : '0;
+    pass.way = way_t'($urandom_range(SuperTags - 1));
+    pass.line = line_idx_t'($urandom_range(SuperLines - 1));
+    pass.hit = $urandom_range(7) != 0 || location_in(row, pass.way, pass.line).regions != '0;
+    pass.group_way = pass.way;
+    pass.cold_group = cold_group_t'($urandom_range(3));
+    pass.scrub_slot = slot_t'($urandom_range(RegionSlots - 1));
+    pass.victim_ok = '1;
+    pass.victim_ok[pass.way][pass.line] = 1'b0;
+    pass.place = $urandom_range(9) != 0;
+    pass.size = size_t'($urandom_range(RawSize));
+    if (count_regions(location_in(row, pass.way, pass.line).regions) == pass.size) begin
+      pass.size = size_t'((pass.size + 1 + $urandom_range(RawSize - 1)) % (RawSize + 1));
+    end
+    pass.region_alloc = $urandom_range(5) != 0 ? '1 : region_mask_t'({$urandom_range(7), 1'b1});
+    run_pass(pass);
+  endtask
+
+  // SEQUENCE
+  initial begin
+    errors = 0;
+    passes = 0;
+    victim_passes = 0;
+    multi_victim_passes = 0;
+    if ($value$plusargs("seed=%d", seed)) begin
+      void'($urandom(seed));
+    end
+    {read, advance, clear, commit, write, place, block, restrict_alloc, own_free} = '0;
+    {read_set, clear_set, commit_set, line, tag_hit, group_way, victim_ok, cold_group} = '0;
+    {scrub_slot, size, region_alloc, evict_group, super_victim, owner_way, owner_line} = '0;
+    rst_n = 1'b0;
+    repeat (3) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+
+    // every set starts cleared, as after the reset walk
+    for (int unsigned set = 0; set < Cfg.Sets; set++) begin
+      clear = 1'b1;
+      clear_set = SetWidth'(set);
+      @(negedge clk);
+    end
+    clear = 1'b0;
+
+    for (int unsigned cold = 0; cold < 4; cold++) begin
+      grow_one_to_four(DirectedSet + cold, cold_group_t'(cold));
+    end
+    for (int unsigned index = 0; index < RandomPasses && errors < MaxErrors; index++) begin
+      random_pass();
+    end
+
+    $display("%0d passes, %0d with victims, %0d with three or more", passes, victim_passes,
+             multi_victim_passes);
+    if (victim_passes == 0 || multi_victim_passes == 0) begin
+      errors++;
+      $error("no pass evicted victims in three regions");
+    end
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED: %0d errors", errors);
+    end
+    $finish;
+  end
+
+endmodule
