@@ -1,7 +1,7 @@
 // Tag pipeline stall and protocol-model tests.
 
 // STALL OBSERVATION
-// Everything below watches slice 0 from its ports and the unit wiring that the monitor uses.
+// Everything below watches slice 0 from its ports and from the wiring between its units.
 localparam int unsigned StallRunMin = 3;
 localparam int unsigned StallWaitLimit = 4000;
 localparam int unsigned PassesBehindStall = 3;  // T2 and both holding entries
@@ -583,9 +583,11 @@ task automatic test_stall_reset_mid_stall();
   if (ready_cycle == 0 || ar_cycle != ready_cycle || aw_cycle != ready_cycle) begin
     fail("the waiting read and write were not accepted in the first cycle after initialization");
   end
-  if (ready_cycle - release_cycle < TbSets || ready_cycle - release_cycle > TbSets + 8) begin
+  // The internal reset ends after the second edge, and initialization takes Sets to Sets + 4
+  // cycles after that.
+  if (ready_cycle - release_cycle < TbSets + 2 || ready_cycle - release_cycle > TbSets + 6) begin
     fail($sformatf(
-         "initialization took %0d cycles after the reset release, %0d sets",
+         "ready rose at edge %0d after the reset release, %0d sets",
          ready_cycle - release_cycle,
          TbSets
          ));
