@@ -27,6 +27,7 @@ module tb_cf_bptr;
     logic         place;
     size_t        size;
     region_mask_t region_alloc;
+    logic         restricted;    // partition at quota
   } pass_t;
 
   // Outcome of one pass as the reference sees it.
@@ -48,6 +49,8 @@ module tb_cf_bptr;
   int unsigned passes;
   int unsigned victim_passes;  // placements that evicted at least one victim
   int unsigned multi_victim_passes;  // placements that evicted three or more
+  int unsigned quota_victim_passes;  // placements at quota that evicted a line
+  int unsigned unplaced_passes;  // placements that the reference refuses
 
   bptr_row_t rows[int unsigned];
 
@@ -207,6 +210,7 @@ module tb_cf_bptr;
   function automatic result_t reference(bptr_row_t row, pass_t pass);
     result_t result;
     bptr_row_t free_row;
+    logic [SetSlots-1:0] usable;
     region_mask_t with_free;
     region_mask_t evict_regions;
     int unsigned missing;
@@ -234,11 +238,20 @@ module tb_cf_bptr;
       return result;
     end
 
+    // At quota only the line's own slots and those of its victims may be taken.
+    for (int unsigned slot = 0; slot < SetSlots; slot++) begin
+      usable[slot] = !pass.restricted || (row[slot].valid && !free_row[slot].valid);
+    end
+
     // VICTIMS FOR REGIONS WITHOUT A FREE SLOT
     with_free = '0;
     for (int unsigned region = 0; region < Regions; region++) begin
       for (int unsigned slot = 0; slot < RegionSlots; slot++) begin
-        if (pass.region_alloc[region] && !free_row[slot_index(region, slot)].valid) begin
+        if (pass.region_alloc[region] && !free_row[slot_index(
+                region, slot
+            )].valid && usable[slot_index(
+                region, slot
+            )]) begin
           with_free[region] = 1'b1;
         end
       end
@@ -256,6 +269,12 @@ module tb_cf_bptr;
     end
     for (int unsigned region = 0; region < Regions; region++) begin
       if (evict_regions[region]) begin
+        for (int unsigned slot = 0; slot < SetSlots; slot++) begin
+          if (row[slot].valid && row[slot].way == result.victim[region].way &&
+              row[slot].line == result.victim[region].line) begin
+            usable[slot] = 1'b1;
+          end
+        end
         free_row = drop_line(free_row, result.victim[region].way, result.victim[region].line);
       end
     end
@@ -265,7 +284,11 @@ module tb_cf_bptr;
     for (int unsigned region = 0, taken = 0; region < Regions && taken < pass.size; region++) begin
       if (pass.region_alloc[region]) begin
         for (int unsigned slot = 0; slot < RegionSlots; slot++) begin
-          if (!result.alloc.regions[region] && !free_row[slot_index(region, slot)].valid) begin
+          if (!result.alloc.regions[region] && !free_row[slot_index(
+                  region, slot
+              )].valid && usable[slot_index(
+                  region, slot
+              )]) begin
             result.alloc.regions[region] = 1'b1;
             result.alloc.slots[region] = slot_t'(slot);
             result.new_row[slot_index(region, slot)] = '{valid: 1'b1, way: pass.way,
@@ -317,9 +340,9 @@ module tb_cf_bptr;
     bptr_row_t row;
     string text;
     row = rows.exists(pass.set) ? rows[pass.set] : '0;
-    $display("  set %0d line %0d.%0d hit %b size %0d regions %b cold group %0d place %b", pass.set,
-             pass.way, pass.line, pass.hit, pass.size, pass.region_alloc, pass.cold_group,
-             pass.place);
+    $display("  set %0d line %0d.%0d hit %b size %0d regions %b cold group %0d place %b quota %b",
+             pass.set, pass.way, pass.line, pass.hit, pass.size, pass.region_alloc,
+             pass.cold_group, pass.place, pass.restricted);
     for (int unsigned region = 0; region < Regions; region++) begin
       text = "";
       for (int unsigned slot = 0; slot < RegionSlots; slot++) begin
@@ -399,6 +422,7 @@ module tb_cf_bptr;
     size = pass.size;
     region_alloc = pass.region_alloc;
     own_free = pass.hit;
+    restrict_alloc = pass.restricted;
     owner_way = pass.way;
     owner_line = pass.line;
     #1;
@@ -407,10 +431,16 @@ module tb_cf_bptr;
     write = commit;
     commit_set = SetWidth'(pass.set);
     @(negedge clk);
-    {commit, write, place, advance} = '0;
+    {commit, write, place, advance, restrict_alloc} = '0;
 
+    if (pass.place && !expected.placed) begin
+      unplaced_passes++;
+    end
     if (pass.place && expected.placed) begin
       rows[pass.set] = expected.new_row;
+      if (pass.restricted && expected.victim_evict != '0) begin
+        quota_victim_passes++;
+      end
       if (expected.victim_evict != '0) begin
         victim_passes++;
       end
@@ -438,6 +468,7 @@ module tb_cf_bptr;
     pass.place = 1'b1;
     pass.size = line_size;
     pass.region_alloc = '1;
+    pass.restricted = 1'b0;
     return pass;
   endfunction
 
@@ -474,7 +505,15 @@ module tb_cf_bptr;
     pass.group_way = pass.way;
     pass.cold_group = cold_group_t'($urandom_range(3));
     pass.scrub_slot = slot_t'($urandom_range(RegionSlots - 1));
+    pass.restricted = $urandom_range(4) == 0;
     pass.victim_ok = '1;
+    if (pass.restricted) begin
+      logic [SuperTags-1:0] partition_ways;
+      partition_ways = SuperTags'($urandom);
+      for (int unsigned way = 0; way < SuperTags; way++) begin
+        pass.victim_ok[way] = {SuperLines{partition_ways[way]}};
+      end
+    end
     pass.victim_ok[pass.way][pass.line] = 1'b0;
     pass.place = $urandom_range(9) != 0;
     pass.size = size_t'($urandom_range(RawSize));
@@ -491,6 +530,8 @@ module tb_cf_bptr;
     passes = 0;
     victim_passes = 0;
     multi_victim_passes = 0;
+    quota_victim_passes = 0;
+    unplaced_passes = 0;
     if ($value$plusargs("seed=%d", seed)) begin
       void'($urandom(seed));
     end
@@ -517,11 +558,11 @@ module tb_cf_bptr;
       random_pass();
     end
 
-    $display("%0d passes, %0d with victims, %0d with three or more", passes, victim_passes,
-             multi_victim_passes);
-    if (victim_passes == 0 || multi_victim_passes == 0) begin
+    $display("%0d passes, %0d with victims, %0d with three or more, %0d at quota, %0d not placed",
+             passes, victim_passes, multi_victim_passes, quota_victim_passes, unplaced_passes);
+    if (multi_victim_passes == 0 || quota_victim_passes == 0 || unplaced_passes == 0) begin
       errors++;
-      $error("no pass evicted victims in three regions");
+      $error("a kind of placement never happened");
     end
     if (errors == 0) begin
       $display("TEST PASSED");
