@@ -97,6 +97,7 @@ package cf_tb_pkg;
   bit mem_hold_b[Slices] = '{0, 0, 0, 0};  // no B while set
   int unsigned mem_read_errors[key_t];  // error on the next n reads of a line
   int unsigned mem_write_errors[key_t];  // error on the next n writes of a line
+  int unsigned power_ack_extra_ns = 0;  // added to every acknowledge delay
 
   // Downstream activity
   int unsigned mem_writes[Slices];
@@ -708,6 +709,7 @@ package cf_tb_pkg;
   bit probe_dual[int unsigned];
   int unsigned probe_reads[int unsigned];
   int unsigned probe_writes[int unsigned];
+  int unsigned probe_enables[int unsigned];  // every enable, powered down or not
   int unsigned probe_reads_base[int unsigned];  // counts at the end of initialization
   int unsigned probe_writes_base[int unsigned];
   region_mask_t probe_regions[int unsigned];  // regions still possible for a data RAM
@@ -740,6 +742,7 @@ package cf_tb_pkg;
     probe_dual[index] = dual;
     probe_reads[index] = 0;
     probe_writes[index] = 0;
+    probe_enables[index] = 0;
     probe_reads_base[index] = 0;
     probe_writes_base[index] = 0;
     probe_regions[index] = '1;

@@ -3,6 +3,7 @@
 /* verilator lint_off UNUSEDSIGNAL */
 module cf_tb_power_ack
   import cf_pkg::*;
+  import cf_tb_pkg::*;
 (
     input  region_mask_t pd_req_i,
     output region_mask_t pd_ack_o
@@ -18,7 +19,7 @@ module cf_tb_power_ack
     initial begin
       forever begin
         wait (pd_req_i[region] === !pd_ack_o[region]);
-        #($urandom_range(5000, 200000) * 1ps);
+        #($urandom_range(5000, 200000) * 1ps + power_ack_extra_ns * 1ns);
         if (pd_req_i[region] === !pd_ack_o[region]) begin
           pd_ack_o[region] = pd_req_i[region];
         end

@@ -23,6 +23,9 @@ module cf_tb_ram_probe #(
 
   // COUNTERS
   always @(posedge clk_i) begin
+    if (en_i === 1'b1) begin
+      probe_enables[index]++;
+    end
     if (en_i === 1'b1 && pd_i !== 1'b1) begin
       if (we_i === 1'b1) begin
         probe_writes[index]++;
