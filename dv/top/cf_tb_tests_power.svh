@@ -1,9 +1,1281 @@
 // Region power-down, scrub, error and counter tests.
 
+// POWER AND SCRUB STATE
+localparam int unsigned PowerTimeout = 40000;
+localparam int unsigned ScrubTimeout = 40000;
+localparam int unsigned IrqDelayMin = 2;  // acknowledge synchronizer
+localparam int unsigned IrqDelayMax = 10;
+localparam int unsigned ScrubStarveSlack = 8;
+localparam int unsigned ScrubRows = TbSets * RegionSlots;
+localparam logic [11:0] RegErrAddrHi = 12'h084;
+localparam logic [11:0] RegPowerBusyStatus = 12'h00C;
+
+localparam logic [4:0] IrqEccUncorr = 5'b00001;
+localparam logic [4:0] IrqWbError = 5'b00010;
+localparam logic [4:0] IrqFillError = 5'b00100;
+localparam logic [4:0] IrqMaintDone = 5'b01000;
+localparam logic [4:0] IrqPowerDone = 5'b10000;
+
+// handshake history per slice and region
+region_mask_t power_req_q[Slices];
+region_mask_t power_req_half[Slices];  // value at the falling edge
+region_mask_t power_ack_q[Slices];
+int unsigned power_req_stable[Slices][Regions];
+int unsigned power_ack_stable[Slices][Regions];
+int unsigned power_req_rises[Slices][Regions];
+int unsigned power_req_falls[Slices][Regions];
+int unsigned power_ack_last_change[Slices];
+bit power_irq_q[Slices];
+int unsigned power_irq_rises[Slices];
+int power_irq_delay[Slices];  // cycles from the last acknowledge change to the IRQ rise
+
+// region RAM gating on slice 0
+int power_region_probe[Regions] = '{-1, -1, -1, -1};
+bit power_blocked[Regions];
+int unsigned power_blocked_edges[Regions];
+int unsigned power_enable_base[Regions];
+int unsigned power_ack_low_edges[Regions];
+
+// data commands of slice 0
+int unsigned power_region_installs[Regions];
+int unsigned power_wide_installs;  // installs of two or more sub-blocks
+int unsigned power_narrow_installs;  // installs of at most one sub-block
+bit power_one_region;  // regions 1 to 3 are off
+bit power_status_strict;  // check OFF against the handshake on every poll
+int unsigned power_busy_gaps;  // BUSY seen low with a request still pending
+int unsigned scrub_row_set;
+int unsigned scrub_row_slot;
+int unsigned scrub_row_region;
+int unsigned scrub_row_passes;
+int unsigned scrub_commands_seen;
+
+// scrub arbitration on slice 0
+int unsigned scrub_wait;
+int unsigned scrub_wait_max;
+int unsigned scrub_long_waits;  // passes that waited half the starvation bound or more
+int unsigned scrub_passes;
+
+function automatic int unsigned mask_count(region_mask_t mask);
+  int unsigned count;
+  count = 0;
+  for (int unsigned region = 0; region < Regions; region++) begin
+    count += int'(mask[region]);
+  end
+  return count;
+endfunction
+
+// HANDSHAKE MONITOR
+always @(posedge clk) begin
+  for (int unsigned slice = 0; slice < Slices; slice++) begin
+    if (rst_n !== 1'b1 && pd_req[slice] !== '0) begin
+      fail($sformatf("slice %0d pd_req_o is %b in reset", slice, pd_req[slice]));
+    end
+    if (pd_req[slice][0] !== 1'b0) begin
+      fail($sformatf("slice %0d pd_req_o[0] is %b", slice, pd_req[slice][0]));
+    end
+    if (rst_n === 1'b1 && pd_req[slice] !== power_req_half[slice]) begin
+      fail($sformatf("slice %0d pd_req_o changed between clock edges", slice));
+    end
+    for (int unsigned region = 1; region < Regions; region++) begin
+      if (pd_req[slice][region] === 1'b1 && power_req_q[slice][region] !== 1'b1) begin
+        power_req_rises[slice][region]++;
+        if (power_ack_q[slice][region] !== 1'b0 || power_ack_stable[slice][region] < 2) begin
+          fail($sformatf(
+               "slice %0d pd_req_o[%0d] rose while pd_ack_i[%0d] was high", slice, region, region));
+        end
+      end
+      if (pd_req[slice][region] === 1'b0 && power_req_q[slice][region] === 1'b1) begin
+        power_req_falls[slice][region]++;
+        if (rst_n === 1'b1 &&
+            (power_ack_q[slice][region] !== 1'b1 || power_ack_stable[slice][region] < 2)) begin
+          fail($sformatf(
+               "slice %0d pd_req_o[%0d] fell before pd_ack_i[%0d] rose", slice, region, region));
+        end
+      end
+      if (pd_req[slice][region] !== power_req_q[slice][region]) begin
+        power_req_stable[slice][region] = 0;
+      end else begin
+        power_req_stable[slice][region]++;
+      end
+      if (pd_ack[slice][region] !== power_ack_q[slice][region]) begin
+        power_ack_stable[slice][region] = 0;
+        power_ack_last_change[slice] = cycle;
+      end else begin
+        power_ack_stable[slice][region]++;
+      end
+    end
+    if (irq[slice] === 1'b1 && !power_irq_q[slice]) begin
+      power_irq_rises[slice]++;
+      power_irq_delay[slice] = int'(cycle - power_ack_last_change[slice]);
+    end
+    power_req_q[slice] = pd_req[slice];
+    power_ack_q[slice] = pd_ack[slice];
+    power_irq_q[slice] = irq[slice] === 1'b1;
+  end
+end
+
+// REGION GATING MONITOR
+// Checked on the falling edge, when every probe has counted the rising edge before it.
+// A region opens again two falling edges after its acknowledge is seen low, which is the
+// earliest the synchronized acknowledge can release an enable.
+always @(negedge clk) begin
+  for (int unsigned slice = 0; slice < Slices; slice++) begin
+    power_req_half[slice] = pd_req[slice];
+  end
+  for (int unsigned region = 1; region < Regions; region++) begin
+    if (power_region_probe[region] >= 0) begin
+      int unsigned enables;
+      enables = probe_enables[power_region_probe[region]];
+      if (power_blocked[region] && enables != power_enable_base[region]) begin
+        fail($sformatf(
+             "region %0d of slice 0 enabled %0d times while powered down or requested down",
+             region,
+             enables - power_enable_base[region]
+             ));
+      end
+      power_enable_base[region] = enables;
+      if (pd_req[0][region] === 1'b1) begin
+        power_blocked[region] = 1'b1;
+        power_ack_low_edges[region] = 0;
+      end else if (power_blocked[region]) begin
+        power_ack_low_edges[region] = pd_ack[0][region] === 1'b0 ? power_ack_low_edges[region] + 1 : 0;
+        if (power_ack_low_edges[region] >= 2) begin
+          power_blocked[region] = 1'b0;
+        end
+      end
+      if (power_blocked[region]) begin
+        power_blocked_edges[region]++;
+      end
+    end
+  end
+end
+
+// DATA COMMAND MONITOR
+always @(posedge clk) begin
+  if (rst_n === 1'b1 && g_slice[0].u_slice.dcmd_valid === 1'b1 &&
+      g_slice[0].u_slice.dcmd_ready === 1'b1) begin
+    case (g_slice[0].u_slice.dcmd.kind)
+      DcWrite: begin
+        region_mask_t mask;
+        mask = g_slice[0].u_slice.dcmd.mask;
+        for (int unsigned region = 0; region < Regions; region++) begin
+          power_region_installs[region] += int'(mask[region]);
+        end
+        if (mask_count(mask) >= 2) begin
+          power_wide_installs++;
+        end else begin
+          power_narrow_installs++;
+        end
+        if (power_one_region && mask_count(mask) >= 2) begin
+          fail($sformatf("slice 0 installs a line in regions %b with only region 0 powered", mask));
+        end
+      end
+      DcScrub: begin
+        scrub_commands_seen++;
+        if (int'(g_slice[0].u_slice.dcmd.set) == scrub_row_set &&
+            int'(g_slice[0].u_slice.dcmd.slots[scrub_row_region]) == scrub_row_slot) begin
+          scrub_row_passes++;
+        end
+      end
+      default: begin
+      end
+    endcase
+  end
+end
+
+// SCRUB ARBITRATION MONITOR
+always @(posedge clk) begin
+  if (rst_n === 1'b1 && g_slice[0].u_slice.scrub_valid === 1'b1) begin
+    if (g_slice[0].u_slice.scrub_ready === 1'b1) begin
+      scrub_passes++;
+      if (scrub_wait > scrub_wait_max) begin
+        scrub_wait_max = scrub_wait;
+      end
+      if (scrub_wait >= TbCfg.ScrubStarveLimit / 2) begin
+        scrub_long_waits++;
+      end
+      scrub_wait = 0;
+    end else begin
+      scrub_wait++;
+    end
+  end
+end
+
+// POWER HELPERS
+task automatic expect_bits(input int unsigned slice, input logic [11:0] offset,
+                           input logic [31:0] mask, input logic [31:0] expected, input string what);
+  logic [31:0] value;
+  reg_read(slice, offset, value);
+  if ((value & mask) !== expected) begin
+    fail($sformatf("slice %0d %s reads %h, expected %h", slice, what, value & mask, expected));
+  end
+endtask
+
+// OFF must follow the request and the acknowledge wherever both have been stable long
+// enough for the synchronizer. Only the test of that rule checks it on every poll, so that
+// the other power tests still judge the data and the gating when it is broken.
+task automatic check_power_status(input logic [31:0] status);
+  if (status[0] !== 1'b0 || status[31:5] !== '0) begin
+    fail($sformatf("POWER_STATUS reads %h, bit 0 and bits above 4 must be zero", status));
+  end
+  for (int unsigned region = 1; region < Regions; region++) begin
+    if (power_status_strict && power_req_stable[0][region] >= 6 &&
+        power_ack_stable[0][region] >= 6 &&
+        status[region] !== (pd_req[0][region] & pd_ack[0][region])) begin
+      fail($sformatf(
+           "POWER_STATUS.OFF[%0d] is %b with pd_req_o %b and pd_ack_i %b",
+           region,
+           status[region],
+           pd_req[0][region],
+           pd_ack[0][region]
+           ));
+    end
+  end
+endtask
+
+task automatic power_request(input region_mask_t down);
+  reg_write(0, RegPowerCtrl, 32'(down));
+endtask
+
+// Waits for the sequence to end, checks the handshake state, POWER_DONE and irq_o, and
+// clears POWER_DONE. IRQ_ENABLE must hold POWER_DONE alone.
+task automatic power_wait_done(input region_mask_t down);
+  logic [31:0] status;
+  int unsigned polls;
+  polls = 0;
+  do begin
+    reg_read(0, RegPowerStatus, status);
+    check_power_status(status);
+    polls++;
+    if (status[4] === 1'b0 && status[3:0] !== down) begin
+      power_busy_gaps++;
+      $display("[%0d] POWER_STATUS.BUSY low with OFF %b while %b is requested", cycle, status[3:0],
+               down);
+      status[4] = 1'b1;
+    end
+  end while (status[4] !== 1'b0 && polls < PowerTimeout / 4);
+  if (status[4] !== 1'b0) begin
+    fail($sformatf("power sequence to %b did not end", down));
+    summary();
+  end
+  if (status[3:0] !== down) begin
+    fail($sformatf("POWER_STATUS.OFF is %b after requesting %b", status[3:0], down));
+  end
+  if (pd_req[0] !== down || pd_ack[0] !== down) begin
+    fail($sformatf("power handshake req %b ack %b after requesting %b", pd_req[0], pd_ack[0], down
+         ));
+  end
+  expect_bits(0, RegPowerBusyStatus, 32'h4, 32'h0, "STATUS.POWER_BUSY");
+  expect_bits(0, RegPowerCtrl, 32'hFFFF_FFFF, 32'(down & 4'hE), "POWER_CTRL");
+  expect_bits(0, RegIrqStatus, 32'(IrqPowerDone), 32'(IrqPowerDone), "IRQ_STATUS.POWER_DONE");
+  if (irq[0] !== 1'b1) begin
+    fail("irq_o is low with POWER_DONE set and enabled");
+  end else if (power_irq_delay[0] < int'(IrqDelayMin) || power_irq_delay[0] > int'(IrqDelayMax))
+  begin
+    fail($sformatf(
+         "irq_o rose %0d cycles after the last acknowledge change, expected %0d to %0d",
+         power_irq_delay[0],
+         IrqDelayMin,
+         IrqDelayMax
+         ));
+  end
+  reg_write(0, RegIrqStatus, 32'(IrqPowerDone));
+  clocks(2);
+  if (irq[0] !== 1'b0) begin
+    fail("irq_o stays high after POWER_DONE was cleared");
+  end
+endtask
+
+// Random traffic until the sequence has ended, so that every step overlaps traffic.
+task automatic power_step(input region_mask_t down, input int unsigned count);
+  region_mask_t newly_down;
+  newly_down = down & ~pd_req[0];
+  for (int unsigned region = 1; region < Regions; region++) begin
+    if (newly_down[region] && power_region_installs[region] == 0) begin
+      fail($sformatf("nothing was installed in region %0d before it was powered down", region));
+    end
+  end
+  fork
+    random_traffic(count, 8, 6);
+    begin
+      power_request(down);
+      power_wait_done(down);
+    end
+  join
+  wait_idle();
+  for (int unsigned region = 0; region < Regions; region++) begin
+    power_region_installs[region] = 0;
+  end
+  power_read_back(8, 6);
+endtask
+
+// Reads every line that the random traffic can touch.
+task automatic power_read_back(input int unsigned sets, input int unsigned tags);
+  for (int unsigned set = 0; set < sets; set++) begin
+    for (int unsigned tag = 1; tag <= tags; tag++) begin
+      for (int unsigned line = 0; line < SuperLines; line++) begin
+        read_line(line_at(set, tag, line), 1 + line);
+      end
+    end
+  end
+  wait_idle();
+endtask
+
+// Mixed-size traffic until every data RAM of slice 0 is known by its region.
+task automatic power_warm_up();
+  for (int unsigned round = 0; round < 4; round++) begin
+    for (int unsigned index = 0; index < 24; index++) begin
+      write_line(line_at(index % 8, 1 + index / 8 + round, index % SuperLines), make_line(
+                 1 + (index + round) % 4), 1 + index % 8);
+    end
+    wait_idle();
+  end
+  random_traffic(150, 8, 6);
+  wait_idle();
+  for (int unsigned region = 0; region < Regions; region++) begin
+    power_region_probe[region] = -1;
+  end
+  foreach (probe_slice[index]) begin
+    if (probe_slice[index] == 0 && is_data_region(
+            index
+        ) && mask_count(
+            probe_regions[index]
+        ) == 1) begin
+      for (int unsigned region = 0; region < Regions; region++) begin
+        if (probe_regions[index][region]) begin
+          power_region_probe[region] = index;
+          power_enable_base[region]  = probe_enables[index];
+        end
+      end
+    end
+  end
+  for (int unsigned region = 0; region < Regions; region++) begin
+    if (power_region_probe[region] < 0) begin
+      fail($sformatf("the data RAM of region %0d of slice 0 was not identified", region));
+    end
+  end
+  reg_write(0, RegIrqEnable, 32'(IrqPowerDone));
+endtask
+
+task automatic power_expect_blocked(input region_mask_t regions);
+  for (int unsigned region = 1; region < Regions; region++) begin
+    $display("region %0d: RAM probe %0d, %0d cycles gated, %0d requests down", region,
+             power_region_probe[region], power_blocked_edges[region], power_req_rises[0][region]);
+    if (regions[region] && power_blocked_edges[region] == 0) begin
+      fail($sformatf("region %0d was never powered down", region));
+    end
+  end
+endtask
+
+// POWER TESTS
+task automatic test_power_down_under_traffic();
+  power_warm_up();
+  power_step(4'b0100, 200);
+  power_step(4'b1110, 200);
+  power_step(4'b0000, 200);
+  power_step(4'b1110, 200);
+  power_step(4'b1000, 200);
+  power_step(4'b0000, 200);
+  for (int unsigned region = 1; region < Regions; region++) begin
+    if (power_req_rises[0][region] != 2 ||
+        power_req_falls[0][region] != power_req_rises[0][region]) begin
+      fail($sformatf(
+           "region %0d requested down %0d and up %0d times",
+           region,
+           power_req_rises[0][region],
+           power_req_falls[0][region]
+           ));
+    end
+  end
+  power_expect_blocked(4'b1110);
+  flush_and_compare();
+endtask
+
+// A request written while a sequence runs is taken when it ends, so region 1 goes down
+// and comes back before regions 2 and 3 go down.
+task automatic test_power_request_while_busy();
+  logic [31:0] status;
+  power_warm_up();
+  fork
+    random_traffic(300, 8, 6);
+    begin
+      power_request(4'b0010);
+      reg_read(0, RegPowerStatus, status);
+      if (status[4] !== 1'b1) begin
+        fail("POWER_STATUS.BUSY is low right after a request");
+      end
+      power_request(4'b1100);
+      power_wait_done(4'b1100);
+    end
+  join
+  if (power_req_rises[0][1] != 1 || power_req_falls[0][1] != 1) begin
+    fail($sformatf(
+         "region 1 went down %0d and up %0d times, expected once each",
+         power_req_rises[0][1],
+         power_req_falls[0][1]
+         ));
+  end
+  wait_idle();
+  power_read_back(8, 6);
+  fork
+    random_traffic(200, 8, 6);
+    begin
+      power_request(4'b0110);
+      power_request(4'b0000);
+      power_wait_done(4'b0000);
+    end
+  join
+  if (power_req_rises[0][2] != 1 || power_req_rises[0][3] != 1 || power_req_falls[0][3] != 1) begin
+    fail("regions 2 and 3 did not each go down and come back once");
+  end
+  power_expect_blocked(4'b1110);
+  wait_idle();
+  power_read_back(8, 6);
+  flush_and_compare();
+endtask
+
+// With region 0 alone, lines of two or more sub-blocks are not installed and every read of
+// them goes to memory, while zero lines and lines of one sub-block are cached.
+task automatic test_power_one_region_on();
+  logic [31:0] hits_before;
+  logic [31:0] misses_before;
+  logic [31:0] hits_after;
+  logic [31:0] misses_after;
+  int unsigned narrow_before;
+  int unsigned expected_hits;
+  int unsigned expected_misses;
+  power_warm_up();
+  power_request(4'b1110);
+  power_wait_done(4'b1110);
+  power_one_region = 1'b1;
+  narrow_before = power_narrow_installs;
+
+  reg_read(0, RegCntReadHit, hits_before);
+  reg_read(0, RegCntReadMiss, misses_before);
+  expected_hits   = 0;
+  expected_misses = 0;
+  for (int unsigned size = 0; size <= RawSize; size++) begin
+    addr_t address;
+    address = line_at(9, 1 + size);
+    write_line(address, make_line(size), 1);
+    wait_idle();
+    for (int unsigned repeat_index = 0; repeat_index < 3; repeat_index++) begin
+      read_line(address, 2);
+      wait_idle();
+    end
+    if (size <= 1) begin
+      expected_hits += 3;
+    end else begin
+      expected_misses += 3;
+    end
+  end
+  reg_read(0, RegCntReadHit, hits_after);
+  reg_read(0, RegCntReadMiss, misses_after);
+  if (hits_after - hits_before != expected_hits || misses_after - misses_before != expected_misses)
+  begin
+    fail($sformatf(
+         "with one region on: %0d read hits and %0d misses, expected %0d and %0d",
+         hits_after - hits_before,
+         misses_after - misses_before,
+         expected_hits,
+         expected_misses
+         ));
+  end
+  if (power_narrow_installs == narrow_before) begin
+    fail("no line was installed with one region on");
+  end
+
+  // size changes across the limit in both directions
+  for (int unsigned round = 0; round < 4; round++) begin
+    addr_t address;
+    address = line_at(10, 1 + round);
+    write_line(address, make_line(1), 1);
+    write_line(address, make_line(2 + round % 3), 2);
+    read_line(address, 3);
+    write_line(address, make_line(round % 2), 4);
+    read_line(address, 5);
+    poke_bytes(address, 6);
+    read_line(address, 7);
+  end
+  random_traffic(300, 8, 6);
+  wait_idle();
+  power_read_back(8, 6);
+  power_one_region = 1'b0;
+  power_request(4'b0000);
+  power_wait_done(4'b0000);
+  random_traffic(150, 8, 6);
+  wait_idle();
+  flush_and_compare();
+endtask
+
+// The acknowledge arrives about 900 cycles after each request change. Meanwhile the
+// sequence stays busy, OFF stays low and the region takes nothing.
+task automatic test_power_late_ack();
+  logic [31:0] status;
+  int unsigned waited;
+  power_warm_up();
+  power_ack_extra_ns = 3000;
+  fork
+    random_traffic(600, 8, 6);
+    begin
+      power_request(4'b0010);
+      waited = 0;
+      while (pd_req[0][1] !== 1'b1 && waited < PowerTimeout) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (pd_req[0][1] !== 1'b1) begin
+        fail("pd_req_o[1] never rose");
+        summary();
+      end
+      clocks(200);
+      if (pd_ack[0][1] !== 1'b0) begin
+        fail("the acknowledge was not late");
+      end
+      reg_read(0, RegPowerStatus, status);
+      if (status[4:0] !== 5'b10000) begin
+        fail($sformatf("POWER_STATUS is %h while the acknowledge is pending", status));
+      end
+      expect_bits(0, RegPowerBusyStatus, 32'h4, 32'h4, "STATUS.POWER_BUSY");
+      expect_bits(0, RegIrqStatus, 32'(IrqPowerDone), 32'h0, "IRQ_STATUS.POWER_DONE");
+      if (irq[0] !== 1'b0) begin
+        fail("irq_o is high before the acknowledge");
+      end
+      power_wait_done(4'b0010);
+
+      power_request(4'b0000);
+      waited = 0;
+      while (pd_req[0][1] !== 1'b0 && waited < PowerTimeout) begin
+        @(posedge clk);
+        waited++;
+      end
+      clocks(200);
+      if (pd_ack[0][1] !== 1'b1) begin
+        fail("the acknowledge of the power-up was not late");
+      end
+      reg_read(0, RegPowerStatus, status);
+      if (status[4] !== 1'b1) begin
+        fail($sformatf("POWER_STATUS is %h while the power-up is pending", status));
+      end
+      power_wait_done(4'b0000);
+    end
+  join
+  power_ack_extra_ns = 0;
+  if (power_blocked_edges[1] < 1500) begin
+    fail($sformatf("region 1 was held down only %0d cycles", power_blocked_edges[1]));
+  end
+  wait_idle();
+  power_read_back(8, 6);
+  flush_and_compare();
+endtask
+
+// Late acknowledges on every region, so that OFF is seen low with the request up and the
+// acknowledge down, and again with the request down and the acknowledge still up.
+task automatic test_power_status_follows_handshake();
+  logic [31:0] status;
+  power_warm_up();
+  power_status_strict = 1'b1;
+  power_ack_extra_ns  = 1500;
+  for (int unsigned step = 0; step < 4; step++) begin
+    region_mask_t down;
+    down = step % 2 == 0 ? 4'b1110 : 4'b0000;
+    fork
+      random_traffic(200, 8, 6);
+      begin
+        power_request(down);
+        while (pd_req[0] !== down && cycle < last_progress + PowerTimeout) begin
+          @(posedge clk);
+        end
+        clocks(100);
+        reg_read(0, RegPowerStatus, status);
+        check_power_status(status);
+        if (status[4:0] !== 5'b10000) begin
+          fail($sformatf(
+               "POWER_STATUS is %h with requests %b and acknowledges %b",
+               status,
+               pd_req[0],
+               pd_ack[0]
+               ));
+        end
+        power_wait_done(down);
+      end
+    join
+    wait_idle();
+  end
+  power_ack_extra_ns  = 0;
+  power_status_strict = 1'b0;
+  flush_and_compare();
+endtask
+
+// Holds an AR and an AW across the release and checks that both go in at the end of
+// initialization, and that APB answers from edge 3.
+task automatic power_reset_with_access(input addr_t read_address, input addr_t write_address);
+  logic [31:0] value;
+  int unsigned release_cycle;
+  int unsigned accept_edge;
+  #(ClockPeriod / 3);
+  $display("[%0d] reset with requests %b and acknowledges %b", cycle, pd_req[0], pd_ack[0]);
+  rst_n = 1'b0;
+  u_master.flush();
+  reset_model();
+  resets++;
+  #1;
+  if (pd_req[0] !== '0) begin
+    fail($sformatf("pd_req_o is %b right after reset asserted", pd_req[0]));
+  end
+  clocks(3);
+  read_line(read_address, 1);
+  write_line(write_address, make_line(RawSize), 2);
+  #(ClockPeriod / 3);
+  rst_n = 1'b1;
+  release_cycle = cycle;
+  reg_read(0, RegPowerStatus, value);
+  if (cycle - release_cycle > 4) begin
+    fail($sformatf(
+         "first APB read after reset ended %0d edges after the release", cycle - release_cycle));
+  end
+  if (value[4:0] !== 5'b00000) begin
+    fail($sformatf("POWER_STATUS reads %h after reset", value));
+  end
+  expect_bits(0, RegPowerCtrl, 32'hFFFF_FFFF, 32'h0, "POWER_CTRL after reset");
+  while (!(s_arvalid[0] === 1'b1 && s_arready[0] === 1'b1) && cycle < release_cycle + 200) begin
+    @(posedge clk);
+  end
+  accept_edge = cycle - release_cycle + 1;
+  if (accept_edge < 2 + TbSets || accept_edge > 2 + TbSets + 5) begin
+    fail($sformatf(
+         "AR held across reset accepted %0d edges after the release, expected %0d to %0d",
+         accept_edge,
+         2 + TbSets,
+         2 + TbSets + 5
+         ));
+  end
+  last_progress = cycle;
+endtask
+
+task automatic test_power_reset_mid_sequence();
+  power_warm_up();
+  power_ack_extra_ns = 2000;
+
+  // reset while the eviction walk runs
+  power_request(4'b1110);
+  random_traffic(40, 8, 6);
+  power_reset_with_access(line_at(2, 3), line_at(3, 4));
+  random_traffic(150, 8, 6);
+  wait_idle();
+
+  // reset with the regions off, so the acknowledges fall late after it
+  reg_write(0, RegIrqEnable, 32'(IrqPowerDone));
+  power_request(4'b1110);
+  random_traffic(150, 8, 6);
+  while (pd_ack[0] !== 4'b1110 && cycle < last_progress + PowerTimeout) begin
+    @(posedge clk);
+  end
+  if (pd_ack[0] !== 4'b1110) begin
+    fail("the regions were never acknowledged down");
+    summary();
+  end
+  power_reset_with_access(line_at(4, 5), line_at(5, 6));
+
+  // raw lines right after reset, while the acknowledges are still high
+  for (int unsigned index = 0; index < 16; index++) begin
+    write_line(line_at(index % 8, 7, index % SuperLines), make_line(RawSize), 1 + index % 4);
+  end
+  wait_idle();
+  if (pd_ack[0] !== 4'b1110) begin
+    fail($sformatf("the acknowledges fell too early for the test (%b)", pd_ack[0]));
+  end
+  while (pd_ack[0] !== '0 && cycle < last_progress + PowerTimeout) begin
+    @(posedge clk);
+  end
+  power_ack_extra_ns = 0;
+  clocks(10);
+  expect_bits(0, RegPowerStatus, 32'h1F, 32'h0, "POWER_STATUS after the acknowledges fell");
+  reg_write(0, RegIrqEnable, 32'(IrqPowerDone));
+  power_step(4'b0100, 150);
+  power_step(4'b0000, 150);
+  power_expect_blocked(4'b1110);
+  flush_and_compare();
+endtask
+
+// SCRUB HELPERS
+function automatic bit region_of_sub_block(input addr_t address, input int unsigned sub_block,
+                                           output int unsigned region);
+  placement_t  placement;
+  int unsigned seen;
+  if (!placements[0].exists(key_of(address))) begin
+    return 0;
+  end
+  placement = placements[0][key_of(address)];
+  seen = 0;
+  for (int unsigned candidate = 0; candidate < Regions; candidate++) begin
+    if (placement.mask[candidate]) begin
+      if (seen == sub_block) begin
+        region = candidate;
+        return 1;
+      end
+      seen++;
+    end
+  end
+  return 0;
+endfunction
+
+// Follows the scrub passes over the slot row of one sub-block.
+task automatic scrub_watch(input addr_t address, input int unsigned sub_block);
+  int unsigned region;
+  if (!region_of_sub_block(address, sub_block, region)) begin
+    fail($sformatf("line %h has no sub-block %0d to watch", address, sub_block));
+    return;
+  end
+  scrub_row_set = placements[0][key_of(address)].set;
+  scrub_row_region = region;
+  scrub_row_slot = int'(placements[0][key_of(address)].slots[region]);
+  scrub_row_passes = 0;
+endtask
+
+task automatic scrub_start(input int unsigned interval);
+  reg_write(0, RegScrubInterval, interval);
+  reg_write(0, RegCtrl, 1);
+endtask
+
+task automatic scrub_stop();
+  reg_write(0, RegCtrl, 0);
+  clocks(20);
+endtask
+
+// Waits for a full sweep after the given count of scrub commands.
+task automatic scrub_wait_sweep();
+  int unsigned start;
+  int unsigned waited;
+  start  = scrub_commands_seen;
+  waited = 0;
+  while (scrub_commands_seen < start + ScrubRows + 2 && waited < ScrubTimeout) begin
+    @(posedge clk);
+    waited++;
+    last_progress = cycle;
+  end
+  if (waited >= ScrubTimeout) begin
+    fail($sformatf("scrub made %0d passes in %0d cycles", scrub_commands_seen - start, waited));
+  end
+endtask
+
+task automatic scrub_wait_counter(input logic [11:0] offset, input string what);
+  logic [31:0] value;
+  int unsigned polls;
+  polls = 0;
+  do begin
+    reg_read(0, offset, value);
+    polls++;
+  end while (value == 0 && polls < ScrubTimeout / 4);
+  if (value == 0) begin
+    fail($sformatf("%s stayed zero while scrubbing", what));
+  end
+endtask
+
+// An error found by the scrubber is logged with the set and slice bits of the line alone,
+// so only those bits are compared for it.
+task automatic expect_error_log(input addr_t address, input err_kind_e kind,
+                                input bit from_scrub = 0);
+  logic [63:0] mask;
+  logic [31:0] info;
+  logic [31:0] low;
+  logic [31:0] high;
+  reg_read(0, RegErrInfo, info);
+  reg_read(0, RegErrAddrLo, low);
+  reg_read(0, RegErrAddrHi, high);
+  if (info[0] !== 1'b1 || info[5:4] !== kind) begin
+    fail($sformatf("ERR_INFO reads %h, expected VALID with KIND %0d", info, kind));
+  end
+  mask = from_scrub ? 64'h3F00 : ~64'(LineBytes - 1);
+  if (({high, low} & mask) !== (64'(address) & mask)) begin
+    fail($sformatf("error log holds address %h, expected %h", {high, low}, address));
+  end
+endtask
+
+// Only VALID is checked unless whole is set, so that the other tests do not depend on the
+// address and kind being cleared too.
+task automatic clear_error_log(input bit whole = 0);
+  reg_write(0, RegErrInfo, 1);
+  if (whole) begin
+    expect_bits(0, RegErrInfo, 32'hFFFF_FFFF, 32'h0, "ERR_INFO after clearing");
+    expect_bits(0, RegErrAddrLo, 32'hFFFF_FFFF, 32'h0, "ERR_ADDR_LO after clearing");
+    expect_bits(0, RegErrAddrHi, 32'hFFFF_FFFF, 32'h0, "ERR_ADDR_HI after clearing");
+  end else begin
+    expect_bits(0, RegErrInfo, 32'h1, 32'h0, "ERR_INFO.VALID after clearing");
+  end
+endtask
+
+// A line of the set whose memory contents compress to at least one sub-block.
+function automatic addr_t stored_line(input int unsigned set, input int unsigned first_tag);
+  for (int unsigned tag = first_tag; tag < first_tag + 64; tag++) begin
+    if (ref_size(initial_line(key_of(line_at(set, tag)))) != 0) begin
+      return line_at(set, tag);
+    end
+  end
+  return line_at(set, first_tag);
+endfunction
+
+// SCRUB TESTS
+task automatic test_scrub_single_error_idle_line();
+  addr_t address;
+  logic [31:0] value;
+  address = line_at(3, 2);
+  write_line(address, make_line(3));
+  install_lines(5, 1, 6, 2);
+  flip_stored_bit(address, 1, 40);
+  scrub_start(2);
+  scrub_wait_counter(RegCntEccCorr, "CNT_ECC_CORR");
+  scrub_wait_sweep();
+  scrub_stop();
+  reg_read(0, RegCntEccCorr, value);
+  if (value != 1) begin
+    fail($sformatf("CNT_ECC_CORR is %0d after a sweep past one corrected bit, expected 1", value));
+  end
+  read_line(address, 4);
+  wait_idle();
+  expect_reg(0, RegCntEccCorr, 1, "CNT_ECC_CORR after the read of the scrubbed line");
+  expect_reg(0, RegCntEccUncorr, 0, "CNT_ECC_UNCORR");
+  expect_bits(0, RegErrInfo, 32'h1, 32'h0, "ERR_INFO.VALID after a corrected error");
+  expect_bits(0, RegIrqStatus, 32'h1F, 32'h0, "IRQ_STATUS");
+  flush_and_compare();
+endtask
+
+task automatic test_scrub_double_error_clean();
+  addr_t address;
+  logic [31:0] misses;
+  address = stored_line(6, 1);
+  read_line(address, 1);
+  wait_idle();
+  flip_stored_bit(address, 0, 5);
+  flip_stored_bit(address, 0, 9, flip_actor);
+  scrub_watch(address, 0);
+  reg_write(0, RegIrqEnable, 32'(IrqEccUncorr));
+  scrub_start(2);
+  scrub_wait_counter(RegCntEccUncorr, "CNT_ECC_UNCORR");
+  scrub_wait_sweep();
+  scrub_stop();
+  $display("%0d scrub passes over the bad row", scrub_row_passes);
+  expect_reg(0, RegCntEccUncorr, 1, "CNT_ECC_UNCORR after the clean line was dropped");
+  expect_bits(0, RegIrqStatus, 32'h1F, 32'(IrqEccUncorr), "IRQ_STATUS");
+  if (irq[0] !== 1'b1) begin
+    fail("irq_o is low with ECC_UNCORR set and enabled");
+  end
+  expect_error_log(address, ErrEccUncorrectable, 1);
+  reg_read(0, RegCntReadMiss, misses);
+  read_line(address, 2);
+  wait_idle();
+  expect_reg(0, RegCntReadMiss, misses + 1, "CNT_READ_MISS after the scrub dropped the line");
+  reg_write(0, RegIrqStatus, 32'(IrqEccUncorr));
+  clocks(2);
+  if (irq[0] !== 1'b0) begin
+    fail("irq_o stays high after ECC_UNCORR was cleared");
+  end
+  clear_error_log();
+  flush_and_compare();
+endtask
+
+// The dirty line keeps its bad sub-block, so every scrub pass over its row finds it again.
+task automatic test_scrub_double_error_dirty();
+  addr_t address;
+  logic [31:0] value;
+  int unsigned expected;
+  address = line_at(7, 3);
+  write_line(address, make_line(2));
+  wait_idle();
+  flip_stored_bit(address, 0, 3);
+  flip_stored_bit(address, 0, 4, flip_actor);
+  scrub_watch(address, 0);
+  scrub_start(2);
+  scrub_wait_counter(RegCntEccUncorr, "CNT_ECC_UNCORR");
+  scrub_stop();
+  expected = scrub_row_passes;
+  reg_read(0, RegCntEccUncorr, value);
+  if (value != expected || expected == 0) begin
+    fail($sformatf("CNT_ECC_UNCORR is %0d after %0d scrub passes over the bad row", value, expected
+         ));
+  end
+  expect_error_log(address, ErrEccUncorrectable, 1);
+  set_mode(key_of(address), ModeSlvErr);
+  read_line(address, 1);
+  wait_idle();
+  read_line(address, 2);
+  wait_idle();
+  expected += 2;
+  expect_reg(0, RegCntEccUncorr, expected, "CNT_ECC_UNCORR after two reads of the dirty line");
+  write_line(address, make_line(1), 3);
+  wait_idle();
+  set_mode(key_of(address), ModeOkay);
+  read_line(address, 4);
+  wait_idle();
+  expect_reg(0, RegCntEccUncorr, expected, "CNT_ECC_UNCORR after the line was replaced");
+  clear_error_log();
+  flush_and_compare();
+endtask
+
+// Back-to-back hits keep ingress busy, so a scrub pass gets in only through the
+// starvation bound.
+task automatic test_scrub_starvation_under_traffic();
+  int unsigned start_passes;
+  int unsigned start_cycle;
+  for (int unsigned line = 0; line < 64; line++) begin
+    write_line(line_at(line % 16, 200 + line / 16), make_line(1 + line % 4), 1 + line % 8);
+  end
+  wait_idle();
+  scrub_start(1);
+  clocks(100);
+  scrub_wait_max = 0;
+  scrub_long_waits = 0;
+  start_passes = scrub_passes;
+  start_cycle = cycle;
+  for (int unsigned index = 0; index < 1200; index++) begin
+    int unsigned line;
+    line = $urandom_range(63);
+    if (index % 4 == 3) begin
+      poke_bytes(line_at(line % 16, 200 + line / 16), 1 + index % 8);
+    end else begin
+      read_line(line_at(line % 16, 200 + line / 16), index % 16);
+    end
+  end
+  wait_idle();
+  scrub_stop();
+  $display("scrub under traffic: %0d passes in %0d cycles, longest wait %0d, %0d long waits",
+           scrub_passes - start_passes, cycle - start_cycle, scrub_wait_max, scrub_long_waits);
+  if (scrub_long_waits == 0) begin
+    fail("no scrub pass waited behind traffic");
+  end
+  if (scrub_wait_max > TbCfg.ScrubStarveLimit + ScrubStarveSlack) begin
+    fail($sformatf(
+         "a scrub pass waited %0d cycles, bound %0d",
+         scrub_wait_max,
+         TbCfg.ScrubStarveLimit + ScrubStarveSlack
+         ));
+  end
+  if ((scrub_passes - start_passes) * (TbCfg.ScrubStarveLimit + ScrubStarveSlack + 1) <
+      cycle - start_cycle - 200) begin
+    fail($sformatf("scrub made only %0d passes", scrub_passes - start_passes));
+  end
+  flush_and_compare();
+endtask
+
+// COUNTER TEST
+typedef struct {
+  int unsigned read_hit;
+  int unsigned read_miss;
+  int unsigned write_hit;
+  int unsigned write_miss;
+  int unsigned fill;
+  int unsigned eviction;
+  int unsigned write_back;
+  int unsigned forward;
+  int unsigned merge;
+  int unsigned ecc_corr;
+  int unsigned ecc_uncorr;
+  int unsigned down_read_error;
+  int unsigned down_write_error;
+  int unsigned illegal;
+} counts_t;
+
+task automatic expect_counters(input counts_t expected, input string when);
+  logic [11:0] offsets[14];
+  int unsigned values[14];
+  string names[14];
+  offsets = '{
+      RegCntReadHit,
+      RegCntReadMiss,
+      RegCntWriteHit,
+      RegCntWriteMiss,
+      RegCntFill,
+      RegCntEviction,
+      RegCntWriteBack,
+      RegCntForward,
+      RegCntMshrMerge,
+      RegCntEccCorr,
+      RegCntEccUncorr,
+      RegCntDownReadError,
+      RegCntDownWriteError,
+      RegCntIllegal
+  };
+  values = '{
+      expected.read_hit,
+      expected.read_miss,
+      expected.write_hit,
+      expected.write_miss,
+      expected.fill,
+      expected.eviction,
+      expected.write_back,
+      expected.forward,
+      expected.merge,
+      expected.ecc_corr,
+      expected.ecc_uncorr,
+      expected.down_read_error,
+      expected.down_write_error,
+      expected.illegal
+  };
+  names = '{
+      "CNT_READ_HIT",
+      "CNT_READ_MISS",
+      "CNT_WRITE_HIT",
+      "CNT_WRITE_MISS",
+      "CNT_FILL",
+      "CNT_EVICTION",
+      "CNT_WRITE_BACK",
+      "CNT_FORWARD",
+      "CNT_MSHR_MERGE",
+      "CNT_ECC_CORR",
+      "CNT_ECC_UNCORR",
+      "CNT_DOWN_READ_ERROR",
+      "CNT_DOWN_WRITE_ERROR",
+      "CNT_ILLEGAL"
+  };
+  for (int unsigned index = 0; index < 14; index++) begin
+    expect_reg(0, offsets[index], values[index], {names[index], " ", when});
+  end
+endtask
+
+task automatic test_counter_events();
+  counts_t expected;
+  addr_t address;
+  addr_t other;
+  logic [31:0] irq_expected;
+  expected = '{default: 0};
+  reg_write(0, RegWbAge, 32);
+  reg_write(0, RegIrqEnable, 32'h1F);
+  expect_counters(expected, "after reset");
+
+  // read misses, then hits
+  for (int unsigned tag = 1; tag <= 4; tag++) begin
+    read_line(line_at(1, tag), tag);
+    wait_idle();
+  end
+  for (int unsigned tag = 1; tag <= 4; tag++) begin
+    read_line(line_at(1, tag), tag);
+    wait_idle();
+  end
+  expected.read_miss += 4;
+  expected.fill += 4;
+  expected.read_hit += 4;
+  expect_counters(expected, "after read misses and hits");
+
+  // full and partial writes to present and absent lines
+  write_line(line_at(2, 1), make_line(2), 1);
+  wait_idle();
+  write_line(line_at(1, 1), make_line(3), 1);
+  wait_idle();
+  poke_bytes(line_at(1, 2), 2);
+  wait_idle();
+  poke_bytes(line_at(2, 2), 3);
+  wait_idle();
+  expected.write_miss += 2;
+  expected.write_hit += 2;
+  expected.fill += 1;
+  expect_counters(expected, "after write hits and misses");
+
+  // a read and a partial write join a slow fill
+  set_memory(150);
+  address = line_at(3, 1);
+  read_line(address, 1);
+  clocks(20);
+  read_line(address, 2);
+  poke_bytes(address, 3);
+  wait_idle();
+  set_memory(20);
+  expected.read_miss += 1;
+  expected.fill += 1;
+  expected.merge += 2;
+  expect_counters(expected, "after merges");
+
+  // Super-tags 0 to 15 are filled in order, so the cold group is 0 to 3 and the line of
+  // one sub-block in super-tag 0 frees the most. Its reinstall from the write-back buffer
+  // then finds super-tags 8 to 11 cold and evicts the zero line of super-tag 8.
+  write_line(line_at(4, 1), make_line(1), 1);
+  wait_idle();
+  for (int unsigned tag = 2; tag <= 16; tag++) begin
+    write_line(line_at(4, tag), '0, 1);
+    wait_idle();
+  end
+  expected.write_miss += 16;
+  mem_aw_stall_pct[0] = 100;
+  write_line(line_at(4, 17), '0, 1);
+  wait_idle();
+  read_line(line_at(4, 1), 2);
+  wait_idle();
+  mem_aw_stall_pct[0] = 0;
+  clocks(300);
+  expected.write_miss += 1;
+  expected.eviction += 2;
+  expected.write_back += 2;
+  expected.read_miss += 1;
+  expected.forward += 1;
+  expect_counters(expected, "after hits, misses, merges and evictions");
+  expect_bits(0, RegIrqStatus, 32'h1F, 32'h0, "IRQ_STATUS before any error");
+
+  // single and double ECC errors on a clean line
+  address = stored_line(5, 1);
+  read_line(address, 1);
+  wait_idle();
+  flip_stored_bit(address, 0, 20);
+  read_line(address, 2);
+  wait_idle();
+  flip_stored_bit(address, 0, 21, flip_actor);
+  set_mode(key_of(address), ModeSlvErr);
+  read_line(address, 3);
+  wait_idle();
+  set_mode(key_of(address), ModeOkay);
+  read_line(address, 4);
+  wait_idle();
+  expected.read_miss += 2;
+  expected.fill += 2;
+  expected.read_hit += 2;
+  expected.ecc_corr += 1;
+  expected.ecc_uncorr += 1;
+  irq_expected = 32'(IrqEccUncorr);
+  expect_bits(0, RegIrqStatus, 32'h1F, irq_expected, "IRQ_STATUS after an ECC error");
+  expect_error_log(address, ErrEccUncorrectable);
+
+  // fill error, logged only after the log is cleared
+  other = line_at(6, 1);
+  mem_read_errors[key_of(other)] = 1;
+  set_mode(key_of(other), ModeSlvErr);
+  read_line(other, 1);
+  wait_idle();
+  set_mode(key_of(other), ModeOkay);
+  expected.read_miss += 1;
+  expected.fill += 1;
+  expected.down_read_error += 1;
+  irq_expected |= 32'(IrqFillError);
+  expect_bits(0, RegIrqStatus, 32'h1F, irq_expected, "IRQ_STATUS after a fill error");
+  expect_error_log(address, ErrEccUncorrectable);
+  clear_error_log();
+  mem_read_errors[key_of(other)] = 1;
+  set_mode(key_of(other), ModeSlvErr);
+  read_line(other, 2);
+  wait_idle();
+  set_mode(key_of(other), ModeOkay);
+  expected.read_miss += 1;
+  expected.fill += 1;
+  expected.down_read_error += 1;
+  expect_error_log(other, ErrFill);
+  clear_error_log();
+
+  // write-back error from a clean by address
+  address = line_at(7, 1);
+  write_line(address, make_line(RawSize), 1);
+  wait_idle();
+  mem_write_errors[key_of(address)] = 1;
+  clean_line(address);
+  wait_idle();
+  expected.write_miss += 1;
+  expected.write_back += 1;
+  expected.down_write_error += 1;
+  irq_expected |= 32'(IrqWbError | IrqMaintDone);
+  expect_bits(0, RegIrqStatus, 32'h1F, irq_expected, "IRQ_STATUS after a write-back error");
+  expect_error_log(address, ErrWriteBack);
+  clear_error_log();
+
+  // illegal requests
+  u_master.read(1, line_at(8, 1), 0, BurstIncr, 3'd4);
+  u_master.read(1, line_at(8, 1) | 40'h20, 1, BurstIncr);
+  u_master.write(2, line_at(8, 2), random_data(), '1, 3, BurstIncr);
+  wait_idle();
+  expected.illegal += 3;
+  expect_counters(expected, "after errors");
+
+  // interrupt bits clear one at a time
+  if (irq[0] !== 1'b1) begin
+    fail("irq_o is low with interrupt causes pending");
+  end
+  for (int unsigned bit_index = 0; bit_index < 5; bit_index++) begin
+    if (irq_expected[bit_index]) begin
+      reg_write(0, RegIrqStatus, 32'(1) << bit_index);
+      irq_expected[bit_index] = 1'b0;
+      expect_bits(0, RegIrqStatus, 32'h1F, irq_expected, "IRQ_STATUS while clearing");
+      if (irq[0] !== (irq_expected != 0)) begin
+        fail($sformatf("irq_o is %b with IRQ_STATUS %h", irq[0], irq_expected));
+      end
+    end
+  end
+
+  // a disabled cause is still recorded
+  reg_write(0, RegIrqEnable, 32'(IrqPowerDone));
+  other = line_at(9, 1);
+  mem_read_errors[key_of(other)] = 1;
+  set_mode(key_of(other), ModeSlvErr);
+  read_line(other, 1);
+  wait_idle();
+  set_mode(key_of(other), ModeOkay);
+  expect_bits(0, RegIrqStatus, 32'h1F, 32'(IrqFillError), "IRQ_STATUS with FILL_ERROR disabled");
+  clocks(2);
+  if (irq[0] !== 1'b0) begin
+    fail("irq_o rose for a disabled cause");
+  end
+  reg_write(0, RegIrqEnable, 32'h1F);
+  clocks(2);
+  if (irq[0] !== 1'b1) begin
+    fail("irq_o stayed low after the pending cause was enabled");
+  end
+  reg_write(0, RegIrqStatus, 32'h1F);
+  clear_error_log();
+
+  // clear, then count from zero
+  reg_write(0, RegCntClear, 1);
+  expected = '{default: 0};
+  expect_counters(expected, "after CNT_CLEAR");
+  expect_reg(0, RegCntClear, 0, "CNT_CLEAR");
+  read_line(line_at(1, 3), 1);
+  wait_idle();
+  expected.read_hit = 1;
+  expect_counters(expected, "after one hit following CNT_CLEAR");
+  flush_and_compare();
+endtask
+
+// The log keeps the first error until VALID is cleared, and the clear takes the address and
+// the kind with it.
+task automatic test_counter_error_log();
+  addr_t first;
+  addr_t second;
+  first  = line_at(6, 1);
+  second = line_at(6, 2);
+  expect_bits(0, RegErrInfo, 32'hFFFF_FFFF, 32'h0, "ERR_INFO after reset");
+  write_line(second, make_line(RawSize), 1);
+  wait_idle();
+  mem_read_errors[key_of(first)] = 1;
+  set_mode(key_of(first), ModeSlvErr);
+  read_line(first, 1);
+  wait_idle();
+  set_mode(key_of(first), ModeOkay);
+  expect_error_log(first, ErrFill);
+  mem_write_errors[key_of(second)] = 1;
+  clean_line(second);
+  wait_idle();
+  expect_reg(0, RegCntDownWriteError, 1, "CNT_DOWN_WRITE_ERROR");
+  expect_error_log(first, ErrFill);
+  clear_error_log(1);
+  mem_write_errors[key_of(first)] = 1;
+  write_line(first, make_line(2), 2);
+  wait_idle();
+  clean_line(first);
+  wait_idle();
+  expect_error_log(first, ErrWriteBack);
+  clear_error_log(1);
+  flush_and_compare();
+endtask
+
 // DISPATCH
 task automatic run_power_test(input string name, output bit found);
   found = 1'b1;
   case (name)
+    "test_power_down_under_traffic": test_power_down_under_traffic();
+    "test_power_request_while_busy": test_power_request_while_busy();
+    "test_power_one_region_on": test_power_one_region_on();
+    "test_power_late_ack": test_power_late_ack();
+    "test_power_status_follows_handshake": test_power_status_follows_handshake();
+    "test_power_reset_mid_sequence": test_power_reset_mid_sequence();
+    "test_scrub_single_error_idle_line": test_scrub_single_error_idle_line();
+    "test_scrub_double_error_clean": test_scrub_double_error_clean();
+    "test_scrub_double_error_dirty": test_scrub_double_error_dirty();
+    "test_scrub_starvation_under_traffic": test_scrub_starvation_under_traffic();
+    "test_counter_events": test_counter_events();
+    "test_counter_error_log": test_counter_error_log();
     default: found = 1'b0;
   endcase
 endtask
