@@ -513,8 +513,11 @@ endtask
 task automatic test_power_late_ack();
   logic [31:0] status;
   int unsigned waited;
+  int unsigned start_scrubs;
   power_warm_up();
   power_ack_extra_ns = 3000;
+  scrub_start(4);
+  start_scrubs = scrub_commands_seen;
   fork
     random_traffic(600, 8, 6);
     begin
@@ -561,6 +564,10 @@ task automatic test_power_late_ack();
     end
   join
   power_ack_extra_ns = 0;
+  scrub_stop();
+  if (scrub_commands_seen == start_scrubs) begin
+    fail("no scrub pass ran while region 1 was off");
+  end
   if (power_blocked_edges[1] < 1500) begin
     fail($sformatf("region 1 was held down only %0d cycles", power_blocked_edges[1]));
   end
@@ -1260,6 +1267,61 @@ task automatic test_counter_error_log();
   flush_and_compare();
 endtask
 
+// Lines that own a slot in a region leave through the power-down walk, which writes the
+// dirty ones back but counts no eviction. With every region empty below them, raw lines are
+// the only ones in region 3 and lines of two sub-blocks sit in regions 0 and 1.
+task automatic test_counter_power_down();
+  counts_t expected;
+  addr_t raw_clean[2];
+  int unsigned found;
+  expected = '{default: 0};
+  reg_write(0, RegWbAge, 32);
+  reg_write(0, RegIrqEnable, 32'(IrqPowerDone));
+  for (int unsigned line = 0; line < 3; line++) begin
+    write_line(line_at(2, 1, line), make_line(RawSize), 1 + line);
+  end
+  for (int unsigned line = 0; line < 2; line++) begin
+    write_line(line_at(3, 1, line), make_line(2), 1 + line);
+  end
+  found = 0;
+  for (int unsigned tag = 1; tag < 200 && found < 2; tag++) begin
+    if (ref_size(initial_line(key_of(line_at(4, tag)))) == RawSize) begin
+      raw_clean[found] = line_at(4, tag);
+      read_line(raw_clean[found], 5 + found);
+      found++;
+    end
+  end
+  if (found < 2) begin
+    fail("no raw line found in memory for set 4");
+  end
+  wait_idle();
+  clocks(200);
+  reg_write(0, RegCntClear, 1);
+  expect_counters(expected, "after CNT_CLEAR");
+
+  power_request(4'b1000);
+  power_wait_done(4'b1000);
+  power_request(4'b1110);
+  power_wait_done(4'b1110);
+  clocks(200);
+  expected.write_back = 5;
+  expect_counters(expected, "after the power-down walks");
+
+  for (int unsigned line = 0; line < 3; line++) begin
+    read_line(line_at(2, 1, line), 1 + line);
+    wait_idle();
+  end
+  read_line(raw_clean[0], 4);
+  wait_idle();
+  expected.read_miss = 4;
+  expected.fill = 4;
+  expect_counters(expected, "after reading raw lines with one region on");
+
+  power_request(4'b0000);
+  power_wait_done(4'b0000);
+  flush_and_compare();
+endtask
+
 // DISPATCH
 task automatic run_power_test(input string name, output bit found);
   found = 1'b1;
@@ -1275,6 +1337,7 @@ task automatic run_power_test(input string name, output bit found);
     "test_scrub_double_error_dirty": test_scrub_double_error_dirty();
     "test_scrub_starvation_under_traffic": test_scrub_starvation_under_traffic();
     "test_counter_events": test_counter_events();
+    "test_counter_power_down": test_counter_power_down();
     "test_counter_error_log": test_counter_error_log();
     default: found = 1'b0;
   endcase
