@@ -239,7 +239,7 @@ endtask
 
 // Waits for the sequence to end, checks the handshake state, POWER_DONE and irq_o, and
 // clears POWER_DONE. IRQ_ENABLE must hold POWER_DONE alone.
-task automatic power_wait_done(input region_mask_t down);
+task automatic power_wait_done(input region_mask_t down, input bit sequence_ran = 1);
   logic [31:0] status;
   int unsigned polls;
   polls = 0;
@@ -267,6 +267,10 @@ task automatic power_wait_done(input region_mask_t down);
   end
   expect_bits(0, RegPowerBusyStatus, 32'h4, 32'h0, "STATUS.POWER_BUSY");
   expect_bits(0, RegPowerCtrl, 32'hFFFF_FFFF, 32'(down & 4'hE), "POWER_CTRL");
+  if (!sequence_ran) begin
+    expect_bits(0, RegIrqStatus, 32'(IrqPowerDone), 32'h0, "IRQ_STATUS.POWER_DONE with no change");
+    return;
+  end
   expect_bits(0, RegIrqStatus, 32'(IrqPowerDone), 32'(IrqPowerDone), "IRQ_STATUS.POWER_DONE");
   if (irq[0] !== 1'b1) begin
     fail("irq_o is low with POWER_DONE set and enabled");
@@ -573,6 +577,84 @@ task automatic test_power_late_ack();
   end
   wait_idle();
   power_read_back(8, 6);
+  flush_and_compare();
+endtask
+
+// The second request arrives while the first sequence still waits for region 3 to come up.
+// Region 1 must still go down in the first sequence and come up in the second.
+task automatic test_power_request_during_power_up();
+  power_warm_up();
+  power_request(4'b1000);
+  power_wait_done(4'b1000);
+  power_ack_extra_ns = 2000;
+  fork
+    random_traffic(300, 8, 6);
+    begin
+      power_request(4'b0010);
+      while (pd_req[0][3] !== 1'b0 && cycle < last_progress + PowerTimeout) begin
+        @(posedge clk);
+      end
+      clocks(50);
+      if (pd_ack[0][3] !== 1'b1) begin
+        fail("the power-up acknowledge of region 3 was not late");
+      end
+      power_request(4'b0000);
+      power_wait_done(4'b0000);
+    end
+  join
+  power_ack_extra_ns = 0;
+  if (power_req_rises[0][1] != 1 || power_req_falls[0][1] != 1) begin
+    fail($sformatf(
+         "region 1 went down %0d and up %0d times, expected once each",
+         power_req_rises[0][1],
+         power_req_falls[0][1]
+         ));
+  end
+  wait_idle();
+  power_read_back(8, 6);
+  flush_and_compare();
+endtask
+
+// Random requests at random times, some written while a sequence runs, under traffic with
+// stalls on the memory side and the scrubber running.
+task automatic test_power_random_sequences();
+  power_warm_up();
+  set_memory(30);
+  set_stalls(10, 20, 10, 10, 20);
+  scrub_start(8);
+  for (int unsigned step = 0; step < 10; step++) begin
+    region_mask_t previous;
+    region_mask_t down;
+    region_mask_t pending;
+    bit changed;
+    previous = pd_req[0];
+    down = region_mask_t'($urandom_range(7) << 1);
+    pending = region_mask_t'($urandom_range(7) << 1);
+    changed = down != previous;
+    fork
+      random_traffic(150, 8, 6);
+      begin
+        clocks($urandom_range(100));
+        power_request(down);
+        if ($urandom_range(2) == 0) begin
+          clocks($urandom_range(50));
+          power_request(pending);
+          changed |= pending != previous;
+          down = pending;
+        end
+        power_wait_done(down, changed);
+      end
+    join
+    wait_idle();
+  end
+  scrub_stop();
+  set_stalls(0, 0, 0, 0);
+  if (pd_req[0] != '0) begin
+    power_request(4'b0000);
+    power_wait_done(4'b0000);
+  end
+  power_read_back(8, 6);
+  $display("%0d polls saw BUSY low with a request still pending", power_busy_gaps);
   flush_and_compare();
 endtask
 
@@ -896,6 +978,7 @@ task automatic test_scrub_double_error_dirty();
   scrub_wait_counter(RegCntEccUncorr, "CNT_ECC_UNCORR");
   scrub_stop();
   expected = scrub_row_passes;
+  expect_bits(0, RegIrqStatus, 32'h1F, 32'(IrqEccUncorr), "IRQ_STATUS after the scrub");
   reg_read(0, RegCntEccUncorr, value);
   if (value != expected || expected == 0) begin
     fail($sformatf("CNT_ECC_UNCORR is %0d after %0d scrub passes over the bad row", value, expected
@@ -1267,6 +1350,28 @@ task automatic test_counter_error_log();
   flush_and_compare();
 endtask
 
+// When the request of the region rises, memory must already hold the given dirty lines.
+task automatic power_expect_written(input int unsigned region, input addr_t first,
+                                    input int unsigned count);
+  int unsigned waited;
+  waited = 0;
+  while (pd_req[0][region] !== 1'b1 && waited < PowerTimeout) begin
+    @(posedge clk);
+    waited++;
+  end
+  if (pd_req[0][region] !== 1'b1) begin
+    fail($sformatf("region %0d was never requested down", region));
+    return;
+  end
+  for (int unsigned line = 0; line < count; line++) begin
+    key_t key;
+    key = key_of(first) + key_t'(line);
+    if (memory_line(key) != current_line(key)) begin
+      fail($sformatf("pd_req_o[%0d] rose before dirty line %h reached memory", region, key));
+    end
+  end
+endtask
+
 // Lines that own a slot in a region leave through the power-down walk, which writes the
 // dirty ones back but counts no eviction. With every region empty below them, raw lines are
 // the only ones in region 3 and lines of two sub-blocks sit in regions 0 and 1.
@@ -1299,10 +1404,18 @@ task automatic test_counter_power_down();
   reg_write(0, RegCntClear, 1);
   expect_counters(expected, "after CNT_CLEAR");
 
-  power_request(4'b1000);
-  power_wait_done(4'b1000);
-  power_request(4'b1110);
-  power_wait_done(4'b1110);
+  fork
+    begin
+      power_request(4'b1000);
+      power_wait_done(4'b1000);
+      power_request(4'b1110);
+      power_wait_done(4'b1110);
+    end
+    begin
+      power_expect_written(3, line_at(2, 1), 3);
+      power_expect_written(1, line_at(3, 1), 2);
+    end
+  join
   clocks(200);
   expected.write_back = 5;
   expect_counters(expected, "after the power-down walks");
@@ -1330,6 +1443,8 @@ task automatic run_power_test(input string name, output bit found);
     "test_power_request_while_busy": test_power_request_while_busy();
     "test_power_one_region_on": test_power_one_region_on();
     "test_power_late_ack": test_power_late_ack();
+    "test_power_request_during_power_up": test_power_request_during_power_up();
+    "test_power_random_sequences": test_power_random_sequences();
     "test_power_status_follows_handshake": test_power_status_follows_handshake();
     "test_power_reset_mid_sequence": test_power_reset_mid_sequence();
     "test_scrub_single_error_idle_line": test_scrub_single_error_idle_line();
