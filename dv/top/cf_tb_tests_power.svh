@@ -26,7 +26,6 @@ int unsigned power_req_rises[Slices][Regions];
 int unsigned power_req_falls[Slices][Regions];
 int unsigned power_ack_last_change[Slices];
 bit power_irq_q[Slices];
-int unsigned power_irq_rises[Slices];
 int power_irq_delay[Slices];  // cycles from the last acknowledge change to the IRQ rise
 
 // region RAM gating on slice 0
@@ -38,7 +37,6 @@ int unsigned power_ack_low_edges[Regions];
 
 // data commands of slice 0
 int unsigned power_region_installs[Regions];
-int unsigned power_wide_installs;  // installs of two or more sub-blocks
 int unsigned power_narrow_installs;  // installs of at most one sub-block
 bit power_one_region;  // regions 1 to 3 are off
 bit power_status_strict;  // check OFF against the handshake on every poll
@@ -105,7 +103,6 @@ always @(posedge clk) begin
       end
     end
     if (irq[slice] === 1'b1 && !power_irq_q[slice]) begin
-      power_irq_rises[slice]++;
       power_irq_delay[slice] = int'(cycle - power_ack_last_change[slice]);
     end
     power_req_q[slice] = pd_req[slice];
@@ -161,9 +158,7 @@ always @(posedge clk) begin
         for (int unsigned region = 0; region < Regions; region++) begin
           power_region_installs[region] += int'(mask[region]);
         end
-        if (mask_count(mask) >= 2) begin
-          power_wide_installs++;
-        end else begin
+        if (mask_count(mask) <= 1) begin
           power_narrow_installs++;
         end
         if (power_one_region && mask_count(mask) >= 2) begin
