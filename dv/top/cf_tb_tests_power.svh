@@ -889,10 +889,11 @@ task automatic clear_error_log(input bit whole = 0);
   end
 endtask
 
-// A line of the set whose memory contents compress to at least one sub-block.
-function automatic addr_t stored_line(input int unsigned set, input int unsigned first_tag);
+// A line of the set whose memory contents compress to at least the given sub-blocks.
+function automatic addr_t stored_line(input int unsigned set, input int unsigned first_tag,
+                                      input int unsigned min_size = 1);
   for (int unsigned tag = first_tag; tag < first_tag + 64; tag++) begin
-    if (ref_size(initial_line(key_of(line_at(set, tag)))) != 0) begin
+    if (ref_size(initial_line(key_of(line_at(set, tag)))) >= min_size) begin
       return line_at(set, tag);
     end
   end
@@ -1313,6 +1314,68 @@ task automatic test_counter_events();
   flush_and_compare();
 endtask
 
+// Flips a bit in the RAM of the sub-block's own region, which the shared helper cannot tell
+// apart when two sub-blocks of the line sit at the same slot.
+task automatic flip_sub_block(input addr_t address, input int unsigned sub_block,
+                              input int unsigned bit_index);
+  int unsigned region;
+  if (!region_of_sub_block(address, sub_block, region)) begin
+    fail($sformatf("line %h has no sub-block %0d", address, sub_block));
+    return;
+  end
+  flip_stored_bit(address, sub_block, bit_index, power_region_probe[region]);
+endtask
+
+// ECC errors count once per line read whatever the number of bad sub-blocks, and a zero
+// line owns no sub-block but still counts as a hit.
+task automatic test_counter_ecc_per_line();
+  counts_t expected;
+  addr_t   address;
+  addr_t   zero_address;
+  power_warm_up();
+  reg_write(0, RegCntClear, 1);
+  expected = '{default: 0};
+  address = stored_line(9, 1, 2);
+  zero_address = line_at(10, 1);
+  read_line(address, 1);
+  write_line(zero_address, '0, 2);
+  wait_idle();
+  read_line(zero_address, 3);
+  wait_idle();
+  expected.read_miss = 1;
+  expected.fill = 1;
+  expected.write_miss = 1;
+  expected.read_hit = 1;
+  expect_counters(expected, "after a zero line hit");
+
+  // two corrected sub-blocks in one read, twice, because reads leave the stored copy alone
+  flip_sub_block(address, 0, 30);
+  flip_sub_block(address, 1, 31);
+  read_line(address, 1);
+  wait_idle();
+  read_line(address, 2);
+  wait_idle();
+  expected.read_hit += 2;
+  expected.ecc_corr += 2;
+  expect_counters(expected, "after reads with two corrected sub-blocks");
+
+  // one uncorrectable and one corrected sub-block count as uncorrectable alone
+  flip_sub_block(address, 0, 32);
+  set_mode(key_of(address), ModeSlvErr);
+  read_line(address, 3);
+  wait_idle();
+  expected.read_hit += 1;
+  expected.ecc_uncorr += 1;
+  expect_counters(expected, "after a read with a corrected and an uncorrectable sub-block");
+  set_mode(key_of(address), ModeOkay);
+  read_line(address, 4);
+  wait_idle();
+  expected.read_miss += 1;
+  expected.fill += 1;
+  expect_counters(expected, "after the line was fetched again");
+  flush_and_compare();
+endtask
+
 // The log keeps the first error until VALID is cleared, and the clear takes the address and
 // the kind with it.
 task automatic test_counter_error_log();
@@ -1448,6 +1511,7 @@ task automatic run_power_test(input string name, output bit found);
     "test_scrub_starvation_under_traffic": test_scrub_starvation_under_traffic();
     "test_counter_events": test_counter_events();
     "test_counter_power_down": test_counter_power_down();
+    "test_counter_ecc_per_line": test_counter_ecc_per_line();
     "test_counter_error_log": test_counter_error_log();
     default: found = 1'b0;
   endcase
