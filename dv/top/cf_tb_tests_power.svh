@@ -27,6 +27,9 @@ int unsigned power_req_falls[Slices][Regions];
 int unsigned power_ack_last_change[Slices];
 bit power_irq_q[Slices];
 int power_irq_delay[Slices];  // cycles from the last acknowledge change to the IRQ rise
+int unsigned irq_rises[Slices];
+int unsigned irq_rise_cycle[Slices];  // edge at which irq_o was first seen high
+int unsigned irq_clear_cycle;  // edge that took the latest IRQ_STATUS write of slice 0
 
 // region RAM gating on slice 0
 int power_region_probe[Regions] = '{-1, -1, -1, -1};
@@ -104,10 +107,20 @@ always @(posedge clk) begin
     end
     if (irq[slice] === 1'b1 && !power_irq_q[slice]) begin
       power_irq_delay[slice] = int'(cycle - power_ack_last_change[slice]);
+      irq_rises[slice]++;
+      irq_rise_cycle[slice] = cycle;
     end
     power_req_q[slice] = pd_req[slice];
     power_ack_q[slice] = pd_ack[slice];
     power_irq_q[slice] = irq[slice] === 1'b1;
+  end
+end
+
+// IRQ_STATUS WRITE MONITOR
+always @(posedge clk) begin
+  if (apb_psel[0] === 1'b1 && apb_penable === 1'b1 && apb_pwrite === 1'b1 &&
+      apb_paddr === RegIrqStatus && apb_pready[0] === 1'b1) begin
+    irq_clear_cycle = cycle;
   end
 end
 
@@ -1376,6 +1389,57 @@ task automatic test_counter_ecc_per_line();
   flush_and_compare();
 endtask
 
+// Writes clearing FILL_ERROR are swept across the cycle in which a failed fill sets it. The
+// status flop is written at edge E and irq_o is first seen high two edges later, so a write
+// taken at edge W meets the event when the rise is seen at W + 2, and the event must win.
+task automatic test_counter_irq_clear_meets_event();
+  int unsigned met;
+  reg_write(0, RegIrqEnable, 32'(IrqFillError));
+  met = 0;
+  for (int unsigned offset = 0; offset < 64; offset++) begin
+    addr_t address;
+    logic [31:0] status;
+    int unsigned rises;
+    address = line_at(offset % 16, 20 + offset / 16);
+    mem_read_errors[key_of(address)] = 1;
+    set_mode(key_of(address), ModeSlvErr);
+    rises = irq_rises[0];
+    fork
+      read_line(address, 1);
+      begin
+        clocks(offset);
+        reg_write(0, RegIrqStatus, 32'(IrqFillError));
+      end
+    join
+    wait_idle();
+    set_mode(key_of(address), ModeOkay);
+    reg_read(0, RegIrqStatus, status);
+    if (irq_rises[0] == rises) begin
+      fail($sformatf(
+           "FILL_ERROR never reached irq_o with a clearing write at edge %0d", irq_clear_cycle));
+    end else if (irq_rise_cycle[0] == irq_clear_cycle + 2) begin
+      met++;
+      if (status[2] !== 1'b1) begin
+        fail("a clearing write in the cycle of the FILL_ERROR event won over it");
+      end
+    end else if (status[2] !== (irq_rise_cycle[0] > irq_clear_cycle + 2)) begin
+      fail($sformatf(
+           "FILL_ERROR is %b with the event seen at edge %0d and the clear at edge %0d",
+           status[2],
+           irq_rise_cycle[0],
+           irq_clear_cycle
+           ));
+    end
+    reg_write(0, RegIrqStatus, 32'(IrqFillError));
+    clocks(2);
+  end
+  if (met == 0) begin
+    fail("no clearing write met the FILL_ERROR event");
+  end
+  $display("%0d clearing writes met the event", met);
+  flush_and_compare();
+endtask
+
 // The log keeps the first error until VALID is cleared, and the clear takes the address and
 // the kind with it.
 task automatic test_counter_error_log();
@@ -1513,6 +1577,7 @@ task automatic run_power_test(input string name, output bit found);
     "test_counter_power_down": test_counter_power_down();
     "test_counter_ecc_per_line": test_counter_ecc_per_line();
     "test_counter_error_log": test_counter_error_log();
+    "test_counter_irq_clear_meets_event": test_counter_irq_clear_meets_event();
     default: found = 1'b0;
   endcase
 endtask
