@@ -348,11 +348,9 @@ task automatic power_warm_up();
     power_region_probe[region] = -1;
   end
   foreach (probe_slice[index]) begin
-    if (probe_slice[index] == 0 && is_data_region(
-            index
-        ) && mask_count(
-            probe_regions[index]
-        ) == 1) begin
+    bit known;
+    known = probe_slice[index] == 0 && is_data_region(index);
+    if (known && mask_count(probe_regions[index]) == 1) begin
       for (int unsigned region = 0; region < Regions; region++) begin
         if (probe_regions[index][region]) begin
           power_region_probe[region] = index;
