@@ -1,0 +1,628 @@
+// Event counts and cover points kept per slice from the ports, the data commands and the
+// register writes, with a shadow of slot ownership built from the installs.
+/* verilator lint_off DECLFILENAME */
+/* verilator lint_off UNUSEDSIGNAL */
+package cf_tb_cover_pkg;
+  import cf_pkg::*;
+  import cf_tb_pkg::*;
+
+  // EVENT COUNTS
+  typedef enum int {
+    EvLineVictim,      // install took the slots of another line
+    EvDirtyVictim,     // victim read into the write-back buffer ahead of an install
+    EvBlockVictim,     // install that needed a super-block victim
+    EvResizeVictim,    // size-changing write hit that took victims
+    EvFullSlots,       // install into a set whose 64 slots were all owned
+    EvFullTags,        // install into a set with all 16 super-tags in use
+    EvSameLine,        // request accepted while another to its line was open
+    EvFetchMerge,      // memory fill for a partial write that missed
+    EvWbHigh,          // write-back buffer at or above WB_HIGH unissued entries
+    EvDownRead,        // downstream AR handshakes
+    EvDownWrite,       // downstream AW handshakes
+    EvDownReadError,   // downstream reads with an error beat
+    EvDownWriteError,  // downstream B with an error
+    EvIllegal,         // illegal upstream requests
+    EvMaint,           // MAINT_CMD writes with GO
+    EvPower,           // POWER_CTRL writes
+    EvQuota,           // QUOTA writes
+    EvScrubOn,         // CTRL writes that enable scrub
+    EvResetBusy,       // resets with traffic open
+    EvZeroInstall,     // installs of zero lines
+    EvCount
+  } event_e;
+
+  int unsigned events[Slices][EvCount];
+  int unsigned maint_scopes[Slices][4];
+  int unsigned wb_peak[Slices];
+
+  function automatic void clear_events();
+    for (int unsigned slice = 0; slice < Slices; slice++) begin
+      for (int unsigned kind = 0; kind < EvCount; kind++) begin
+        events[slice][kind] = 0;
+      end
+      maint_scopes[slice] = '{0, 0, 0, 0};
+      wb_peak[slice] = 0;
+    end
+  endfunction
+
+  function automatic int unsigned event_total(event_e kind);
+    int unsigned total;
+    total = 0;
+    for (int unsigned slice = 0; slice < Slices; slice++) begin
+      total += events[slice][kind];
+    end
+    return total;
+  endfunction
+
+  function automatic string event_name(event_e kind);
+    return kind.name();
+  endfunction
+
+endpackage
+
+/* verilator lint_off BLKSEQ */
+/* verilator lint_off MULTIDRIVENPROC */
+module cf_tb_cover
+  import cf_pkg::*;
+  import cf_tb_pkg::*;
+  import cf_tb_cover_pkg::*;
+#(
+    parameter int unsigned Slice = 0,
+    parameter type dcmd_t = logic
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // upstream port
+    input logic [7:0] awid_i,
+    input logic [TbAddrWidth-1:0] awaddr_i,
+    input logic [7:0] awlen_i,
+    input logic [2:0] awsize_i,
+    input logic [1:0] awburst_i,
+    input logic awvalid_i,
+    input logic awready_i,
+    input logic [BeatBytes-1:0] wstrb_i,
+    input logic wvalid_i,
+    input logic wready_i,
+    input logic [7:0] bid_i,
+    input logic bvalid_i,
+    input logic bready_i,
+    input logic [7:0] arid_i,
+    input logic [TbAddrWidth-1:0] araddr_i,
+    input logic [7:0] arlen_i,
+    input logic [2:0] arsize_i,
+    input logic [1:0] arburst_i,
+    input logic arvalid_i,
+    input logic arready_i,
+    input logic [7:0] rid_i,
+    input logic rlast_i,
+    input logic rvalid_i,
+    input logic rready_i,
+
+    // data commands
+    input logic  dcmd_valid_i,
+    input logic  dcmd_ready_i,
+    input dcmd_t dcmd_i,
+
+    // downstream port
+    input logic [TbAddrWidth-1:0] m_araddr_i,
+    input logic m_arvalid_i,
+    input logic m_arready_i,
+    input logic [5:0] m_rid_i,
+    input logic [1:0] m_rresp_i,
+    input logic m_rlast_i,
+    input logic m_rvalid_i,
+    input logic m_rready_i,
+    input logic [TbAddrWidth-1:0] m_awaddr_i,
+    input logic m_awvalid_i,
+    input logic m_awready_i,
+    input logic [1:0] m_bresp_i,
+    input logic m_bvalid_i,
+    input logic m_bready_i,
+
+    // registers
+    input logic psel_i,
+    input logic penable_i,
+    input logic pwrite_i,
+    input logic [ApbAddrWidth-1:0] paddr_i,
+    input logic [ApbDataWidth-1:0] pwdata_i,
+    input logic pready_i
+);
+
+  localparam int unsigned NoOwner = 0;  // owner keys are stored plus one
+  localparam int unsigned FetchWindow = 400;
+  localparam int unsigned VictimWindow = 16;
+
+  typedef struct {
+    int unsigned set;
+    int unsigned size;
+    region_mask_t mask;
+    region_slots_t slots;
+    bit dirty;
+  } resident_t;
+
+  typedef struct {
+    key_t key;
+    bit legal;
+    bit full;
+    int unsigned beats;
+    int unsigned len;
+  } write_t;
+
+  // SHADOW
+  key_t slot_owner[TbSets][SetSlots];
+  bit slot_owned[TbSets][SetSlots];
+  resident_t resident[key_t];
+  int unsigned block_lines[TbSets][key_t];  // resident lines per super-block
+  key_t victim_reads[$];  // dirty victims read ahead of the next install
+  int unsigned victim_cycle;
+
+  // UPSTREAM STATE
+  int unsigned open_lines[key_t];
+  key_t read_keys[UpIds][$];
+  key_t write_keys[UpIds][$];
+  write_t write_order[$];
+  int unsigned partial_cycle[key_t];  // last partial write accepted
+  int unsigned install_cycle[key_t];  // last install seen
+  bit down_read_error[64];
+  bit in_reset;
+  bit busy_q;
+
+  // WRITE-BACK BUFFER ESTIMATE
+  bit unissued[key_t];
+  int unsigned wb_high;
+
+  // SAMPLED VALUES
+  int unsigned sample_growth;
+  int unsigned sample_size;
+  bit sample_line_victim;
+  bit sample_block_victim;
+  bit sample_full_slots;
+  bit sample_full_tags;
+  bit sample_write;
+  int unsigned sample_form;
+  bit sample_partial;
+  bit sample_open;
+  int unsigned sample_level;
+  bit sample_fetch;
+  int unsigned sample_op;
+  int unsigned sample_scope;
+  int unsigned sample_power;
+  bit sample_error;
+  bit sample_busy;
+
+  // COVER POINTS
+  covergroup install_cg;
+    growth: coverpoint sample_growth {bins new_line = {0}; bins grow = {1};}
+    size: coverpoint sample_size {bins sizes[] = {[1 : 4]};}
+    line_victim: coverpoint sample_line_victim;
+    block_victim: coverpoint sample_block_victim;
+    full_slots: coverpoint sample_full_slots;
+    full_tags: coverpoint sample_full_tags;
+    growth_victim: cross growth, line_victim;
+    size_victim: cross size, line_victim;
+    size_full: cross size, full_slots;
+  endgroup
+
+  covergroup request_cg;
+    write: coverpoint sample_write;
+    form: coverpoint sample_form {
+      bins incr_one = {0}; bins incr_two = {1}; bins wrap_two = {2}; bins fixed_one = {3};
+    }
+    same_line: coverpoint sample_open;
+    form_write: cross form, write;
+    form_same_line: cross form, same_line;
+  endgroup
+
+  covergroup strobe_cg;
+    partial: coverpoint sample_partial;
+    same_line: coverpoint sample_open;
+    partial_same_line: cross partial, same_line;
+  endgroup
+
+  covergroup wbuf_cg;
+    level: coverpoint sample_level {
+      bins low = {[0 : 3]}; bins middle = {[4 : 11]}; bins high = {[12 : 15]}; bins full = {16};
+    }
+  endgroup
+
+  covergroup fill_cg;
+    fetch_merge: coverpoint sample_fetch;
+  endgroup
+
+  covergroup fill_error_cg;
+    error: coverpoint sample_error;
+  endgroup
+
+  covergroup maint_cg;
+    op: coverpoint sample_op {bins ops[] = {[0 : 2]};}
+    scope: coverpoint sample_scope {bins scopes[] = {[0 : 3]};}
+    op_scope: cross op, scope;
+  endgroup
+
+  covergroup power_cg;
+    down: coverpoint sample_power {bins masks[] = {[0 : 7]};}
+  endgroup
+
+  covergroup write_back_cg;
+    error: coverpoint sample_error;
+  endgroup
+
+  covergroup reset_cg;
+    busy: coverpoint sample_busy;
+  endgroup
+
+  install_cg install_cover = new();
+  request_cg request_cover = new();
+  strobe_cg strobe_cover = new();
+  wbuf_cg wbuf_cover = new();
+  fill_cg fill_cover = new();
+  fill_error_cg fill_error_cover = new();
+  maint_cg maint_cover = new();
+  power_cg power_cover = new();
+  write_back_cg write_back_cover = new();
+  reset_cg reset_cover = new();
+
+  // HELPERS
+  function automatic int unsigned slot_index(int unsigned region, int unsigned slot);
+    return region * RegionSlots + slot;
+  endfunction
+
+  function automatic key_t block_of(key_t key);
+    return key >> LineIndexWidth;
+  endfunction
+
+  function automatic void drop_line(key_t key);
+    resident_t line;
+    if (!resident.exists(key)) begin
+      return;
+    end
+    line = resident[key];
+    for (int unsigned region = 0; region < Regions; region++) begin
+      if (line.mask[region]) begin
+        int unsigned index;
+        index = slot_index(region, int'(line.slots[region]));
+        if (slot_owned[line.set][index] && slot_owner[line.set][index] == key) begin
+          slot_owned[line.set][index] = 1'b0;
+        end
+      end
+    end
+    block_lines[line.set][block_of(key)]--;
+    if (block_lines[line.set][block_of(key)] == 0) begin
+      block_lines[line.set].delete(block_of(key));
+    end
+    resident.delete(key);
+  endfunction
+
+  function automatic int unsigned owned_slots(int unsigned set);
+    int unsigned count;
+    count = 0;
+    for (int unsigned index = 0; index < SetSlots; index++) begin
+      count += int'(slot_owned[set][index]);
+    end
+    return count;
+  endfunction
+
+  function automatic void clear_shadow();
+    for (int unsigned set = 0; set < TbSets; set++) begin
+      for (int unsigned index = 0; index < SetSlots; index++) begin
+        slot_owned[set][index] = 1'b0;
+      end
+      block_lines[set].delete();
+    end
+    resident.delete();
+    victim_reads.delete();
+    open_lines.delete();
+    for (int unsigned id = 0; id < UpIds; id++) begin
+      read_keys[id].delete();
+      write_keys[id].delete();
+    end
+    write_order.delete();
+    unissued.delete();
+    wb_high = 12;
+  endfunction
+
+  // An install shows its own victims: the lines whose slots it takes, and the dirty lines
+  // read into the write-back buffer just before it. A dirty victim whose slots it does not
+  // take can only belong to a super-block victim.
+  function automatic void on_install(key_t key, int unsigned set, int unsigned size,
+                                     region_mask_t mask, region_slots_t slots, bit dirty);
+    resident_t line;
+    bit present;
+    bit block_found;
+    bit took_victim;
+    bit block_victim;
+    int unsigned old_size;
+    int unsigned blocks;
+    key_t taken[key_t];
+
+    present = resident.exists(key);
+    old_size = present ? resident[key].size : 0;
+    sample_full_slots = owned_slots(set) == SetSlots;
+    blocks = block_lines[set].num();
+    block_found = block_lines[set].exists(block_of(key));
+    sample_full_tags = blocks >= SuperTags;
+    block_victim = !block_found && blocks >= SuperTags;
+    if (sample_full_slots) begin
+      events[Slice][EvFullSlots]++;
+    end
+    if (sample_full_tags) begin
+      events[Slice][EvFullTags]++;
+    end
+
+    drop_line(key);
+    took_victim = 1'b0;
+    for (int unsigned region = 0; region < Regions; region++) begin
+      if (mask[region]) begin
+        int unsigned index;
+        index = slot_index(region, int'(slots[region]));
+        if (slot_owned[set][index] && slot_owner[set][index] != key) begin
+          taken[slot_owner[set][index]] = key;
+        end
+      end
+    end
+    foreach (taken[victim]) begin
+      took_victim = 1'b1;
+      events[Slice][EvLineVictim]++;
+      drop_line(victim);
+    end
+    if (victim_cycle + VictimWindow < cycle) begin
+      victim_reads.delete();
+    end
+    foreach (victim_reads[index]) begin
+      events[Slice][EvDirtyVictim]++;
+      if (!taken.exists(
+              victim_reads[index]
+          ) && victim_reads[index] != key && resident.exists(
+              victim_reads[index]
+          ) && resident[victim_reads[index]].set == set) begin
+        block_victim = 1'b1;
+        took_victim  = 1'b1;
+      end
+      drop_line(victim_reads[index]);
+    end
+    victim_reads.delete();
+
+    if (block_victim) begin
+      events[Slice][EvBlockVictim]++;
+    end
+    if (present && old_size != size && took_victim) begin
+      events[Slice][EvResizeVictim]++;
+    end
+    if (size == 0) begin
+      events[Slice][EvZeroInstall]++;
+    end
+
+    line.set = set;
+    line.size = size;
+    line.mask = mask;
+    line.slots = slots;
+    line.dirty = dirty;
+    resident[key] = line;
+    block_lines[set][block_of(key)] = block_lines[set].exists(block_of(key)) ?
+        block_lines[set][block_of(key)] + 1 : 1;
+    for (int unsigned region = 0; region < Regions; region++) begin
+      if (mask[region]) begin
+        int unsigned index;
+        index = slot_index(region, int'(slots[region]));
+        slot_owned[set][index] = 1'b1;
+        slot_owner[set][index] = key;
+      end
+    end
+    install_cycle[key] = cycle;
+
+    sample_growth = present ? (size > old_size ? 1 : 2) : 0;
+    sample_size = size;
+    sample_line_victim = took_victim;
+    sample_block_victim = block_victim;
+    install_cover.sample();
+  endfunction
+
+  function automatic void note_unissued(key_t key);
+    unissued[key] = 1'b1;
+    if (unissued.num() > wb_peak[Slice]) begin
+      wb_peak[Slice] = unissued.num();
+    end
+    if (unissued.num() >= wb_high) begin
+      events[Slice][EvWbHigh]++;
+    end
+    sample_level = unissued.num();
+    wbuf_cover.sample();
+  endfunction
+
+  function automatic int unsigned request_form(logic [7:0] len, logic [1:0] burst);
+    if (burst == BurstFixed) begin
+      return 3;
+    end
+    if (burst == BurstWrap) begin
+      return 2;
+    end
+    return len == 0 ? 0 : 1;
+  endfunction
+
+  function automatic void on_request(key_t key, bit legal, bit write, logic [7:0] len,
+                                     logic [1:0] burst);
+    sample_open = open_lines.exists(key) && open_lines[key] != 0;
+    if (!legal) begin
+      events[Slice][EvIllegal]++;
+      return;
+    end
+    if (sample_open) begin
+      events[Slice][EvSameLine]++;
+    end
+    open_lines[key] = open_lines.exists(key) ? open_lines[key] + 1 : 1;
+    sample_write = write;
+    sample_form = request_form(len, burst);
+    request_cover.sample();
+  endfunction
+
+  function automatic void close_request(key_t key);
+    if (open_lines.exists(key) && open_lines[key] != 0) begin
+      open_lines[key]--;
+    end
+  endfunction
+
+  // MONITOR
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      if (!in_reset) begin
+        sample_busy = busy_q;
+        if (sample_busy) begin
+          events[Slice][EvResetBusy]++;
+        end
+        reset_cover.sample();
+      end
+      in_reset = 1'b1;
+      clear_shadow();
+    end else begin
+      in_reset = 1'b0;
+      busy_q   = reads_open + writes_open != 0;
+
+      // upstream requests
+      if (awvalid_i === 1'b1 && awready_i === 1'b1) begin
+        write_t write;
+        write.key   = key_of(awaddr_i);
+        write.legal = request_legal(awsize_i, awlen_i, awburst_i, awaddr_i);
+        write.full  = awlen_i == 8'd1;
+        write.beats = 0;
+        write.len   = int'(awlen_i);
+        on_request(write.key, write.legal, 1'b1, awlen_i, awburst_i);
+        write_keys[awid_i].push_back(write.legal ? write.key : ~key_t'(0));
+        write_order.push_back(write);
+      end
+      if (wvalid_i === 1'b1 && wready_i === 1'b1 && write_order.size() != 0) begin
+        write_order[0].full &= wstrb_i == '1;
+        write_order[0].beats++;
+        if (write_order[0].beats > write_order[0].len) begin
+          write_t write;
+          write = write_order.pop_front();
+          if (write.legal) begin
+            sample_partial = !write.full;
+            sample_open = open_lines.exists(write.key) && open_lines[write.key] > 1;
+            strobe_cover.sample();
+            if (!write.full) begin
+              partial_cycle[write.key] = cycle;
+            end
+          end
+        end
+      end
+      if (bvalid_i === 1'b1 && bready_i === 1'b1 && write_keys[bid_i].size() != 0) begin
+        close_request(write_keys[bid_i].pop_front());
+      end
+      if (arvalid_i === 1'b1 && arready_i === 1'b1) begin
+        key_t key;
+        bit   legal;
+        key   = key_of(araddr_i);
+        legal = request_legal(arsize_i, arlen_i, arburst_i, araddr_i);
+        on_request(key, legal, 1'b0, arlen_i, arburst_i);
+        read_keys[arid_i].push_back(legal ? key : ~key_t'(0));
+      end
+      if (rvalid_i === 1'b1 && rready_i === 1'b1 && rlast_i === 1'b1 &&
+          read_keys[rid_i].size() != 0) begin
+        close_request(read_keys[rid_i].pop_front());
+      end
+
+      // data commands
+      if (dcmd_valid_i === 1'b1 && dcmd_ready_i === 1'b1) begin
+        key_t key;
+        key = key_of_laddr(Slice, tb_laddr_t'(dcmd_i.laddr));
+        case (dcmd_i.kind)
+          DcWrite: begin
+            on_install(key, int'(dcmd_i.set), int'(dcmd_i.size), dcmd_i.mask, dcmd_i.slots,
+                       dcmd_i.dirty);
+          end
+          DcRead: begin
+            if (dcmd_i.sink == SinkWbuf) begin
+              victim_reads.push_back(key);
+              victim_cycle = cycle;
+              note_unissued(key);
+            end else begin
+              victim_reads.delete();
+            end
+          end
+          DcWbFromComp: begin
+            drop_line(key);
+            victim_reads.delete();
+            note_unissued(key);
+          end
+          default: begin
+            victim_reads.delete();
+          end
+        endcase
+      end
+
+      // downstream port
+      if (m_arvalid_i === 1'b1 && m_arready_i === 1'b1) begin
+        key_t key;
+        key = key_of(m_araddr_i);
+        events[Slice][EvDownRead]++;
+        sample_fetch = partial_cycle.exists(key) && partial_cycle[key] + FetchWindow > cycle &&
+            !(install_cycle.exists(key) && install_cycle[key] > partial_cycle[key]);
+        if (sample_fetch) begin
+          events[Slice][EvFetchMerge]++;
+        end
+        fill_cover.sample();
+      end
+      if (m_rvalid_i === 1'b1 && m_rready_i === 1'b1) begin
+        if (m_rresp_i != RespOkay) begin
+          down_read_error[m_rid_i] = 1'b1;
+        end
+        if (m_rlast_i === 1'b1) begin
+          sample_error = down_read_error[m_rid_i];
+          if (sample_error) begin
+            events[Slice][EvDownReadError]++;
+          end
+          down_read_error[m_rid_i] = 1'b0;
+          fill_error_cover.sample();
+        end
+      end
+      if (m_awvalid_i === 1'b1 && m_awready_i === 1'b1) begin
+        events[Slice][EvDownWrite]++;
+        unissued.delete(key_of(m_awaddr_i));
+      end
+      if (m_bvalid_i === 1'b1 && m_bready_i === 1'b1) begin
+        sample_error = m_bresp_i != RespOkay;
+        if (sample_error) begin
+          events[Slice][EvDownWriteError]++;
+        end
+        write_back_cover.sample();
+      end
+
+      // register writes
+      if (psel_i === 1'b1 && penable_i === 1'b1 && pwrite_i === 1'b1 && pready_i === 1'b1) begin
+        case (paddr_i & 12'hFFC)
+          RegMaintCmd: begin
+            if (pwdata_i[31] && pwdata_i[1:0] != 2'd3) begin
+              sample_op = int'(pwdata_i[1:0]);
+              sample_scope = int'(pwdata_i[5:4]);
+              events[Slice][EvMaint]++;
+              maint_scopes[Slice][sample_scope]++;
+              maint_cover.sample();
+            end
+          end
+          RegPowerCtrl: begin
+            sample_power = int'(pwdata_i[3:1]);
+            events[Slice][EvPower]++;
+            power_cover.sample();
+          end
+          RegWbHigh: wb_high = int'(pwdata_i[4:0]);
+          RegCtrl: begin
+            if (pwdata_i[0]) begin
+              events[Slice][EvScrubOn]++;
+            end
+          end
+          default: begin
+            if ((paddr_i & 12'hFF0) == RegQuota0) begin
+              events[Slice][EvQuota]++;
+            end
+          end
+        endcase
+      end
+    end
+  end
+
+  initial begin
+    clear_shadow();
+  end
+
+endmodule
