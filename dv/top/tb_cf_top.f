@@ -10,4 +10,5 @@ ${CF_ROOT}/dv/top/cf_tb_axi_memory.sv
 ${CF_ROOT}/dv/top/cf_tb_apb_master.sv
 ${CF_ROOT}/dv/top/cf_tb_power_ack.sv
 ${CF_ROOT}/dv/top/cf_tb_slice_monitor.sv
+${CF_ROOT}/dv/top/cf_tb_cover.sv
 ${CF_ROOT}/dv/top/tb_cf_top.sv

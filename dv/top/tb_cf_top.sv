@@ -425,6 +425,61 @@ module tb_cf_top;
         .scrub_valid_i       (u_slice.scrub_valid),
         .scrub_ready_i       (u_slice.scrub_ready)
     );
+
+    cf_tb_cover #(
+        .Slice (slice),
+        .dcmd_t(dcmd_t)
+    ) u_cover (
+        .clk_i       (clk),
+        .rst_ni      (rst_n),
+        .awid_i      (f_awid),
+        .awaddr_i    (f_awaddr),
+        .awlen_i     (f_awlen),
+        .awsize_i    (f_awsize),
+        .awburst_i   (f_awburst),
+        .awvalid_i   (s_awvalid[slice]),
+        .awready_i   (s_awready[slice]),
+        .wstrb_i     (f_wstrb),
+        .wvalid_i    (s_wvalid[slice]),
+        .wready_i    (s_wready[slice]),
+        .bid_i       (s_bid[slice]),
+        .bvalid_i    (s_bvalid[slice]),
+        .bready_i    (s_bready[slice]),
+        .arid_i      (f_arid),
+        .araddr_i    (f_araddr),
+        .arlen_i     (f_arlen),
+        .arsize_i    (f_arsize),
+        .arburst_i   (f_arburst),
+        .arvalid_i   (s_arvalid[slice]),
+        .arready_i   (s_arready[slice]),
+        .rid_i       (s_rid[slice]),
+        .rlast_i     (s_rlast[slice]),
+        .rvalid_i    (s_rvalid[slice]),
+        .rready_i    (s_rready[slice]),
+        .dcmd_valid_i(u_slice.dcmd_valid),
+        .dcmd_ready_i(u_slice.dcmd_ready),
+        .dcmd_i      (u_slice.dcmd),
+        .m_araddr_i  (m_araddr),
+        .m_arvalid_i (m_arvalid),
+        .m_arready_i (m_arready),
+        .m_rid_i     (m_rid),
+        .m_rresp_i   (m_rresp),
+        .m_rlast_i   (m_rlast),
+        .m_rvalid_i  (m_rvalid),
+        .m_rready_i  (m_rready),
+        .m_awaddr_i  (m_awaddr),
+        .m_awvalid_i (m_awvalid),
+        .m_awready_i (m_awready),
+        .m_bresp_i   (m_bresp),
+        .m_bvalid_i  (m_bvalid),
+        .m_bready_i  (m_bready),
+        .psel_i      (apb_psel[slice]),
+        .penable_i   (apb_penable),
+        .pwrite_i    (apb_pwrite),
+        .paddr_i     (apb_paddr),
+        .pwdata_i    (apb_pwdata),
+        .pready_i    (apb_pready[slice])
+    );
   end
 
   // RAM PROBES
