@@ -12,7 +12,7 @@ package cf_tb_cover_pkg;
     EvDirtyVictim,     // victim read into the write-back buffer ahead of an install
     EvBlockVictim,     // install that needed a super-block victim
     EvResizeVictim,    // size-changing write hit that took victims
-    EvFullSlots,       // install into a set whose 64 slots were all owned
+    EvFullRegion,      // install into a set with a region whose slots were all owned
     EvFullTags,        // install into a set with all 16 super-tags in use
     EvSameLine,        // request accepted while another to its line was open
     EvFetchMerge,      // memory fill for a partial write that missed
@@ -28,10 +28,20 @@ package cf_tb_cover_pkg;
     EvScrubOn,         // CTRL writes that enable scrub
     EvResetBusy,       // resets with traffic open
     EvZeroInstall,     // installs of zero lines
+    EvScrub,           // scrub commands
     EvCount
   } event_e;
 
+  typedef struct {
+    int unsigned set;
+    int unsigned size;
+    region_mask_t mask;
+    region_slots_t slots;
+    bit dirty;
+  } resident_t;
+
   int unsigned events[Slices][EvCount];
+  resident_t resident[Slices][key_t];  // lines the installs left in place
   int unsigned maint_scopes[Slices][4];
   int unsigned wb_peak[Slices];
 
@@ -134,14 +144,6 @@ module cf_tb_cover
   localparam int unsigned VictimWindow = 16;
 
   typedef struct {
-    int unsigned set;
-    int unsigned size;
-    region_mask_t mask;
-    region_slots_t slots;
-    bit dirty;
-  } resident_t;
-
-  typedef struct {
     key_t key;
     bit legal;
     bit full;
@@ -152,7 +154,6 @@ module cf_tb_cover
   // SHADOW
   key_t slot_owner[TbSets][SetSlots];
   bit slot_owned[TbSets][SetSlots];
-  resident_t resident[key_t];
   int unsigned block_lines[TbSets][key_t];  // resident lines per super-block
   key_t victim_reads[$];  // dirty victims read ahead of the next install
   int unsigned victim_cycle;
@@ -177,7 +178,7 @@ module cf_tb_cover
   int unsigned sample_size;
   bit sample_line_victim;
   bit sample_block_victim;
-  bit sample_full_slots;
+  bit sample_full_region;
   bit sample_full_tags;
   bit sample_write;
   int unsigned sample_form;
@@ -197,11 +198,11 @@ module cf_tb_cover
     size: coverpoint sample_size {bins sizes[] = {[1 : 4]};}
     line_victim: coverpoint sample_line_victim;
     block_victim: coverpoint sample_block_victim;
-    full_slots: coverpoint sample_full_slots;
+    full_region: coverpoint sample_full_region;
     full_tags: coverpoint sample_full_tags;
     growth_victim: cross growth, line_victim;
     size_victim: cross size, line_victim;
-    size_full: cross size, full_slots;
+    size_full: cross size, full_region;
   endgroup
 
   covergroup request_cg;
@@ -274,10 +275,10 @@ module cf_tb_cover
 
   function automatic void drop_line(key_t key);
     resident_t line;
-    if (!resident.exists(key)) begin
+    if (!resident[Slice].exists(key)) begin
       return;
     end
-    line = resident[key];
+    line = resident[Slice][key];
     for (int unsigned region = 0; region < Regions; region++) begin
       if (line.mask[region]) begin
         int unsigned index;
@@ -291,16 +292,21 @@ module cf_tb_cover
     if (block_lines[line.set][block_of(key)] == 0) begin
       block_lines[line.set].delete(block_of(key));
     end
-    resident.delete(key);
+    resident[Slice].delete(key);
   endfunction
 
-  function automatic int unsigned owned_slots(int unsigned set);
-    int unsigned count;
-    count = 0;
-    for (int unsigned index = 0; index < SetSlots; index++) begin
-      count += int'(slot_owned[set][index]);
+  function automatic bit region_full(int unsigned set);
+    for (int unsigned region = 0; region < Regions; region++) begin
+      bit full;
+      full = 1'b1;
+      for (int unsigned slot = 0; slot < RegionSlots; slot++) begin
+        full &= slot_owned[set][slot_index(region, slot)];
+      end
+      if (full) begin
+        return 1'b1;
+      end
     end
-    return count;
+    return 1'b0;
   endfunction
 
   function automatic void clear_shadow();
@@ -310,7 +316,7 @@ module cf_tb_cover
       end
       block_lines[set].delete();
     end
-    resident.delete();
+    resident[Slice].delete();
     victim_reads.delete();
     open_lines.delete();
     for (int unsigned id = 0; id < UpIds; id++) begin
@@ -336,15 +342,15 @@ module cf_tb_cover
     int unsigned blocks;
     key_t taken[key_t];
 
-    present = resident.exists(key);
-    old_size = present ? resident[key].size : 0;
-    sample_full_slots = owned_slots(set) == SetSlots;
+    present = resident[Slice].exists(key);
+    old_size = present ? resident[Slice][key].size : 0;
+    sample_full_region = region_full(set);
     blocks = block_lines[set].num();
     block_found = block_lines[set].exists(block_of(key));
     sample_full_tags = blocks >= SuperTags;
     block_victim = !block_found && blocks >= SuperTags;
-    if (sample_full_slots) begin
-      events[Slice][EvFullSlots]++;
+    if (sample_full_region) begin
+      events[Slice][EvFullRegion]++;
     end
     if (sample_full_tags) begin
       events[Slice][EvFullTags]++;
@@ -373,9 +379,9 @@ module cf_tb_cover
       events[Slice][EvDirtyVictim]++;
       if (!taken.exists(
               victim_reads[index]
-          ) && victim_reads[index] != key && resident.exists(
+          ) && victim_reads[index] != key && resident[Slice].exists(
               victim_reads[index]
-          ) && resident[victim_reads[index]].set == set) begin
+          ) && resident[Slice][victim_reads[index]].set == set) begin
         block_victim = 1'b1;
         took_victim  = 1'b1;
       end
@@ -398,7 +404,7 @@ module cf_tb_cover
     line.mask = mask;
     line.slots = slots;
     line.dirty = dirty;
-    resident[key] = line;
+    resident[Slice][key] = line;
     block_lines[set][block_of(key)] = block_lines[set].exists(block_of(key)) ?
         block_lines[set][block_of(key)] + 1 : 1;
     for (int unsigned region = 0; region < Regions; region++) begin
@@ -546,6 +552,7 @@ module cf_tb_cover
             note_unissued(key);
           end
           default: begin
+            events[Slice][EvScrub] += int'(dcmd_i.kind == DcScrub);
             victim_reads.delete();
           end
         endcase
