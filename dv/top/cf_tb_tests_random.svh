@@ -1,9 +1,676 @@
 // Random profile tests.
 
+import cf_tb_cover_pkg::*;
+
+// PROFILE SETTINGS
+localparam int unsigned CounterCount = 14;
+localparam int unsigned CapacitySets = 3;
+localparam int unsigned CapacityBlocks = 48;  // three times the super-tags of a set
+localparam int unsigned HotSet = 5;
+localparam int unsigned HotLines = 6;
+localparam int unsigned HotIds = 16;
+localparam int unsigned FillerBlocks = 40;
+localparam int unsigned StreamLines = 1600;
+localparam int unsigned FreshTag = 4000;  // tags above every footprint, never cached before
+localparam int unsigned QuotaReset = 64 * TbSets;
+
+typedef enum int {
+  ProfileCapacity,
+  ProfileHot,
+  ProfileStream
+} profile_e;
+
+typedef enum int {
+  EpisodeClean,
+  EpisodeCleanInvalidate,
+  EpisodeInvalidate,
+  EpisodePower,
+  EpisodeScrub,
+  EpisodeQuota,
+  EpisodeReadError,
+  EpisodeWriteError,
+  EpisodeEccSingle,
+  EpisodeEccDouble,
+  EpisodeReset,
+  EpisodeCount
+} episode_e;
+
+// PROFILE STATE
+longint unsigned counter_totals[CounterCount];
+int unsigned counter_base[Slices][EvCount];
+int unsigned stream_next;
+int unsigned fresh_next;
+int unsigned power_mask;
+bit stall_toggle;
+bit stall_toggle_running;
+int unsigned episodes_done[EpisodeCount];
+
+function automatic string counter_name(int unsigned index);
+  case (index)
+    0: return "CNT_READ_HIT";
+    1: return "CNT_READ_MISS";
+    2: return "CNT_WRITE_HIT";
+    3: return "CNT_WRITE_MISS";
+    4: return "CNT_FILL";
+    5: return "CNT_EVICTION";
+    6: return "CNT_WRITE_BACK";
+    7: return "CNT_FORWARD";
+    8: return "CNT_MSHR_MERGE";
+    9: return "CNT_ECC_CORR";
+    10: return "CNT_ECC_UNCORR";
+    11: return "CNT_DOWN_READ_ERROR";
+    12: return "CNT_DOWN_WRITE_ERROR";
+    default: return "CNT_ILLEGAL";
+  endcase
+endfunction
+
+function automatic addr_t address_of_key(key_t key);
+  return {key, 6'b0};
+endfunction
+
+// COUNTERS
+// Counts that the testbench sees on the ports are compared with the counters, but only over
+// a window that no reset has cut and after a flush has left the downstream port quiet.
+task automatic mark_counter_base();
+  for (int unsigned slice = 0; slice < Slices; slice++) begin
+    for (int unsigned kind = 0; kind < EvCount; kind++) begin
+      counter_base[slice][kind] = events[slice][kind];
+    end
+  end
+endtask
+
+task automatic gather_counters(input bit compare);
+  logic [31:0] value;
+  for (int unsigned slice = 0; slice < Slices; slice++) begin
+    if (!active[slice]) begin
+      continue;
+    end
+    for (int unsigned index = 0; index < CounterCount; index++) begin
+      reg_read(slice, RegCntReadHit + 12'(4 * index), value);
+      counter_totals[index] += value;
+      if (compare) begin
+        event_e kind;
+        bit known;
+        known = 1'b1;
+        case (index)
+          4: kind = EvDownRead;
+          6: kind = EvDownWrite;
+          11: kind = EvDownReadError;
+          12: kind = EvDownWriteError;
+          13: kind = EvIllegal;
+          default: known = 1'b0;
+        endcase
+        if (known && value != events[slice][kind] - counter_base[slice][kind]) begin
+          fail($sformatf(
+               "slice %0d %s reads %0d, the ports showed %0d",
+               slice,
+               counter_name(index),
+               value,
+               events[slice][kind] - counter_base[slice][kind]
+               ));
+        end
+      end
+    end
+  end
+endtask
+
+task automatic report_events();
+  for (int unsigned kind = 0; kind < EvCount; kind++) begin
+    $display("event %s: %0d", event_name(event_e'(kind)), event_total(event_e'(kind)));
+  end
+  for (int unsigned index = 0; index < CounterCount; index++) begin
+    $display("counter %s: %0d", counter_name(index), counter_totals[index]);
+  end
+  for (int unsigned slice = 0; slice < Slices; slice++) begin
+    $display("slice %0d write-back buffer peak %0d unissued entries", slice, wb_peak[slice]);
+  end
+endtask
+
+task automatic expect_event(input event_e kind, input string what);
+  if (event_total(kind) == 0) begin
+    fail($sformatf("no %s seen (%s)", what, event_name(kind)));
+  end
+endtask
+
+task automatic expect_counter(input int unsigned index, input string what);
+  if (counter_totals[index] == 0) begin
+    fail($sformatf("no %s counted (%s)", what, counter_name(index)));
+  end
+endtask
+
+// KNOBS
+task automatic profile_start();
+  active = '1;
+  wait_init();
+  clear_events();
+  for (int unsigned index = 0; index < CounterCount; index++) begin
+    counter_totals[index] = 0;
+  end
+  for (int unsigned episode = 0; episode < EpisodeCount; episode++) begin
+    episodes_done[episode] = 0;
+  end
+  rready_pct = 70;
+  bready_pct = 70;
+  request_gap_pct = 15;
+  wvalid_gap_pct = 20;
+  set_memory(30);
+  set_stalls(20, 20, 20, 20, 40);
+  for (int unsigned slice = 0; slice < Slices; slice++) begin
+    mem_b_delay[slice] = 2 + $urandom_range(20);
+  end
+  stream_next = 0;
+  fresh_next = 0;
+  power_mask = 0;
+  mark_counter_base();
+endtask
+
+// Bursts of downstream AW stalls so that write-backs queue up behind them.
+task automatic start_stall_toggle(input int unsigned period);
+  stall_toggle = 1'b1;
+  stall_toggle_running = 1'b1;
+  fork
+    begin
+      while (stall_toggle) begin
+        for (int unsigned slice = 0; slice < Slices; slice++) begin
+          mem_aw_stall_pct[slice] = 95;
+        end
+        clocks(period);
+        for (int unsigned slice = 0; slice < Slices; slice++) begin
+          mem_aw_stall_pct[slice] = 20;
+        end
+        clocks(period);
+      end
+      stall_toggle_running = 1'b0;
+    end
+  join_none
+endtask
+
+task automatic stop_stall_toggle();
+  stall_toggle = 1'b0;
+  while (stall_toggle_running) begin
+    @(posedge clk);
+  end
+endtask
+
+task automatic profile_drain();
+  stop_stall_toggle();
+  rready_pct = 100;
+  bready_pct = 100;
+  wait_idle();
+endtask
+
+// REQUESTS
+task automatic profile_read(input addr_t line, input int unsigned id, input int unsigned user = 0);
+  case ($urandom_range(3))
+    0: u_master.read(id, line | addr_t'($urandom_range(63)), 0, BurstIncr, SizeBeat, user);
+    1: u_master.read(id, line | 40'h20, 1, BurstWrap, SizeBeat, user);
+    2: u_master.read(id, line | addr_t'($urandom_range(63)), 0, BurstFixed, SizeBeat, user);
+    default: u_master.read(id, line, 1, BurstIncr, SizeBeat, user);
+  endcase
+endtask
+
+task automatic profile_partial(input addr_t line, input int unsigned id,
+                              input int unsigned user = 0);
+  strb_t strb;
+  strb = random_strobes();
+  case ($urandom_range(7))
+    0: strb = '0;
+    1: strb = strb & {$urandom, $urandom};
+    default: begin
+    end
+  endcase
+  case ($urandom_range(3))
+    0: u_master.write(id, line | addr_t'($urandom_range(1) * 32), random_data(), strb, 0, BurstIncr,
+                      SizeBeat, user);
+    1: u_master.write(id, line | 40'h20, random_data(), strb, 1, BurstWrap, SizeBeat, user);
+    2: u_master.write(id, line | addr_t'($urandom_range(63)), random_data(), strb, 0, BurstFixed,
+                      SizeBeat, user);
+    default: u_master.write(id, line, random_data(), strb, 1, BurstIncr, SizeBeat, user);
+  endcase
+endtask
+
+task automatic profile_access(input addr_t line, input int unsigned id, input int unsigned read_pct,
+                             input int unsigned full_pct, input int unsigned user = 0);
+  int unsigned choice;
+  choice = $urandom_range(99);
+  if (choice < read_pct) begin
+    profile_read(line, id, user);
+  end else if (choice < read_pct + full_pct) begin
+    u_master.write(id, line, make_line($urandom_range(RawSize)), '1, 1, BurstIncr, SizeBeat,
+                   user);
+  end else begin
+    profile_partial(line, id, user);
+  end
+endtask
+
+function automatic int unsigned profile_slice();
+  return $urandom_range(Slices - 1);
+endfunction
+
+// A few sets per slice that hold three times as many super-blocks as they have super-tags.
+function automatic addr_t capacity_line(input int unsigned set_base);
+  return line_at((set_base + $urandom_range(CapacitySets - 1)) % TbSets,
+                 1 + $urandom_range(CapacityBlocks - 1), $urandom_range(SuperLines - 1),
+                 profile_slice());
+endfunction
+
+// Six hot lines per slice, and raw lines of other super-blocks that push them out.
+function automatic addr_t hot_line(input int unsigned slice);
+  int unsigned index;
+  index = $urandom_range(HotLines - 1);
+  return line_at(HotSet, 1 + index / SuperLines, index % SuperLines, slice);
+endfunction
+
+function automatic addr_t filler_line(input int unsigned slice);
+  return line_at(HotSet, 10 + $urandom_range(FillerBlocks - 1), $urandom_range(SuperLines - 1),
+                 slice);
+endfunction
+
+function automatic addr_t stream_line(input int unsigned base, input int unsigned index);
+  return (addr_t'(base) << 24) + addr_t'(index) * LineBytes;
+endfunction
+
+task automatic profile_pace();
+  if ($urandom_range(3) == 0) begin
+    clocks($urandom_range(4));
+  end
+endtask
+
+task automatic capacity_traffic(input int unsigned count, input int unsigned set_base,
+                                input bit partitions = 0);
+  for (int unsigned index = 0; index < count; index++) begin
+    profile_access(capacity_line(set_base), $urandom_range(15), 30, 45,
+                  partitions ? $urandom_range(Partitions - 1) : 0);
+    profile_pace();
+  end
+endtask
+
+task automatic hot_traffic(input int unsigned count, input bit partitions = 0);
+  for (int unsigned index = 0; index < count; index++) begin
+    int unsigned slice;
+    int unsigned user;
+    slice = profile_slice();
+    user  = partitions ? $urandom_range(Partitions - 1) : 0;
+    if ($urandom_range(99) < 20) begin
+      write_line(filler_line(slice), make_line(RawSize), $urandom_range(HotIds - 1), user);
+    end else begin
+      profile_access(hot_line(slice), $urandom_range(HotIds - 1), 40, 15, user);
+    end
+    profile_pace();
+  end
+endtask
+
+// Sequential raw writes ahead of sequential reads, so that the reads miss and evict dirty
+// lines.
+task automatic stream_traffic(input int unsigned count, input int unsigned user = 0);
+  for (int unsigned index = 0; index < count; index++) begin
+    addr_t line;
+    stream_next++;
+    if (index % 2 == 0) begin
+      line = stream_line(100, stream_next % (2 * StreamLines));
+      write_line(line, make_line(RawSize), index % 16, user);
+    end else begin
+      line = stream_line(300, stream_next % (2 * StreamLines));
+      read_line(line, index % 16);
+    end
+    if ($urandom_range(7) == 0) begin
+      clocks(1);
+    end
+  end
+endtask
+
+// EPISODES
+function automatic addr_t profile_fresh_line(input int unsigned slice);
+  fresh_next++;
+  return line_at(fresh_next % TbSets, FreshTag + fresh_next, 0, slice);
+endfunction
+
+task automatic profile_wait_power();
+  logic [31:0] status;
+  for (int unsigned slice = 0; slice < Slices; slice++) begin
+    int unsigned polls;
+    polls = 0;
+    do begin
+      reg_read(slice, RegPowerStatus, status);
+      polls++;
+    end while (status[4] !== 1'b0 && polls < 4000);
+    if (status[4] !== 1'b0) begin
+      fail($sformatf("slice %0d power sequence did not end", slice));
+    end
+  end
+endtask
+
+task automatic maintenance_episode(input maint_op_e op, input bit quiet);
+  maint_scope_e scope;
+  addr_t first;
+  addr_t last;
+  int unsigned part;
+  int unsigned slice;
+  slice = profile_slice();
+  scope = maint_scope_e'($urandom_range(3));
+  part  = $urandom_range(Partitions - 1);
+  first = capacity_line(0);
+  first[9:8] = 2'(slice);
+  last = first;
+  if (scope == ScopeRange) begin
+    if ($urandom_range(1) == 0) begin
+      last = first + addr_t'($urandom_range(64) * LineBytes);
+    end else begin
+      first = '0;
+      last  = '1;
+    end
+  end
+  if (quiet) begin
+    wait_idle();
+  end
+  maint_start(slice, op, scope, first, last, part);
+  wait_maint_done(slice);
+endtask
+
+// Invalidate discards dirty data, so the scope is cleaned first and no write runs meanwhile.
+task automatic invalidate_episode();
+  maint_scope_e scope;
+  addr_t first;
+  addr_t last;
+  int unsigned part;
+  int unsigned slice;
+  slice = profile_slice();
+  scope = maint_scope_e'($urandom_range(3));
+  part  = $urandom_range(Partitions - 1);
+  first = capacity_line(0);
+  first[9:8] = 2'(slice);
+  last = scope == ScopeRange ? first + addr_t'(256 * LineBytes) : first;
+  wait_idle();
+  maint_start(slice, MaintClean, scope, first, last, part);
+  wait_maint_done(slice);
+  maint_start(slice, MaintInvalidate, scope, first, last, part);
+  wait_maint_done(slice);
+  for (int unsigned index = 0; index < 8; index++) begin
+    profile_read(first + addr_t'(index * 1024), 1 + index);
+  end
+  wait_idle();
+endtask
+
+task automatic power_episode();
+  int unsigned mask;
+  mask = $urandom_range(7) << 1;
+  if (mask == power_mask) begin
+    mask = 0;
+  end
+  for (int unsigned slice = 0; slice < Slices; slice++) begin
+    reg_write(slice, RegPowerCtrl, 32'(mask));
+  end
+  power_mask = mask;
+endtask
+
+task automatic scrub_episode();
+  for (int unsigned slice = 0; slice < Slices; slice++) begin
+    reg_write(slice, RegScrubInterval, 32'(1 + $urandom_range(6)));
+    reg_write(slice, RegCtrl, 32'h1);
+  end
+endtask
+
+task automatic quota_episode();
+  int unsigned part;
+  part = $urandom_range(Partitions - 1);
+  for (int unsigned slice = 0; slice < Slices; slice++) begin
+    reg_write(slice, RegQuota0 + 12'(4 * part),
+              $urandom_range(1) == 0 ? 32'(8 + $urandom_range(120)) : 32'(QuotaReset));
+  end
+endtask
+
+// Fresh lines miss, so their fills meet the planted errors. The waiting reads may answer
+// SLVERR, and the merged partial writes reach memory as strobed writes.
+task automatic read_error_episode(input int unsigned count);
+  key_t keys[$];
+  for (int unsigned index = 0; index < 3; index++) begin
+    addr_t line;
+    line = profile_fresh_line(profile_slice());
+    keys.push_back(key_of(line));
+    mem_read_errors[key_of(line)] = 1;
+    set_mode(key_of(line), ModeEither);
+    read_line(line, 1 + index);
+    profile_partial(line, 4 + index);
+    profile_read(line, 7 + index);
+  end
+  hot_traffic(count);
+  wait_idle();
+  foreach (keys[index]) begin
+    mem_read_errors.delete(keys[index]);
+    set_mode(keys[index], ModeOkay);
+    read_line(address_of_key(keys[index]), 1);
+  end
+  wait_idle();
+endtask
+
+// A dirty line is cleaned out by address while its write-back is answered with an error, so
+// memory keeps its old contents and the line is gone from the cache.
+task automatic write_error_episode();
+  addr_t line;
+  line = profile_fresh_line(profile_slice());
+  wait_idle();
+  write_line(line, make_line(1), 1);
+  wait_idle();
+  mem_write_errors[key_of(line)] = 1;
+  maint_start(slice_of(line), MaintCleanInvalidate, ScopeAddress, line, line);
+  wait_maint_done(slice_of(line));
+  mem_write_errors.delete(key_of(line));
+  read_line(line, 2);
+  wait_idle();
+endtask
+
+// Picks a line whose placement the shadow and the monitor agree on, in regions that are on.
+task automatic pick_ecc_line(output bit found, output addr_t line, output int unsigned size);
+  found = 1'b0;
+  for (int unsigned attempt = 0; attempt < 200 && !found; attempt++) begin
+    int unsigned slice;
+    key_t key;
+    slice = profile_slice();
+    if (resident[slice].num() == 0) begin
+      continue;
+    end
+    void'(resident[slice].first(key));
+    repeat ($urandom_range(resident[slice].num() - 1)) begin
+      void'(resident[slice].next(key));
+    end
+    if (resident[slice][key].size != 0 && placements[slice].exists(key) &&
+        placements[slice][key].mask == resident[slice][key].mask &&
+        placements[slice][key].slots == resident[slice][key].slots &&
+        (resident[slice][key].mask & region_mask_t'(power_mask)) == '0) begin
+      found = 1'b1;
+      line = address_of_key(key);
+      size = resident[slice][key].size;
+    end
+  end
+endtask
+
+// The flipped line is read and then rewritten whole, so that no flip stays in the array.
+task automatic ecc_episode(input bit double_error);
+  bit found;
+  addr_t line;
+  int unsigned size;
+  int unsigned sub_block;
+  int unsigned first_bit;
+  wait_idle();
+  pick_ecc_line(found, line, size);
+  if (!found) begin
+    return;
+  end
+  sub_block = $urandom_range(size - 1);
+  first_bit = $urandom_range(CodeWordBits - 1);
+  flip_stored_bit(line, sub_block, first_bit);
+  if (double_error) begin
+    flip_stored_bit(line, sub_block, (first_bit + 1 + $urandom_range(CodeWordBits - 2)) %
+                    CodeWordBits, flip_actor);
+    set_mode(key_of(line), ModeEither);
+  end
+  read_line(line, 1);
+  wait_idle();
+  write_line(line, make_line(size), 2);
+  wait_idle();
+  set_mode(key_of(line), ModeOkay);
+  read_line(line, 3);
+  wait_idle();
+  episodes_done[double_error ? EpisodeEccDouble : EpisodeEccSingle]++;
+endtask
+
+task automatic reset_episode();
+  clocks($urandom_range(20, 300));
+  gather_counters(1'b0);
+  apply_reset();
+  wait_init();
+  power_mask = 0;
+  mark_counter_base();
+endtask
+
+task automatic run_episode(input episode_e episode);
+  case (episode)
+    EpisodeClean: maintenance_episode(MaintClean, 1'b0);
+    EpisodeCleanInvalidate: maintenance_episode(MaintCleanInvalidate, 1'b0);
+    EpisodeInvalidate: invalidate_episode();
+    EpisodePower: power_episode();
+    EpisodeScrub: scrub_episode();
+    EpisodeQuota: quota_episode();
+    EpisodeReadError: read_error_episode(100);
+    EpisodeWriteError: write_error_episode();
+    EpisodeEccSingle: ecc_episode(1'b0);
+    EpisodeEccDouble: ecc_episode(1'b1);
+    default: reset_episode();
+  endcase
+  if (episode != EpisodeEccSingle && episode != EpisodeEccDouble) begin
+    episodes_done[episode]++;
+  end
+endtask
+
+// ENDING
+task automatic profile_finish();
+  profile_drain();
+  flush_and_compare();
+  gather_counters(1'b1);
+  report_events();
+endtask
+
+// PROFILES
+task automatic test_rand_capacity();
+  profile_start();
+  capacity_traffic(5000, $urandom_range(TbSets - 1));
+  profile_drain();
+  expect_event(EvLineVictim, "line victim");
+  expect_event(EvBlockVictim, "super-block victim");
+  expect_event(EvResizeVictim, "size-changing write hit that took a victim");
+  expect_event(EvFullRegion, "allocation into a set with a full region");
+  expect_event(EvFullTags, "allocation into a set with every super-tag in use");
+  flush_and_compare();
+  gather_counters(1'b1);
+  report_events();
+  expect_counter(5, "eviction");
+endtask
+
+task automatic test_rand_hot_lines();
+  profile_start();
+  set_memory(60);
+  set_stalls(20, 20, 20, 20, 40);
+  start_stall_toggle(300);
+  hot_traffic(5000);
+  profile_finish();
+  expect_event(EvSameLine, "request to a line with another open");
+  expect_event(EvFetchMerge, "fill for a partial write miss");
+  expect_counter(8, "secondary-miss merge");
+  expect_counter(7, "forward from the write-back buffer");
+endtask
+
+task automatic test_rand_streaming();
+  profile_start();
+  for (int unsigned slice = 0; slice < Slices; slice++) begin
+    reg_write(slice, RegWbHigh, $urandom_range(1) == 0 ? 32'd8 : 32'd12);
+    reg_write(slice, RegWbLow, 32'd4);
+  end
+  start_stall_toggle(400);
+  stream_traffic(2 * StreamLines);
+  stream_traffic(2 * StreamLines);
+  profile_finish();
+  expect_event(EvDirtyVictim, "dirty eviction");
+  expect_event(EvWbHigh, "write-back buffer at its high watermark");
+  if (event_total(EvDownRead) < StreamLines) begin
+    fail($sformatf("only %0d downstream reads for %0d streamed reads", event_total(EvDownRead),
+                   2 * StreamLines));
+  end
+endtask
+
+// Every episode kind runs at least once, in a random order, between rounds of mixed traffic.
+task automatic test_rand_everything();
+  episode_e order[$];
+  profile_start();
+  start_stall_toggle(500);
+  for (int unsigned episode = 0; episode < EpisodeCount; episode++) begin
+    order.push_back(episode_e'(episode));
+    order.push_back(episode_e'($urandom_range(EpisodeCount - 1)));
+  end
+  order.shuffle();
+  foreach (order[index]) begin
+    case ($urandom_range(3))
+      0: capacity_traffic(150, 2, 1'b1);
+      1: hot_traffic(150, 1'b1);
+      2: stream_traffic(150, $urandom_range(Partitions - 1));
+      default: random_traffic(150, 4, 8, 1);
+    endcase
+    run_episode(order[index]);
+  end
+  capacity_traffic(200, 2, 1'b1);
+  for (int unsigned slice = 0; slice < Slices; slice++) begin
+    reg_write(slice, RegPowerCtrl, 32'h0);
+  end
+  power_mask = 0;
+  profile_drain();
+  profile_wait_power();
+  flush_and_compare();
+  gather_counters(1'b1);
+  report_events();
+  for (int unsigned episode = 0; episode < EpisodeCount; episode++) begin
+    if (episodes_done[episode] == 0) begin
+      fail($sformatf("episode %s never ran", episode_e'(episode)));
+    end
+  end
+  for (int unsigned scope = 0; scope < 4; scope++) begin
+    int unsigned total;
+    total = 0;
+    for (int unsigned slice = 0; slice < Slices; slice++) begin
+      total += maint_scopes[slice][scope];
+    end
+    if (total == 0) begin
+      fail($sformatf("no maintenance of scope %s", maint_scope_e'(scope)));
+    end
+  end
+  expect_event(EvMaint, "maintenance operation");
+  expect_event(EvPower, "region power change");
+  expect_event(EvScrub, "scrub command");
+  expect_event(EvQuota, "quota change");
+  expect_event(EvDownReadError, "downstream read error");
+  expect_event(EvDownWriteError, "downstream write error");
+  expect_event(EvResetBusy, "reset with traffic open");
+  expect_event(EvLineVictim, "line victim");
+  expect_event(EvSameLine, "request to a line with another open");
+  expect_counter(9, "corrected ECC error");
+  expect_counter(10, "uncorrectable ECC error");
+  expect_counter(8, "secondary-miss merge");
+endtask
+
 // DISPATCH
 task automatic run_random_test(input string name, output bit found);
   found = 1'b1;
   case (name)
+    "test_rand_capacity_s1", "test_rand_capacity_s2", "test_rand_capacity_s3",
+        "test_rand_capacity_s4":
+    test_rand_capacity();
+    "test_rand_hot_lines_s1", "test_rand_hot_lines_s2", "test_rand_hot_lines_s3",
+        "test_rand_hot_lines_s4":
+    test_rand_hot_lines();
+    "test_rand_streaming_s1", "test_rand_streaming_s2", "test_rand_streaming_s3",
+        "test_rand_streaming_s4":
+    test_rand_streaming();
+    "test_rand_everything_s1", "test_rand_everything_s2", "test_rand_everything_s3",
+        "test_rand_everything_s4":
+    test_rand_everything();
     default: found = 1'b0;
   endcase
 endtask
