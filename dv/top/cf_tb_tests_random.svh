@@ -192,7 +192,11 @@ task automatic stop_stall_toggle();
   end
 endtask
 
+// Requests are queued far ahead of the bus, so the stalls run until the master has sent them.
 task automatic profile_drain();
+  while (!u_master.idle()) begin
+    @(posedge clk);
+  end
   stop_stall_toggle();
   rready_pct = 100;
   bready_pct = 100;
@@ -325,10 +329,15 @@ function automatic addr_t profile_fresh_line(input int unsigned slice);
   return line_at(fresh_next % TbSets, FreshTag + fresh_next, 0, slice);
 endfunction
 
+// A GO written while a power sequence runs is lost by the current design (see
+// test_rand_everything_maint_behind_power), so the profiles start maintenance only after it.
 task automatic profile_wait_power();
   logic [31:0] status;
+  int unsigned polls;
   for (int unsigned slice = 0; slice < Slices; slice++) begin
-    int unsigned polls;
+    if (!active[slice]) begin
+      continue;
+    end
     polls = 0;
     do begin
       reg_read(slice, RegPowerStatus, status);
@@ -353,18 +362,53 @@ task automatic maintenance_episode(input maint_op_e op, input bit quiet);
   first[9:8] = 2'(slice);
   last = first;
   if (scope == ScopeRange) begin
+    // The large range stays bounded, because a range over the whole address space does not
+    // complete in the current design (test_rand_everything_range_walk).
     if ($urandom_range(1) == 0) begin
       last = first + addr_t'($urandom_range(64) * LineBytes);
     end else begin
-      first = '0;
-      last  = '1;
+      first = first & ~addr_t'(20'hF_FFFF);
+      last  = first + addr_t'(20'hF_FFFF);
     end
   end
   if (quiet) begin
     wait_idle();
   end
+  profile_wait_power();
+  $display("[%0d] slice %0d maintenance %s %s from %h to %h partition %0d", cycle, slice, op.name(),
+           scope.name(), first, last, part);
   maint_start(slice, op, scope, first, last, part);
-  wait_maint_done(slice);
+  profile_wait_maint(slice);
+endtask
+
+// A maintenance operation that does not complete is reported with the power state, because
+// an operation waits for a running power sequence.
+task automatic profile_wait_maint(input int unsigned slice);
+  logic [31:0] status;
+  logic [31:0] power;
+  logic [31:0] slice_status;
+  int unsigned polls;
+  polls = 0;
+  do begin
+    reg_read(slice, RegMaintStatus, status);
+    polls++;
+  end while (status[1] !== 1'b1 && polls < 20000 / 4);
+  if (status[1] !== 1'b1) begin
+    reg_read(slice, RegPowerStatus, power);
+    reg_read(slice, RegStatus, slice_status);
+    fail($sformatf(
+         "slice %0d maintenance did not complete: MAINT_STATUS %h STATUS %h POWER_STATUS %h, %0d reads and %0d writes open",
+         slice,
+         status,
+         slice_status,
+         power,
+         reads_open,
+         writes_open
+         ));
+    report_open();
+    summary();
+  end
+  reg_write(slice, RegMaintStatus, 32'h2);
 endtask
 
 // Invalidate discards dirty data, so the scope is cleaned first and no write runs meanwhile.
@@ -381,10 +425,11 @@ task automatic invalidate_episode();
   first[9:8] = 2'(slice);
   last = scope == ScopeRange ? first + addr_t'(256 * LineBytes) : first;
   wait_idle();
+  profile_wait_power();
   maint_start(slice, MaintClean, scope, first, last, part);
-  wait_maint_done(slice);
+  profile_wait_maint(slice);
   maint_start(slice, MaintInvalidate, scope, first, last, part);
-  wait_maint_done(slice);
+  profile_wait_maint(slice);
   for (int unsigned index = 0; index < 8; index++) begin
     profile_read(first + addr_t'(index * 1024), 1 + index);
   end
@@ -397,6 +442,7 @@ task automatic power_episode();
   if (mask == power_mask) begin
     mask = 0;
   end
+  $display("[%0d] regions %b requested off", cycle, mask);
   for (int unsigned slice = 0; slice < Slices; slice++) begin
     reg_write(slice, RegPowerCtrl, 32'(mask));
   end
@@ -412,10 +458,12 @@ endtask
 
 task automatic quota_episode();
   int unsigned part;
-  part = $urandom_range(Partitions - 1);
+  int unsigned quota;
+  part  = $urandom_range(Partitions - 1);
+  quota = $urandom_range(1) == 0 ? 8 + $urandom_range(120) : QuotaReset;
+  $display("[%0d] quota of partition %0d set to %0d", cycle, part, quota);
   for (int unsigned slice = 0; slice < Slices; slice++) begin
-    reg_write(slice, RegQuota0 + 12'(4 * part),
-              $urandom_range(1) == 0 ? 32'(8 + $urandom_range(120)) : 32'(QuotaReset));
+    reg_write(slice, RegQuota0 + 12'(4 * part), 32'(quota));
   end
 endtask
 
@@ -452,8 +500,9 @@ task automatic write_error_episode();
   write_line(line, make_line(1), 1);
   wait_idle();
   mem_write_errors[key_of(line)] = 1;
+  profile_wait_power();
   maint_start(slice_of(line), MaintCleanInvalidate, ScopeAddress, line, line);
-  wait_maint_done(slice_of(line));
+  profile_wait_maint(slice_of(line));
   mem_write_errors.delete(key_of(line));
   read_line(line, 2);
   wait_idle();
@@ -515,8 +564,9 @@ task automatic ecc_episode(input bit double_error);
 endtask
 
 task automatic reset_episode();
-  clocks($urandom_range(20, 300));
   gather_counters(1'b0);
+  hot_traffic(100, 1'b1);
+  clocks($urandom_range(20, 200));
   apply_reset();
   wait_init();
   power_mask = 0;
@@ -524,6 +574,7 @@ task automatic reset_episode();
 endtask
 
 task automatic run_episode(input episode_e episode);
+  $display("[%0d] episode %s", cycle, episode.name());
   case (episode)
     EpisodeClean: maintenance_episode(MaintClean, 1'b0);
     EpisodeCleanInvalidate: maintenance_episode(MaintCleanInvalidate, 1'b0);
@@ -655,6 +706,75 @@ task automatic test_rand_everything();
   expect_counter(8, "secondary-miss merge");
 endtask
 
+// REDUCED CASES
+// A maintenance GO written while a power sequence runs must wait for it, show BUSY at once and
+// complete afterwards. Every scope is tried, each behind its own power-down sequence.
+task automatic test_rand_everything_maint_behind_power();
+  logic [31:0] status;
+  int unsigned busy_seen;
+  int unsigned completed;
+  busy_seen = 0;
+  completed = 0;
+  for (int unsigned scope = 0; scope < 4; scope++) begin
+    addr_t first;
+    first = line_at(3, 7);
+    install_lines(3, 20 + scope * 8, 24, 3);
+    write_line(first, make_line(3));
+    wait_idle();
+    reg_write(0, RegPowerCtrl, scope % 2 == 0 ? 32'h4 : 32'h0);
+    reg_read(0, RegPowerStatus, status);
+    $display("[%0d] POWER_STATUS %h before the GO of scope %0d", cycle, status, scope);
+    if (status[4] === 1'b1) begin
+      busy_seen++;
+    end
+    maint_start(0, MaintCleanInvalidate, maint_scope_e'(scope), first, first + 40'h1000, 1);
+    reg_read(0, RegMaintStatus, status);
+    if (status[0] !== 1'b1) begin
+      fail($sformatf("maintenance of scope %0d behind a power sequence: MAINT_STATUS %h after GO",
+                     scope, status));
+    end
+    profile_wait_maint(0);
+    completed++;
+    profile_wait_power();
+  end
+  if (busy_seen == 0) begin
+    fail("no GO was written while a power sequence ran");
+  end
+  $display("%0d of 4 operations were started behind a running power sequence", busy_seen);
+  flush_and_compare();
+endtask
+
+// A range that holds more lines of the slice than a whole-slice walk has passes is walked, so
+// it takes no more passes than the walk. The first round measures a bounded range on quiet
+// slices, and the second covers the whole address space with traffic running.
+task automatic test_rand_everything_range_walk();
+  active = '1;
+  wait_init();
+  for (int unsigned slice = 0; slice < Slices; slice++) begin
+    install_lines(2, 30, 12, 2, slice);
+  end
+  for (int unsigned slice = 0; slice < Slices; slice++) begin
+    int unsigned passes;
+    passes = tagpipe_passes[slice];
+    maint_start(slice, MaintClean, ScopeRange, '0, 40'h10_0000);
+    profile_wait_maint(slice);
+    passes = tagpipe_passes[slice] - passes;
+    $display("[%0d] slice %0d range walk took %0d tagpipe passes", cycle, slice, passes);
+    if (passes > TbSets * SuperTags + 16) begin
+      fail($sformatf("slice %0d range walk took %0d passes, a whole-slice walk has %0d", slice,
+                     passes, TbSets * SuperTags));
+    end
+  end
+  for (int unsigned slice = 0; slice < Slices; slice++) begin
+    hot_traffic(100);
+    $display("[%0d] slice %0d walk of the whole address range", cycle, slice);
+    maint_start(slice, MaintClean, ScopeRange, '0, '1);
+    profile_wait_maint(slice);
+  end
+  wait_idle();
+  flush_and_compare();
+endtask
+
 // DISPATCH
 task automatic run_random_test(input string name, output bit found);
   found = 1'b1;
@@ -671,6 +791,8 @@ task automatic run_random_test(input string name, output bit found);
     "test_rand_everything_s1", "test_rand_everything_s2", "test_rand_everything_s3",
         "test_rand_everything_s4":
     test_rand_everything();
+    "test_rand_everything_maint_behind_power": test_rand_everything_maint_behind_power();
+    "test_rand_everything_range_walk": test_rand_everything_range_walk();
     default: found = 1'b0;
   endcase
 endtask
