@@ -41,6 +41,7 @@ int unsigned counter_base[Slices][EvCount];
 int unsigned stream_next;
 int unsigned fresh_next;
 int unsigned power_mask;
+int unsigned scope_next;  // maintenance scopes are taken in turn
 bit stall_toggle;
 bit stall_toggle_running;
 int unsigned episodes_done[EpisodeCount];
@@ -160,6 +161,7 @@ task automatic profile_start();
   end
   stream_next = 0;
   fresh_next = 0;
+  scope_next = $urandom_range(3);
   power_mask = 0;
   mark_counter_base();
 endtask
@@ -356,7 +358,7 @@ task automatic maintenance_episode(input maint_op_e op, input bit quiet);
   int unsigned part;
   int unsigned slice;
   slice = profile_slice();
-  scope = maint_scope_e'($urandom_range(3));
+  scope = maint_scope_e'(scope_next++ % 4);
   part  = $urandom_range(Partitions - 1);
   first = capacity_line(0);
   first[9:8] = 2'(slice);
@@ -419,7 +421,7 @@ task automatic invalidate_episode();
   int unsigned part;
   int unsigned slice;
   slice = profile_slice();
-  scope = maint_scope_e'($urandom_range(3));
+  scope = maint_scope_e'(scope_next++ % 4);
   part  = $urandom_range(Partitions - 1);
   first = capacity_line(0);
   first[9:8] = 2'(slice);
@@ -657,6 +659,8 @@ task automatic test_rand_everything();
     order.push_back(episode_e'(episode));
     order.push_back(episode_e'($urandom_range(EpisodeCount - 1)));
   end
+  order.push_back(EpisodeClean);
+  order.push_back(EpisodeCleanInvalidate);
   order.shuffle();
   foreach (order[index]) begin
     case ($urandom_range(3))
@@ -689,7 +693,9 @@ task automatic test_rand_everything();
       total += maint_scopes[slice][scope];
     end
     if (total == 0) begin
-      fail($sformatf("no maintenance of scope %s", maint_scope_e'(scope)));
+      maint_scope_e named;
+      named = maint_scope_e'(scope);
+      fail($sformatf("no maintenance of scope %s", named.name()));
     end
   end
   expect_event(EvMaint, "maintenance operation");
