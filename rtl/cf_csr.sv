@@ -103,10 +103,6 @@ module cf_csr
   logic unused_byte_offset;
   assign unused_byte_offset = ^apb_paddr_i[1:0];
 
-  function automatic logic wrote(logic [WordAddrWidth-1:0] offset);
-    return write && word == offset;
-  endfunction
-
   // CONTROL REGISTERS
   logic scrub_enable_q;
   logic [WbufMarkWidth-1:0] wbuf_high_q;
@@ -126,9 +122,8 @@ module cf_csr
   logic go_request;
 
   // A new command is ignored while one is running; operation 3 is not defined.
-  assign go_request = wrote(
-      RegMaintCmd
-  ) && apb_pwdata_i[31] && !status_i.maint_busy && !maint_go_q && apb_pwdata_i[1:0] != 2'd3;
+  assign go_request = write && word == RegMaintCmd && apb_pwdata_i[31] &&
+      !status_i.maint_busy && !maint_go_q && apb_pwdata_i[1:0] != 2'd3;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -149,32 +144,34 @@ module cf_csr
       irq_enable_q     <= '0;
     end else begin
       maint_go_q <= go_request;
-      if (wrote(RegCtrl)) scrub_enable_q <= apb_pwdata_i[0];
-      if (wrote(RegWbHigh)) wbuf_high_q <= apb_pwdata_i[WbufMarkWidth-1:0];
-      if (wrote(RegWbLow)) wbuf_low_q <= apb_pwdata_i[WbufMarkWidth-1:0];
-      if (wrote(RegWbAge)) wbuf_age_q <= apb_pwdata_i[AgeWidth-1:0];
-      if (wrote(RegScrubInterval)) scrub_interval_q <= apb_pwdata_i[ScrubIntervalWidth-1:0];
+      if (write && word == RegCtrl) scrub_enable_q <= apb_pwdata_i[0];
+      if (write && word == RegWbHigh) wbuf_high_q <= apb_pwdata_i[WbufMarkWidth-1:0];
+      if (write && word == RegWbLow) wbuf_low_q <= apb_pwdata_i[WbufMarkWidth-1:0];
+      if (write && word == RegWbAge) wbuf_age_q <= apb_pwdata_i[AgeWidth-1:0];
+      if (write && word == RegScrubInterval) begin
+        scrub_interval_q <= apb_pwdata_i[ScrubIntervalWidth-1:0];
+      end
       for (int unsigned part = 0; part < Partitions; part++) begin
-        if (wrote(RegQuota + WordAddrWidth'(part))) begin
+        if (write && word == RegQuota + WordAddrWidth'(part)) begin
           quota_q[part] <= apb_pwdata_i[QuotaWidth-1:0];
         end
       end
-      if (wrote(RegMaintCmd) && !status_i.maint_busy && !maint_go_q) begin
+      if (write && word == RegMaintCmd && !status_i.maint_busy && !maint_go_q) begin
         maint_op_q    <= maint_op_e'(apb_pwdata_i[1:0]);
         maint_scope_q <= maint_scope_e'(apb_pwdata_i[5:4]);
         maint_part_q  <= apb_pwdata_i[9:8];
       end
-      if (wrote(RegMaintStartLo)) maint_start_q[31:0] <= {apb_pwdata_i[31:6], 6'b0};
-      if (wrote(RegMaintStartHi)) maint_start_q[63:32] <= apb_pwdata_i;
-      if (wrote(RegMaintEndLo)) maint_end_q[31:0] <= {apb_pwdata_i[31:6], 6'b0};
-      if (wrote(RegMaintEndHi)) maint_end_q[63:32] <= apb_pwdata_i;
+      if (write && word == RegMaintStartLo) maint_start_q[31:0] <= {apb_pwdata_i[31:6], 6'b0};
+      if (write && word == RegMaintStartHi) maint_start_q[63:32] <= apb_pwdata_i;
+      if (write && word == RegMaintEndLo) maint_end_q[31:0] <= {apb_pwdata_i[31:6], 6'b0};
+      if (write && word == RegMaintEndHi) maint_end_q[63:32] <= apb_pwdata_i;
       if (status_i.maint_done) begin
         maint_done_q <= 1'b1;
-      end else if (wrote(RegMaintStatus) && apb_pwdata_i[1]) begin
+      end else if (write && word == RegMaintStatus && apb_pwdata_i[1]) begin
         maint_done_q <= 1'b0;
       end
-      if (wrote(RegPowerCtrl)) power_down_q <= {apb_pwdata_i[3:1], 1'b0};
-      if (wrote(RegIrqEnable)) irq_enable_q <= apb_pwdata_i[IrqBits-1:0];
+      if (write && word == RegPowerCtrl) power_down_q <= {apb_pwdata_i[3:1], 1'b0};
+      if (write && word == RegIrqEnable) irq_enable_q <= apb_pwdata_i[IrqBits-1:0];
     end
   end
 
@@ -239,7 +236,7 @@ module cf_csr
       err_valid_q <= 1'b1;
       err_kind_q  <= err_pick.kind;
       err_addr_q  <= err_addr;
-    end else if (wrote(RegErrInfo) && apb_pwdata_i[0]) begin
+    end else if (write && word == RegErrInfo && apb_pwdata_i[0]) begin
       err_valid_q <= 1'b0;
     end
   end
@@ -264,15 +261,17 @@ module cf_csr
     irq_set[IrqPower] = status_i.power_done;
   end
 
+  logic [IrqBits-1:0] irq_clear;
+
+  assign irq_clear = write && word == RegIrqStatus ? apb_pwdata_i[IrqBits-1:0] : '0;
+
   // A new event wins over a clear written in the same cycle.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       irq_status_q <= '0;
       irq_o <= 1'b0;
     end else begin
-      irq_status_q <= (irq_status_q & ~(wrote(
-          RegIrqStatus
-      ) ? apb_pwdata_i[IrqBits-1:0] : '0)) | irq_set;
+      irq_status_q <= (irq_status_q & ~irq_clear) | irq_set;
       irq_o <= |(irq_status_q & irq_enable_q);
     end
   end
@@ -284,7 +283,7 @@ module cf_csr
   logic [Counters-1:0][SourceCountWidth-1:0] pulses;
   logic counter_clear;
 
-  assign counter_clear = wrote(RegCntClear) && apb_pwdata_i[0];
+  assign counter_clear = write && word == RegCntClear && apb_pwdata_i[0];
 
   always_comb begin
     pulses = '0;
@@ -311,11 +310,14 @@ module cf_csr
   // Counter k sits at offset 0x100 + 4k in the order of the event struct,
   // whose first field is its most significant bit.
   localparam int unsigned CounterIndexWidth = index_width(Counters);
+  localparam int unsigned CounterViews = 2 ** CounterIndexWidth;
 
   logic mapped;
   logic [ApbDataWidth-1:0] read_data;
   logic [WordAddrWidth-1:0] counter_word;
-  logic [Counters-1:0][CountWidth-1:0] counter_view;
+
+  // Padded to a power of two so that every index value selects an entry
+  logic [CounterViews-1:0][CountWidth-1:0] counter_view;
 
   assign counter_word = word - RegCounter;
 
@@ -323,8 +325,12 @@ module cf_csr
   logic unused_counter_word;
   assign unused_counter_word = ^counter_word[WordAddrWidth-1:CounterIndexWidth];
 
-  for (genvar index = 0; index < Counters; index++) begin : g_counter_view
-    assign counter_view[index] = counter_q[Counters-1-index];
+  for (genvar index = 0; index < CounterViews; index++) begin : g_counter_view
+    if (index < Counters) begin : g_counter
+      assign counter_view[index] = counter_q[Counters-1-index];
+    end else begin : g_pad
+      assign counter_view[index] = '0;
+    end
   end
 
   always_comb begin
