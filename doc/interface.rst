@@ -802,6 +802,27 @@ effect. A range whose end is below its start acts on no line.
 
 On completion BUSY falls, DONE is set and ``IRQ_STATUS.MAINT_DONE`` is set.
 
+An operation is carried out in passes through the tag pipeline, by one of two
+methods:
+
+* By line. One pass per line of this slice, in address order, through the
+  ingress hold. An address operation and a range that holds at most
+  ``Sets`` x 16 lines of this slice use it.
+* By walk. One pass per super-tag, ``Sets`` x 16 passes (32,768 at full
+  size), each acting on the lines of its super-tag that are in scope.
+  Partition and whole-slice operations and every larger range use it.
+
+A range therefore never takes more than ``Sets`` x 16 passes. A range with
+exactly ``Sets`` x 16 lines of this slice goes by line, and one with a line
+more goes by walk.
+
+The completion time can be checked on an otherwise idle slice, with no request
+outstanding at the GO write, AWREADY and WREADY held high and every downstream
+B returned within 16 cycles of its last W beat. DONE is then set at most
+2 x (P + W) + 64 cycles after the access phase of the GO write, where P is the
+number of passes and W the number of lines written back. A whole-slice walk of
+a cache with no dirty line thus completes within 65,600 cycles at full size.
+
 Region power
 ~~~~~~~~~~~~
 

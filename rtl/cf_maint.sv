@@ -96,7 +96,9 @@ module cf_maint
   logic [LowWidth-1:0] last_low;
   logic [HighWidth+LowWidth:0] first_line;
   logic [HighWidth+LowWidth:0] last_line;
+  logic [HighWidth+LowWidth:0] range_span;
   logic range_empty;
+  logic range_large;
 
   if (Cfg.SliceWidth > 0) begin : g_sliced
     assign start_slice = ctrl_i.maint_start[Cfg.SliceLsb+:Cfg.SliceWidth];
@@ -138,6 +140,10 @@ module cf_maint
   assign range_empty = last_line[HighWidth+LowWidth] || first_line > last_line ||
       (ctrl_i.maint_scope == ScopeAddress && start_slice != slice_id_i);
 
+  // A range of more lines than a whole-slice walk has passes walks the sets instead.
+  assign range_span = last_line - first_line;
+  assign range_large = !range_empty && range_span > (HighWidth + LowWidth + 1)'({WalkWidth{1'b1}});
+
   // MAINTENANCE AND EVICTION WALKER
   walk_state_e walk_state_q;
   job_e job_q;
@@ -149,6 +155,7 @@ module cf_maint
   laddr_t first_q;
   laddr_t last_q;
   logic empty_q;
+  logic range_walk_q;
   logic [WalkWidth-1:0] walk_q;
   logic [Cfg.Mshrs-1:0] mshr_wait_q;
   logic [Cfg.CompEntries-1:0] comp_wait_q;
@@ -157,6 +164,7 @@ module cf_maint
   logic maint_start;
   logic evict_start;
   logic by_address;
+  logic by_line;
   logic walk_issue;
   logic walk_last;
   logic req_fire;
@@ -174,6 +182,7 @@ module cf_maint
   assign maint_start = ctrl_i.maint_go && walk_state_q == WalkIdle && init_done_i;
   assign evict_start = evict_request && walk_state_q == WalkIdle && !maint_start && init_done_i;
   assign by_address  = scope_q == ScopeAddress || scope_q == ScopeRange;
+  assign by_line     = job_q == JobMaint && by_address && !range_walk_q;
 
   always_comb begin
     case (op_q)
@@ -185,10 +194,10 @@ module cf_maint
   end
 
   assign walk_issue = walk_state_q == WalkIssue;
-  assign walk_last = by_address && job_q == JobMaint ? line_q == last_q : &walk_q;
+  assign walk_last = by_line ? line_q == last_q : &walk_q;
 
-  // by-address operations go through the ingress hold
-  assign req_valid_o = walk_issue && job_q == JobMaint && by_address;
+  // by-line operations go through the ingress hold
+  assign req_valid_o = walk_issue && by_line;
   assign req_o.op = op_q;
   assign req_o.laddr = line_q;
   assign req_fire = req_valid_o && req_ready_i;
@@ -200,16 +209,21 @@ module cf_maint
   logic lock_q;
   logic lock_inv_q;
 
-  assign walk_op_valid = walk_issue && !(job_q == JobMaint && by_address);
+  assign walk_op_valid = walk_issue && !by_line;
   assign pick_inv = lock_q ? lock_inv_q : ecc_inv_valid_i;
 
+  // A walk takes the sets in turn for each super-tag index. The pipeline holds a pass while
+  // its set is in T1, so a set-major order would need two cycles a pass.
   always_comb begin
     op_o = '0;
     op_o.kind = walk_kind;
-    op_o.set = walk_q[WalkWidth-1:WayWidth];
-    op_o.way = walk_q[WayWidth-1:0];
+    op_o.set = walk_q[SetWidth-1:0];
+    op_o.way = walk_q[WalkWidth-1:SetWidth];
     op_o.part_valid = job_q == JobMaint && scope_q == ScopePartition;
     op_o.part = part_q;
+    op_o.range_valid = job_q == JobMaint && range_walk_q;
+    op_o.range_first = first_q;
+    op_o.range_last = last_q;
     op_o.regions = evict_regions_q;
     if (pick_inv) op_o = ecc_inv_i;
   end
@@ -267,6 +281,7 @@ module cf_maint
       first_q <= '0;
       last_q <= '0;
       empty_q <= 1'b0;
+      range_walk_q <= 1'b0;
       walk_q <= '0;
       mshr_wait_q <= '0;
       comp_wait_q <= '0;
@@ -283,9 +298,11 @@ module cf_maint
             first_q <= laddr_t'(first_line);
             last_q <= laddr_t'(last_line);
             empty_q <= range_empty;
+            range_walk_q <= ctrl_i.maint_scope == ScopeRange && range_large;
             walk_q <= '0;
             mshr_wait_q <= mshr_busy_i;
-            if (ctrl_i.maint_scope == ScopeAddress || ctrl_i.maint_scope == ScopeRange) begin
+            if (ctrl_i.maint_scope == ScopeAddress ||
+                (ctrl_i.maint_scope == ScopeRange && !range_large)) begin
               walk_state_q <= range_empty ? WalkPasses : WalkIssue;
             end else begin
               walk_state_q <= WalkMshrDrain;
@@ -293,6 +310,7 @@ module cf_maint
           end else if (evict_start) begin
             job_q <= JobEvict;
             scope_q <= ScopeAll;
+            range_walk_q <= 1'b0;
             evict_regions_q <= evict_regions;
             walk_q <= '0;
             mshr_wait_q <= mshr_busy_i;
