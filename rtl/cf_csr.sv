@@ -281,6 +281,7 @@ module cf_csr
   // the number of pulses. A clear wins over a same-cycle event.
   logic [Counters-1:0][CountWidth-1:0] counter_q;
   logic [Counters-1:0][SourceCountWidth-1:0] pulses;
+  logic [Counters-1:0][SourceCountWidth-1:0] pulses_q;
   logic counter_clear;
 
   assign counter_clear = write && word == RegCntClear && apb_pwdata_i[0];
@@ -294,14 +295,19 @@ module cf_csr
     end
   end
 
+  // Pulse counts are registered before the adders, because some events are decoded from
+  // upstream inputs in the same cycle. Counts of the clearing cycle are dropped.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      pulses_q  <= '0;
       counter_q <= '0;
     end else if (counter_clear) begin
+      pulses_q  <= '0;
       counter_q <= '0;
     end else begin
+      pulses_q <= pulses;
       for (int unsigned event_bit = 0; event_bit < Counters; event_bit++) begin
-        counter_q[event_bit] <= counter_q[event_bit] + CountWidth'(pulses[event_bit]);
+        counter_q[event_bit] <= counter_q[event_bit] + CountWidth'(pulses_q[event_bit]);
       end
     end
   end

@@ -244,12 +244,17 @@ module cf_maint
     end
   end
 
-  // Passes in flight, counted from issue to their exit from T3.
+  // Passes in flight, counted from issue to their exit from T3. The exit is registered
+  // first because it is decided late in T3, and a late count only delays the completion.
+  logic tp_done_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      tp_done_q <= 1'b0;
       pending_q <= '0;
     end else begin
-      pending_q <= pending_q + PendingWidth'(req_fire || op_fire) - PendingWidth'(tp_done_i);
+      tp_done_q <= tp_done_i;
+      pending_q <= pending_q + PendingWidth'(req_fire || op_fire) - PendingWidth'(tp_done_q);
     end
   end
 
@@ -499,8 +504,7 @@ module cf_maint
   ));
 
   pending_range_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    tp_done_i |-> pending_q != '0 || req_fire || op_fire);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) tp_done_q |-> pending_q != '0);
 
   region_zero_on_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_q[0] && !off_q[0] && !pd_req_q[0]);
