@@ -6,6 +6,7 @@ module cf_ingress_queue
     parameter type tp_req_t = logic,
     parameter type comp_in_t = logic,
     parameter int unsigned Depth = 16,
+    parameter int unsigned MshrViews = Cfg.Mshrs,
     localparam int unsigned LineAddrWidth = line_addr_width(Cfg),
     localparam int unsigned RslotWidth = index_width(Cfg.ReturnSlots),
     localparam int unsigned WslotWidth = index_width(Cfg.WriteSlots),
@@ -38,10 +39,10 @@ module cf_ingress_queue
     input logic [Cfg.CompEntries-1:0]                    comp_busy_valid_i,
     input logic [Cfg.CompEntries-1:0][LineAddrWidth-1:0] comp_busy_laddr_i,
 
-    output logic [LineAddrWidth-1:0] mshr_lookup_laddr_o,
-    input  logic                     mshr_lookup_hit_i,
-    input  logic                     mshr_lookup_closing_i,
-    input  logic                     mshr_lookup_full_i,
+    input logic [MshrViews-1:0]                    mshr_valid_i,
+    input logic [MshrViews-1:0][LineAddrWidth-1:0] mshr_laddr_i,
+    input logic [MshrViews-1:0]                    mshr_closing_i,
+    input logic [MshrViews-1:0]                    mshr_full_i,
 
     output logic    tp_req_valid_o,
     input  logic    tp_req_ready_i,
@@ -99,6 +100,11 @@ module cf_ingress_queue
 
   logic [Depth-1:0] tp_busy_hit;
   logic [Depth-1:0] comp_busy_hit;
+  logic [Depth-1:0] mshr_hit;
+  logic [Depth-1:0] mshr_closing;
+  logic [Depth-1:0] mshr_full;
+  logic [Depth-1:0] mshr_hold;
+  logic [Depth-1:0] route_comp;
   logic [Depth-1:0] eligible;
   logic [Depth-1:0] grant;
   logic [Depth-1:0] remove;
@@ -113,7 +119,6 @@ module cf_ingress_queue
   logic keep_offer;
   entry_kind_e candidate_kind;
   logic candidate_full;
-  logic mshr_hold;
   logic to_comp;
   logic takes_credit;
   logic tp_fire;
@@ -154,18 +159,39 @@ module cf_ingress_queue
     end
   end
 
+  // LINE IN AN MSHR
+  // Every entry is compared with every MSHR line, so the hold is known before the choice
+  // and no line multiplexer or lookup lies between the arbiter and the pipeline.
+  always_comb begin
+    for (int unsigned entry = 0; entry < Depth; entry++) begin
+      mshr_hit[entry] = 1'b0;
+      mshr_closing[entry] = 1'b0;
+      mshr_full[entry] = 1'b0;
+      for (int unsigned line = 0; line < MshrViews; line++) begin
+        if (mshr_valid_i[line] && mshr_laddr_i[line] == laddr_q[entry]) begin
+          mshr_hit[entry] = 1'b1;
+          mshr_closing[entry] |= mshr_closing_i[line];
+          mshr_full[entry] |= mshr_full_i[line];
+        end
+      end
+    end
+  end
+
   // CANDIDATES
-  // A full write needs a credit only if its line has an MSHR, which is known after the
-  // lookup, so it competes without one and waits at the lookup if it has to.
+  // A maintenance request waits for the line's MSHR to go, and a read or write waits only
+  // while the MSHR can take no target. A full write without an MSHR goes to the compressor
+  // and needs no credit.
   always_comb begin
     for (int unsigned entry = 0; entry < Depth; entry++) begin
       logic full_write;
-      logic needs_credit;
       full_write = kind_q[entry] == EntryWrite && full_q[entry];
-      needs_credit = kind_q[entry] != EntryMaint && !full_write;
+      route_comp[entry] = full_write && !mshr_hit[entry];
+      mshr_hold[entry] = kind_q[entry] == EntryMaint ? mshr_hit[entry]
+          : mshr_closing[entry] || mshr_full[entry];
       eligible[entry] = valid_q[entry] && !sent_q[entry] && done_q[entry]
           && older_q[entry] == '0 && !tp_busy_hit[entry] && !comp_busy_hit[entry]
-          && (!needs_credit || credit_q != '0) && (!full_write || comp_stage_free);
+          && !mshr_hold[entry] && (route_comp[entry] ? comp_stage_free
+          : kind_q[entry] == EntryMaint || credit_q != '0);
     end
   end
 
@@ -206,24 +232,13 @@ module cf_ingress_queue
   assign candidate_kind = kind_q[candidate];
   assign candidate_full = candidate_kind == EntryWrite && full_q[candidate];
 
-  // MSHR HOLD AND ROUTE
-  assign mshr_lookup_laddr_o = laddr_q[candidate];
-
-  always_comb begin
-    if (candidate_kind == EntryMaint) begin
-      mshr_hold = mshr_lookup_hit_i;
-    end else begin
-      mshr_hold = mshr_lookup_closing_i || mshr_lookup_full_i;
-    end
-  end
-
-  assign to_comp = candidate_full && !mshr_lookup_hit_i;
+  // ROUTE
+  assign to_comp = route_comp[candidate];
   assign takes_credit = candidate_kind != EntryMaint;
 
   // The request is offered afresh every cycle, so a hold that starts while the pipeline
   // is not ready withdraws it.
-  assign tp_req_valid_o = candidate_valid && !to_comp && !mshr_hold
-      && (!takes_credit || credit_q != '0);
+  assign tp_req_valid_o = candidate_valid && !to_comp;
   assign tp_fire = tp_req_valid_o && tp_req_ready_i;
 
   always_comb begin
@@ -241,18 +256,27 @@ module cf_ingress_queue
     endcase
   end
 
-  assign own_read_valid_o = candidate_valid && to_comp && !mshr_hold;
+  assign own_read_valid_o = candidate_valid && to_comp;
   assign own_read_slot_o = wslot_q[candidate];
   assign comp_start = own_read_valid_o && own_read_ready_i;
 
   // CREDITS
+  // Returned credits are registered before they count, because both sources decide them
+  // late in the cycle. A credit that comes back one cycle late only delays a request.
+  logic       tp_credit_return_q;
+  logic [1:0] mshr_credit_return_q;
+
   assign credit_next = {1'b0, credit_q} - (CreditWidth + 1)'(tp_fire && takes_credit)
-      + (CreditWidth + 1)'(tp_credit_return_i) + (CreditWidth + 1)'(mshr_credit_return_i);
+      + (CreditWidth + 1)'(tp_credit_return_q) + (CreditWidth + 1)'(mshr_credit_return_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      tp_credit_return_q <= 1'b0;
+      mshr_credit_return_q <= '0;
       credit_q <= AllCredits;
     end else begin
+      tp_credit_return_q <= tp_credit_return_i;
+      mshr_credit_return_q <= mshr_credit_return_i;
       credit_q <= credit_next[CreditWidth-1:0];
     end
   end
@@ -401,12 +425,29 @@ module cf_ingress_queue
   assign dispatch = tp_fire || comp_start;
   assign dispatch_laddr = laddr_q[candidate];
 
+  logic lookup_hit;
+  logic lookup_closing;
+  logic lookup_full;
+
   always_comb begin
-    dispatch_held = mshr_lookup_closing_i;
-    if (candidate_kind == EntryMaint && mshr_lookup_hit_i) begin
+    lookup_hit = 1'b0;
+    lookup_closing = 1'b0;
+    lookup_full = 1'b0;
+    for (int unsigned line = 0; line < MshrViews; line++) begin
+      if (mshr_valid_i[line] && mshr_laddr_i[line] == dispatch_laddr) begin
+        lookup_hit = 1'b1;
+        lookup_closing |= mshr_closing_i[line];
+        lookup_full |= mshr_full_i[line];
+      end
+    end
+  end
+
+  always_comb begin
+    dispatch_held = lookup_closing;
+    if (candidate_kind == EntryMaint && lookup_hit) begin
       dispatch_held = 1'b1;
     end
-    if (candidate_kind != EntryMaint && mshr_lookup_hit_i && mshr_lookup_full_i) begin
+    if (candidate_kind != EntryMaint && lookup_hit && lookup_full) begin
       dispatch_held = 1'b1;
     end
     if (candidate_kind == EntryWrite && !done_q[candidate]) begin
@@ -432,6 +473,13 @@ module cf_ingress_queue
 
   no_dispatch_when_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni) dispatch |-> !dispatch_held);
+
+  compressor_only_without_mshr :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) comp_start |-> !lookup_hit);
+
+  credit_for_pipeline :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    tp_req_valid_o && takes_credit |-> credit_q != '0);
 
   credit_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

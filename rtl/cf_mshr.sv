@@ -19,10 +19,10 @@ module cf_mshr
     input logic clk_i,
     input logic rst_ni,
 
-    input  logic [LineAddrWidth-1:0] ing_lookup_laddr_i,
-    output logic                     ing_lookup_hit_o,
-    output logic                     ing_lookup_closing_o,
-    output logic                     ing_lookup_full_o,
+    output logic [Cfg.Mshrs-1:0]                    lines_valid_o,
+    output logic [Cfg.Mshrs-1:0][LineAddrWidth-1:0] lines_laddr_o,
+    output logic [Cfg.Mshrs-1:0]                    lines_closing_o,
+    output logic [Cfg.Mshrs-1:0]                    lines_full_o,
 
     input  logic      [LineAddrWidth-1:0] tp_lookup_laddr_i,
     output logic                          tp_lookup_hit_o,
@@ -149,23 +149,33 @@ module cf_mshr
     return busy;
   endfunction
 
+  // Every entry is compared with the pipeline, so neither the walker choice nor the fast
+  // path puts a line multiplexer in front of the compare.
+  entry_mask_t in_tagpipe;
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < Entries; entry++) begin
+      in_tagpipe[entry] = line_in_tagpipe(laddr_q[entry], tp_busy_valid_i, tp_busy_laddr_i);
+    end
+  end
+
   // LOOKUPS
-  entry_mask_t ing_match;
   entry_mask_t tp_match;
   entry_mask_t list_full;
   entry_mask_t free_mask;
 
   always_comb begin
     for (int unsigned entry = 0; entry < Entries; entry++) begin
-      ing_match[entry] = valid_q[entry] && laddr_q[entry] == ing_lookup_laddr_i;
       tp_match[entry]  = valid_q[entry] && laddr_q[entry] == tp_lookup_laddr_i;
       list_full[entry] = count_q[entry] == count_t'(Targets);
     end
   end
 
-  assign ing_lookup_hit_o = ing_match != '0;
-  assign ing_lookup_closing_o = (ing_match & closing_q) != '0;
-  assign ing_lookup_full_o = (ing_match & list_full) != '0;
+  // Ingress compares its requests with these registered lines itself.
+  assign lines_valid_o = valid_q;
+  assign lines_laddr_o = laddr_q;
+  assign lines_closing_o = closing_q;
+  assign lines_full_o = list_full;
   assign tp_lookup_hit_o = tp_match != '0;
   assign tp_lookup_idx_o = encode(tp_match);
 
@@ -353,10 +363,7 @@ module cf_mshr
   assign beat_upper = first_beat_q[beat_idx];
   assign beat_error = rd_beat_i.error || error_q[beat_idx];
   assign fast_ok = beat_upper && src_q[beat_idx] == SrcMemory && write_end_q[beat_idx] == '0 &&
-      !beat_error && low_valid_q && low_idx_q == beat_idx &&
-      !line_in_tagpipe(
-      laddr_q[beat_idx], tp_busy_valid_i, tp_busy_laddr_i
-  );
+      !beat_error && low_valid_q && low_idx_q == beat_idx && !in_tagpipe[beat_idx];
   assign beat_fast = fast_ok;
   assign rd_beat_ready_o = fast_ok ? walker_free && !normal_start : !hold_valid_q && !fwd_valid_i;
   assign beat_take = rd_beat_valid_i && rd_beat_ready_o;
@@ -466,23 +473,19 @@ module cf_mshr
   entry_mask_t walk_grant;
   idx_t        walk_candidate;
   logic        candidate_ready;
-  logic        candidate_blocked;
 
   cf_rr_arbiter #(
       .N(Entries)
   ) u_walk_arbiter (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
-      .req_i   (complete_q),
+      .req_i   (complete_q & ~in_tagpipe),
       .gnt_o   (walk_grant),
-      .accept_i(!run && walk_grant != '0 && (normal_start || candidate_blocked))
+      .accept_i(normal_start)
   );
 
   assign walk_candidate = encode(walk_grant);
-  assign candidate_blocked = line_in_tagpipe(
-      laddr_q[walk_candidate], tp_busy_valid_i, tp_busy_laddr_i
-  );
-  assign candidate_ready = walk_grant != '0 && !candidate_blocked;
+  assign candidate_ready = walk_grant != '0;
   assign normal_start = !run && candidate_ready &&
       (prefer_normal_q || !(rd_beat_valid_i && fast_ok));
 

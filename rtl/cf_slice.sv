@@ -152,10 +152,10 @@ module cf_slice
   logic [TpStages-1:0][LineAddrWidth-1:0] tp_busy_laddr;
   logic [Cfg.CompEntries-1:0] comp_busy_valid;
   logic [Cfg.CompEntries-1:0][LineAddrWidth-1:0] comp_busy_laddr;
-  laddr_t ing_mshr_laddr;
-  logic ing_mshr_hit;
-  logic ing_mshr_closing;
-  logic ing_mshr_full;
+  logic [Cfg.Mshrs-1:0] mshr_lines_valid;
+  laddr_t [Cfg.Mshrs-1:0] mshr_lines_laddr;
+  logic [Cfg.Mshrs-1:0] mshr_lines_closing;
+  logic [Cfg.Mshrs-1:0] mshr_lines_full;
 
   // write acknowledge and credits
   logic wr_ack_valid;
@@ -348,10 +348,10 @@ module cf_slice
       .tp_busy_laddr_i      (tp_busy_laddr),
       .comp_busy_valid_i    (comp_busy_valid),
       .comp_busy_laddr_i    (comp_busy_laddr),
-      .mshr_lookup_laddr_o  (ing_mshr_laddr),
-      .mshr_lookup_hit_i    (ing_mshr_hit),
-      .mshr_lookup_closing_i(ing_mshr_closing),
-      .mshr_lookup_full_i   (ing_mshr_full),
+      .mshr_valid_i         (mshr_lines_valid),
+      .mshr_laddr_i         (mshr_lines_laddr),
+      .mshr_closing_i       (mshr_lines_closing),
+      .mshr_full_i          (mshr_lines_full),
       .comp_valid_o         (ing_comp_valid),
       .comp_ready_i         (ing_comp_ready),
       .comp_o               (ing_comp),
@@ -551,10 +551,10 @@ module cf_slice
   ) u_mshr (
       .clk_i                (clk_i),
       .rst_ni               (rst_n),
-      .ing_lookup_laddr_i   (ing_mshr_laddr),
-      .ing_lookup_hit_o     (ing_mshr_hit),
-      .ing_lookup_closing_o (ing_mshr_closing),
-      .ing_lookup_full_o    (ing_mshr_full),
+      .lines_valid_o        (mshr_lines_valid),
+      .lines_laddr_o        (mshr_lines_laddr),
+      .lines_closing_o      (mshr_lines_closing),
+      .lines_full_o         (mshr_lines_full),
       .tp_lookup_laddr_i    (tp_mshr_laddr),
       .tp_lookup_hit_o      (tp_mshr_hit),
       .tp_lookup_idx_o      (tp_mshr_idx),

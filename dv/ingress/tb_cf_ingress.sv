@@ -262,10 +262,11 @@ module tb_cf_ingress;
   logic [TpStages-1:0][LineAddrWidth-1:0] tp_busy_laddr;
   logic [CompEntries-1:0] comp_busy_valid;
   logic [CompEntries-1:0][LineAddrWidth-1:0] comp_busy_laddr;
-  laddr_t lookup_laddr;
-  logic lookup_hit;
-  logic lookup_closing;
-  logic lookup_full;
+  localparam int unsigned LookupLines = VisMshrs + ForeignMshrs;
+  logic [LookupLines-1:0] lookup_valid;
+  logic [LookupLines-1:0][LineAddrWidth-1:0] lookup_laddr;
+  logic [LookupLines-1:0] lookup_closing;
+  logic [LookupLines-1:0] lookup_full;
   logic comp_valid;
   logic comp_ready;
   comp_in_t comp_data;
@@ -297,7 +298,8 @@ module tb_cf_ingress;
       .maint_req_t(maint_req_t),
       .ret_t      (ret_t),
       .fill_ret_t (fill_ret_t),
-      .wdata_t    (wdata_t)
+      .wdata_t    (wdata_t),
+      .MshrViews  (LookupLines)
   ) u_ingress (
       .clk_i                (clk),
       .rst_ni               (rst_n),
@@ -342,10 +344,10 @@ module tb_cf_ingress;
       .tp_busy_laddr_i      (tp_busy_laddr),
       .comp_busy_valid_i    (comp_busy_valid),
       .comp_busy_laddr_i    (comp_busy_laddr),
-      .mshr_lookup_laddr_o  (lookup_laddr),
-      .mshr_lookup_hit_i    (lookup_hit),
-      .mshr_lookup_closing_i(lookup_closing),
-      .mshr_lookup_full_i   (lookup_full),
+      .mshr_valid_i         (lookup_valid),
+      .mshr_laddr_i         (lookup_laddr),
+      .mshr_closing_i       (lookup_closing),
+      .mshr_full_i          (lookup_full),
       .comp_valid_o         (comp_valid),
       .comp_ready_i         (comp_ready),
       .comp_o               (comp_data),
@@ -383,23 +385,19 @@ module tb_cf_ingress;
   logic [ForeignMshrs-1:0] fvis_full;
   laddr_t fvis_laddr[ForeignMshrs];
 
+  // The unit compares its requests with every line of the table.
   always_comb begin
-    lookup_hit = 1'b0;
-    lookup_closing = 1'b0;
-    lookup_full = 1'b0;
     for (int i = 0; i < VisMshrs; i++) begin
-      if (vis_valid[i] && vis_laddr[i] == lookup_laddr) begin
-        lookup_hit = 1'b1;
-        lookup_closing = lookup_closing | vis_closing[i];
-        lookup_full = lookup_full | vis_full[i];
-      end
+      lookup_valid[i] = vis_valid[i];
+      lookup_laddr[i] = vis_laddr[i];
+      lookup_closing[i] = vis_closing[i];
+      lookup_full[i] = vis_full[i];
     end
     for (int i = 0; i < ForeignMshrs; i++) begin
-      if (fvis_valid[i] && fvis_laddr[i] == lookup_laddr) begin
-        lookup_hit = 1'b1;
-        lookup_closing = lookup_closing | fvis_closing[i];
-        lookup_full = lookup_full | fvis_full[i];
-      end
+      lookup_valid[VisMshrs+i] = fvis_valid[i];
+      lookup_laddr[VisMshrs+i] = fvis_laddr[i];
+      lookup_closing[VisMshrs+i] = fvis_closing[i];
+      lookup_full[VisMshrs+i] = fvis_full[i];
     end
   end
 
