@@ -253,98 +253,47 @@ module cf_mshr
     end
   end
 
-  // LINE BUFFER
-  // Two half-line RAMs, so each fill beat is written on its own without a byte mask.
-  logic       hold_valid_q;  // old line from the cache, written one cycle late
-  mshr_data_t hold_q;
-  logic       fwd_take;
-  logic       beat_take;
-  logic       beat_upper;
-  logic       beat_fast;
-  logic       lower_we;
-  logic       upper_we;
-  idx_t       buffer_waddr;
-  beat_t      lower_wdata;
-  beat_t      upper_wdata;
-  logic       buffer_re;
-  idx_t       buffer_raddr;
-  beat_t      lower_rdata;
-  beat_t      upper_rdata;
+  // LINE BUFFERS
+  logic  hold_valid;  // old line from the cache, written one cycle late
+  idx_t  hold_idx;
+  logic  hold_error;
+  logic  fwd_take;
+  logic  beat_take;
+  logic  beat_upper;
+  logic  beat_fast;
+  logic  buffer_re;
+  idx_t  buffer_raddr;
+  line_t buffer_line;
 
-  always_comb begin
-    lower_we = 1'b0;
-    upper_we = 1'b0;
-    buffer_waddr = rd_beat_i.mshr;
-    lower_wdata = rd_beat_i.data;
-    upper_wdata = rd_beat_i.data;
-    if (hold_valid_q) begin
-      lower_we = 1'b1;
-      upper_we = 1'b1;
-      buffer_waddr = hold_q.mshr;
-      lower_wdata = hold_q.line[0+:BeatBits];
-      upper_wdata = hold_q.line[BeatBits+:BeatBits];
-    end else if (fwd_take) begin
-      lower_we = 1'b1;
-      upper_we = 1'b1;
-      buffer_waddr = fwd_i.mshr;
-      lower_wdata = fwd_i.line[0+:BeatBits];
-      upper_wdata = fwd_i.line[BeatBits+:BeatBits];
-    end else if (beat_take && !beat_fast) begin
-      lower_we = !beat_upper;
-      upper_we = beat_upper;
-    end
-  end
-
-  cf_ram_1r1w #(
-      .Depth(Entries),
-      .Width(BeatBits)
-  ) u_lower (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .re_i   (buffer_re),
-      .raddr_i(buffer_raddr),
-      .rdata_o(lower_rdata),
-      .we_i   (lower_we),
-      .waddr_i(buffer_waddr),
-      .wdata_i(lower_wdata)
+  cf_mshr_lines #(
+      .Entries    (Entries),
+      .mshr_data_t(mshr_data_t)
+  ) u_lines (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .cache_valid_i(cache_valid_i),
+      .cache_i      (cache_i),
+      .hold_valid_o (hold_valid),
+      .hold_idx_o   (hold_idx),
+      .hold_error_o (hold_error),
+      .fwd_valid_i  (fwd_valid_i),
+      .fwd_ready_o  (fwd_ready_o),
+      .fwd_i        (fwd_i),
+      .beat_write_i (beat_take && !beat_fast),
+      .beat_upper_i (beat_upper),
+      .beat_idx_i   (rd_beat_i.mshr),
+      .beat_data_i  (rd_beat_i.data),
+      .read_i       (buffer_re),
+      .read_idx_i   (buffer_raddr),
+      .read_line_o  (buffer_line)
   );
 
-  cf_ram_1r1w #(
-      .Depth(Entries),
-      .Width(BeatBits)
-  ) u_upper (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .re_i   (buffer_re),
-      .raddr_i(buffer_raddr),
-      .rdata_o(upper_rdata),
-      .we_i   (upper_we),
-      .waddr_i(buffer_waddr),
-      .wdata_i(upper_wdata)
-  );
-
-  // CACHE AND FORWARDED DATA
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      hold_valid_q <= 1'b0;
-    end else begin
-      hold_valid_q <= cache_valid_i;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (cache_valid_i) begin
-      hold_q <= cache_i;
-    end
-  end
-
-  assign fwd_ready_o = !hold_valid_q;
   assign fwd_take = fwd_valid_i && fwd_ready_o;
 
   // A clean line whose old copy is bad is fetched again from memory.
   logic hold_refetch;
 
-  assign hold_refetch = hold_valid_q && hold_q.error && !dirty_q[hold_q.mshr];
+  assign hold_refetch = hold_valid && hold_error && !dirty_q[hold_idx];
 
   // FILL BEATS
   // The fast path judges the tagpipe a cycle or more after the first beat, once the closing
@@ -365,7 +314,7 @@ module cf_mshr
   assign fast_ok = beat_upper && src_q[beat_idx] == SrcMemory && write_end_q[beat_idx] == '0 &&
       !beat_error && low_valid_q && low_idx_q == beat_idx && !in_tagpipe[beat_idx];
   assign beat_fast = fast_ok;
-  assign rd_beat_ready_o = fast_ok ? walker_free && !normal_start : !hold_valid_q && !fwd_valid_i;
+  assign rd_beat_ready_o = fast_ok ? walker_free && !normal_start : !hold_valid && !fwd_valid_i;
   assign beat_take = rd_beat_valid_i && rd_beat_ready_o;
   assign fast_load = beat_take && fast_ok;
 
@@ -568,7 +517,7 @@ module cf_mshr
       line_q <= {rd_beat_i.data, low_q};
       strb_q <= '0;
     end else if (walk_first_q) begin
-      line_q <= {upper_rdata, lower_rdata};
+      line_q <= buffer_line;
       strb_q <= '0;
     end else if (pending_q) begin
       line_q <= merged_line;
@@ -659,15 +608,15 @@ module cf_mshr
           end
 
           // cache
-          if (hold_valid_q && hold_q.mshr == idx_t'(entry)) begin
+          if (hold_valid && hold_idx == idx_t'(entry)) begin
             if (hold_refetch) begin
               src_q[entry]       <= SrcMemory;
               need_read_q[entry] <= 1'b1;
             end else begin
               complete_q[entry] <= 1'b1;
               closing_q[entry]  <= 1'b1;
-              error_q[entry]    <= hold_q.error;
-              poison_q[entry]   <= hold_q.error;
+              error_q[entry]    <= hold_error;
+              poison_q[entry]   <= hold_error;
             end
           end
 
