@@ -39,6 +39,7 @@ module cf_maint
     input  logic [Cfg.WbufEntries-1:0][LineAddrWidth-1:0] wbuf_busy_laddr_i,
     input  logic [Cfg.WbufEntries-1:0][    PartWidth-1:0] wbuf_busy_part_i,
     output logic                                          wbuf_drain_o,
+    input  logic                                          data_idle_i,
 
     output region_mask_t region_alloc_o,
     output region_mask_t region_off_o,
@@ -73,6 +74,7 @@ module cf_maint
   typedef enum logic [2:0] {
     PowerIdle,
     PowerEvict,    // eviction walk under way
+    PowerSettle,   // data commands queued before the walk ended execute
     PowerRequest,  // switch off requested
     PowerWake      // switch on requested
   } power_state_e;
@@ -424,6 +426,11 @@ module cf_maint
         end
         PowerEvict: begin
           if (walk_done && job_q == JobEvict) begin
+            power_state_q <= PowerSettle;
+          end
+        end
+        PowerSettle: begin
+          if (data_idle_i) begin
             pd_req_q <= pd_req_q | down_q;
             power_state_q <= PowerRequest;
           end

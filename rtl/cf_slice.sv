@@ -747,6 +747,7 @@ module cf_slice
       .wbuf_busy_laddr_i(wbuf_busy_laddr),
       .wbuf_busy_part_i (wbuf_busy_part),
       .wbuf_drain_o     (wbuf_drain),
+      .data_idle_i      (1'b1),
       .region_alloc_o   (region_alloc),
       .region_off_o     (region_off),
       .pd_req_o         (pd_req_o),
