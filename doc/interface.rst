@@ -798,7 +798,12 @@ running, the operation starts after it ends and BUSY is already 1 meanwhile.
 Addresses are system byte addresses. Bits [5:0] are ignored, and bits at or
 above ``AddrWidth`` are stored but ignored. Lines of a range that belong to
 other slices are skipped, and an address of another slice completes with no
-effect. A range whose end is below its start acts on no line.
+effect. A line is in the range when its line address lies between those of the
+start and end addresses, whatever bits [5:0] hold. A range whose end is below
+its start acts on no line, and so does a range that holds no line of this
+slice (for example the last super-block of the address space asked of slice 0,
+or 0x000 to 0x0FF asked of slice 7 at full size). Such a range completes like
+any other operation and is never carried out as a walk.
 
 On completion BUSY falls, DONE is set and ``IRQ_STATUS.MAINT_DONE`` is set.
 
