@@ -7,7 +7,7 @@ localparam int unsigned PartPollLimit = 20000;
 localparam int unsigned CapacityTags = 24;  // super-blocks per set in the footprint
 localparam int unsigned CapacityRounds = 4;
 localparam logic [11:0] RegOccupancy0 = 12'h030;
-localparam logic [31:0] IrqMaintDone = 32'h8;
+localparam logic [31:0] MaintDoneIrqBit = 32'h8;
 localparam logic [63:0] LargestRangeEnd = 64'hFFFF_FFFF_FFFF_FFC0;
 
 // The completion bound of a range walk, taken as one walk pass every RangePassCycles cycles over
@@ -63,7 +63,7 @@ endtask
 // case as closely as the APB allows.
 task automatic maint_setup(input int unsigned slice, input logic [63:0] first,
                            input logic [63:0] last);
-  reg_write(slice, RegIrqStatus, IrqMaintDone);
+  reg_write(slice, RegIrqStatus, MaintDoneIrqBit);
   reg_write(slice, RegMaintStartLo, first[31:0]);
   reg_write(slice, RegMaintStartHi, first[63:32]);
   reg_write(slice, RegMaintEndLo, last[31:0]);
@@ -123,7 +123,7 @@ task automatic maint_go_wait(input int unsigned slice, input maint_op_e op,
     fail($sformatf("slice %0d DONE without IRQ_STATUS.MAINT_DONE", slice));
   end
   reg_write(slice, RegMaintStatus, 32'h2);
-  reg_write(slice, RegIrqStatus, IrqMaintDone);
+  reg_write(slice, RegIrqStatus, MaintDoneIrqBit);
 endtask
 
 // Clean-and-invalidate of every active slice, so that the next case starts empty.
@@ -745,7 +745,7 @@ task automatic test_maint_status_irq();
   end
   kept = line_at(3, 9);
   wait_idle();
-  reg_write(0, RegIrqEnable, IrqMaintDone);
+  reg_write(0, RegIrqEnable, MaintDoneIrqBit);
   if (irq[0] !== 1'b0) begin
     fail("irq_o high before any event");
   end
@@ -801,7 +801,7 @@ task automatic test_maint_status_irq();
     end
   end
 
-  reg_write(0, RegIrqStatus, IrqMaintDone);
+  reg_write(0, RegIrqStatus, MaintDoneIrqBit);
   clocks(2);
   if (irq[0] !== 1'b0) begin
     fail("irq_o still high after MAINT_DONE was cleared");
@@ -822,7 +822,7 @@ task automatic test_maint_status_irq();
     fail($sformatf("IRQ_STATUS %h and irq_o %b with the enable clear", value, irq[0]));
   end
   wait_maint_done(0);
-  reg_write(0, RegIrqStatus, IrqMaintDone);
+  reg_write(0, RegIrqStatus, MaintDoneIrqBit);
   flush_and_compare();
 endtask
 
