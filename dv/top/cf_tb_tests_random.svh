@@ -568,7 +568,8 @@ endtask
 task automatic reset_episode();
   gather_counters(1'b0);
   hot_traffic(100, 1'b1);
-  clocks($urandom_range(20, 200));
+  // The hundred requests take longer than this to issue, so the reset always meets open traffic.
+  clocks($urandom_range(2, 20));
   apply_reset();
   wait_init();
   power_mask = 0;
