@@ -10,6 +10,12 @@ faults they could show with a failing case (DR1 to DR12). The second review
 (SR1 to SR5) was done the same way, by reading only, and nothing was run. Every
 finding below held for the plan, and the fix is part of the architecture note.
 
+A third review (TR1 to TR9) covered the change of the tag pipeline's flow
+control, the data command queue, the registered write-back buffer lookup and
+range maintenance by set walk, before their RTL was written. It was done the
+same way, by one reviewer who got only the requirements and the changed plan,
+and nothing was run.
+
 Every test named below is a directed top-level test of ``dv/tests/tests.list`` and passes
 in the simulator under ``make test``. Verilator does not run the top-level testbench yet (see
 the known issues in the README). Checks marked "not run" have not been done.
@@ -162,3 +168,90 @@ the known issues in the README). Checks marked "not run" have not been done.
        wrappers.
      - recovery and removal timing of the internal reset (not run),
        test_sr5_power_ack_sync
+   * - TR1
+     - Installs A and B of set S are granted two cycles apart with a pass of
+       another set between them. A writes S at T3 while B's array read has
+       already been sampled, and only the pass in T2 is forwarded, so B
+       reaches T2 with the rows from before A and a slot gets two owners.
+     - high
+     - T3's rows go to a write register that drives the array write ports in
+       the next cycle, and every pass of the set that has sampled its read
+       (T2, holding entries, T1) takes its rows from that register.
+     - test_stall_same_set_after_stall, test_dr10_same_set_back_to_back,
+       test_rand_capacity_s1 to s4 (ownership checker)
+   * - TR2
+     - An install's write command waits in the full command queue, but its
+       compressor entry is freed when T3 pushes it. The next hand-off reuses
+       the entry and ``cf_data`` writes another line into the install's slots.
+     - high
+     - A command that reads a compressor entry frees it, and sends
+       ``install_done``, only when ``cf_data`` takes it from the queue head.
+     - test_stall_data_queue_full, test_stall_victim_reads
+   * - TR3
+     - With the registered lookup a pass with k write-backs holds T3 for
+       k + 1 cycles. A stream whose every evicted super-block holds one dirty
+       line falls to 0.40 lines per cycle, and the plan's rule "used while T3
+       still presents the same address" allowed no pipelining at all.
+     - medium
+     - The answer is used in the cycle after the lookup by the pass that made
+       it, and the next address is presented while the current entry is
+       allocated. The dirty-stream rate is stated. The target is measured on
+       clean streaming misses.
+     - test_dr11_streaming_miss_utilization (clean stream). The dirty stream
+       rate is not measured.
+   * - TR4
+     - An entry's AWVALID is up but not yet accepted when a new write-back of
+       the same line overwrites it. The W beats then carry the old line and
+       the newer data is lost at the B.
+     - medium
+     - An entry counts as issued from the cycle its AWVALID or first WVALID
+       is raised, and its data is frozen from then.
+     - test_stall_writeback_refused, test_dr4_evict_rewrite_evict
+   * - TR5
+     - A read of L waits in the holding queue behind a T3 stall while L's
+       MSHR closes. The closing and fast-path rules named only T0 to T3, so
+       the MSHR hands off and the read later hits data older than an
+       acknowledged write.
+     - medium
+     - The holding queue is part of every busy list (ingress hold, MSHR
+       closing, fast path), and the old five-cycle bound on closing is gone.
+     - test_stall_writeback_refused (same-line passes behind the stall),
+       test_rand_hot_lines_s1 to s4
+   * - TR6
+     - A read of a clean line in region 3 waits in the command queue when the
+       power-down walk evicts the line. No write-back is made, so
+       ``pd_req_o`` rises at once and the queued read reads an unpowered
+       region.
+     - high
+     - Power-down also waits until ``cf_data`` has executed every command
+       queued before the walk's last pass left T3.
+     - test_power_down_under_traffic (no region enable between request and
+       power-up, from the RAM probes)
+   * - TR7
+     - Slice 0 is asked to invalidate the last super-block of the address
+       space, which holds none of its lines. The first line address wraps to
+       0, the range looks larger than the slice, and the walk drops every
+       line of slice 0.
+     - medium
+     - First and last line addresses carry a carry and a borrow bit, a range
+       with no line of this slice is empty before the method is chosen, and
+       the line rule is stated once.
+     - test_maint_range_clean, test_maint_range_invalidate,
+       test_maint_range_clean_invalidate (address of another slice, empty
+       range). The wrap at the top of the address space has no directed test.
+   * - TR8
+     - An install waits in T2 behind a stall while a quota is lowered. Three
+       rules in the plan gave different placements for it.
+     - low
+     - One rule: a pass uses the quota and occupancy of its last cycle in T2.
+     - test_part_quota_lowered (checked after a settling time, not to the
+       cycle)
+   * - TR9
+     - Forwarding and the interlock driven from T3's combinational outcome,
+       and the command queue bypass in front of the data macros, bring back
+       long paths to macro pins.
+     - low
+     - Forwarding and the interlock use the registered write and a set
+       compare registered at T2 entry. The region macros' pins are driven
+       from registers only.
+     - make synth (see the README for its worst slack)
