@@ -345,7 +345,8 @@ endfunction
 // Runs one range case on slice 0 under traffic. Lines are given as set, tag, line and slice.
 task automatic range_case(input string what, input maint_op_e op, input maint_scope_e scope,
                           input logic [63:0] first, input logic [63:0] last,
-                          input int unsigned traffic_tag, input int unsigned lines[$]);
+                          input int unsigned traffic_tag, input int unsigned lines[$],
+                          input bit no_line = 1'b0);
   // clean lines first, then dirty ones with GO right after their B
   for (int unsigned dirty = 0; dirty < 2; dirty++) begin
     for (int unsigned index = 0; index < lines.size() / 4; index++) begin
@@ -374,8 +375,8 @@ task automatic range_case(input string what, input maint_op_e op, input maint_sc
     maint_go_wait(0, op, scope, first, last);
   join
   wait_idle();
-  check_maint_outcome(what, op, scope == ScopeAddress ? slice_of(addr_t'(first)
-                      ) != 0 : first > last);
+  check_maint_outcome(what, op, no_line || (scope == ScopeAddress ? slice_of(addr_t'(first)
+                      ) != 0 : first > last));
   empty_slices();
 endtask
 
@@ -486,6 +487,14 @@ task automatic test_maint_range(input maint_op_e op);
   lines = {7, base, 1, 1, 7, base, 1, 0};
   range_case("address of another slice", op, ScopeAddress, 64'(line_at(7, base, 1, 1)), '0, outside,
              lines);
+
+  // the last super-block of the address space, which belongs to the last slice
+  base = 550;
+  outside = base;
+  lines = {13, base, 0, 0, 13, base, 1, 0, 14, base, 3, 0};
+  range_case("range above every line of this slice", op, ScopeRange,
+             (64'(1) << TbAddrWidth) - 64'h100, (64'(1) << TbAddrWidth) - 64'h1, outside, lines,
+             1'b1);
 
   // exactly sets x 16 lines of this slice, and one more
   base = 600;
