@@ -238,7 +238,7 @@ the known issues in the README). Checks marked "not run" have not been done.
        the line rule is stated once.
      - test_maint_range_clean, test_maint_range_invalidate,
        test_maint_range_clean_invalidate (address of another slice, empty
-       range). The wrap at the top of the address space has no directed test.
+       range, and a range in the last super-block of the address space)
    * - TR8
      - An install waits in T2 behind a stall while a quota is lowered. Three
        rules in the plan gave different placements for it.
