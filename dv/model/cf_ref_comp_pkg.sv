@@ -85,6 +85,7 @@ package cf_ref_comp_pkg;
 
   // ENCODER
   function automatic ref_enc_t cf_ref_encode(line_t line);
+    /* verilator no_inline_task */
     ref_enc_t result;
     ref_codes_t codes;
     ref_payloads_t payloads;
@@ -154,6 +155,7 @@ package cf_ref_comp_pkg;
 
   // DECODER
   function automatic ref_dec_t cf_ref_decode(line_t stored, size_t size);
+    /* verilator no_inline_task */
     ref_dec_t result;
     line_t present;
     logic [CodeBits-1:0] code;

@@ -172,6 +172,7 @@ package cf_tb_pkg;
 
   // Words built to land in a size class: small sign-extended bytes, zeros and literals.
   function automatic line_t pattern_line(int unsigned kind, longint unsigned seed);
+    /* verilator no_inline_task */
     line_t line;
     line = '0;
     for (int unsigned word = 0; word < LineWords; word++) begin

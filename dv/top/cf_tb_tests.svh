@@ -1185,6 +1185,37 @@ task automatic test_registers();
 endtask
 
 // DISPATCH
+// Every test runs in a process of its own. Verilator inlines every task into the process
+// that calls it, and one process holding all the tests became a single C++ function that
+// took the compiler many minutes.
+event test_start;
+int unsigned tests_claimed;  // processes that run the selected test
+int unsigned groups_waiting;  // group dispatch processes
+int unsigned groups_declined;
+
+`define CF_TB_TEST(NAME, CALL) \
+  initial begin \
+    @(test_start); \
+    if (test_name == NAME) begin \
+      tests_claimed++; \
+      CALL; \
+      finish_test(); \
+    end \
+  end
+
+`define CF_TB_GROUP(DISPATCH) \
+  initial begin \
+    bit found; \
+    groups_waiting++; \
+    @(test_start); \
+    DISPATCH(test_name, found); \
+    if (found) begin \
+      finish_test(); \
+    end else begin \
+      groups_declined++; \
+    end \
+  end
+
 initial begin
   rst_n  = 1'b0;
   active = 4'b0001;
@@ -1200,62 +1231,64 @@ initial begin
   begin
     active = '1;
   end
-  case (test_name)
-    "test_registers": test_registers();
-    "test_read_hit_raw": test_read_hit(RawSize, RawLatencyTarget);
-    "test_read_hit_zero": test_read_hit(0, RawLatencyTarget);
-    "test_read_hit_compressed": test_read_hit(2, CompressedLatencyTarget);
-    "test_read_miss_fill": test_read_miss_fill();
-    "test_full_write_hit": test_full_write(1);
-    "test_full_write_miss": test_full_write(0);
-    "test_partial_write_hit": test_partial_write(1);
-    "test_partial_write_miss": test_partial_write(0);
-    "test_secondary_miss_merge": test_secondary_miss_merge();
-    "test_read_queued_writeback": test_read_queued_writeback();
-    "test_size_grow": test_size_change(1, 3);
-    "test_size_shrink": test_size_change(RawSize, 1);
-    "test_size_change_partial": test_size_change_partial();
-    "test_grow_one_to_four_full_set": test_grow_one_to_four_full_set();
-    "test_victims_at_high_watermark": test_victims_at_high_watermark();
-    "test_ecc_single_compressed": test_ecc_single_compressed();
-    "test_ecc_double_slverr": test_ecc_double_slverr();
-    "test_fill_error_merged_writes": test_fill_error_merged_writes();
-    "test_flush_under_traffic": test_flush_under_traffic();
-    "test_clean_by_address_under_traffic": test_clean_by_address_under_traffic();
-    "test_illegal_requests": test_illegal_requests();
-    "test_dr1_partial_hit_then_read": test_dr1_partial_hit_then_read();
-    "test_dr2_read_before_fill_close": test_dr2_read_before_fill_close();
-    "test_dr3_partial_miss_queued_writeback": test_dr3_partial_miss_queued_writeback();
-    "test_dr4_evict_rewrite_evict": test_dr4_evict_rewrite_evict();
-    "test_dr5_aw_ar_same_cycle_late_w": test_dr5_aw_ar_same_cycle_late_w();
-    "test_dr5_credits_exhausted_random": test_dr5_credits_exhausted_random();
-    "test_dr6_fill_error_partial_entry": test_dr6_fill_error_partial_entry();
-    "test_dr7_clean_after_partial_miss": test_dr7_clean_after_partial_miss();
-    "test_dr7_flush_under_writes": test_dr7_flush_under_writes();
-    "test_dr8_scrub_vs_same_size_write": test_dr8_scrub_vs_same_size_write();
-    "test_dr8_ecc_invalidate_vs_write": test_dr8_ecc_invalidate_vs_write();
-    "test_dr9_idle_hit_latency": test_dr9_idle_hit_latency();
-    "test_dr10_same_set_back_to_back": test_dr10_same_set_back_to_back();
-    "test_dr11_streaming_miss_utilization": test_dr11_streaming_miss_utilization();
-    "test_dr12_line_read_utilization": test_dr12_line_read_utilization();
-    "test_sr1_fast_path_vs_late_write": test_sr1_fast_path_vs_late_write();
-    "test_sr2_victim_data_vs_newer_writeback": test_sr2_victim_data_vs_newer_writeback();
-    "test_sr3_partial_write_double_error": test_sr3_partial_write_double_error();
-    "test_sr4_flush_waits_for_queued_writeback": test_sr4_flush_waits_for_queued_writeback();
-    "test_sr5_power_ack_sync": test_sr5_power_ack_sync();
-    "test_random": test_random();
-    "test_four_slice_interleave": test_four_slice_interleave();
-    "test_reset_mid_traffic": test_reset_mid_traffic();
-    "test_first_access_after_init": test_first_access_after_init();
-    default: begin
-      bit found;
-      found = 0;
-      run_power_test(test_name, found);
-      if (!found) run_partition_test(test_name, found);
-      if (!found) run_random_test(test_name, found);
-      if (!found) run_stall_test(test_name, found);
-      if (!found) fail($sformatf("no test named \"%s\" (select one with +test=NAME)", test_name));
-    end
-  endcase
-  finish_test();
+  ->test_start;
+
+  // unknown test name
+  clocks(1);
+  if (tests_claimed == 0 && groups_declined == groups_waiting) begin
+    fail($sformatf("no test named \"%s\" (select one with +test=NAME)", test_name));
+    finish_test();
+  end
 end
+
+`CF_TB_TEST("test_registers", test_registers())
+`CF_TB_TEST("test_read_hit_raw", test_read_hit(RawSize, RawLatencyTarget))
+`CF_TB_TEST("test_read_hit_zero", test_read_hit(0, RawLatencyTarget))
+`CF_TB_TEST("test_read_hit_compressed", test_read_hit(2, CompressedLatencyTarget))
+`CF_TB_TEST("test_read_miss_fill", test_read_miss_fill())
+`CF_TB_TEST("test_full_write_hit", test_full_write(1))
+`CF_TB_TEST("test_full_write_miss", test_full_write(0))
+`CF_TB_TEST("test_partial_write_hit", test_partial_write(1))
+`CF_TB_TEST("test_partial_write_miss", test_partial_write(0))
+`CF_TB_TEST("test_secondary_miss_merge", test_secondary_miss_merge())
+`CF_TB_TEST("test_read_queued_writeback", test_read_queued_writeback())
+`CF_TB_TEST("test_size_grow", test_size_change(1, 3))
+`CF_TB_TEST("test_size_shrink", test_size_change(RawSize, 1))
+`CF_TB_TEST("test_size_change_partial", test_size_change_partial())
+`CF_TB_TEST("test_grow_one_to_four_full_set", test_grow_one_to_four_full_set())
+`CF_TB_TEST("test_victims_at_high_watermark", test_victims_at_high_watermark())
+`CF_TB_TEST("test_ecc_single_compressed", test_ecc_single_compressed())
+`CF_TB_TEST("test_ecc_double_slverr", test_ecc_double_slverr())
+`CF_TB_TEST("test_fill_error_merged_writes", test_fill_error_merged_writes())
+`CF_TB_TEST("test_flush_under_traffic", test_flush_under_traffic())
+`CF_TB_TEST("test_clean_by_address_under_traffic", test_clean_by_address_under_traffic())
+`CF_TB_TEST("test_illegal_requests", test_illegal_requests())
+`CF_TB_TEST("test_dr1_partial_hit_then_read", test_dr1_partial_hit_then_read())
+`CF_TB_TEST("test_dr2_read_before_fill_close", test_dr2_read_before_fill_close())
+`CF_TB_TEST("test_dr3_partial_miss_queued_writeback", test_dr3_partial_miss_queued_writeback())
+`CF_TB_TEST("test_dr4_evict_rewrite_evict", test_dr4_evict_rewrite_evict())
+`CF_TB_TEST("test_dr5_aw_ar_same_cycle_late_w", test_dr5_aw_ar_same_cycle_late_w())
+`CF_TB_TEST("test_dr5_credits_exhausted_random", test_dr5_credits_exhausted_random())
+`CF_TB_TEST("test_dr6_fill_error_partial_entry", test_dr6_fill_error_partial_entry())
+`CF_TB_TEST("test_dr7_clean_after_partial_miss", test_dr7_clean_after_partial_miss())
+`CF_TB_TEST("test_dr7_flush_under_writes", test_dr7_flush_under_writes())
+`CF_TB_TEST("test_dr8_scrub_vs_same_size_write", test_dr8_scrub_vs_same_size_write())
+`CF_TB_TEST("test_dr8_ecc_invalidate_vs_write", test_dr8_ecc_invalidate_vs_write())
+`CF_TB_TEST("test_dr9_idle_hit_latency", test_dr9_idle_hit_latency())
+`CF_TB_TEST("test_dr10_same_set_back_to_back", test_dr10_same_set_back_to_back())
+`CF_TB_TEST("test_dr11_streaming_miss_utilization", test_dr11_streaming_miss_utilization())
+`CF_TB_TEST("test_dr12_line_read_utilization", test_dr12_line_read_utilization())
+`CF_TB_TEST("test_sr1_fast_path_vs_late_write", test_sr1_fast_path_vs_late_write())
+`CF_TB_TEST("test_sr2_victim_data_vs_newer_writeback", test_sr2_victim_data_vs_newer_writeback())
+`CF_TB_TEST("test_sr3_partial_write_double_error", test_sr3_partial_write_double_error())
+`CF_TB_TEST("test_sr4_flush_waits_for_queued_writeback", test_sr4_flush_waits_for_queued_writeback())
+`CF_TB_TEST("test_sr5_power_ack_sync", test_sr5_power_ack_sync())
+`CF_TB_TEST("test_random", test_random())
+`CF_TB_TEST("test_four_slice_interleave", test_four_slice_interleave())
+`CF_TB_TEST("test_reset_mid_traffic", test_reset_mid_traffic())
+`CF_TB_TEST("test_first_access_after_init", test_first_access_after_init())
+
+`CF_TB_GROUP(run_power_test)
+`CF_TB_GROUP(run_partition_test)
+`CF_TB_GROUP(run_random_test)
+`CF_TB_GROUP(run_stall_test)
