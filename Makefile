@@ -66,12 +66,13 @@ lint-%:
 test:
 	@dv/run_tests.sh $(TEST_LIST) $(BUILD_DIR)/test
 
-# One build or run of one test, called by dv/run_one.sh. SIMULATOR is SIM or VERILATOR.
+# One build or run of one test, called by dv/run_one.sh. SIMULATOR is SIM, SIM2 or
+# VERILATOR. A run takes the build in BUILT_DIR when one is given, and its own otherwise.
 run-build:
-	@$(call $(SIMULATOR)_BUILD,$(abspath $(LIST)),$(TOP),$(SEED),$(abspath $(RUN_DIR)))
+	@$(call $(SIMULATOR)_BUILD,$(abspath $(LIST)),$(TOP),$(SEED),$(abspath $(or $(BUILT_DIR),$(RUN_DIR))))
 
 run-sim:
-	@$(call $(SIMULATOR)_RUN,$(abspath $(LIST)),$(TOP),$(SEED),$(abspath $(RUN_DIR)),$(TEST))
+	@$(call $(SIMULATOR)_RUN,$(abspath $(LIST)),$(TOP),$(SEED),$(abspath $(RUN_DIR)),$(TEST),$(abspath $(or $(BUILT_DIR),$(RUN_DIR))),$(DUT))
 
 # ELABORATION
 elab:
