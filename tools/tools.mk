@@ -1,24 +1,31 @@
-# Tool commands and options, included by the top Makefile. Variables $(1) to $(5) of the
-# simulator macros are the file list, top module, seed, run folder and test name.
+# Tool commands and options, included by the top Makefile. Variables $(1) to $(7) of the
+# simulator macros are the file list, top module, seed, run folder, test name, build folder
+# and the module that starts from random state. A build takes its folder as $(4).
 
 # SIMULATOR
-# Poppy compiles and runs in one step. The build step only checks that the test compiles,
-# so that a compile error is told apart from a failing run.
+# Poppy compiles and runs in one step. The build step only checks that the testbench
+# compiles, so that a compile error is told apart from a failing run. SIM2 starts every
+# instance of $(7) from random two-state values drawn from the seed and keeps assertions.
 SIM_FLAGS       ?= --timescale 1ns/1ps
 SIM_BUILD        = cd $(4) && poppy sim --lint-only $(SIM_FLAGS) -F $(1) --top $(2)
 SIM_RUN          = cd $(4) && poppy sim $(SIM_FLAGS) -F $(1) --top $(2) --seed $(3) +seed=$(3) +test=$(5) +cf_root=$(CF_ROOT)
+SIM2_BUILD       = $(SIM_BUILD)
+SIM2_RUN         = $(SIM_RUN) --two-state=random:$(3) --two-state-module $(7)
 
 # VERILATOR
+# One build serves every test of a top. The C++ is split into many files compiled in
+# parallel, and code that runs once (the __Slow files) is compiled without optimization.
 VERILATOR       ?= verilator
-VERILATOR_JOBS  ?= 2
+VERILATOR_JOBS  ?= $(JOBS)
 # Loops are unrolled only when short, which keeps the C++ of the testbench models small.
 VERILATOR_FLAGS ?= --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
                    --unroll-count 4 --unroll-stmts 200 \
                    --timescale 1ns/1ps --x-assign unique --x-initial unique \
-                   -j $(VERILATOR_JOBS) -O1
+                   --output-split 20000 --output-split-cfuncs 5000 \
+                   -j $(VERILATOR_JOBS) -O1 -MAKEFLAGS "OPT_SLOW=-O0"
 VERILATOR_BUILD  = $(VERILATOR) $(VERILATOR_FLAGS) -F $(1) --top-module $(2) \
                    -Mdir $(4)/obj --prefix Vtb
-VERILATOR_RUN    = cd $(4) && ./obj/Vtb +verilator+seed+$(3) +verilator+rand+reset+2 +seed=$(3) +test=$(5) +cf_root=$(CF_ROOT)
+VERILATOR_RUN    = cd $(4) && $(6)/obj/Vtb +verilator+seed+$(3) +verilator+rand+reset+2 +seed=$(3) +test=$(5) +cf_root=$(CF_ROOT)
 
 # LINT
 # $(1) file list, $(2) top module (empty for a library list), $(3) more options or files.
