@@ -50,10 +50,9 @@ if [[ ${1:-} == --build ]]; then
     echo "file list $list is missing" > "$built_dir/build.log"
     result=BUILD
   else
-    start=$SECONDS
-    step run-build > "$built_dir/build.log" 2>&1
+    TIMEFORMAT='build took %0R s (%0U s user, %0S s system)'
+    { time step run-build > "$built_dir/build.log" 2>&1; } 2> "$built_dir/time.log"
     result=$(verdict $?)
-    echo "build took $((SECONDS - start)) s" >> "$built_dir/build.log"
   fi
   echo "$result" > "$built_dir/result"
   echo "$result"

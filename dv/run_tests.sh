@@ -136,14 +136,15 @@ done < "$jobs_file" | tee "$out_dir/summary.log"
 # BUILD TIMES
 for build in $(cut -f6 "$jobs_file" | sort -u); do
   build_dir=$out_dir/$build
-  echo "build $(basename "$build_dir"): $(cat "$build_dir/result" 2> /dev/null || echo CRASH)," \
-    "$(grep -o 'took [0-9]* s' "$build_dir/build.log" 2> /dev/null || echo 'no time')"
+  echo "$build: $(cat "$build_dir/result" 2> /dev/null || echo CRASH)," \
+    "$(cat "$build_dir/time.log" 2> /dev/null || echo 'no time')"
 done > "$out_dir/builds.log"
 
 passed=$(grep -c '^PASS' "$out_dir/summary.log" || true)
 failed=$(($(grep -c '^FAIL' "$out_dir/summary.log" || true) + bad_lines))
 known=$(grep -c '^KNOWN' "$out_dir/summary.log" || true)
 skipped=$(grep -c '^SKIP' "$skip_file" || true)
+cat "$out_dir/builds.log"
 if ((skipped > 0)); then
   cat "$skip_file"
 fi
