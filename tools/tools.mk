@@ -22,7 +22,8 @@ VERILATOR_FLAGS ?= --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
                    --unroll-count 4 --unroll-stmts 200 \
                    --timescale 1ns/1ps --x-assign unique --x-initial unique \
                    --output-split 20000 --output-split-cfuncs 5000 \
-                   -j $(VERILATOR_JOBS) -O1 -MAKEFLAGS "OPT_SLOW=-O0"
+                   -j $(VERILATOR_JOBS) -O1 \
+                   -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 VERILATOR_BUILD  = $(VERILATOR) $(VERILATOR_FLAGS) -F $(1) --top-module $(2) \
                    -Mdir $(4)/obj --prefix Vtb
 VERILATOR_RUN    = cd $(4) && $(6)/obj/Vtb +verilator+seed+$(3) +verilator+rand+reset+2 +seed=$(3) +test=$(5) +cf_root=$(CF_ROOT)
