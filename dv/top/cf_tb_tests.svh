@@ -1188,14 +1188,14 @@ endtask
 // Every test runs in a process of its own. Verilator inlines every task into the process
 // that calls it, and one process holding all the tests became a single C++ function that
 // took the compiler many minutes.
-event test_start;
-int unsigned tests_claimed;  // processes that run the selected test
-int unsigned groups_waiting;  // group dispatch processes
-int unsigned groups_declined;
+bit test_started = 1'b0;  // set once reset and initialization are done
+int unsigned tests_claimed = 0;  // processes that run the selected test
+int unsigned groups_waiting = 0;  // group dispatch processes
+int unsigned groups_declined = 0;
 
 `define CF_TB_TEST(NAME, CALL) \
   initial begin \
-    @(test_start); \
+    wait (test_started); \
     if (test_name == NAME) begin \
       tests_claimed++; \
       CALL; \
@@ -1207,7 +1207,7 @@ int unsigned groups_declined;
   initial begin \
     bit found; \
     groups_waiting++; \
-    @(test_start); \
+    wait (test_started); \
     DISPATCH(test_name, found); \
     if (found) begin \
       finish_test(); \
@@ -1216,9 +1216,14 @@ int unsigned groups_declined;
     end \
   end
 
+// Reset falls after time 0 and before the first clock edge. From a random start a reset
+// that is low from time 0 makes no edge, so the asynchronous resets would not act before
+// that clock edge, where hardware held in reset from power-up is already cleared.
 initial begin
-  rst_n  = 1'b0;
+  rst_n  = 1'b1;
   active = 4'b0001;
+  #(ClockPeriod / 4);
+  rst_n = 1'b0;
   if (!$value$plusargs("test=%s", test_name)) begin
     test_name = "";
   end
@@ -1231,7 +1236,7 @@ initial begin
   begin
     active = '1;
   end
-  ->test_start;
+  test_started = 1'b1;
 
   // unknown test name
   clocks(1);
@@ -1281,7 +1286,8 @@ end
 `CF_TB_TEST("test_sr1_fast_path_vs_late_write", test_sr1_fast_path_vs_late_write())
 `CF_TB_TEST("test_sr2_victim_data_vs_newer_writeback", test_sr2_victim_data_vs_newer_writeback())
 `CF_TB_TEST("test_sr3_partial_write_double_error", test_sr3_partial_write_double_error())
-`CF_TB_TEST("test_sr4_flush_waits_for_queued_writeback", test_sr4_flush_waits_for_queued_writeback())
+`CF_TB_TEST("test_sr4_flush_waits_for_queued_writeback",
+            test_sr4_flush_waits_for_queued_writeback())
 `CF_TB_TEST("test_sr5_power_ack_sync", test_sr5_power_ack_sync())
 `CF_TB_TEST("test_random", test_random())
 `CF_TB_TEST("test_four_slice_interleave", test_four_slice_interleave())
