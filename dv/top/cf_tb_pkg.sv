@@ -196,34 +196,42 @@ package cf_tb_pkg;
     return pattern_line(kind, longint'(key));
   endfunction
 
-  // A fresh line whose reference encoding has the given size (0 to 4).
-  function automatic line_t make_line(int unsigned size);
-    line_t line;
-    ref_enc_t encoding;
-    int unsigned kind;
-    if (size == 0) begin
-      return '0;
-    end
-    kind = (size == 4) ? 4 : size;
-    for (int unsigned attempt = 0; attempt < 1000; attempt++) begin
-      line = pattern_line(kind, {next_random(), next_random()});
-      encoding = cf_ref_encode(line);
-      if (int'(encoding.size) == int'(size)) begin
-        return line;
+  // A fresh line whose reference encoding has the given size (0 to 4). The bodies of this and
+  // report_open are class methods, which Verilator keeps out of line where it would copy a
+  // package function into each of its many callers.
+  class line_maker;
+    static function line_t make(int unsigned size);
+      line_t line;
+      ref_enc_t encoding;
+      int unsigned kind;
+      if (size == 0) begin
+        return '0;
       end
-      // mix in zeros or literals to reach the size
-      for (int unsigned word = 0; word < LineWords; word++) begin
-        if (next_random() % 3 == 0) begin
-          line[word*32+:32] = (int'(encoding.size) > int'(size)) ? 32'h0 : next_random();
+      kind = (size == 4) ? 4 : size;
+      for (int unsigned attempt = 0; attempt < 1000; attempt++) begin
+        line = pattern_line(kind, {next_random(), next_random()});
+        encoding = cf_ref_encode(line);
+        if (int'(encoding.size) == int'(size)) begin
+          return line;
+        end
+        // mix in zeros or literals to reach the size
+        for (int unsigned word = 0; word < LineWords; word++) begin
+          if (next_random() % 3 == 0) begin
+            line[word*32+:32] = (int'(encoding.size) > int'(size)) ? 32'h0 : next_random();
+          end
+        end
+        encoding = cf_ref_encode(line);
+        if (int'(encoding.size) == int'(size)) begin
+          return line;
         end
       end
-      encoding = cf_ref_encode(line);
-      if (int'(encoding.size) == int'(size)) begin
-        return line;
-      end
-    end
-    fail($sformatf("no line of size %0d found", size));
-    return line;
+      fail($sformatf("no line of size %0d found", size));
+      return line;
+    endfunction
+  endclass
+
+  function automatic line_t make_line(int unsigned size);
+    return line_maker::make(size);
   endfunction
 
   function automatic int unsigned ref_size(line_t line);
@@ -566,21 +574,27 @@ package cf_tb_pkg;
     up_writes_done++;
   endfunction
 
+  class open_report;
+    static function void show();
+      foreach (b_pending[tag, index]) begin
+        begin
+          $display("open write: slice %0d ID %0d address %h beats %0d of %0d", tag / UpIds,
+                   tag % UpIds, b_pending[tag][index].address, b_pending[tag][index].beats,
+                   b_pending[tag][index].len + 1);
+        end
+      end
+      foreach (r_pending[tag, index]) begin
+        begin
+          $display("open read: slice %0d ID %0d address %h beats %0d of %0d", tag / UpIds,
+                   tag % UpIds, r_pending[tag][index].address, r_pending[tag][index].beats,
+                   r_pending[tag][index].len + 1);
+        end
+      end
+    endfunction
+  endclass
+
   function automatic void report_open();
-    foreach (b_pending[tag, index]) begin
-      begin
-        $display("open write: slice %0d ID %0d address %h beats %0d of %0d", tag / UpIds,
-                 tag % UpIds, b_pending[tag][index].address, b_pending[tag][index].beats,
-                 b_pending[tag][index].len + 1);
-      end
-    end
-    foreach (r_pending[tag, index]) begin
-      begin
-        $display("open read: slice %0d ID %0d address %h beats %0d of %0d", tag / UpIds,
-                 tag % UpIds, r_pending[tag][index].address, r_pending[tag][index].beats,
-                 r_pending[tag][index].len + 1);
-      end
-    end
+    open_report::show();
   endfunction
 
   // A version of the line between the last acknowledged write and the last accepted one.
