@@ -14,7 +14,8 @@ SIM2_RUN         = $(SIM_RUN) --two-state=random:$(3) --two-state-module $(7)
 
 # VERILATOR
 # One build serves every test of a top. The C++ is split into many files compiled in
-# parallel, and code that runs once (the __Slow files) is compiled without optimization.
+# parallel, at -O1, which g++ compiles about five times faster than -Os on the large test
+# processes. Code that runs once (the __Slow files) is compiled without optimization.
 VERILATOR       ?= verilator
 VERILATOR_JOBS  ?= $(JOBS)
 # Loops are unrolled only when short, which keeps the C++ of the testbench models small.
