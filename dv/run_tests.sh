@@ -3,8 +3,9 @@
 # Runs every test of the list in the simulator and in Verilator, JOBS at a time, and ends
 # with the line "test: N passed, N failed, N skipped". Each testbench top is built once per
 # simulator and all its tests run from that build. Known failures are run and reported but
-# fail nothing. Beside the test list, simulator_only.list names tops that skip Verilator and
-# two_state.list names tops that also run with one module from a random two-state start.
+# fail nothing. Beside the test list (or in dv/tests), simulator_only.list names tops that skip
+# Verilator and two_state.list names tops that also run with one module from a random
+# two-state start.
 set -euo pipefail
 
 test_list=$1
@@ -22,22 +23,25 @@ fi
 
 mkdir -p "$out_dir"
 out_dir=$(cd "$out_dir" && pwd)
-list_dir=$(dirname "$test_list")
+# the settings beside the test list, or the project's own for a list kept elsewhere
+settings_dir=$(dirname "$test_list")
+[[ -f $settings_dir/simulator_only.list || -f $settings_dir/two_state.list ]] \
+  || settings_dir=$here/tests
 
 # TOP SETTINGS
 declare -A sim_only=()
-if [[ -f $list_dir/simulator_only.list ]]; then
+if [[ -f $settings_dir/simulator_only.list ]]; then
   while read -r top reason; do
     [[ -z ${top:-} || $top == \#* ]] && continue
     sim_only[$top]=$reason
-  done < "$list_dir/simulator_only.list"
+  done < "$settings_dir/simulator_only.list"
 fi
 declare -A two_state=()
-if [[ -f $list_dir/two_state.list ]]; then
+if [[ -f $settings_dir/two_state.list ]]; then
   while read -r top module; do
     [[ -z ${top:-} || $top == \#* ]] && continue
     two_state[$top]=$module
-  done < "$list_dir/two_state.list"
+  done < "$settings_dir/two_state.list"
 fi
 
 skip_file=$out_dir/skipped.log
