@@ -66,7 +66,24 @@ function automatic int unsigned mask_count(region_mask_t mask);
 endfunction
 
 // HANDSHAKE MONITOR
+// From a random start the first edge in reset is the one that clears the registers, so the
+// checks start at the edge after it.
+bit power_checks_on;
+
 always @(posedge clk) begin
+  if (!power_checks_on) begin
+    for (int unsigned slice = 0; slice < Slices; slice++) begin
+      power_req_q[slice] = '0;
+      power_ack_q[slice] = pd_ack[slice];
+      power_irq_q[slice] = irq[slice] === 1'b1;
+    end
+    power_checks_on = rst_n === 1'b0;
+  end else begin
+    power_monitor_edge();
+  end
+end
+
+task automatic power_monitor_edge();
   for (int unsigned slice = 0; slice < Slices; slice++) begin
     if (rst_n !== 1'b1 && pd_req[slice] !== '0) begin
       fail($sformatf("slice %0d pd_req_o is %b in reset", slice, pd_req[slice]));
@@ -114,7 +131,7 @@ always @(posedge clk) begin
     power_ack_q[slice] = pd_ack[slice];
     power_irq_q[slice] = irq[slice] === 1'b1;
   end
-end
+endtask
 
 // IRQ_STATUS WRITE MONITOR
 always @(posedge clk) begin
