@@ -888,7 +888,8 @@ task automatic test_dr11_streaming_miss_utilization();
   int unsigned beats;
   int unsigned cycles;
   set_memory(60, 1, 20);
-  for (int unsigned index = 0; index < 600; index++) begin
+  // A long window keeps the figure from depending on a short run of the random stream.
+  for (int unsigned index = 0; index < 3000; index++) begin
     read_line(line_at(index % 16, 100 + index / 64, (index / 16) % SuperLines), index % 16);
   end
   clocks(300);
@@ -911,16 +912,17 @@ task automatic measure_hit_stream(input int unsigned len, input string what,
   int unsigned start_cycle;
   int unsigned beats;
   int unsigned cycles;
-  for (int unsigned index = 0; index < 600; index++) begin
+  // A long window keeps the figure from depending on a short run of the random stream.
+  for (int unsigned index = 0; index < 3000; index++) begin
     int unsigned line;
     line = $urandom_range(63);
     u_master.read($urandom_range(15), line_at(line % 16, 200 + line / 16
                   ) | (len == 0 ? addr_t'($urandom_range(1) * 32) : '0), len, BurstIncr);
   end
-  clocks(100);
+  clocks(200);
   start_beats = up_r_beats[0];
   start_cycle = cycle;
-  clocks(400);
+  clocks(4000);
   beats  = up_r_beats[0] - start_beats;
   cycles = cycle - start_cycle;
   $display("%s: %0d upstream R beats in %0d cycles, %0d%%", what, beats, cycles,
