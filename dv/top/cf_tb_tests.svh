@@ -1192,8 +1192,6 @@ endtask
 // took the compiler many minutes.
 bit test_started = 1'b0;  // set once reset and initialization are done
 int unsigned tests_claimed = 0;  // processes that run the selected test
-int unsigned groups_waiting = 0;  // group dispatch processes
-int unsigned groups_declined = 0;
 
 `define CF_TB_TEST(NAME, CALL) \
   initial begin \
@@ -1205,16 +1203,24 @@ int unsigned groups_declined = 0;
     end \
   end
 
-`define CF_TB_GROUP(DISPATCH) \
+// A test run at several seeds is listed as STEM_s1, STEM_s2 and so on.
+function automatic string seed_stem(string name);
+  int unsigned length;
+  length = name.len();
+  if (length > 3 && name[length-3] == "_" && name[length-2] == "s" && name[length-1] >= "0" &&
+      name[length-1] <= "9") begin
+    return name.substr(0, length - 4);
+  end
+  return name;
+endfunction
+
+`define CF_TB_TEST_SEEDS(STEM, CALL) \
   initial begin \
-    bit found; \
-    groups_waiting++; \
     wait (test_started); \
-    DISPATCH(test_name, found); \
-    if (found) begin \
+    if (seed_stem(test_name) == STEM && test_name != STEM) begin \
+      tests_claimed++; \
+      CALL; \
       finish_test(); \
-    end else begin \
-      groups_declined++; \
     end \
   end
 
@@ -1242,7 +1248,7 @@ initial begin
 
   // unknown test name
   clocks(1);
-  if (tests_claimed == 0 && groups_declined == groups_waiting) begin
+  if (tests_claimed == 0) begin
     fail($sformatf("no test named \"%s\" (select one with +test=NAME)", test_name));
     finish_test();
   end
@@ -1296,7 +1302,57 @@ end
 `CF_TB_TEST("test_reset_mid_traffic", test_reset_mid_traffic())
 `CF_TB_TEST("test_first_access_after_init", test_first_access_after_init())
 
-`CF_TB_GROUP(run_power_test)
-`CF_TB_GROUP(run_partition_test)
-`CF_TB_GROUP(run_random_test)
-`CF_TB_GROUP(run_stall_test)
+// power tests
+`CF_TB_TEST("test_power_down_under_traffic", test_power_down_under_traffic())
+`CF_TB_TEST("test_power_request_while_busy", test_power_request_while_busy())
+`CF_TB_TEST("test_power_one_region_on", test_power_one_region_on())
+`CF_TB_TEST("test_power_late_ack", test_power_late_ack())
+`CF_TB_TEST("test_power_request_during_power_up", test_power_request_during_power_up())
+`CF_TB_TEST("test_power_random_sequences", test_power_random_sequences())
+`CF_TB_TEST("test_power_status_follows_handshake", test_power_status_follows_handshake())
+`CF_TB_TEST("test_power_reset_mid_sequence", test_power_reset_mid_sequence())
+`CF_TB_TEST("test_scrub_single_error_idle_line", test_scrub_single_error_idle_line())
+`CF_TB_TEST("test_scrub_double_error_clean", test_scrub_double_error_clean())
+`CF_TB_TEST("test_scrub_double_error_dirty", test_scrub_double_error_dirty())
+`CF_TB_TEST("test_scrub_starvation_under_traffic", test_scrub_starvation_under_traffic())
+`CF_TB_TEST("test_counter_events", test_counter_events())
+`CF_TB_TEST("test_counter_power_down", test_counter_power_down())
+`CF_TB_TEST("test_counter_ecc_per_line", test_counter_ecc_per_line())
+`CF_TB_TEST("test_counter_error_log", test_counter_error_log())
+`CF_TB_TEST("test_counter_irq_clear_meets_event", test_counter_irq_clear_meets_event())
+
+// partition tests
+`CF_TB_TEST("test_part_quota_own_lines", test_part_quota_own_lines())
+`CF_TB_TEST("test_part_quota_lowered", test_part_quota_lowered())
+`CF_TB_TEST("test_part_quota_zero", test_part_quota_zero())
+`CF_TB_TEST("test_part_four_partitions", test_part_four_partitions())
+`CF_TB_TEST("test_part_occupancy", test_part_occupancy())
+`CF_TB_TEST("test_maint_range_clean", test_maint_range(MaintClean))
+`CF_TB_TEST("test_maint_range_invalidate", test_maint_range(MaintInvalidate))
+`CF_TB_TEST("test_maint_range_clean_invalidate", test_maint_range(MaintCleanInvalidate))
+`CF_TB_TEST("test_maint_range_largest", test_maint_range_largest())
+`CF_TB_TEST("test_maint_partition_clean", test_maint_partition(MaintClean))
+`CF_TB_TEST("test_maint_partition_invalidate", test_maint_partition(MaintInvalidate))
+`CF_TB_TEST("test_maint_partition_clean_invalidate", test_maint_partition(MaintCleanInvalidate))
+`CF_TB_TEST("test_maint_status_irq", test_maint_status_irq())
+`CF_TB_TEST("test_maint_waits_for_writeback", test_maint_waits_for_writeback())
+`CF_TB_TEST("test_capacity_dense_super_blocks", capacity_run(1'b0))
+`CF_TB_TEST("test_capacity_eviction_count", capacity_run(1'b1))
+
+// random tests
+`CF_TB_TEST_SEEDS("test_rand_capacity", test_rand_capacity())
+`CF_TB_TEST_SEEDS("test_rand_hot_lines", test_rand_hot_lines())
+`CF_TB_TEST_SEEDS("test_rand_streaming", test_rand_streaming())
+`CF_TB_TEST_SEEDS("test_rand_everything", test_rand_everything())
+`CF_TB_TEST("test_rand_everything_maint_behind_power", test_rand_everything_maint_behind_power())
+`CF_TB_TEST("test_rand_everything_range_walk", test_rand_everything_range_walk())
+
+// stall tests
+`CF_TB_TEST("test_stall_data_queue_full", test_stall_data_queue_full())
+`CF_TB_TEST("test_stall_victim_reads", test_stall_victim_reads())
+`CF_TB_TEST("test_stall_writeback_refused", test_stall_writeback_refused())
+`CF_TB_TEST("test_stall_write_port_other_sets", test_stall_write_port_other_sets())
+`CF_TB_TEST("test_stall_same_set_after_stall", test_stall_same_set_after_stall())
+`CF_TB_TEST("test_stall_reset_mid_stall", test_stall_reset_mid_stall())
+`CF_TB_TEST("test_fast_path_same_cycle_dispatch", test_fast_path_same_cycle_dispatch())
+`CF_TB_TEST("test_clean_behind_open_mshr", test_clean_behind_open_mshr())

@@ -1347,27 +1347,3 @@ task automatic capacity_run(input bit check_counters);
   end
   flush_and_compare();
 endtask
-
-// DISPATCH
-task automatic run_partition_test(input string name, output bit found);
-  found = 1'b1;
-  case (name)
-    "test_part_quota_own_lines": test_part_quota_own_lines();
-    "test_part_quota_lowered": test_part_quota_lowered();
-    "test_part_quota_zero": test_part_quota_zero();
-    "test_part_four_partitions": test_part_four_partitions();
-    "test_part_occupancy": test_part_occupancy();
-    "test_maint_range_clean": test_maint_range(MaintClean);
-    "test_maint_range_invalidate": test_maint_range(MaintInvalidate);
-    "test_maint_range_clean_invalidate": test_maint_range(MaintCleanInvalidate);
-    "test_maint_range_largest": test_maint_range_largest();
-    "test_maint_partition_clean": test_maint_partition(MaintClean);
-    "test_maint_partition_invalidate": test_maint_partition(MaintInvalidate);
-    "test_maint_partition_clean_invalidate": test_maint_partition(MaintCleanInvalidate);
-    "test_maint_status_irq": test_maint_status_irq();
-    "test_maint_waits_for_writeback": test_maint_waits_for_writeback();
-    "test_capacity_dense_super_blocks": capacity_run(1'b0);
-    "test_capacity_eviction_count": capacity_run(1'b1);
-    default: found = 1'b0;
-  endcase
-endtask

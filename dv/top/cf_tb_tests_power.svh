@@ -1571,28 +1571,3 @@ task automatic test_counter_power_down();
   power_wait_done(4'b0000);
   flush_and_compare();
 endtask
-
-// DISPATCH
-task automatic run_power_test(input string name, output bit found);
-  found = 1'b1;
-  case (name)
-    "test_power_down_under_traffic": test_power_down_under_traffic();
-    "test_power_request_while_busy": test_power_request_while_busy();
-    "test_power_one_region_on": test_power_one_region_on();
-    "test_power_late_ack": test_power_late_ack();
-    "test_power_request_during_power_up": test_power_request_during_power_up();
-    "test_power_random_sequences": test_power_random_sequences();
-    "test_power_status_follows_handshake": test_power_status_follows_handshake();
-    "test_power_reset_mid_sequence": test_power_reset_mid_sequence();
-    "test_scrub_single_error_idle_line": test_scrub_single_error_idle_line();
-    "test_scrub_double_error_clean": test_scrub_double_error_clean();
-    "test_scrub_double_error_dirty": test_scrub_double_error_dirty();
-    "test_scrub_starvation_under_traffic": test_scrub_starvation_under_traffic();
-    "test_counter_events": test_counter_events();
-    "test_counter_power_down": test_counter_power_down();
-    "test_counter_ecc_per_line": test_counter_ecc_per_line();
-    "test_counter_error_log": test_counter_error_log();
-    "test_counter_irq_clear_meets_event": test_counter_irq_clear_meets_event();
-    default: found = 1'b0;
-  endcase
-endtask

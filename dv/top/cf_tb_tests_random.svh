@@ -781,25 +781,3 @@ task automatic test_rand_everything_range_walk();
   wait_idle();
   flush_and_compare();
 endtask
-
-// DISPATCH
-task automatic run_random_test(input string name, output bit found);
-  found = 1'b1;
-  case (name)
-    "test_rand_capacity_s1", "test_rand_capacity_s2", "test_rand_capacity_s3",
-        "test_rand_capacity_s4":
-    test_rand_capacity();
-    "test_rand_hot_lines_s1", "test_rand_hot_lines_s2", "test_rand_hot_lines_s3",
-        "test_rand_hot_lines_s4":
-    test_rand_hot_lines();
-    "test_rand_streaming_s1", "test_rand_streaming_s2", "test_rand_streaming_s3",
-        "test_rand_streaming_s4":
-    test_rand_streaming();
-    "test_rand_everything_s1", "test_rand_everything_s2", "test_rand_everything_s3",
-        "test_rand_everything_s4":
-    test_rand_everything();
-    "test_rand_everything_maint_behind_power": test_rand_everything_maint_behind_power();
-    "test_rand_everything_range_walk": test_rand_everything_range_walk();
-    default: found = 1'b0;
-  endcase
-endtask

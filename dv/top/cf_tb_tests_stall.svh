@@ -717,19 +717,3 @@ task automatic test_clean_behind_open_mshr();
   end
   flush_and_compare();
 endtask
-
-// DISPATCH
-task automatic run_stall_test(input string name, output bit found);
-  found = 1'b1;
-  case (name)
-    "test_stall_data_queue_full": test_stall_data_queue_full();
-    "test_stall_victim_reads": test_stall_victim_reads();
-    "test_stall_writeback_refused": test_stall_writeback_refused();
-    "test_stall_write_port_other_sets": test_stall_write_port_other_sets();
-    "test_stall_same_set_after_stall": test_stall_same_set_after_stall();
-    "test_stall_reset_mid_stall": test_stall_reset_mid_stall();
-    "test_fast_path_same_cycle_dispatch": test_fast_path_same_cycle_dispatch();
-    "test_clean_behind_open_mshr": test_clean_behind_open_mshr();
-    default: found = 1'b0;
-  endcase
-endtask
