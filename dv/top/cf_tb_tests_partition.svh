@@ -7,7 +7,6 @@ localparam int unsigned PartPollLimit = 20000;
 localparam int unsigned CapacityTags = 24;  // super-blocks per set in the footprint
 localparam int unsigned CapacityRounds = 4;
 localparam logic [11:0] RegOccupancy0 = 12'h030;
-localparam logic [31:0] IrqMaintDone = 32'h8;
 localparam logic [63:0] LargestRangeEnd = 64'hFFFF_FFFF_FFFF_FFC0;
 
 // The completion bound of a range walk, taken as one walk pass every RangePassCycles cycles over
