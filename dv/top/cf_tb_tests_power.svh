@@ -222,12 +222,16 @@ endtask
 // OFF must follow the request and the acknowledge wherever both have been stable long
 // enough for the synchronizer. Only the test of that rule checks it on every poll, so that
 // the other power tests still judge the data and the gating when it is broken.
+// The poll ends on the clock edge that the handshake monitor also samples. An acknowledge
+// that changed just before that edge is not yet counted, so the stable counts are trusted
+// only once the monitor holds the current values.
 task automatic check_power_status(input logic [31:0] status);
   if (status[0] !== 1'b0 || status[31:5] !== '0) begin
     fail($sformatf("POWER_STATUS reads %h, bit 0 and bits above 4 must be zero", status));
   end
   for (int unsigned region = 1; region < Regions; region++) begin
-    if (power_status_strict && power_req_stable[0][region] >= 6 &&
+    if (power_status_strict && pd_req[0][region] === power_req_q[0][region] &&
+        pd_ack[0][region] === power_ack_q[0][region] && power_req_stable[0][region] >= 6 &&
         power_ack_stable[0][region] >= 6 &&
         status[region] !== (pd_req[0][region] & pd_ack[0][region])) begin
       fail($sformatf(
