@@ -444,7 +444,7 @@ module cf_maint
   assign region_off_o = off_q;
   assign pd_req_o = pd_req_q;
   assign power_busy_o = power_state_q != PowerIdle;
-  assign regions_off_o = off_q;
+  assign regions_off_o = pd_req_q & pd_ack_i;
 
   // SCRUBBER
   logic [ScrubIntervalWidth-1:0] scrub_timer_q;
