@@ -367,7 +367,8 @@ module cf_maint
 
   // REGION POWER SEQUENCER
   // One sequence first powers up the regions released, then evicts and powers down the
-  // regions newly requested off, and reports done once at its end.
+  // regions newly requested off, and reports done once at its end. Both masks are taken
+  // when the sequence starts, so a request written meanwhile waits for the next sequence.
   power_state_e power_state_q;
   region_mask_t off_q;  // powered down and acknowledged
   region_mask_t alloc_q;
@@ -400,6 +401,7 @@ module cf_maint
         PowerIdle: begin
           if (init_done_i && going_up != '0) begin
             up_q <= going_up;
+            down_q <= going_down;
             pd_req_q <= pd_req_q & ~going_up;
             power_state_q <= PowerWake;
           end else if (init_done_i && going_down != '0) begin
@@ -412,9 +414,8 @@ module cf_maint
           if ((pd_ack_i & up_q) == '0) begin
             off_q   <= off_q & ~up_q;
             alloc_q <= alloc_q | up_q;
-            if ((going_down & ~up_q) != '0) begin
-              down_q <= going_down & ~up_q;
-              alloc_q <= (alloc_q | up_q) & ~(going_down & ~up_q);
+            if (down_q != '0) begin
+              alloc_q <= (alloc_q | up_q) & ~down_q;
               power_state_q <= PowerEvict;
             end else begin
               power_done_o  <= 1'b1;
