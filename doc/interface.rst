@@ -554,6 +554,13 @@ slice sees a change two or three cycles later. The acknowledge must change only
 in answer to its request and hold until the next change of the request. There
 is no time-out. ``pd_req_o[0]`` is always 0 and ``pd_ack_i[0]`` is ignored.
 
+A reset of the slice alone lowers every request while a switch may still be
+off. A region whose synchronized acknowledge is still high after the reset
+takes no allocations and keeps its RAMs clock gated until the acknowledge
+falls. ``POWER_STATUS.OFF`` reads 0 for it, because the request is low. A
+power-down of such a region raises its request only after the acknowledge has
+fallen, which keeps the handshake four-phase across the reset.
+
 Interrupt
 ---------
 

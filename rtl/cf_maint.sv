@@ -425,12 +425,12 @@ module cf_maint
         end
         PowerEvict: begin
           if (walk_done && job_q == JobEvict) begin
-            pd_req_q <= pd_req_q | down_q;
             power_state_q <= PowerRequest;
           end
         end
         PowerRequest: begin
-          if ((pd_ack_i & down_q) == down_q) begin
+          pd_req_q <= pd_req_q | (down_q & ~pd_ack_i);
+          if ((pd_req_q & pd_ack_i & down_q) == down_q) begin
             off_q <= off_q | down_q;
             power_done_o <= 1'b1;
             power_state_q <= PowerIdle;
@@ -441,8 +441,11 @@ module cf_maint
     end
   end
 
-  assign region_alloc_o = alloc_q;
-  assign region_off_o = off_q;
+  // A reset of the slice alone lowers the requests while the switches may still be off, so
+  // a region is neither allocated nor clocked until its acknowledge has fallen. For the same
+  // reason a request is raised only once the acknowledge of the region is low.
+  assign region_alloc_o = alloc_q & ~pd_ack_i;
+  assign region_off_o = off_q | pd_ack_i;
   assign pd_req_o = pd_req_q;
   assign power_busy_o = power_state_q != PowerIdle;
   assign regions_off_o = pd_req_q & pd_ack_i;
@@ -512,6 +515,13 @@ module cf_maint
 
   off_not_allocatable_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (off_q & alloc_q) == '0);
+
+  request_after_ack_low_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (pd_req_q & ~$past(
+      pd_req_q
+  ) & $past(
+      pd_ack_i
+  )) == '0);
 `endif
 
 endmodule
