@@ -238,6 +238,8 @@ module cf_csr
       err_addr_q  <= err_addr;
     end else if (write && word == RegErrInfo && apb_pwdata_i[0]) begin
       err_valid_q <= 1'b0;
+      err_kind_q  <= ErrEccUncorrectable;
+      err_addr_q  <= '0;
     end
   end
 
