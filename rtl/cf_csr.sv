@@ -34,13 +34,16 @@ module cf_csr
   `include "cf_typedef.svh"
   `CF_TYPEDEF_INDEX(Cfg)
 
-  localparam int unsigned Counters = $bits(cf_events_t);
+  localparam int unsigned Counters = 14;
   localparam int unsigned CountWidth = 32;
   localparam int unsigned IrqBits = 5;
   localparam int unsigned WordAddrWidth = ApbAddrWidth - 2;
   localparam int unsigned LineAddrWidth = line_addr_width(Cfg);
   localparam int unsigned LowWidth = Cfg.SliceLsb - LineOffsetWidth;
   localparam int unsigned SourceCountWidth = index_width(EventSources + 1);
+  localparam int unsigned EvictionSumWidth = index_width(
+      EventSources * (2 ** EvictionLinesWidth - 1) + 1
+  );
   localparam logic [31:0] IdValue = 32'h4346_534C;
   localparam logic [31:0] VersionValue = 32'h0000_0100;
   localparam logic [QuotaWidth-1:0] QuotaReset = QuotaWidth'(64 * Cfg.Sets);
@@ -71,6 +74,9 @@ module cf_csr
   localparam logic [WordAddrWidth-1:0] RegErrInfo = 10'h022;
   localparam logic [WordAddrWidth-1:0] RegCntClear = 10'h03F;
   localparam logic [WordAddrWidth-1:0] RegCounter = 10'h040;  // fourteen words
+
+  // Counter indices, at offset 0x100 + 4 x index
+  localparam int unsigned CntEviction = 5;
 
   // Interrupt bits
   localparam int unsigned IrqEcc = 0;
@@ -284,16 +290,45 @@ module cf_csr
   logic [Counters-1:0][CountWidth-1:0] counter_q;
   logic [Counters-1:0][SourceCountWidth-1:0] pulses;
   logic [Counters-1:0][SourceCountWidth-1:0] pulses_q;
+  logic [EvictionSumWidth-1:0] eviction_lines;
+  logic [EvictionSumWidth-1:0] eviction_lines_q;
+  logic [EventSources-1:0] unused_eviction_pulse;
   logic counter_clear;
 
   assign counter_clear = write && word == RegCntClear && apb_pwdata_i[0];
 
+  // One bit per counter in offset order. CNT_EVICTION adds the lines removed instead of
+  // the passes that removed them.
+  logic [EventSources-1:0][Counters-1:0] counted;
+
+  for (genvar source = 0; source < EventSources; source++) begin : g_counted
+    assign counted[source] = {
+      events_i[source].illegal_request,
+      events_i[source].down_write_error,
+      events_i[source].down_read_error,
+      events_i[source].ecc_uncorrectable,
+      events_i[source].ecc_corrected,
+      events_i[source].merge,
+      events_i[source].forward,
+      events_i[source].writeback,
+      1'b0,
+      events_i[source].fill,
+      events_i[source].write_miss,
+      events_i[source].write_hit,
+      events_i[source].read_miss,
+      events_i[source].read_hit
+    };
+    assign unused_eviction_pulse[source] = events_i[source].eviction;
+  end
+
   always_comb begin
     pulses = '0;
+    eviction_lines = '0;
     for (int unsigned source = 0; source < EventSources; source++) begin
-      for (int unsigned event_bit = 0; event_bit < Counters; event_bit++) begin
-        pulses[event_bit] = pulses[event_bit] + SourceCountWidth'(events_i[source][event_bit]);
+      for (int unsigned index = 0; index < Counters; index++) begin
+        pulses[index] = pulses[index] + SourceCountWidth'(counted[source][index]);
       end
+      eviction_lines = eviction_lines + EvictionSumWidth'(events_i[source].eviction_lines);
     end
   end
 
@@ -301,22 +336,24 @@ module cf_csr
   // upstream inputs in the same cycle. Counts of the clearing cycle are dropped.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pulses_q  <= '0;
+      pulses_q <= '0;
+      eviction_lines_q <= '0;
       counter_q <= '0;
     end else if (counter_clear) begin
-      pulses_q  <= '0;
+      pulses_q <= '0;
+      eviction_lines_q <= '0;
       counter_q <= '0;
     end else begin
       pulses_q <= pulses;
-      for (int unsigned event_bit = 0; event_bit < Counters; event_bit++) begin
-        counter_q[event_bit] <= counter_q[event_bit] + CountWidth'(pulses_q[event_bit]);
+      eviction_lines_q <= eviction_lines;
+      for (int unsigned index = 0; index < Counters; index++) begin
+        counter_q[index] <= counter_q[index] + CountWidth'(pulses_q[index]);
       end
+      counter_q[CntEviction] <= counter_q[CntEviction] + CountWidth'(eviction_lines_q);
     end
   end
 
   // READ DATA
-  // Counter k sits at offset 0x100 + 4k in the order of the event struct,
-  // whose first field is its most significant bit.
   localparam int unsigned CounterIndexWidth = index_width(Counters);
   localparam int unsigned CounterViews = 2 ** CounterIndexWidth;
 
@@ -335,7 +372,7 @@ module cf_csr
 
   for (genvar index = 0; index < CounterViews; index++) begin : g_counter_view
     if (index < Counters) begin : g_counter
-      assign counter_view[index] = counter_q[Counters-1-index];
+      assign counter_view[index] = counter_q[index];
     end else begin : g_pad
       assign counter_view[index] = '0;
     end

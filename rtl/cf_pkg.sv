@@ -232,6 +232,8 @@ package cf_pkg;
     logic [Partitions-1:0][QuotaWidth-1:0] occupancy;
   } cf_status_t;
 
+  localparam int unsigned EvictionLinesWidth = 4;
+
   // Event pulses counted by the registers. Each unit drives only its own fields.
   typedef struct packed {
     logic read_hit;
@@ -240,6 +242,7 @@ package cf_pkg;
     logic write_miss;
     logic fill;
     logic eviction;
+    logic [EvictionLinesWidth-1:0] eviction_lines;  // valid lines removed by the pass
     logic writeback;
     logic forward;
     logic merge;
