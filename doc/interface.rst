@@ -855,7 +855,9 @@ an event and a clearing write meet in the same cycle, the event wins.
 
 The error log keeps the first error while ``ERR_INFO.VALID`` is 1. The address
 is the byte address of the line, with the slice-select bits from
-``slice_id_i``. Writing 1 to VALID clears the log, address and kind included.
+``slice_id_i``. A scrub pass reads a slot row and not a line, so an error that
+it finds is logged with the set and slice-select bits alone and every other
+address bit reads 0. Writing 1 to VALID clears the log, address and kind included.
 When errors of several kinds arrive in the same cycle, the lowest KIND is kept.
 
 .. list-table:: ``ERR_INFO.KIND``
