@@ -554,6 +554,13 @@ slice sees a change two or three cycles later. The acknowledge must change only
 in answer to its request and hold until the next change of the request. There
 is no time-out. ``pd_req_o[0]`` is always 0 and ``pd_ack_i[0]`` is ignored.
 
+A reset of the slice alone lowers every request while a switch may still be
+off. A region whose synchronized acknowledge is still high after the reset
+takes no allocations and keeps its RAMs clock gated until the acknowledge
+falls. ``POWER_STATUS.OFF`` reads 0 for it, because the request is low. A
+power-down of such a region raises its request only after the acknowledge has
+fallen, which keeps the handshake four-phase across the reset.
+
 Interrupt
 ---------
 
@@ -853,7 +860,9 @@ an event and a clearing write meet in the same cycle, the event wins.
 
 The error log keeps the first error while ``ERR_INFO.VALID`` is 1. The address
 is the byte address of the line, with the slice-select bits from
-``slice_id_i``. Writing 1 to VALID clears the log, address and kind included.
+``slice_id_i``. A scrub pass reads a slot row and not a line, so an error that
+it finds is logged with the set and slice-select bits alone and every other
+address bit reads 0. Writing 1 to VALID clears the log, address and kind included.
 When errors of several kinds arrive in the same cycle, the lowest KIND is kept.
 
 .. list-table:: ``ERR_INFO.KIND``

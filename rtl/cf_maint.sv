@@ -369,7 +369,8 @@ module cf_maint
 
   // REGION POWER SEQUENCER
   // One sequence first powers up the regions released, then evicts and powers down the
-  // regions newly requested off, and reports done once at its end.
+  // regions newly requested off, and reports done once at its end. Both masks are taken
+  // when the sequence starts, so a request written meanwhile waits for the next sequence.
   power_state_e power_state_q;
   region_mask_t off_q;  // powered down and acknowledged
   region_mask_t alloc_q;
@@ -402,6 +403,7 @@ module cf_maint
         PowerIdle: begin
           if (init_done_i && going_up != '0) begin
             up_q <= going_up;
+            down_q <= going_down;
             pd_req_q <= pd_req_q & ~going_up;
             power_state_q <= PowerWake;
           end else if (init_done_i && going_down != '0) begin
@@ -414,9 +416,8 @@ module cf_maint
           if ((pd_ack_i & up_q) == '0) begin
             off_q   <= off_q & ~up_q;
             alloc_q <= alloc_q | up_q;
-            if ((going_down & ~up_q) != '0) begin
-              down_q <= going_down & ~up_q;
-              alloc_q <= (alloc_q | up_q) & ~(going_down & ~up_q);
+            if (down_q != '0) begin
+              alloc_q <= (alloc_q | up_q) & ~down_q;
               power_state_q <= PowerEvict;
             end else begin
               power_done_o  <= 1'b1;
@@ -431,12 +432,12 @@ module cf_maint
         end
         PowerSettle: begin
           if (data_idle_i) begin
-            pd_req_q <= pd_req_q | down_q;
             power_state_q <= PowerRequest;
           end
         end
         PowerRequest: begin
-          if ((pd_ack_i & down_q) == down_q) begin
+          pd_req_q <= pd_req_q | (down_q & ~pd_ack_i);
+          if ((pd_req_q & pd_ack_i & down_q) == down_q) begin
             off_q <= off_q | down_q;
             power_done_o <= 1'b1;
             power_state_q <= PowerIdle;
@@ -447,11 +448,14 @@ module cf_maint
     end
   end
 
-  assign region_alloc_o = alloc_q;
-  assign region_off_o = off_q;
+  // A reset of the slice alone lowers the requests while the switches may still be off, so
+  // a region is neither allocated nor clocked until its acknowledge has fallen. For the same
+  // reason a request is raised only once the acknowledge of the region is low.
+  assign region_alloc_o = alloc_q & ~pd_ack_i;
+  assign region_off_o = off_q | pd_ack_i;
   assign pd_req_o = pd_req_q;
   assign power_busy_o = power_state_q != PowerIdle;
-  assign regions_off_o = off_q;
+  assign regions_off_o = pd_req_q & pd_ack_i;
 
   // SCRUBBER
   logic [ScrubIntervalWidth-1:0] scrub_timer_q;
@@ -518,6 +522,13 @@ module cf_maint
 
   off_not_allocatable_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (off_q & alloc_q) == '0);
+
+  request_after_ack_low_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (pd_req_q & ~$past(
+      pd_req_q
+  ) & $past(
+      pd_ack_i
+  )) == '0);
 `endif
 
 endmodule
