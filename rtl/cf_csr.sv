@@ -149,7 +149,7 @@ module cf_csr
       power_down_q     <= '0;
       irq_enable_q     <= '0;
     end else begin
-      maint_go_q <= go_request;
+      maint_go_q <= go_request || (maint_go_q && !status_i.maint_busy);
       if (write && word == RegCtrl) scrub_enable_q <= apb_pwdata_i[0];
       if (write && word == RegWbHigh) wbuf_high_q <= apb_pwdata_i[WbufMarkWidth-1:0];
       if (write && word == RegWbLow) wbuf_low_q <= apb_pwdata_i[WbufMarkWidth-1:0];
@@ -440,7 +440,8 @@ module cf_csr
   ));
 
   go_single_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) maint_go_q |=> !maint_go_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      maint_go_q && status_i.maint_busy |=> !maint_go_q);
 
   power_zero_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !power_down_q[0]);

@@ -179,9 +179,12 @@ module cf_maint
 
   // The eviction walk of the power sequencer, started below.
   logic evict_request;
+  logic power_idle;
   region_mask_t evict_regions;
 
-  assign maint_start = ctrl_i.maint_go && walk_state_q == WalkIdle && init_done_i;
+  // A command written during a power sequence is held by the registers until the sequence
+  // has ended.
+  assign maint_start = ctrl_i.maint_go && walk_state_q == WalkIdle && init_done_i && power_idle;
   assign evict_start = evict_request && walk_state_q == WalkIdle && !maint_start && init_done_i;
   assign by_address  = scope_q == ScopeAddress || scope_q == ScopeRange;
   assign by_line     = job_q == JobMaint && by_address && !range_walk_q;
@@ -386,6 +389,7 @@ module cf_maint
   assign going_down = target & ~off_q;
   assign going_up = ~target & off_q;
   assign evict_request = power_state_q == PowerEvict;
+  assign power_idle = power_state_q == PowerIdle;
   assign evict_regions = down_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
