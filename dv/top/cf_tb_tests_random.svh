@@ -331,8 +331,7 @@ function automatic addr_t profile_fresh_line(input int unsigned slice);
   return line_at(fresh_next % TbSets, FreshTag + fresh_next, 0, slice);
 endfunction
 
-// A GO written while a power sequence runs is lost by the current design (see
-// test_rand_everything_maint_behind_power), so the profiles start maintenance only after it.
+// Waits until no power sequence runs on any active slice.
 task automatic profile_wait_power();
   logic [31:0] status;
   int unsigned polls;
@@ -376,7 +375,6 @@ task automatic maintenance_episode(input maint_op_e op, input bit quiet);
   if (quiet) begin
     wait_idle();
   end
-  profile_wait_power();
   $display("[%0d] slice %0d maintenance %s %s from %h to %h partition %0d", cycle, slice, op.name(),
            scope.name(), first, last, part);
   maint_start(slice, op, scope, first, last, part);
@@ -427,7 +425,6 @@ task automatic invalidate_episode();
   first[9:8] = 2'(slice);
   last = scope == ScopeRange ? first + addr_t'(256 * LineBytes) : first;
   wait_idle();
-  profile_wait_power();
   maint_start(slice, MaintClean, scope, first, last, part);
   profile_wait_maint(slice);
   maint_start(slice, MaintInvalidate, scope, first, last, part);
@@ -502,7 +499,6 @@ task automatic write_error_episode();
   write_line(line, make_line(1), 1);
   wait_idle();
   mem_write_errors[key_of(line)] = 1;
-  profile_wait_power();
   maint_start(slice_of(line), MaintCleanInvalidate, ScopeAddress, line, line);
   profile_wait_maint(slice_of(line));
   mem_write_errors.delete(key_of(line));
