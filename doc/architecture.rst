@@ -565,7 +565,33 @@ An entry becomes closing when its data arrives. For a memory source that is the
 cycle of the first R beat. From that cycle ingress dispatches no request to the
 line. The entry then waits until no operation on its line is left in the input
 register, T0 to T3 or the holding queue, and walks its list. The wait is bounded
-by the longest T3 stall. A
+by the longest T3 stall.
+
+The busy compare is registered, so the walker works from bits that are one
+cycle old. We keep the rule exact as follows, with F the cycle in which the
+closing bit is set:
+
+* Ingress compares each request with the registered closing bits in the cycle
+  of its handshake. The last request on the line can therefore be handshaked
+  in F, and none from F + 1 on.
+* An operation handshaked in cycle c is listed in ``busy`` from c + 1 until the
+  cycle after it leaves T3.
+* At the end of every cycle each entry registers a clear bit, which is set when
+  the entry is closing and its line is in no ``busy`` entry. A clear bit set at
+  the end of cycle c means that no request on the line was handshaked in c or
+  later and that no earlier one was still in the pipeline in c. Nothing can
+  enter afterwards, so the bit stays true until the entry is freed.
+* Only a complete entry with its clear bit set is chosen for a walk. The choice
+  is registered before it addresses the target list and the line buffer, and
+  the walk starts in the next cycle or later.
+
+A memory fill whose beats arrive in F and F + 1 is chosen in F + 2 and walks
+from F + 3. A forwarded or cached line that arrives in F is chosen in F + 2 and
+walks from F + 3 as well. Targets are written into the list one cycle after
+T3. The pass that wrote one is listed in the cycle after T3, so the list is
+complete before any walk reads it.
+
+A
 write merges its strobed bytes into the line buffer, and a read gets a copy of
 the line as it stands at that point. Ingress lends ``cf_mshr`` a read port on
 the write data buffer for the merges and a write port on the return buffer for
@@ -580,14 +606,17 @@ Fast path
 
 Freeing an entry at hand-off keeps its credit life near 70 cycles. To keep
 margin for memory backpressure, a fill from memory takes the fast path when both
-of these hold in the cycle of its first beat:
+of these hold in the cycle of its last beat:
 
 * the entry has only read targets
 * no operation on the line is in the input register, in T0 to T3 or in the
   holding queue.
 
 Because the closing hold starts with the first beat, no target can be added
-after this check. The beats then go straight from the downstream R register to
+after this check. The check compares the current ``busy`` lines with the line
+registered at the first beat. The registered clear bits of the walker cannot be
+used here, because a request handshaked in the cycle of the first beat is
+listed only from the cycle of the last beat when the beats are back to back. The beats then go straight from the downstream R register to
 the return slots and to ``cf_comp``, and the entry is freed when ``cf_comp``
 accepts the line. Otherwise the beats fill the line buffer and the entry closes
 normally. A fill from the write-back buffer or the cache always closes normally.
@@ -869,7 +898,12 @@ Miss path:
   the last beat. The entry is freed once the compressor has taken the line and
   the last read has been answered.
 * One walker serves the MSHRs, so at most one entry is freed per cycle. A walk
-  of n targets takes about n + 2 cycles.
+  of n targets takes about n + 2 cycles, and a normal walk starts at the
+  earliest three cycles after the closing bit is set.
+* An MSHR read is picked in one cycle, looked up in the write-back buffer from
+  a register in the next, and offered to the read queue from a request register
+  after a miss. A lookup that hits drops the pick, and the entry is picked again
+  later.
 * A strobed partial line from a failed fill never merges into an unissued
   entry. It takes an entry of its own, which waits for the older entry's B.
 * The write-back buffer issues first the entries that an MSHR or a partial line

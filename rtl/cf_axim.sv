@@ -94,30 +94,8 @@ module cf_axim
     return address;
   endfunction
 
-  // READ REQUEST REGISTER
-  // The MSHR decides a read after its write-back buffer lookup, late in the cycle, so the
-  // request is registered before the queue. Ready depends on registered state only.
-  logic      request_valid_q;
-  fill_req_t request_q;
-  logic      queue_ready;
-
-  assign rd_req_ready_o = !request_valid_q || queue_ready;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      request_valid_q <= 1'b0;
-    end else if (rd_req_ready_o) begin
-      request_valid_q <= rd_req_valid_i;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (rd_req_valid_i && rd_req_ready_o) begin
-      request_q <= rd_req_i;
-    end
-  end
-
   // READ QUEUE
+  // The MSHR offers its reads from a register, so they enter the queue directly.
   logic                           read_head_valid;
   fill_req_t                      read_head;
   logic      [ReadCountWidth-1:0] read_count;
@@ -128,16 +106,16 @@ module cf_axim
   ) u_read_queue (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (request_valid_q),
-      .in_ready_o (queue_ready),
-      .in_data_i  (request_q),
+      .in_valid_i (rd_req_valid_i),
+      .in_ready_o (rd_req_ready_o),
+      .in_data_i  (rd_req_i),
       .out_valid_o(read_head_valid),
       .out_ready_i(m_axi_arready_i),
       .out_data_o (read_head),
       .count_o    (read_count)
   );
 
-  assign read_queue_empty_o = read_count == '0 && !request_valid_q;
+  assign read_queue_empty_o = read_count == '0;
 
   assign m_axi_arvalid_o = read_head_valid;
   assign m_axi_arid_o = DnIdWidth'(read_head.mshr);

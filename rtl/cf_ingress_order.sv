@@ -2,6 +2,7 @@
 module cf_ingress_order #(
     parameter int unsigned Slots = 64,
     parameter int unsigned IdWidth = 8,
+    parameter int unsigned Retires = 1,  // retire sources, at most one valid per cycle
     localparam int unsigned SlotWidth = cf_pkg::index_width(Slots)
 ) (
     input logic clk_i,
@@ -11,8 +12,8 @@ module cf_ingress_order #(
     input logic [SlotWidth-1:0] alloc_slot_i,
     input logic [  IdWidth-1:0] alloc_id_i,
 
-    input logic                 retire_valid_i,
-    input logic [SlotWidth-1:0] retire_slot_i,
+    input logic [Retires-1:0]                retire_valid_i,
+    input logic [Retires-1:0][SlotWidth-1:0] retire_slot_i,
 
     output logic [Slots-1:0] head_o  // oldest outstanding slot of its ID
 );
@@ -21,15 +22,15 @@ module cf_ingress_order #(
   logic [    Slots-1:0] head_q;
   logic [    Slots-1:0] tail_q;  // youngest outstanding slot of its ID
   logic [  IdWidth-1:0] id_q                                           [Slots];
-  logic [SlotWidth-1:0] next_q                                         [Slots];
+  logic [SlotWidth-1:0] prev_q                                         [Slots];
 
   logic [    Slots-1:0] tail_match;
   logic                 tail_found;
   logic [SlotWidth-1:0] tail_slot;
   logic                 tail_retiring;
   logic                 new_is_head;
-  logic                 successor_valid;
-  logic [SlotWidth-1:0] successor;
+  logic [    Slots-1:0] retired;
+  logic [    Slots-1:0] promoted;
 
   assign head_o = head_q;
 
@@ -46,12 +47,30 @@ module cf_ingress_order #(
 
   assign tail_found = |tail_match;
 
-  // The retiring tail has not linked the new slot yet, so the new slot becomes the head.
-  assign tail_retiring = retire_valid_i && tail_match[retire_slot_i];
-  assign new_is_head = !tail_found || tail_retiring;
+  // RETIRE AND PROMOTE
+  // Every slot compares its own predecessor with each retire source, so the promotion does
+  // not wait for the source to be chosen and then index a successor table. The
+  // predecessor of a slot that is not a head is always current.
+  always_comb begin
+    tail_retiring = 1'b0;
+    retired = '0;
+    promoted = '0;
+    for (int unsigned source = 0; source < Retires; source++) begin
+      tail_retiring |= retire_valid_i[source] && tail_found && retire_slot_i[source] == tail_slot;
+      if (retire_valid_i[source]) begin
+        retired[retire_slot_i[source]] = 1'b1;
+      end
+      for (int unsigned slot = 0; slot < Slots; slot++) begin
+        if (retire_valid_i[source] && retire_slot_i[source] == prev_q[slot]) begin
+          promoted[slot] = 1'b1;
+        end
+      end
+    end
+    promoted &= active_q & ~head_q;
+  end
 
-  assign successor_valid = retire_valid_i && !tail_q[retire_slot_i];
-  assign successor = next_q[retire_slot_i];
+  // The retiring tail has not linked the new slot yet, so the new slot becomes the head.
+  assign new_is_head = !tail_found || tail_retiring;
 
   // LIST UPDATE
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -60,14 +79,9 @@ module cf_ingress_order #(
       head_q   <= '0;
       tail_q   <= '0;
     end else begin
-      if (retire_valid_i) begin
-        active_q[retire_slot_i] <= 1'b0;
-        head_q[retire_slot_i]   <= 1'b0;
-        tail_q[retire_slot_i]   <= 1'b0;
-      end
-      if (successor_valid) begin
-        head_q[successor] <= 1'b1;
-      end
+      active_q <= active_q & ~retired;
+      head_q   <= (head_q & ~retired) | promoted;
+      tail_q   <= tail_q & ~retired;
       if (alloc_valid_i && tail_found) begin
         tail_q[tail_slot] <= 1'b0;
       end
@@ -81,10 +95,8 @@ module cf_ingress_order #(
 
   always_ff @(posedge clk_i) begin
     if (alloc_valid_i) begin
-      id_q[alloc_slot_i] <= alloc_id_i;
-    end
-    if (alloc_valid_i && tail_found) begin
-      next_q[tail_slot] <= alloc_slot_i;
+      id_q[alloc_slot_i]   <= alloc_id_i;
+      prev_q[alloc_slot_i] <= tail_slot;
     end
   end
 
@@ -97,9 +109,14 @@ module cf_ingress_order #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     alloc_valid_i |-> !active_q[alloc_slot_i]);
 
+  one_retire :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(retire_valid_i));
+
   retire_only_head :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    retire_valid_i |-> active_q[retire_slot_i] && head_q[retire_slot_i]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (retired & ~(active_q & head_q)) == '0);
+
+  one_successor :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(promoted));
 
   head_is_active :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (head_q & ~active_q) == '0);

@@ -60,8 +60,8 @@ module cf_ingress_rbuf
   logic        [   Slots-1:0]      illegal_q;
   logic        [   Slots-1:0][1:0] ready_q;  // halves written to the buffer
   logic        [   Slots-1:0][1:0] error_q;
-  logic        [LenWidth-1:0]      len_q                                    [Slots];
-  logic        [ IdWidth-1:0]      id_q                                     [Slots];
+  logic        [LenWidth-1:0]      len_q                                             [Slots];
+  logic        [ IdWidth-1:0]      id_q                                              [Slots];
   logic        [   Slots-1:0]      head;
 
   // RETURN WRITE STAGE
@@ -75,10 +75,10 @@ module cf_ingress_rbuf
   // BUFFER RAMS
   logic        [         1:0]      ram_read;
   slot_t                           ram_read_slot;
-  beat_t                           ram_rdata                                [    2];
+  beat_t                           ram_rdata                                         [    2];
   logic        [         1:0]      ram_write;
   slot_t                           ram_write_slot;
-  beat_t                           ram_wdata                                [    2];
+  beat_t                           ram_wdata                                         [    2];
   logic                            fill_fire;
 
   // BEAT ISSUE
@@ -109,6 +109,9 @@ module cf_ingress_rbuf
   logic        [   Slots-1:0]      grant;
   slot_t                           pick_slot;
   logic                            pick_start;
+  logic                            pick_single;
+  logic                            pick_retire_q;  // one-beat read picked last cycle
+  slot_t                           pick_retire_slot_q;
 
   logic                            read_valid;
   logic                            read_half;
@@ -123,7 +126,7 @@ module cf_ingress_rbuf
   logic        [         1:0]      inflight_resp_q;
   logic                            inflight_last_q;
 
-  beat_entry_t                     out_q                                    [    2];
+  beat_entry_t                     out_q                                             [    2];
   logic        [         1:0]      count_q;
   logic        [         1:0]      count_after_pop;
   logic                            pop;
@@ -167,7 +170,8 @@ module cf_ingress_rbuf
   // NEXT READ FROM THE BUFFER
   always_comb begin
     for (int unsigned slot = 0; slot < Slots; slot++) begin
-      eligible[slot] = valid_q[slot] && head[slot] && ready_q[slot][upper_q[slot]];
+      eligible[slot] = valid_q[slot] && head[slot] && ready_q[slot][upper_q[slot]]
+          && !(pick_retire_q && pick_retire_slot_q == slot_t'(slot));
     end
   end
 
@@ -199,6 +203,9 @@ module cf_ingress_rbuf
   assign ram_read = {read_valid && read_half, read_valid && !read_half};
 
   // RETIRE
+  // A one-beat read picked from the buffer retires in the next cycle, which keeps the
+  // arbiter off the order lists. No other read can retire in that cycle, because the
+  // buffer read is then in flight and no current read is open.
   always_comb begin
     retire_valid = 1'b0;
     retire_slot  = cur_slot_q;
@@ -207,11 +214,32 @@ module cf_ingress_rbuf
       retire_slot  = ret_slot;
     end else if (cur_issue) begin
       retire_valid = cur_last;
-    end else if (pick_start) begin
-      retire_valid = len_q[pick_slot] == '0;
-      retire_slot  = pick_slot;
+    end else if (pick_retire_q) begin
+      retire_valid = 1'b1;
+      retire_slot  = pick_retire_slot_q;
     end
   end
+
+  assign pick_single = len_q[pick_slot] == '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pick_retire_q      <= 1'b0;
+      pick_retire_slot_q <= '0;
+    end else begin
+      pick_retire_q      <= pick_start && pick_single;
+      pick_retire_slot_q <= pick_slot;
+    end
+  end
+
+  // The order lists take each retire source apart, so their compares run beside the choice.
+  logic  [2:0] order_retire_valid;  // straight, current read, buffer pick
+  slot_t [2:0] order_retire_slot;
+
+  assign order_retire_valid = {
+    pick_retire_q, cur_issue && retire_valid, direct_start && retire_valid
+  };
+  assign order_retire_slot = {pick_retire_slot_q, cur_slot_q, ret_slot};
 
   // BEATS INTO THE OUTPUT QUEUE
   always_comb begin
@@ -307,7 +335,7 @@ module cf_ingress_rbuf
         cur_illegal_q <= 1'b0;
         cur_id_q      <= id_q[ret_slot];
       end else if (pick_start) begin
-        cur_valid_q     <= !retire_valid;
+        cur_valid_q     <= !pick_single;
         cur_slot_q      <= pick_slot;
         cur_beat_q      <= 8'd1;
         cur_len_q       <= len_q[pick_slot];
@@ -448,15 +476,16 @@ module cf_ingress_rbuf
   // PER-ID ORDER
   cf_ingress_order #(
       .Slots  (Slots),
-      .IdWidth(IdWidth)
+      .IdWidth(IdWidth),
+      .Retires(3)
   ) u_order (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .alloc_valid_i (alloc_valid_i),
       .alloc_slot_i  (alloc_slot_i),
       .alloc_id_i    (alloc_id_i),
-      .retire_valid_i(retire_valid),
-      .retire_slot_i (retire_slot),
+      .retire_valid_i(order_retire_valid),
+      .retire_slot_i (order_retire_slot),
       .head_o        (head)
   );
 
@@ -510,6 +539,10 @@ module cf_ingress_rbuf
 
   output_queue_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) count_q <= 2'd2);
+
+  one_retire_per_cycle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    pick_retire_q |-> !direct_start && !cur_issue);
 
   one_issue_per_cycle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(

@@ -149,13 +149,23 @@ module cf_mshr
     return busy;
   endfunction
 
-  // Every entry is compared with the pipeline, so neither the walker choice nor the fast
-  // path puts a line multiplexer in front of the compare.
+  // Every entry is compared with the pipeline and the result registered. A line is clear
+  // for its walk once it was closing and free of the pipeline in the previous cycle: ingress
+  // sees the closing bit in that cycle, so no pass on the line can start after the check.
   entry_mask_t in_tagpipe;
+  entry_mask_t line_clear_q;
 
   always_comb begin
     for (int unsigned entry = 0; entry < Entries; entry++) begin
       in_tagpipe[entry] = line_in_tagpipe(laddr_q[entry], tp_busy_valid_i, tp_busy_laddr_i);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      line_clear_q <= '0;
+    end else begin
+      line_clear_q <= closing_q & ~in_tagpipe;
     end
   end
 
@@ -184,20 +194,35 @@ module cf_mshr
   assign free_idx_o = encode(free_mask);
 
   // TARGET LIST
+  // Targets are written one cycle after T3 to keep the T3 request off the RAM decode. A
+  // list is read only once its line has left the pipeline, which is at least a cycle later.
   target_t      new_target;
-  logic         target_we;
-  target_addr_t target_waddr;
+  logic         target_we_q;
+  target_addr_t target_waddr_q;
+  target_t      target_wdata_q;
   logic         target_re;
   target_addr_t target_raddr;
   target_t      target_rdata;
 
   assign new_target.write = req_i.write;
-  assign new_target.full = req_i.full;
+  assign new_target.full  = req_i.full;
   assign new_target.rslot = req_i.rslot;
   assign new_target.wslot = req_i.wslot;
 
-  assign target_we = req_valid_i;
-  assign target_waddr = target_addr(req_i.idx, req_i.alloc ? '0 : count_q[req_i.idx]);
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      target_we_q <= 1'b0;
+    end else begin
+      target_we_q <= req_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (req_valid_i) begin
+      target_waddr_q <= target_addr(req_i.idx, req_i.alloc ? '0 : count_q[req_i.idx]);
+      target_wdata_q <= new_target;
+    end
+  end
 
   cf_ram_1r1w #(
       .Depth(TargetDepth),
@@ -208,50 +233,92 @@ module cf_mshr
       .re_i   (target_re),
       .raddr_i(target_raddr),
       .rdata_o(target_rdata),
-      .we_i   (target_we),
-      .waddr_i(target_waddr),
-      .wdata_i(new_target)
+      .we_i   (target_we_q),
+      .waddr_i(target_waddr_q),
+      .wdata_i(target_wdata_q)
   );
 
   // MEMORY READS
-  // A request that was not taken keeps its entry locked, so it stays valid and stable. The
-  // write-back buffer cannot gain an entry for a line that is in an MSHR, so a lookup that
-  // missed keeps missing.
+  // An entry is picked, then looked up in the write-back buffer from the picked register,
+  // then offered downstream from a request register. A line in an MSHR never gains a
+  // write-back entry, so a lookup that missed stays true while the request waits.
   entry_mask_t read_grant;
-  logic        read_locked_q;
-  idx_t        read_lock_idx_q;
-  logic        read_candidate;
-  idx_t        read_idx;
+  laddr_t      read_grant_laddr;
+  logic        lookup_valid_q;
+  idx_t        lookup_idx_q;
+  entry_mask_t lookup_mask_q;
+  entry_mask_t request_mask_q;
+  laddr_t      lookup_laddr_q;
+  logic        request_valid_q;
+  idx_t        request_idx_q;
+  laddr_t      request_laddr_q;
+  entry_mask_t read_taken;
+  logic        lookup_move;
+  logic        lookup_drop;
+  logic        lookup_load;
   logic        read_sent;
+
+  assign read_taken = lookup_mask_q | request_mask_q;
+
+  always_comb begin
+    read_grant_laddr = '0;
+    for (int unsigned entry = 0; entry < Entries; entry++) begin
+      read_grant_laddr |= read_grant[entry] ? laddr_q[entry] : '0;
+    end
+  end
+
+  assign read_sent   = request_valid_q && rd_req_ready_i;
+  assign lookup_drop = lookup_valid_q && wbuf_lookup_hit_i;
+  assign lookup_move = lookup_valid_q && !wbuf_lookup_hit_i && (!request_valid_q || read_sent);
+  assign lookup_load = (!lookup_valid_q || lookup_drop || lookup_move) && read_grant != '0;
 
   cf_rr_arbiter #(
       .N(Entries)
   ) u_read_arbiter (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
-      .req_i   (need_read_q),
+      .req_i   (need_read_q & ~read_taken),
       .gnt_o   (read_grant),
-      .accept_i(!read_locked_q && read_grant != '0 && (read_sent || wbuf_lookup_hit_i))
+      .accept_i(lookup_load)
   );
-
-  assign read_candidate = read_locked_q || read_grant != '0;
-  assign read_idx = read_locked_q ? read_lock_idx_q : encode(read_grant);
-  assign wbuf_lookup_valid_o = read_candidate;
-  assign wbuf_lookup_laddr_o = laddr_q[read_idx];
-  assign rd_req_valid_o = read_candidate && !wbuf_lookup_hit_i;
-  assign rd_req_o.mshr = read_idx;
-  assign rd_req_o.laddr = laddr_q[read_idx];
-  assign read_sent = rd_req_valid_o && rd_req_ready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      read_locked_q   <= 1'b0;
-      read_lock_idx_q <= '0;
+      lookup_valid_q  <= 1'b0;
+      lookup_idx_q    <= '0;
+      lookup_mask_q   <= '0;
+      request_mask_q  <= '0;
+      lookup_laddr_q  <= '0;
+      request_valid_q <= 1'b0;
+      request_idx_q   <= '0;
+      request_laddr_q <= '0;
     end else begin
-      read_locked_q   <= rd_req_valid_o && !rd_req_ready_i;
-      read_lock_idx_q <= read_idx;
+      if (lookup_load) begin
+        lookup_valid_q <= 1'b1;
+        lookup_idx_q   <= encode(read_grant);
+        lookup_mask_q  <= read_grant;
+        lookup_laddr_q <= read_grant_laddr;
+      end else if (lookup_drop || lookup_move) begin
+        lookup_valid_q <= 1'b0;
+        lookup_mask_q  <= '0;
+      end
+      if (lookup_move) begin
+        request_valid_q <= 1'b1;
+        request_idx_q   <= lookup_idx_q;
+        request_mask_q  <= lookup_mask_q;
+        request_laddr_q <= lookup_laddr_q;
+      end else if (read_sent) begin
+        request_valid_q <= 1'b0;
+        request_mask_q  <= '0;
+      end
     end
   end
+
+  assign wbuf_lookup_valid_o = lookup_valid_q;
+  assign wbuf_lookup_laddr_o = lookup_laddr_q;
+  assign rd_req_valid_o = request_valid_q;
+  assign rd_req_o.mshr = request_idx_q;
+  assign rd_req_o.laddr = request_laddr_q;
 
   // LINE BUFFERS
   logic  hold_valid;  // old line from the cache, written one cycle late
@@ -297,22 +364,29 @@ module cf_mshr
 
   // FILL BEATS
   // The fast path judges the tagpipe a cycle or more after the first beat, once the closing
-  // hold is visible to ingress, so no target can join after the choice.
-  idx_t  beat_idx;
-  logic  low_valid_q;  // lower half of the latest first beat
-  idx_t  low_idx_q;
-  beat_t low_q;
-  logic  fast_ok;
-  logic  walker_free;
-  logic  normal_start;
-  logic  fast_load;
-  logic  beat_error;
+  // hold is visible to ingress, so no target can join after the choice. The line of the
+  // first beat is registered so that the live busy lines meet one compare and no entry
+  // multiplexer. A pass that started in the cycle of the first beat shows up only now, so
+  // the registered per-entry bits cannot be used here.
+  idx_t   beat_idx;
+  logic   low_valid_q;  // lower half of the latest first beat
+  idx_t   low_idx_q;
+  laddr_t low_laddr_q;
+  logic   low_clean_q;  // memory source, no write target and no error so far
+  beat_t  low_q;
+  logic   low_line_busy;
+  logic   fast_ok;
+  logic   walker_free;
+  logic   normal_start;
+  logic   fast_load;
+  logic   beat_error;
 
   assign beat_idx = rd_beat_i.mshr;
   assign beat_upper = first_beat_q[beat_idx];
   assign beat_error = rd_beat_i.error || error_q[beat_idx];
-  assign fast_ok = beat_upper && src_q[beat_idx] == SrcMemory && write_end_q[beat_idx] == '0 &&
-      !beat_error && low_valid_q && low_idx_q == beat_idx && !in_tagpipe[beat_idx];
+  assign low_line_busy = line_in_tagpipe(low_laddr_q, tp_busy_valid_i, tp_busy_laddr_i);
+  assign fast_ok = low_valid_q && low_idx_q == beat_idx && low_clean_q && !rd_beat_i.error &&
+      !low_line_busy;
   assign beat_fast = fast_ok;
   assign rd_beat_ready_o = fast_ok ? walker_free && !normal_start : !hold_valid && !fwd_valid_i;
   assign beat_take = rd_beat_valid_i && rd_beat_ready_o;
@@ -322,17 +396,26 @@ module cf_mshr
     if (!rst_ni) begin
       low_valid_q <= 1'b0;
       low_idx_q   <= '0;
+      low_clean_q <= 1'b0;
     end else if (beat_take && !beat_upper) begin
       low_valid_q <= 1'b1;
-      low_idx_q   <= beat_idx;
-    end else if (beat_take && low_idx_q == beat_idx) begin
-      low_valid_q <= 1'b0;
+      low_idx_q <= beat_idx;
+      low_clean_q <= src_q[beat_idx] == SrcMemory && write_end_q[beat_idx] == '0 && !beat_error &&
+          !(req_valid_i && req_i.write && req_i.idx == beat_idx);
+    end else begin
+      if (beat_take && low_idx_q == beat_idx) begin
+        low_valid_q <= 1'b0;
+      end
+      if (req_valid_i && req_i.write && req_i.idx == low_idx_q) begin
+        low_clean_q <= 1'b0;
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (beat_take && !beat_upper) begin
-      low_q <= rd_beat_i.data;
+      low_q       <= rd_beat_i.data;
+      low_laddr_q <= laddr_q[beat_idx];
     end
   end
 
@@ -349,8 +432,9 @@ module cf_mshr
   logic                         handed_q;
   logic                         prefer_normal_q;
 
-  count_t                       walk_count;
-  count_t                       walk_write_end;
+  idx_t                         walk_start_idx;
+  count_t                       walk_count_q;  // lists are closed while they are walked
+  count_t                       walk_write_end_q;
   logic                         walk_error;
   logic                         walk_poison;
   logic                         walk_fill_error;
@@ -369,14 +453,12 @@ module cf_mshr
   logic                         walk_done;
 
   assign run = walk_state_q == WalkRun;
-  assign walk_count = count_q[walk_idx_q];
-  assign walk_write_end = write_end_q[walk_idx_q];
   assign walk_error = error_q[walk_idx_q];
   assign walk_poison = poison_q[walk_idx_q];
   assign walk_fill_error = walk_error && !walk_poison;
   assign walk_dirty = src_q[walk_idx_q] == SrcCache && dirty_q[walk_idx_q];
 
-  assign targets_left = exec_ptr_q != walk_count;
+  assign targets_left = exec_ptr_q != walk_count_q;
   assign target_write = run && targets_left && target_rdata.write;
   assign target_read = run && targets_left && !target_rdata.write;
   assign line_settling = walk_first_q || pending_q;
@@ -394,8 +476,8 @@ module cf_mshr
 
   // The line is final once the last write has merged, so the hand-off runs beside the reads
   // that follow it.
-  assign writes_done = exec_ptr_q >= walk_write_end;
-  assign need_handoff = !walk_fill_error || walk_write_end != '0;
+  assign writes_done = exec_ptr_q >= walk_write_end_q;
+  assign need_handoff = !walk_fill_error || walk_write_end_q != '0;
   assign handoff_valid = run && !handed_q && need_handoff && writes_done && !line_settling;
   assign comp_valid_o = handoff_valid && !walk_fill_error;
   assign wb_part_valid_o = handoff_valid && walk_fill_error;
@@ -404,7 +486,7 @@ module cf_mshr
   assign comp_o.laddr = laddr_q[walk_idx_q];
   assign comp_o.part = part_q[walk_idx_q];
   assign comp_o.line = line_q;
-  assign comp_o.dirty = walk_write_end != '0 || walk_dirty || walk_poison;
+  assign comp_o.dirty = walk_write_end_q != '0 || walk_dirty || walk_poison;
   assign comp_o.poison = walk_poison;
   assign comp_o.ack = 1'b0;
   assign comp_o.wslot = '0;
@@ -414,43 +496,56 @@ module cf_mshr
   assign wb_part_o.line = line_q;
   assign wb_part_o.strb = strb_q;
 
-  assign walk_done = run && exec_ptr_next == walk_count && (handed_q || !need_handoff ||
+  assign walk_done = run && exec_ptr_next == walk_count_q && (handed_q || !need_handoff ||
       handoff_take);
   assign walker_free = !run || (walk_done && !prefer_normal_q);
 
-  // Next walk, taken only when no op on its line is left in the tagpipe
+  // NEXT WALK
+  // The choice is registered before it addresses the target list and line buffers.
   entry_mask_t walk_grant;
-  idx_t        walk_candidate;
-  logic        candidate_ready;
+  logic        next_valid_q;
+  idx_t        next_idx_q;
+  logic        next_load;
 
   cf_rr_arbiter #(
       .N(Entries)
   ) u_walk_arbiter (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
-      .req_i   (complete_q & ~in_tagpipe),
+      .req_i   (complete_q & line_clear_q),
       .gnt_o   (walk_grant),
-      .accept_i(normal_start)
+      .accept_i(next_load)
   );
 
-  assign walk_candidate = encode(walk_grant);
-  assign candidate_ready = walk_grant != '0;
-  assign normal_start = !run && candidate_ready &&
-      (prefer_normal_q || !(rd_beat_valid_i && fast_ok));
+  assign next_load = !next_valid_q && walk_grant != '0;
+  assign normal_start = !run && next_valid_q && (prefer_normal_q || !(rd_beat_valid_i && fast_ok));
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      next_valid_q <= 1'b0;
+      next_idx_q   <= '0;
+    end else if (next_load) begin
+      next_valid_q <= 1'b1;
+      next_idx_q   <= encode(walk_grant);
+    end else if (normal_start) begin
+      next_valid_q <= 1'b0;
+    end
+  end
+
+  assign walk_start_idx = normal_start ? next_idx_q : low_idx_q;
   assign buffer_re = normal_start;
-  assign buffer_raddr = walk_candidate;
+  assign buffer_raddr = next_idx_q;
 
   always_comb begin
     target_re = 1'b0;
     target_raddr = target_addr(walk_idx_q, exec_ptr_next);
     if (normal_start) begin
       target_re = 1'b1;
-      target_raddr = target_addr(walk_candidate, '0);
+      target_raddr = target_addr(next_idx_q, '0);
     end else if (fast_load) begin
       target_re = 1'b1;
-      target_raddr = target_addr(beat_idx, '0);
-    end else if (run && exec_ptr_next != walk_count) begin
+      target_raddr = target_addr(low_idx_q, '0);
+    end else if (run && exec_ptr_next != walk_count_q) begin
       target_re = 1'b1;
     end
   end
@@ -475,25 +570,29 @@ module cf_mshr
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      walk_state_q    <= WalkIdle;
-      walk_idx_q      <= '0;
-      walk_first_q    <= 1'b0;
-      exec_ptr_q      <= '0;
-      pending_q       <= 1'b0;
-      pending_full_q  <= 1'b0;
-      pending_wslot_q <= '0;
-      handed_q        <= 1'b0;
-      prefer_normal_q <= 1'b0;
+      walk_state_q     <= WalkIdle;
+      walk_idx_q       <= '0;
+      walk_first_q     <= 1'b0;
+      walk_count_q     <= '0;
+      walk_write_end_q <= '0;
+      exec_ptr_q       <= '0;
+      pending_q        <= 1'b0;
+      pending_full_q   <= 1'b0;
+      pending_wslot_q  <= '0;
+      handed_q         <= 1'b0;
+      prefer_normal_q  <= 1'b0;
     end else begin
       pending_q       <= wdb_rd_valid_o && wdb_rd_ready_i;
       pending_full_q  <= target_rdata.full;
       pending_wslot_q <= target_rdata.wslot;
       if (normal_start || fast_load) begin
-        walk_state_q <= WalkRun;
-        walk_idx_q   <= normal_start ? walk_candidate : beat_idx;
-        walk_first_q <= normal_start;
-        exec_ptr_q   <= '0;
-        handed_q     <= 1'b0;
+        walk_state_q     <= WalkRun;
+        walk_idx_q       <= walk_start_idx;
+        walk_count_q     <= count_q[walk_start_idx];
+        walk_write_end_q <= write_end_q[walk_start_idx];
+        walk_first_q     <= normal_start;
+        exec_ptr_q       <= '0;
+        handed_q         <= 1'b0;
       end else if (walk_done) begin
         walk_state_q <= WalkIdle;
         walk_first_q <= 1'b0;
@@ -506,7 +605,7 @@ module cf_mshr
       end
       if (normal_start) begin
         prefer_normal_q <= 1'b0;
-      end else if (fast_load && candidate_ready) begin
+      end else if (fast_load && next_valid_q) begin
         prefer_normal_q <= 1'b1;
       end
     end
@@ -586,7 +685,7 @@ module cf_mshr
           end
 
           // memory
-          if (read_sent && read_idx == idx_t'(entry)) begin
+          if (read_sent && request_idx_q == idx_t'(entry)) begin
             need_read_q[entry] <= 1'b0;
           end
           if (beat_take && beat_idx == idx_t'(entry)) begin
@@ -620,7 +719,7 @@ module cf_mshr
             end
           end
 
-          if (normal_start && walk_candidate == idx_t'(entry)) begin
+          if (next_load && walk_grant[entry]) begin
             complete_q[entry] <= 1'b0;
           end
         end
