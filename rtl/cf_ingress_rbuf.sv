@@ -112,6 +112,7 @@ module cf_ingress_rbuf
   logic                            pick_single;
   logic                            pick_retire_q;  // one-beat read picked last cycle
   slot_t                           pick_retire_slot_q;
+  logic        [   Slots-1:0]      pick_retire_mask_q;
 
   logic                            read_valid;
   logic                            read_half;
@@ -171,7 +172,7 @@ module cf_ingress_rbuf
   always_comb begin
     for (int unsigned slot = 0; slot < Slots; slot++) begin
       eligible[slot] = valid_q[slot] && head[slot] && ready_q[slot][upper_q[slot]]
-          && !(pick_retire_q && pick_retire_slot_q == slot_t'(slot));
+          && !pick_retire_mask_q[slot];
     end
   end
 
@@ -226,9 +227,11 @@ module cf_ingress_rbuf
     if (!rst_ni) begin
       pick_retire_q      <= 1'b0;
       pick_retire_slot_q <= '0;
+      pick_retire_mask_q <= '0;
     end else begin
       pick_retire_q      <= pick_start && pick_single;
       pick_retire_slot_q <= pick_slot;
+      pick_retire_mask_q <= pick_start && pick_single ? grant : '0;
     end
   end
 
