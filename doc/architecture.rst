@@ -896,7 +896,8 @@ Miss path:
 * The fill fast path is taken only for a memory fill with read targets alone,
   no error on either beat, and no operation on its line in the tag pipeline at
   the last beat. The entry is freed once the compressor has taken the line and
-  the last read has been answered.
+  the last read has been answered. A fast fill starts only while the walker is
+  idle, so a walk that ends in the same cycle holds the beat for one cycle.
 * One walker serves the MSHRs, so at most one entry is freed per cycle. A walk
   of n targets takes about n + 2 cycles, and a normal walk starts at the
   earliest three cycles after the closing bit is set.

@@ -197,9 +197,34 @@ module cf_ingress_rbuf
     end
   end
 
+  // PICKED SLOT STATE
+  // Selected by the one-hot grant, so the slot number is not needed first.
+  logic                pick_upper;
+  logic                pick_illegal;
+  logic                pick_error;
+  logic [ IdWidth-1:0] pick_id;
+  logic [LenWidth-1:0] pick_len;
+
+  always_comb begin
+    pick_upper   = 1'b0;
+    pick_illegal = 1'b0;
+    pick_error   = 1'b0;
+    pick_id      = '0;
+    pick_len     = '0;
+    for (int unsigned slot = 0; slot < Slots; slot++) begin
+      if (grant[slot]) begin
+        pick_upper |= upper_q[slot];
+        pick_illegal |= illegal_q[slot];
+        pick_error |= error_q[slot][upper_q[slot]];
+        pick_id |= id_q[slot];
+        pick_len |= len_q[slot];
+      end
+    end
+  end
+
   // BUFFER READ
-  assign read_half = cur_valid_q ? cur_half : upper_q[pick_slot];
-  assign read_valid = (cur_from_ram && !cur_illegal_q) || (pick_start && !illegal_q[pick_slot]);
+  assign read_half = cur_valid_q ? cur_half : pick_upper;
+  assign read_valid = (cur_from_ram && !cur_illegal_q) || (pick_start && !pick_illegal);
   assign ram_read_slot = cur_valid_q ? cur_slot_q : pick_slot;
   assign ram_read = {read_valid && read_half, read_valid && !read_half};
 
@@ -221,7 +246,7 @@ module cf_ingress_rbuf
     end
   end
 
-  assign pick_single = len_q[pick_slot] == '0;
+  assign pick_single = pick_len == '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -341,15 +366,15 @@ module cf_ingress_rbuf
         cur_valid_q     <= !pick_single;
         cur_slot_q      <= pick_slot;
         cur_beat_q      <= 8'd1;
-        cur_len_q       <= len_q[pick_slot];
-        cur_upper_q     <= upper_q[pick_slot];
-        cur_illegal_q   <= illegal_q[pick_slot];
-        cur_id_q        <= id_q[pick_slot];
-        inflight_half_q <= upper_q[pick_slot];
-        inflight_zero_q <= illegal_q[pick_slot];
-        inflight_id_q   <= id_q[pick_slot];
-        inflight_resp_q <= resp_of(error_q[pick_slot][upper_q[pick_slot]]);
-        inflight_last_q <= len_q[pick_slot] == '0;
+        cur_len_q       <= pick_len;
+        cur_upper_q     <= pick_upper;
+        cur_illegal_q   <= pick_illegal;
+        cur_id_q        <= pick_id;
+        inflight_half_q <= pick_upper;
+        inflight_zero_q <= pick_illegal;
+        inflight_id_q   <= pick_id;
+        inflight_resp_q <= resp_of(pick_error);
+        inflight_last_q <= pick_single;
       end else if (cur_issue) begin
         cur_valid_q <= !cur_last;
         cur_beat_q  <= cur_beat_q + 8'd1;

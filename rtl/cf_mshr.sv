@@ -433,12 +433,12 @@ module cf_mshr
   logic                         prefer_normal_q;
 
   idx_t                         walk_start_idx;
-  count_t                       walk_count_q;  // lists are closed while they are walked
+  count_t                       walk_count_q;  // entry state is final once its walk starts
   count_t                       walk_write_end_q;
-  logic                         walk_error;
-  logic                         walk_poison;
+  logic                         walk_error_q;
+  logic                         walk_poison_q;
+  logic                         walk_dirty_q;
   logic                         walk_fill_error;
-  logic                         walk_dirty;
   logic                         run;
   logic                         targets_left;
   logic                         target_write;
@@ -453,10 +453,7 @@ module cf_mshr
   logic                         walk_done;
 
   assign run = walk_state_q == WalkRun;
-  assign walk_error = error_q[walk_idx_q];
-  assign walk_poison = poison_q[walk_idx_q];
-  assign walk_fill_error = walk_error && !walk_poison;
-  assign walk_dirty = src_q[walk_idx_q] == SrcCache && dirty_q[walk_idx_q];
+  assign walk_fill_error = walk_error_q && !walk_poison_q;
 
   assign targets_left = exec_ptr_q != walk_count_q;
   assign target_write = run && targets_left && target_rdata.write;
@@ -469,7 +466,7 @@ module cf_mshr
   assign fill_ret_valid_o = target_read && !line_settling;
   assign fill_ret_o.rslot = target_rdata.rslot;
   assign fill_ret_o.line = line_q;
-  assign fill_ret_o.error = walk_error;
+  assign fill_ret_o.error = walk_error_q;
 
   assign advance = (wdb_rd_valid_o && wdb_rd_ready_i) || (fill_ret_valid_o && fill_ret_ready_i);
   assign exec_ptr_next = exec_ptr_q + count_t'(advance);
@@ -486,8 +483,8 @@ module cf_mshr
   assign comp_o.laddr = laddr_q[walk_idx_q];
   assign comp_o.part = part_q[walk_idx_q];
   assign comp_o.line = line_q;
-  assign comp_o.dirty = walk_write_end_q != '0 || walk_dirty || walk_poison;
-  assign comp_o.poison = walk_poison;
+  assign comp_o.dirty = walk_write_end_q != '0 || walk_dirty_q || walk_poison_q;
+  assign comp_o.poison = walk_poison_q;
   assign comp_o.ack = 1'b0;
   assign comp_o.wslot = '0;
 
@@ -498,7 +495,10 @@ module cf_mshr
 
   assign walk_done = run && exec_ptr_next == walk_count_q && (handed_q || !need_handoff ||
       handoff_take);
-  assign walker_free = !run || (walk_done && !prefer_normal_q);
+
+  // A fast fill waits for an idle walker instead of a walk that ends in the same cycle, so
+  // the ready signals of the compressor and the return port stay off the beat ready.
+  assign walker_free = !run;
 
   // NEXT WALK
   // The choice is registered before it addresses the target list and line buffers.
@@ -575,6 +575,9 @@ module cf_mshr
       walk_first_q     <= 1'b0;
       walk_count_q     <= '0;
       walk_write_end_q <= '0;
+      walk_error_q     <= 1'b0;
+      walk_poison_q    <= 1'b0;
+      walk_dirty_q     <= 1'b0;
       exec_ptr_q       <= '0;
       pending_q        <= 1'b0;
       pending_full_q   <= 1'b0;
@@ -590,6 +593,9 @@ module cf_mshr
         walk_idx_q       <= walk_start_idx;
         walk_count_q     <= count_q[walk_start_idx];
         walk_write_end_q <= write_end_q[walk_start_idx];
+        walk_error_q     <= error_q[walk_start_idx];
+        walk_poison_q    <= poison_q[walk_start_idx];
+        walk_dirty_q     <= src_q[walk_start_idx] == SrcCache && dirty_q[walk_start_idx];
         walk_first_q     <= normal_start;
         exec_ptr_q       <= '0;
         handed_q         <= 1'b0;
