@@ -568,8 +568,8 @@ register, T0 to T3 or the holding queue, and walks its list. The wait is bounded
 by the longest T3 stall.
 
 The busy compare is registered, so the walker works from bits that are one
-cycle old. We keep the rule exact as follows, with F the cycle in which the
-closing bit is set:
+cycle old. We keep the rule exact as follows, with F the cycle of the first
+beat (or of the forwarded or cached line), at whose end the closing bit is set:
 
 * Ingress compares each request with the registered closing bits in the cycle
   of its handshake. The last request on the line can therefore be handshaked
@@ -591,9 +591,8 @@ walks from F + 3 as well. Targets are written into the list one cycle after
 T3. The pass that wrote one is listed in the cycle after T3, so the list is
 complete before any walk reads it.
 
-A
-write merges its strobed bytes into the line buffer, and a read gets a copy of
-the line as it stands at that point. Ingress lends ``cf_mshr`` a read port on
+During the walk a write merges its strobed bytes into the line buffer, and a
+read gets a copy of the line as it stands at that point. Ingress lends ``cf_mshr`` a read port on
 the write data buffer for the merges and a write port on the return buffer for
 the read copies. The return port has a ready signal, because writes from
 ``cf_data`` always win. The result goes to the second input of ``cf_comp`` with
