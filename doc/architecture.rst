@@ -592,13 +592,14 @@ T3. The pass that wrote one is listed in the cycle after T3, so the list is
 complete before any walk reads it.
 
 During the walk a write merges its strobed bytes into the line buffer, and a
-read gets a copy of the line as it stands at that point. Ingress lends ``cf_mshr`` a read port on
-the write data buffer for the merges and a write port on the return buffer for
-the read copies. The return port has a ready signal, because writes from
-``cf_data`` always win. The result goes to the second input of ``cf_comp`` with
-the dirty flag set if any write merged. The entry is freed in the cycle that
-``cf_comp`` accepts the line, and ``cf_comp`` reports the line to the tracker
-from the next cycle, so the line is never outside the tracker in between.
+read gets a copy of the line as it stands at that point. Ingress lends
+``cf_mshr`` a read port on the write data buffer for the merges and a write
+port on the return buffer for the read copies. The return port has a ready
+signal, because writes from ``cf_data`` always win. The result goes to the
+second input of ``cf_comp`` with the dirty flag set if any write merged. The
+entry is freed in the cycle that ``cf_comp`` accepts the line, and ``cf_comp``
+reports the line to the tracker from the next cycle, so the line is never
+outside the tracker in between.
 
 Fast path
 ~~~~~~~~~
