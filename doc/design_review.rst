@@ -16,9 +16,10 @@ range maintenance by set walk, before their RTL was written. It was done the
 same way, by one reviewer who got only the requirements and the changed plan,
 and nothing was run.
 
-Every test named below is a directed top-level test of ``dv/tests/tests.list`` and passes
-in the simulator under ``make test``. Verilator does not run the top-level testbench yet (see
-the known issues in the README). Checks marked "not run" have not been done.
+Every test named below is a top-level test of ``dv/tests/tests.list``. ``make test`` runs
+it in the simulator from unknown values and from a random two-state start, and in
+Verilator. A test that does not pass yet carries its reason in the list and stands in the
+known issues of the README. Checks marked "not run" have not been done.
 
 .. list-table::
    :header-rows: 1
