@@ -1356,3 +1356,8 @@ end
 `CF_TB_TEST("test_stall_reset_mid_stall", test_stall_reset_mid_stall())
 `CF_TB_TEST("test_fast_path_same_cycle_dispatch", test_fast_path_same_cycle_dispatch())
 `CF_TB_TEST("test_clean_behind_open_mshr", test_clean_behind_open_mshr())
+
+// tests added for mutants
+`CF_TB_TEST("test_irq_status_after_reset", test_irq_status_after_reset())
+`CF_TB_TEST("test_maint_address_registers_kept", test_maint_address_registers_kept())
+`CF_TB_TEST("test_maint_range_from_other_slice", test_maint_range_from_other_slice())

@@ -1,0 +1,111 @@
+// Register, interrupt and maintenance tests that close gaps found by mutation.
+
+// INTERRUPT STATUS AFTER RESET
+// No event has happened before the first access, so every status bit must read zero and the
+// interrupt must stay low once every source is enabled. The check is repeated after a reset
+// taken in the middle of the test.
+task automatic expect_quiet_interrupts(input string what);
+  for (int unsigned slice = 0; slice < Slices; slice++) begin
+    expect_reg(slice, RegIrqStatus, 32'h0, $sformatf("IRQ_STATUS %s", what));
+    reg_write(slice, RegIrqEnable, 32'h1F);
+  end
+  clocks(4);
+  if (irq !== '0) begin
+    fail($sformatf("irq_o is %b %s with no event", irq, what));
+  end
+  for (int unsigned slice = 0; slice < Slices; slice++) begin
+    reg_write(slice, RegIrqEnable, 32'h0);
+  end
+endtask
+
+task automatic test_irq_status_after_reset();
+  active = '1;
+  expect_quiet_interrupts("after the first reset");
+
+  apply_reset();
+  wait_init();
+  expect_quiet_interrupts("after a second reset");
+endtask
+
+// MAINTENANCE ADDRESS REGISTERS
+// Each register is written with its own pattern and every other register is written after
+// it, so a write that lands in the wrong register shows in the readback. The patterns are
+// then inverted and written in reverse order.
+localparam int unsigned KeptRegisters = 6;
+
+task automatic write_and_compare(input int unsigned slice,
+                                 input logic [11:0] offsets[KeptRegisters],
+                                 input logic [31:0] masks[KeptRegisters],
+                                 input logic [31:0] values[KeptRegisters], input bit reverse);
+  for (int unsigned step = 0; step < KeptRegisters; step++) begin
+    int unsigned index;
+    index = reverse ? KeptRegisters - 1 - step : step;
+    reg_write(slice, offsets[index], values[index]);
+  end
+  for (int unsigned index = 0; index < KeptRegisters; index++) begin
+    expect_bits(slice, offsets[index], '1, values[index] & masks[index], $sformatf(
+                "register %h", offsets[index]));
+  end
+endtask
+
+task automatic test_maint_address_registers_kept();
+  logic [11:0] offsets[KeptRegisters];
+  logic [31:0] masks  [KeptRegisters];
+  logic [31:0] values [KeptRegisters];
+  offsets = '{
+      RegMaintStartLo,
+      RegMaintStartHi,
+      RegMaintEndLo,
+      RegMaintEndHi,
+      RegWbAge,
+      RegIrqEnable
+  };
+  masks = '{
+      32'hFFFF_FFC0,
+      32'hFFFF_FFFF,
+      32'hFFFF_FFC0,
+      32'hFFFF_FFFF,
+      32'h0000_FFFF,
+      32'h0000_001F
+  };
+  values = '{
+      32'h1234_5678,
+      32'h0000_00A5,
+      32'h9ABC_DEFF,
+      32'h0000_005A,
+      32'h0000_0321,
+      32'h0000_0000
+  };
+
+  for (int unsigned slice = 0; slice < Slices; slice++) begin
+    write_and_compare(slice, offsets, masks, values, 1'b0);
+    foreach (values[index]) values[index] = ~values[index];
+    write_and_compare(slice, offsets, masks, values, 1'b1);
+    foreach (values[index]) values[index] = ~values[index];
+
+    reg_write(slice, RegWbAge, 4096);
+    reg_write(slice, RegIrqEnable, 0);
+  end
+endtask
+
+// RANGE STARTING IN ANOTHER SLICE
+// Slice 0 is asked for a range whose start address belongs to slice 2 and whose end belongs
+// to slice 1. Then it is asked for the address of a slice 2 line, and the dirty slice 0 line
+// one set above that address must stay in the cache.
+task automatic test_maint_range_from_other_slice();
+  int unsigned lines[$];
+  int unsigned base;
+  active = '1;
+
+  base = 700;
+  lines = {
+    6, base, 0, 0, 6, base, 3, 0, 5, base, 3, 0, 5, base, 2, 0, 5, base, 2, 3, 7, base, 0, 0
+  };
+  range_case("range from another slice", MaintClean, ScopeRange, 64'(line_at(5, base, 1, 2)),
+             64'(line_at(6, base, 2, 1)), base, lines);
+
+  base  = 800;
+  lines = {8, base, 0, 0, 7, base, 1, 0, 7, base, 0, 2};
+  range_case("address of slice 2 asked of slice 0", MaintClean, ScopeAddress, 64'(line_at(
+             7, base, 1, 2)), '0, base, lines);
+endtask
