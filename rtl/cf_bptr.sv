@@ -10,14 +10,14 @@ module cf_bptr
     input logic rst_ni,
 
     // ARRAY ACCESS
-    input logic                read_i,
-    input logic [SetWidth-1:0] read_set_i,
-    input logic                advance_i,
-    input logic                clear_i,
-    input logic [SetWidth-1:0] clear_set_i,
-    input logic                commit_i,
-    input logic                write_i,
-    input logic [SetWidth-1:0] commit_set_i,
+    input logic                       read_i,
+    input logic        [SetWidth-1:0] read_set_i,
+    input stage_ctrl_t                stage_i,
+    input logic                       clear_i,
+    input logic        [SetWidth-1:0] clear_set_i,
+    input logic                       commit_i,
+    input logic                       write_i,
+    input logic        [SetWidth-1:0] commit_set_i,
 
     // T2 CONTEXT FROM THE TAGS
     input line_idx_t                                   line_i,
@@ -61,7 +61,7 @@ module cf_bptr
       .rst_ni      (rst_ni),
       .read_i      (read_i),
       .read_set_i  (read_set_i),
-      .advance_i   (advance_i),
+      .stage_i     (stage_i),
       .clear_i     (clear_i),
       .clear_set_i (clear_set_i),
       .commit_i    (commit_i),
@@ -136,7 +136,7 @@ module cf_bptr
   region_mask_t scrub_mask_q;
 
   always_ff @(posedge clk_i) begin
-    if (advance_i) begin
+    if (stage_i.t2_move) begin
       t3_row_q      <= row;
       own_mask_q    <= own_mask;
       own_q         <= location_of(own_mask);

@@ -81,7 +81,7 @@ package cf_pkg;
   localparam int unsigned RawSize = 4;
   localparam int unsigned MaxCompressedBits = 384;
   localparam int unsigned LruBits = SuperTags - 1;
-  localparam int unsigned TpStages = 5;  // input register and T0 to T3
+  localparam int unsigned TpStages = 6;  // T1 to T3, the cycle after T3, two holding entries
   localparam int unsigned ApbAddrWidth = 12;
   localparam int unsigned ApbDataWidth = 32;
   localparam int unsigned AxiUserWidth = PartWidth;

@@ -13,7 +13,11 @@ ${CF_ROOT}/rtl/cf_tagpipe_pkg.sv
 ${CF_ROOT}/rtl/cf_tagpipe_array.sv
 ${CF_ROOT}/rtl/cf_tagpipe_lookup.sv
 ${CF_ROOT}/rtl/cf_tagpipe_arb.sv
+${CF_ROOT}/rtl/cf_tagpipe_flow.sv
 ${CF_ROOT}/rtl/cf_bptr.sv
+${CF_ROOT}/rtl/cf_tagpipe_decide.sv
+${CF_ROOT}/rtl/cf_tagpipe_seq.sv
+${CF_ROOT}/rtl/cf_tagpipe_cmdq.sv
 ${CF_ROOT}/rtl/cf_tagpipe.sv
 ${CF_ROOT}/rtl/cf_data.sv
 ${CF_ROOT}/rtl/cf_mshr.sv

@@ -222,6 +222,7 @@ module cf_slice
   laddr_t tp_wbuf_fwd_laddr;
   logic tp_wbuf_fwd_hit;
   wbuf_idx_t tp_wbuf_fwd_idx;
+  logic tp_wbuf_lookup_valid;
   laddr_t tp_wbuf_alloc_laddr;
   logic tp_wbuf_alloc_ok;
   logic tp_wbuf_alloc_wait;
@@ -423,6 +424,7 @@ module cf_slice
       .wbuf_fwd_laddr_o      (tp_wbuf_fwd_laddr),
       .wbuf_fwd_hit_i        (tp_wbuf_fwd_hit),
       .wbuf_fwd_idx_i        (tp_wbuf_fwd_idx),
+      .wbuf_lookup_valid_o   (tp_wbuf_lookup_valid),
       .wbuf_alloc_laddr_o    (tp_wbuf_alloc_laddr),
       .wbuf_alloc_ok_i       (tp_wbuf_alloc_ok),
       .wbuf_alloc_wait_i     (tp_wbuf_alloc_wait),
@@ -618,6 +620,7 @@ module cf_slice
       .fwd_laddr_i        (tp_wbuf_fwd_laddr),
       .fwd_hit_o          (tp_wbuf_fwd_hit),
       .fwd_idx_o          (tp_wbuf_fwd_idx),
+      .lookup_valid_i     (tp_wbuf_lookup_valid),
       .alloc_laddr_i      (tp_wbuf_alloc_laddr),
       .alloc_ok_o         (tp_wbuf_alloc_ok),
       .alloc_wait_o       (tp_wbuf_alloc_wait),

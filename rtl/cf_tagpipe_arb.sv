@@ -8,16 +8,12 @@ module cf_tagpipe_arb
     parameter type install_t = logic,
     parameter type maint_op_t = logic,
     parameter type scrub_op_t = logic,
-    localparam int unsigned LineAddrWidth = line_addr_width(Cfg),
-    localparam int unsigned SetWidth = set_width(Cfg)
+    localparam int unsigned LineAddrWidth = line_addr_width(Cfg)
 ) (
     input logic clk_i,
     input logic rst_ni,
 
     input logic                                   can_accept_i,
-    input logic                                   t1_valid_i,
-    input logic [SetWidth-1:0]                    t1_set_i,
-    input logic                                   t1_changes_occupancy_i,
     input logic [TpStages-1:0]                    busy_valid_i,
     input logic [TpStages-1:0][LineAddrWidth-1:0] busy_laddr_i,
 
@@ -42,8 +38,6 @@ module cf_tagpipe_arb
 );
 
   localparam int unsigned TagWidth = tag_width(Cfg);
-  localparam int unsigned SetLsb = LineIndexWidth;
-  localparam int unsigned SetMsb = SetWidth + LineIndexWidth - 1;
   localparam int unsigned StarveWidth = $clog2(Cfg.ScrubStarveLimit + 1);
 
   typedef logic [TagWidth-1:0] tag_t;
@@ -78,6 +72,9 @@ module cf_tagpipe_arb
     maint_op.way = maint_i.way;
     maint_op.part_valid = maint_i.part_valid;
     maint_op.filter_part = maint_i.part;
+    maint_op.range_valid = maint_i.range_valid;
+    maint_op.range_first = maint_i.range_first;
+    maint_op.range_last = maint_i.range_last;
     maint_op.regions = maint_i.regions;
     maint_op.mask = maint_i.mask;
     maint_op.slots = maint_i.slots;
@@ -101,9 +98,6 @@ module cf_tagpipe_arb
   end
 
   // ARBITRATION
-  // Back-to-back passes on one set take one bubble, because T3 cannot forward its row to
-  // T2 in the same cycle. An install also waits one cycle behind a pass that can change
-  // occupancy, because the quota check is made at T2.
   logic install_ok;
   logic maint_ok;
   logic ingress_ok;
@@ -119,12 +113,10 @@ module cf_tagpipe_arb
     end
   end
 
-  assign install_ok = install_valid_i && !(t1_valid_i && t1_set_i == install_i.laddr[SetMsb:SetLsb])
-      && !t1_changes_occupancy_i;
-  assign maint_ok = maint_valid_i && !(t1_valid_i && t1_set_i == maint_op.laddr[SetMsb:SetLsb]) &&
-      !(maint_op.has_line && ecc_line_busy);
-  assign ingress_ok = req_valid_i && !(t1_valid_i && t1_set_i == req_i.laddr[SetMsb:SetLsb]);
-  assign scrub_ok = scrub_valid_i && !(t1_valid_i && t1_set_i == scrub_i.set);
+  assign install_ok = install_valid_i;
+  assign maint_ok = maint_valid_i && !(maint_op.has_line && ecc_line_busy);
+  assign ingress_ok = req_valid_i;
+  assign scrub_ok = scrub_valid_i;
   assign scrub_starved = scrub_wait_q >= starve_t'(Cfg.ScrubStarveLimit);
 
   always_comb begin

@@ -1,5 +1,7 @@
-// One set-indexed array of the tag pipeline with its read hold and same-set forwarding.
-module cf_tagpipe_array #(
+// One set-indexed array of the tag pipeline with its row staging and same-set forwarding.
+module cf_tagpipe_array
+  import cf_tagpipe_pkg::*;
+#(
     parameter int unsigned Sets = 16,
     parameter int unsigned Width = 8,
     localparam int unsigned SetWidth = cf_pkg::index_width(Sets)
@@ -7,9 +9,9 @@ module cf_tagpipe_array #(
     input logic clk_i,
     input logic rst_ni,
 
-    input logic                read_i,      // T0
-    input logic [SetWidth-1:0] read_set_i,
-    input logic                advance_i,   // T0 to T2 move on
+    input logic                       read_i,      // T0
+    input logic        [SetWidth-1:0] read_set_i,
+    input stage_ctrl_t                stage_i,
 
     input logic                clear_i,     // reset walk
     input logic [SetWidth-1:0] clear_set_i,
@@ -22,17 +24,18 @@ module cf_tagpipe_array #(
     output logic [Width-1:0] row_o  // T2 view of the set
 );
 
-  localparam int unsigned FwdDepth = 2;
+  typedef logic [SetWidth-1:0] set_t;
+  typedef logic [Width-1:0] row_t;
 
-  logic [Width-1:0] ram_rdata;
-  logic fresh_q;  // the T1 pass finds its row on the RAM output
-  logic [SetWidth-1:0] t1_set_q;
-  logic [SetWidth-1:0] t2_set_q;
-  logic [Width-1:0] hold_q;
-  logic [Width-1:0] t2_row_q;
-  logic [FwdDepth-1:0] fwd_valid_q;
-  logic [FwdDepth-1:0][SetWidth-1:0] fwd_set_q;
-  logic [FwdDepth-1:0][Width-1:0] fwd_row_q;
+  row_t ram_rdata;
+  set_t t1_set_q;
+  set_t t2_set_q;
+  row_t t2_row_q;
+  set_t [HoldDepth-1:0] hold_set_q;
+  row_t [HoldDepth-1:0] hold_row_q;
+  logic last_valid_q;
+  set_t last_set_q;
+  row_t last_row_q;
 
   // ARRAY
   cf_ram_1r1w #(
@@ -49,65 +52,80 @@ module cf_tagpipe_array #(
       .wdata_i(clear_i ? '0 : commit_row_i)
   );
 
-  // READ HOLD
-  // A pass held in T1 keeps the row it read, because the RAM output is only valid in the
-  // cycle after the read and the arrays are read once per pass.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fresh_q <= 1'b0;
-    end else begin
-      fresh_q <= read_i;
-    end
-  end
+  // FORWARDING
+  // A write in the cycle of the T0 read is missed by the RAM (old data on a collision), so
+  // the last written row is kept one cycle for the pass that is then in T1.
+  logic forward;
+  row_t t1_row;
+  row_t t2_row;
+  row_t [HoldDepth-1:0] hold_row;
 
-  always_ff @(posedge clk_i) begin
-    if (fresh_q && !advance_i) begin
-      hold_q <= ram_rdata;
-    end
-    if (advance_i) begin
-      t1_set_q <= read_set_i;
-      t2_set_q <= t1_set_q;
-      t2_row_q <= fresh_q ? ram_rdata : hold_q;
-    end
-  end
-
-  // SAME-SET FORWARDING
-  // The two newest rows written cover every write that a T2 pass can have missed: the one
-  // in its T0 cycle (read-during-write returns old data) and the one while it was in T1.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fwd_valid_q <= '0;
-    end else if (commit_i) begin
-      fwd_valid_q <= {fwd_valid_q[0], 1'b1};
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (commit_i) begin
-      fwd_set_q[1] <= fwd_set_q[0];
-      fwd_row_q[1] <= fwd_row_q[0];
-      fwd_set_q[0] <= commit_set_i;
-      fwd_row_q[0] <= commit_row_i;
-    end
-  end
+  assign forward = commit_i && write_i;
 
   always_comb begin
-    row_o = t2_row_q;
-    if (fwd_valid_q[1] && fwd_set_q[1] == t2_set_q) begin
-      row_o = fwd_row_q[1];
+    t1_row = ram_rdata;
+    if (last_valid_q && last_set_q == t1_set_q) begin
+      t1_row = last_row_q;
     end
-    if (fwd_valid_q[0] && fwd_set_q[0] == t2_set_q) begin
-      row_o = fwd_row_q[0];
+    if (forward && commit_set_i == t1_set_q) begin
+      t1_row = commit_row_i;
+    end
+    t2_row = (forward && commit_set_i == t2_set_q) ? commit_row_i : t2_row_q;
+    for (int unsigned entry = 0; entry < HoldDepth; entry++) begin
+      hold_row[entry] = (forward && commit_set_i == hold_set_q[entry]) ? commit_row_i :
+          hold_row_q[entry];
     end
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_valid_q <= 1'b0;
+    end else begin
+      last_valid_q <= forward;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (forward) begin
+      last_set_q <= commit_set_i;
+      last_row_q <= commit_row_i;
+    end
+  end
+
+  // STAGING
+  always_ff @(posedge clk_i) begin
+    t1_set_q <= read_set_i;
+    if (stage_i.t2_load) begin
+      t2_set_q <= stage_i.from_hold ? hold_set_q[0] : t1_set_q;
+      t2_row_q <= stage_i.from_hold ? hold_row[0] : t1_row;
+    end else begin
+      t2_row_q <= t2_row;
+    end
+    for (int unsigned entry = 0; entry < HoldDepth; entry++) begin
+      if (stage_i.hold_load[entry]) begin
+        hold_set_q[entry] <= t1_set_q;
+        hold_row_q[entry] <= t1_row;
+      end else if (stage_i.hold_shift && entry + 1 < HoldDepth) begin
+        hold_set_q[entry] <= hold_set_q[(entry+1)%HoldDepth];
+        hold_row_q[entry] <= hold_row[(entry+1)%HoldDepth];
+      end else begin
+        hold_row_q[entry] <= hold_row[entry];
+      end
+    end
+  end
+
+  assign row_o = t2_row_q;
+
+  logic unused_move;
+  assign unused_move = stage_i.t2_move;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  read_when_moving_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) read_i |-> advance_i);
-
   clear_alone_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) clear_i |-> !read_i && !commit_i);
+
+  one_source_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(stage_i.hold_load));
 `endif
 
 endmodule

@@ -6,19 +6,25 @@ module cf_tagpipe_lookup
     parameter cf_cfg_t Cfg = CfDefaultCfg,
     parameter type tag_row_t = logic,
     parameter type lookup_t = logic,
-    localparam int unsigned TagWidth = tag_width(Cfg)
+    localparam int unsigned TagWidth = tag_width(Cfg),
+    localparam int unsigned SetWidth = set_width(Cfg),
+    localparam int unsigned LineAddrWidth = line_addr_width(Cfg)
 ) (
-    input tag_row_t                                   tags_i,
-    input lru_t                                       lru_i,
-    input logic      [  TagWidth-1:0]                 tag_i,
-    input line_idx_t                                  line_i,
-    input logic                                       install_i,
-    input logic                                       walk_i,
-    input way_t                                       walk_way_i,
-    input part_t                                      part_i,
-    input size_t                                      size_i,
-    input logic      [Partitions-1:0][QuotaWidth-1:0] occupancy_i,
-    input logic      [Partitions-1:0][QuotaWidth-1:0] quota_i,
+    input tag_row_t                                      tags_i,
+    input lru_t                                          lru_i,
+    input logic      [     TagWidth-1:0]                 tag_i,
+    input logic      [     SetWidth-1:0]                 set_i,
+    input line_idx_t                                     line_i,
+    input logic                                          install_i,
+    input logic                                          walk_i,
+    input way_t                                          walk_way_i,
+    input logic                                          range_valid_i,
+    input logic      [LineAddrWidth-1:0]                 range_first_i,
+    input logic      [LineAddrWidth-1:0]                 range_last_i,
+    input part_t                                         part_i,
+    input size_t                                         size_i,
+    input logic      [   Partitions-1:0][QuotaWidth-1:0] occupancy_i,
+    input logic      [   Partitions-1:0][QuotaWidth-1:0] quota_i,
 
     output lookup_t                                     look_o,
     output logic        [SuperTags-1:0]                 tag_hit_o,
@@ -105,6 +111,13 @@ module cf_tagpipe_lookup
       look_o.group_way = look_o.free_tag ? look_o.free_way : look_o.super_way;
     end else begin
       look_o.group_way = look_o.match_way;
+    end
+
+    // A range walk acts only on the lines of its super-tag inside the range.
+    for (int unsigned line = 0; line < SuperLines; line++) begin
+      logic [LineAddrWidth-1:0] laddr;
+      laddr = {tags_i[walk_way_i].tag, set_i, line_idx_t'(line)};
+      look_o.in_range[line] = !range_valid_i || (laddr >= range_first_i && laddr <= range_last_i);
     end
 
     for (int unsigned way = 0; way < SuperTags; way++) begin

@@ -6,6 +6,8 @@ package cf_tagpipe_pkg;
   localparam int unsigned ColdGroupWidth = 2;  // two top LRU levels
   localparam int unsigned FreedWidth = 5;  // up to 16 sub-blocks per super-block
   localparam int unsigned CountWidth = 3;  // 0 to 4 regions
+  localparam int unsigned HoldDepth = 2;  // passes that left T1 while T2 was full
+  localparam int unsigned MaxPasses = 4;  // granted and not yet left T3
 
   typedef logic [LineIndexWidth-1:0] line_idx_t;
   typedef logic [SlotWidth-1:0] slot_t;
@@ -13,6 +15,16 @@ package cf_tagpipe_pkg;
   typedef logic [ColdGroupWidth-1:0] cold_group_t;
   typedef logic [LruBits-1:0] lru_t;
   typedef logic [CountWidth-1:0] count_t;
+
+  // Row staging of every array from T1 into the holding queue and T2. The holding queue
+  // shifts towards entry 0 when T2 takes its oldest pass.
+  typedef struct packed {
+    logic                 t2_move;     // the T2 pass moves into T3
+    logic                 t2_load;     // T2 takes a new pass
+    logic                 from_hold;   // that pass is holding entry 0, else the T1 pass
+    logic                 hold_shift;
+    logic [HoldDepth-1:0] hold_load;   // the T1 pass enters this holding entry
+  } stage_ctrl_t;
 
   // One back pointer per slot. Slot s of a set is slot s % 16 of region s / 16.
   typedef struct packed {

@@ -20,6 +20,7 @@ module cf_wbuf
     input  logic      [LineAddrWidth-1:0] fwd_laddr_i,
     output logic                          fwd_hit_o,
     output logic      [    WbufWidth-1:0] fwd_idx_o,
+    input  logic                          lookup_valid_i,
     input  logic      [LineAddrWidth-1:0] alloc_laddr_i,
     output logic                          alloc_ok_o,
     output logic                          alloc_wait_o,
@@ -141,17 +142,33 @@ module cf_wbuf
 
   assign unissued = awaiting | queued;
 
+  // TAGPIPE LOOKUP REGISTER
+  // The tagpipe shows a line address and reads the answer in the next cycle, so the answer
+  // comes from registered state only.
+  logic   lookup_valid_q;
+  laddr_t lookup_laddr_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lookup_valid_q <= 1'b0;
+    end else begin
+      lookup_valid_q <= lookup_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    lookup_laddr_q <= alloc_laddr_i;
+  end
+
   // LINE MATCHES
   entry_mask_t alloc_match;
-  entry_mask_t new_match;
   entry_mask_t fwd_match;
   entry_mask_t mshr_match;
   entry_mask_t part_match;
 
   always_comb begin
     for (int unsigned entry = 0; entry < Entries; entry++) begin
-      alloc_match[entry] = valid[entry] && laddr_q[entry] == alloc_laddr_i;
-      new_match[entry]   = valid[entry] && laddr_q[entry] == alloc_i.laddr;
+      alloc_match[entry] = valid[entry] && laddr_q[entry] == lookup_laddr_q;
       fwd_match[entry]   = valid[entry] && laddr_q[entry] == fwd_laddr_i;
       mshr_match[entry]  = valid[entry] && laddr_q[entry] == mshr_lookup_laddr_i;
       part_match[entry]  = valid[entry] && laddr_q[entry] == part_i.laddr;
@@ -186,7 +203,9 @@ module cf_wbuf
     end
   end
 
-  assign eligible = queued & ~dep_valid_q;
+  // The unissued entry of the line looked up stays unissued until the tagpipe uses the
+  // answer, which may overwrite it.
+  assign eligible = queued & ~dep_valid_q & ~(lookup_valid_q ? alloc_match : '0);
   assign drain = draining_q || tp_waiting_q || part_waiting_q || read_queue_empty_i || drain_all_i;
 
   // Waited-on entries go first, then aged ones, then the oldest when draining.
@@ -216,9 +235,10 @@ module cf_wbuf
   assign issue_go = oldest != '0 && !fwd_go && !issue_inflight_q && (!wr_valid_q || wr_ready_i);
   assign issue_pick = issue_go ? oldest : '0;
 
-  // TAGPIPE LOOKUPS
-  // An entry issued in this cycle already counts as issued, so a new write-back of its
-  // line takes a fresh entry instead of overwriting data that is on its way out.
+  // TAGPIPE ANSWER
+  // An issued entry of the line is never overwritten, because its data is on its way out.
+  // A partial line takes the highest free entry and only while another one is free, so it
+  // never takes the lowest, which is the one offered to the tagpipe.
   entry_mask_t line_unissued;
   entry_mask_t line_issued;
   entry_mask_t free_low;
@@ -226,8 +246,8 @@ module cf_wbuf
   entry_mask_t fwd_youngest;
   logic [CountWidth-1:0] free_count;
 
-  assign line_unissued = alloc_match & unissued & ~issue_pick;
-  assign line_issued = new_match & (issued | issue_pick);
+  assign line_unissued = alloc_match & unissued;
+  assign line_issued = alloc_match & issued;
   assign free_low = lowest(~valid);
   assign free_high = highest(~valid);
 
@@ -254,8 +274,6 @@ module cf_wbuf
   wbuf_data_t  data_q;
 
   // PARTIAL LINES
-  // A partial line takes the highest free entry and only when another entry stays free,
-  // so it never collides with an allocation from the tagpipe in the same cycle.
   entry_mask_t part_blocker;
   entry_mask_t part_after;
   logic        part_take;
@@ -579,7 +597,19 @@ module cf_wbuf
 
   new_alloc_no_unissued :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    alloc_valid_i && !alloc_i.overwrite |-> (new_match & unissued & ~issue_pick) == '0);
+    alloc_valid_i && !alloc_i.overwrite |-> (alloc_match & unissued) == '0);
+
+  alloc_after_lookup :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    alloc_valid_i |-> lookup_valid_q && alloc_i.laddr == lookup_laddr_q);
+
+  looked_up_line_not_issued :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    lookup_valid_q |-> (issue_pick & alloc_match) == '0);
+
+  partial_not_offered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    part_take |-> (free_high & free_low) == '0);
 
   forward_has_data :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -1,0 +1,210 @@
+// Pass tracking from T1 to T3 with the grant limit and the holding queue.
+module cf_tagpipe_flow
+  import cf_pkg::*;
+  import cf_tagpipe_pkg::*;
+#(
+    parameter cf_cfg_t Cfg = CfDefaultCfg,
+    parameter type op_t = logic,
+    localparam int unsigned LineAddrWidth = line_addr_width(Cfg)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    output logic can_grant_o,
+    input  logic grant_i,
+    input  op_t  grant_op_i,
+
+    input logic leave_i,     // the T3 pass leaves
+    input logic interlock_i, // the T2 pass stays for rows written by the pass leaving T3
+
+    output stage_ctrl_t stage_o,
+    output logic        t2_valid_o,
+    output op_t         t2_op_o,
+    output logic        t3_valid_o,
+    output op_t         t3_op_o,
+
+    output logic [TpStages-1:0]                    busy_valid_o,
+    output logic [TpStages-1:0][LineAddrWidth-1:0] busy_laddr_o
+);
+
+  localparam int unsigned PassWidth = $clog2(MaxPasses + 1);
+  localparam int unsigned HoldWidth = $clog2(HoldDepth + 1);
+
+  typedef logic [PassWidth-1:0] pass_count_t;
+  typedef logic [HoldWidth-1:0] hold_count_t;
+  typedef logic [LineAddrWidth-1:0] laddr_t;
+
+  // GRANT LIMIT
+  pass_count_t passes_q;
+  logic can_grant_q;
+  pass_count_t passes;
+
+  always_comb begin
+    passes = passes_q;
+    if (grant_i && !leave_i) begin
+      passes = passes_q + 1'b1;
+    end else if (!grant_i && leave_i) begin
+      passes = passes_q - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      passes_q    <= '0;
+      can_grant_q <= 1'b1;
+    end else begin
+      passes_q    <= passes;
+      can_grant_q <= passes < pass_count_t'(MaxPasses);
+    end
+  end
+
+  assign can_grant_o = can_grant_q;
+
+  // STAGE MOVES
+  logic t1_valid_q;
+  logic t2_valid_q;
+  logic t3_valid_q;
+  hold_count_t held_q;
+  logic t2_free;
+  logic from_hold;
+  hold_count_t kept;
+  stage_ctrl_t stage;
+
+  always_comb begin
+    stage = '0;
+    stage.t2_move = t2_valid_q && (!t3_valid_q || leave_i) && !interlock_i;
+    t2_free = !t2_valid_q || stage.t2_move;
+    from_hold = held_q != '0;
+    stage.from_hold = from_hold;
+    stage.t2_load = t2_free && (from_hold || t1_valid_q);
+    stage.hold_shift = t2_free && from_hold;
+    kept = stage.hold_shift ? held_q - 1'b1 : held_q;
+    for (int unsigned entry = 0; entry < HoldDepth; entry++) begin
+      stage.hold_load[entry] = t1_valid_q && !(t2_free && !from_hold) &&
+          kept == hold_count_t'(entry);
+    end
+  end
+
+  assign stage_o = stage;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      t1_valid_q <= 1'b0;
+      t2_valid_q <= 1'b0;
+      t3_valid_q <= 1'b0;
+      held_q     <= '0;
+    end else begin
+      t1_valid_q <= grant_i;
+      t2_valid_q <= (t2_valid_q && !stage.t2_move) || stage.t2_load;
+      t3_valid_q <= stage.t2_move || (t3_valid_q && !leave_i);
+      held_q     <= kept + hold_count_t'(|stage.hold_load);
+    end
+  end
+
+  // PASS REGISTERS
+  op_t t1_op_q;
+  op_t t2_op_q;
+  op_t t3_op_q;
+  op_t [HoldDepth-1:0] hold_op_q;
+
+  always_ff @(posedge clk_i) begin
+    if (grant_i) begin
+      t1_op_q <= grant_op_i;
+    end
+    if (stage.t2_load) begin
+      t2_op_q <= from_hold ? hold_op_q[0] : t1_op_q;
+    end
+    if (stage.t2_move) begin
+      t3_op_q <= t2_op_q;
+    end
+    for (int unsigned entry = 0; entry < HoldDepth; entry++) begin
+      if (stage.hold_load[entry]) begin
+        hold_op_q[entry] <= t1_op_q;
+      end else if (stage.hold_shift && entry + 1 < HoldDepth) begin
+        hold_op_q[entry] <= hold_op_q[(entry+1)%HoldDepth];
+      end
+    end
+  end
+
+  assign t2_valid_o = t2_valid_q;
+  assign t2_op_o = t2_op_q;
+  assign t3_valid_o = t3_valid_q;
+  assign t3_op_o = t3_op_q;
+
+  // BUSY LINES
+  logic   retire_valid_q;
+  laddr_t retire_laddr_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      retire_valid_q <= 1'b0;
+    end else begin
+      retire_valid_q <= leave_i && t3_op_q.has_line;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (leave_i) begin
+      retire_laddr_q <= t3_op_q.laddr;
+    end
+  end
+
+  always_comb begin
+    busy_valid_o[0] = t1_valid_q && t1_op_q.has_line;
+    busy_laddr_o[0] = t1_op_q.laddr;
+    busy_valid_o[1] = t2_valid_q && t2_op_q.has_line;
+    busy_laddr_o[1] = t2_op_q.laddr;
+    busy_valid_o[2] = t3_valid_q && t3_op_q.has_line;
+    busy_laddr_o[2] = t3_op_q.laddr;
+    busy_valid_o[3] = retire_valid_q;
+    busy_laddr_o[3] = retire_laddr_q;
+    for (int unsigned entry = 0; entry < HoldDepth; entry++) begin
+      busy_valid_o[4+entry] = held_q > hold_count_t'(entry) && hold_op_q[entry].has_line;
+      busy_laddr_o[4+entry] = hold_op_q[entry].laddr;
+    end
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  logic   [HoldDepth+2:0] line_valid;
+  laddr_t [HoldDepth+2:0] line_addr;
+
+  always_comb begin
+    line_valid = {busy_valid_o[4+:HoldDepth], busy_valid_o[2:0]};
+    line_addr  = {busy_laddr_o[4+:HoldDepth], busy_laddr_o[2:0]};
+  end
+
+  for (genvar first = 0; first < HoldDepth + 3; first++) begin : g_line_pairs
+    for (genvar second = first + 1; second < HoldDepth + 3; second++) begin : g_other
+      one_pass_per_line_a :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        line_valid[first] && line_valid[second] |-> line_addr[first] != line_addr[second]);
+    end
+  end
+
+  grant_limit_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) grant_i |-> can_grant_q);
+
+  pass_count_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      passes_q <= pass_count_t'(MaxPasses) &&
+      32'(passes_q) == 32'(t1_valid_q) + 32'(t2_valid_q) + 32'(t3_valid_q) + 32'(held_q));
+
+  hold_bound_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) held_q <= hold_count_t'(HoldDepth));
+
+  hold_no_overflow_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      |stage.hold_load |-> kept < hold_count_t'(HoldDepth));
+
+  leave_from_t3_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) leave_i |-> t3_valid_q);
+
+  interlock_in_t2_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) interlock_i |-> t2_valid_q && leave_i);
+
+  hold_only_behind_t2_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) held_q != '0 |-> t2_valid_q);
+`endif
+
+endmodule
