@@ -289,20 +289,29 @@ registered count, so the stall costs no cycle beyond its own length.
 Same-set forwarding and the interlock
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Every write of T3 also updates the rows of every younger pass of the same set
-that has already read the arrays: the pass in T2, the passes in the holding
-queue and a pass whose T1 read meets the write. No pass therefore works on a set
-state older than the newest decided write.
+The rows that T3 decides are registered in a write register at the end of the
+cycle in which the pass leaves T3. The write register drives the array write
+ports in the next cycle, so the arrays hold the new rows from the end of that
+cycle. A read sampled at the same edge returns the old row. While the write
+register is valid, every pass of the same set that has already sampled its
+array read takes its rows from the write register: the pass in T2 through a mux
+in front of its compare logic, the holding entries, and the pass in T1, whose
+captured rows are replaced. Every pass granted before the write is visible is in
+one of these places in that cycle, so no pass works on a set state older than
+the newest decided write. Neither the forwarding nor the interlock below uses
+the combinational outcome of T3.
 
-The pass in T2 computes from its rows in the cycle it holds them. When the pass
-that leaves T3 writes the set of the pass in T2, the T2 results are stale. The
-pass in T2 then stays in T2 for one more cycle, its rows are replaced by the
-written ones, and T3 is empty in the next cycle. The same happens when the pass
-leaving T3 changes a partition's occupancy and the pass in T2 is an install,
-because the quota check is made at T2. This is the only interlock, one bubble,
-and it is taken only when the older pass really writes. T0 does not compare
-sets. Installs arrive at most one every two cycles, so streaming fills into one
-super-block lose nothing.
+A pass in T2 whose T2 results were computed while an older pass of the same set
+was in T3 must not use them. So a pass in T2 never follows a pass of its own set
+into T3 directly: when the pass in T3 leaves, a pass in T2 of the same set
+stays one more cycle and recomputes from the forwarded rows, and T3 is empty in
+the next cycle. The set compare is registered when the pass enters T2. The same
+one-cycle hold applies to an install in T2 behind a pass that can change a
+partition's occupancy, because the quota check is made at T2 and occupancy
+changes when that pass leaves T3. This is the only interlock, one bubble per
+back-to-back pair on one set, as before, and T0 does not compare sets. Installs
+arrive at most one every two cycles, so streaming fills into one super-block
+lose nothing.
 
 T3 outputs
 ~~~~~~~~~~
@@ -311,15 +320,26 @@ No ready signal from another unit reaches the decision of T3 in the same cycle.
 
 * Data commands enter a four-entry command queue in front of ``cf_data``. T3
   sees only the registered count of free queue entries and issues a command
-  while one is free. An empty queue passes a command straight to ``cf_data``
-  when ``cf_data`` can take it, so an idle read hit still registers its region
-  addresses in cycle 4. ``cf_data``'s own hold for reserved output cycles acts
-  on the head of the queue. The queue is a FIFO, so the order rule of the data
-  path holds.
-* The write-back buffer answers an allocation lookup one cycle after T3 presents
-  the line address, from registered state (see the write-back buffer). T3
+  while one is free. An empty queue loads a command from T3 straight into
+  ``cf_data``'s command register when ``cf_data`` can take it, so an idle read
+  hit still has its region addresses registered at the end of cycle 4. The
+  region macros' address and enable pins are driven from registers only.
+  ``cf_data``'s own hold for reserved output cycles acts on the head of the
+  queue. The queue is a FIFO, so the order rule of the data path holds.
+* A command that reads a compressor entry (an install's write, or the copy of a
+  line that is not installed) frees the entry only when ``cf_data`` takes it
+  from the head of the queue, and ``install_done`` for that entry is sent in
+  that cycle. A compressor entry can therefore never be reused before its data
+  has been read.
+* The write-back buffer answers an allocation lookup in the cycle after T3
+  presents the line address, from registered state (see the write-back
+  buffer). The answer is used in that cycle by the pass that presented it. T3
   presents the address of its next write-back while it allocates the current
   one, so a pass with k write-backs holds T3 for k + 1 cycles instead of k.
+  Streaming read misses evict clean lines and are not slowed by this. A stream
+  whose every evicted super-block holds a dirty line takes 10 T3 cycles per 4
+  lines, 0.40 lines per cycle, below the 0.425 of the downstream target, which
+  is measured on clean streaming misses.
 * MSHR requests, forward requests, write acknowledgements and install done
   signals are valid-only and need no ready.
 
@@ -401,8 +421,8 @@ Data path
 taking them from the command queue described under T3 outputs.
 The commands are read regions to a sink, write regions from a compressor entry,
 copy a compressor entry's original line to the write-back buffer, and scrub one
-slot row. A pass with k dirty victims holds T3 for k extra cycles and issues the
-k victim reads before its own command, so a slot is never overwritten before an
+slot row. A pass with k dirty victims holds T3 for k + 1 extra cycles (see T3
+outputs) and issues the k victim reads before its own command, so a slot is never overwritten before an
 earlier read of it.
 
 Read data leaves ``cf_data`` on three valid-only outputs with no backpressure,
@@ -513,13 +533,13 @@ request while any of the following is true:
 
 * an earlier-accepted request or maintenance request to the same line is still
   in ingress (waiting for W beats, a credit or its own hold)
-* the line has an operation in the tagpipe input register or in T0 to T3, or an
-  entry in ``cf_comp``
+* the line has an operation in the tagpipe input register, in T0 to T3 or in the
+  holding queue, or an entry in ``cf_comp``
 * the line's MSHR entry is closing
 * the line's MSHR target list is full (``Cfg.MshrTargets``, 8).
 
 A maintenance request by address is also held while its line has any MSHR
-entry. At most one operation per line is therefore in T0 to T3, and the tracker
+entry. At most one operation per line is therefore in the tagpipe, and the tracker
 state seen at T3 is exact.
 
 A read or write dispatched to the tagpipe takes one MSHR credit from the counter
@@ -544,7 +564,8 @@ evicted and its full entry is still queued) or the cache (partial write hit).
 An entry becomes closing when its data arrives. For a memory source that is the
 cycle of the first R beat. From that cycle ingress dispatches no request to the
 line. The entry then waits until no operation on its line is left in the input
-register or T0 to T3, which takes at most five cycles, and walks its list. A
+register, T0 to T3 or the holding queue, and walks its list. The wait is bounded
+by the longest T3 stall. A
 write merges its strobed bytes into the line buffer, and a read gets a copy of
 the line as it stands at that point. Ingress lends ``cf_mshr`` a read port on
 the write data buffer for the merges and a write port on the return buffer for
@@ -562,7 +583,8 @@ margin for memory backpressure, a fill from memory takes the fast path when both
 of these hold in the cycle of its first beat:
 
 * the entry has only read targets
-* no operation on the line is in the input register or in T0 to T3.
+* no operation on the line is in the input register, in T0 to T3 or in the
+  holding queue.
 
 Because the closing hold starts with the first beat, no target can be added
 after this check. The beats then go straight from the downstream R register to
@@ -605,9 +627,12 @@ or by ``cf_mshr`` (partial lines). The rules for one line are:
 T3 allocates through a registered lookup. It presents a line address, and in the
 next cycle the buffer answers from its registered state: a free entry is
 reserved for T3, the line's unissued entry can be overwritten, or T3 must wait
-(the unissued entry still waits for its victim data, or no entry is free). The
-answer is used only while T3 still presents the same address. While a lookup is
-outstanding the buffer does not issue the unissued entry of that line, and the
+(the unissued entry still waits for its victim data, or no entry is free). An
+entry counts as issued from the cycle in which its AWVALID or its first WVALID
+is raised, and its data is frozen from that cycle, so a lookup that finds it
+answers that a separate entry is needed. The answer is used in the cycle after
+the lookup by the pass that presented it. While a lookup is outstanding the
+buffer does not start issuing the unissued entry of that line, and the
 partial-line port of ``cf_mshr`` cannot take the reserved entry, so an answer
 stays true until T3 uses it. Neither the issue choice nor the downstream AW and
 W ready signals reach the answer in the same cycle.
@@ -684,8 +709,13 @@ Partition and whole-slice operations, and ranges larger than that, walk the
 arrays directly, one super-tag per pass, which bounds a pass to four
 write-backs. For a range walk, ``cf_maint`` turns the range once into the first
 and last line address of this slice, and each walk pass acts only on the lines
-of its super-tag that lie between them. A range operation therefore never takes
-more passes than a whole-slice walk, whatever the size of the range. A walk waits first for the
+of its super-tag that lie between them. The first and last line addresses are
+computed with a carry and a borrow bit, so a range that holds no line of this
+slice (below its first line or above its last) is found empty before the method
+is chosen, and acts on no line. A line is in the range when its line address
+lies between those of the start and end addresses, which include their lines
+whatever bits [5:0] hold. A range operation therefore never takes more passes
+than a whole-slice walk, whatever the size of the range. A walk waits first for the
 MSHR entries present at its start to be freed, then for the compressor entries
 present at that point to install. Every write acknowledged before the walk
 started has then reached the tags. A partition walk acts only on lines of its
@@ -731,7 +761,10 @@ Powering down a set of regions works as follows:
    of a line that the walk removed places it as a new line, so the regions are
    empty when the walk ends.
 3. The write-back buffer drains until every entry present at the end of the
-   walk has received its B.
+   walk has received its B, and ``cf_data`` has executed every command that
+   was queued before the walk's last pass left T3. A read of a region that is
+   about to lose power can therefore no longer be waiting in the command
+   queue.
 4. ``pd_req_o`` of each region is raised, and the region counts as powered down
    when its synchronized acknowledge is high.
 
@@ -761,7 +794,7 @@ quota when occupancy(p) - s + n > quota(p). At quota:
 If no such victim exists the line is not installed. Occupancy never grows at
 quota, because each victim frees at least one slot in each region it stands
 for. A quota written below the current occupancy evicts nothing, and the
-partition only stops growing. A quota change takes effect for passes that reach T3 after the APB write.
+partition only stops growing. A pass uses the quota and occupancy that it sees in its last cycle in T2.
 
 Reset
 -----
@@ -799,10 +832,11 @@ Tag pipeline and allocation:
 * T0 is the handshake cycle itself, so ``busy`` lists the operations in T1, T2,
   the holding queue and T3 and in the cycle after T3. Walk and scrub passes
   show no line.
-* A pass in T2 is held one cycle when the pass leaving T3 writes its set, or
-  changes occupancy while the pass in T2 is an install, because quotas are
-  checked at T2. A quota change applies to passes that reach T2 from the cycle
-  after the register is written.
+* A pass in T2 is held one cycle when the pass leaving T3 is of the same set,
+  or can change occupancy while the pass in T2 is an install, because quotas
+  are checked at T2. A pass uses the quota and occupancy of its last cycle in
+  T2, so a quota write applies to passes that leave T2 from the cycle after
+  the register is written.
 * The cold group is the four super-tags chosen by the root LRU bit and the bit
   below it. The super-block victim is the member that frees the most sub-blocks,
   the lowest index on a tie. A free super-tag is taken at the lowest index. The
@@ -813,8 +847,9 @@ Tag pipeline and allocation:
   so a region under power-down never receives new data.
 * The new dirty bit of an install is its own dirty bit or that of the line it
   replaces. A line keeps the partition it was installed with.
-* ``install_done`` is sent in the handshake cycle of the install's last data
-  command, and the data path may read the compressor entry in that same cycle.
+* ``install_done`` is sent in the cycle in which ``cf_data`` takes the install's
+  last data command from the head of the command queue, and the data path may
+  read the compressor entry in that same cycle.
 
 Ingress:
 
