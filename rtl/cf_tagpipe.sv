@@ -220,7 +220,6 @@ module cf_tagpipe
   logic leave;
   logic interlock;
   stage_ctrl_t stage;
-  logic t2_valid;
   op_t t2_op;
   logic t3_valid;
   op_t t3_op;
@@ -235,9 +234,8 @@ module cf_tagpipe
       .grant_i     (accept),
       .grant_op_i  (accept_op),
       .leave_i     (leave),
-      .interlock_i (interlock),
+      .interlock_o (interlock),
       .stage_o     (stage),
-      .t2_valid_o  (t2_valid),
       .t2_op_o     (t2_op),
       .t3_valid_o  (t3_valid),
       .t3_op_o     (t3_op),
@@ -399,7 +397,6 @@ module cf_tagpipe
 
   // T3 DECISION
   logic committed;
-  logic occupancy_change;
   logic [Items-1:0] item_need;
   dcmd_t [Items-1:0] item_cmd;
   logic final_valid;
@@ -454,7 +451,6 @@ module cf_tagpipe
       .new_lru_o           (new_lru),
       .tags_write_o        (tags_write),
       .lru_write_o         (lru_write),
-      .occupancy_change_o  (occupancy_change),
       .region_alloc_i      (region_alloc_i),
       .occupancy_o         (occupancy),
       .mshr_free_valid_i   (mshr_free_valid_i),
@@ -477,13 +473,6 @@ module cf_tagpipe
 
   assign occupancy_o = occupancy;
   assign commit = leave && (tags_write || bptr_write || lru_write);
-
-  // INTERLOCK
-  // The T2 results are stale when the leaving pass writes their set, or changes occupancy
-  // under an install's quota check. The T2 pass then stays one cycle with its rows reloaded.
-  assign interlock = t2_valid && leave &&
-      ((commit && t2_op.laddr[SetMsb:SetLsb] == t3_set) ||
-       (occupancy_change && t2_op.kind == TpInstall));
 
   // T3 OUTPUT SEQUENCE
   logic  cmd_room;

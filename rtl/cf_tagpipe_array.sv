@@ -16,8 +16,8 @@ module cf_tagpipe_array
     input logic                clear_i,     // reset walk
     input logic [SetWidth-1:0] clear_set_i,
 
-    input logic                commit_i,      // a pass leaves T3 and wrote its set
-    input logic                write_i,       // this array's row changed
+    input logic                commit_i,      // a pass leaves T3 and writes its set
+    input logic                write_i,       // this array's row changes
     input logic [SetWidth-1:0] commit_set_i,
     input logic [   Width-1:0] commit_row_i,
 
@@ -33,6 +33,9 @@ module cf_tagpipe_array
   row_t t2_row_q;
   set_t [HoldDepth-1:0] hold_set_q;
   row_t [HoldDepth-1:0] hold_row_q;
+  logic write_valid_q;
+  set_t write_set_q;
+  row_t write_row_q;
   logic last_valid_q;
   set_t last_set_q;
   row_t last_row_q;
@@ -47,48 +50,53 @@ module cf_tagpipe_array
       .re_i   (read_i),
       .raddr_i(read_set_i),
       .rdata_o(ram_rdata),
-      .we_i   (clear_i || (commit_i && write_i)),
-      .waddr_i(clear_i ? clear_set_i : commit_set_i),
-      .wdata_i(clear_i ? '0 : commit_row_i)
+      .we_i   (clear_i || write_valid_q),
+      .waddr_i(clear_i ? clear_set_i : write_set_q),
+      .wdata_i(clear_i ? '0 : write_row_q)
   );
 
+  // WRITE REGISTER
+  // The decided row reaches the RAM one cycle after the pass leaves T3. The row is kept
+  // one more cycle, because a read at the edge of the RAM write still returns the old row
+  // and that pass is in T1 one cycle later.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_valid_q <= 1'b0;
+      last_valid_q  <= 1'b0;
+    end else begin
+      write_valid_q <= commit_i && write_i;
+      last_valid_q  <= write_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (commit_i && write_i) begin
+      write_set_q <= commit_set_i;
+      write_row_q <= commit_row_i;
+    end
+    if (write_valid_q) begin
+      last_set_q <= write_set_q;
+      last_row_q <= write_row_q;
+    end
+  end
+
   // FORWARDING
-  // A write in the cycle of the T0 read is missed by the RAM (old data on a collision), so
-  // the last written row is kept one cycle for the pass that is then in T1.
-  logic forward;
   row_t t1_row;
   row_t t2_row;
   row_t [HoldDepth-1:0] hold_row;
-
-  assign forward = commit_i && write_i;
 
   always_comb begin
     t1_row = ram_rdata;
     if (last_valid_q && last_set_q == t1_set_q) begin
       t1_row = last_row_q;
     end
-    if (forward && commit_set_i == t1_set_q) begin
-      t1_row = commit_row_i;
+    if (write_valid_q && write_set_q == t1_set_q) begin
+      t1_row = write_row_q;
     end
-    t2_row = (forward && commit_set_i == t2_set_q) ? commit_row_i : t2_row_q;
+    t2_row = (write_valid_q && write_set_q == t2_set_q) ? write_row_q : t2_row_q;
     for (int unsigned entry = 0; entry < HoldDepth; entry++) begin
-      hold_row[entry] = (forward && commit_set_i == hold_set_q[entry]) ? commit_row_i :
+      hold_row[entry] = (write_valid_q && write_set_q == hold_set_q[entry]) ? write_row_q :
           hold_row_q[entry];
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      last_valid_q <= 1'b0;
-    end else begin
-      last_valid_q <= forward;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (forward) begin
-      last_set_q <= commit_set_i;
-      last_row_q <= commit_row_i;
     end
   end
 
@@ -114,7 +122,7 @@ module cf_tagpipe_array
     end
   end
 
-  assign row_o = t2_row_q;
+  assign row_o = t2_row;
 
   logic unused_move;
   assign unused_move = stage_i.t2_move;
@@ -122,7 +130,8 @@ module cf_tagpipe_array
   // ASSERTIONS
 `ifndef SYNTHESIS
   clear_alone_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) clear_i |-> !read_i && !commit_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      clear_i |-> !read_i && !commit_i && !write_valid_q);
 
   one_source_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(stage_i.hold_load));

@@ -64,7 +64,6 @@ module cf_tagpipe_decide
     output lru_t     new_lru_o,
     output logic     tags_write_o,
     output logic     lru_write_o,
-    output logic     occupancy_change_o,
 
     input  region_mask_t                                  region_alloc_i,
     output logic         [Partitions-1:0][QuotaWidth-1:0] occupancy_o,
@@ -410,9 +409,6 @@ module cf_tagpipe_decide
     end
   end
 
-  // The interlock takes this coarse flag instead of the sums, which sit late in T3.
-  assign occupancy_change_o = (is_install && !in_place) || |group_gone || |victim_evict_i;
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       occupancy_q <= '0;
@@ -520,9 +516,6 @@ module cf_tagpipe_decide
       occupancy_q[2] + quota_t'(gained[2]) >= quota_t'(lost[2]) &&
       occupancy_q[3] + quota_t'(gained[3]) >= quota_t'(lost[3]));
 
-  occupancy_flag_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      leave_i && (gained != '0 || lost != '0) |-> occupancy_change_o);
 `endif
 
 endmodule

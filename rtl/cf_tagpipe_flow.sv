@@ -14,11 +14,10 @@ module cf_tagpipe_flow
     input  logic grant_i,
     input  op_t  grant_op_i,
 
-    input logic leave_i,     // the T3 pass leaves
-    input logic interlock_i, // the T2 pass stays for rows written by the pass leaving T3
+    input logic leave_i,  // the T3 pass leaves
+    output logic interlock_o,
 
     output stage_ctrl_t stage_o,
-    output logic        t2_valid_o,
     output op_t         t2_op_o,
     output logic        t3_valid_o,
     output op_t         t3_op_o,
@@ -29,6 +28,8 @@ module cf_tagpipe_flow
 
   localparam int unsigned PassWidth = $clog2(MaxPasses + 1);
   localparam int unsigned HoldWidth = $clog2(HoldDepth + 1);
+  localparam int unsigned SetLsb = LineIndexWidth;
+  localparam int unsigned SetMsb = set_width(Cfg) + LineIndexWidth - 1;
 
   typedef logic [PassWidth-1:0] pass_count_t;
   typedef logic [HoldWidth-1:0] hold_count_t;
@@ -61,6 +62,7 @@ module cf_tagpipe_flow
   assign can_grant_o = can_grant_q;
 
   // STAGE MOVES
+  logic interlock;
   logic t1_valid_q;
   logic t2_valid_q;
   logic t3_valid_q;
@@ -72,7 +74,7 @@ module cf_tagpipe_flow
 
   always_comb begin
     stage = '0;
-    stage.t2_move = t2_valid_q && (!t3_valid_q || leave_i) && !interlock_i;
+    stage.t2_move = t2_valid_q && (!t3_valid_q || leave_i) && !interlock;
     t2_free = !t2_valid_q || stage.t2_move;
     from_hold = held_q != '0;
     stage.from_hold = from_hold;
@@ -107,12 +109,40 @@ module cf_tagpipe_flow
   op_t t3_op_q;
   op_t [HoldDepth-1:0] hold_op_q;
 
+  // INTERLOCK
+  // A pass entering T2 is compared with the pass that will be in T3 beside it. When that
+  // pass leaves, a pass of its set, or an install behind an occupancy change, stays one
+  // cycle in T2 and recomputes from the forwarded rows.
+  logic same_set_q;
+  logic quota_stale_q;
+  op_t entering;
+  logic [SetMsb:SetLsb] ahead_set;
+  tp_kind_e ahead_kind;
+  logic ahead_valid;
+
+  assign entering = from_hold ? hold_op_q[0] : t1_op_q;
+  assign ahead_set = stage.t2_move ? t2_op_q.laddr[SetMsb:SetLsb] : t3_op_q.laddr[SetMsb:SetLsb];
+  assign ahead_kind = stage.t2_move ? t2_op_q.kind : t3_op_q.kind;
+  assign ahead_valid = stage.t2_move || (t3_valid_q && !leave_i);
+  assign interlock = t2_valid_q && leave_i && (same_set_q || quota_stale_q);
+  assign interlock_o = interlock;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      same_set_q    <= 1'b0;
+      quota_stale_q <= 1'b0;
+    end else if (stage.t2_load) begin
+      same_set_q <= ahead_valid && ahead_set == entering.laddr[SetMsb:SetLsb];
+      quota_stale_q <= ahead_valid && entering.kind == TpInstall && changes_occupancy(ahead_kind);
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (grant_i) begin
       t1_op_q <= grant_op_i;
     end
     if (stage.t2_load) begin
-      t2_op_q <= from_hold ? hold_op_q[0] : t1_op_q;
+      t2_op_q <= entering;
     end
     if (stage.t2_move) begin
       t3_op_q <= t2_op_q;
@@ -125,8 +155,6 @@ module cf_tagpipe_flow
       end
     end
   end
-
-  assign t2_valid_o = t2_valid_q;
   assign t2_op_o = t2_op_q;
   assign t3_valid_o = t3_valid_q;
   assign t3_op_o = t3_op_q;
@@ -200,8 +228,13 @@ module cf_tagpipe_flow
   leave_from_t3_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) leave_i |-> t3_valid_q);
 
-  interlock_in_t2_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) interlock_i |-> t2_valid_q && leave_i);
+  t3_empty_after_interlock_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) interlock |=> !t3_valid_q);
+
+  set_pair_known_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      t2_valid_q && t3_valid_q |->
+      same_set_q == (t2_op_q.laddr[SetMsb:SetLsb] == t3_op_q.laddr[SetMsb:SetLsb]));
 
   hold_only_behind_t2_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) held_q != '0 |-> t2_valid_q);

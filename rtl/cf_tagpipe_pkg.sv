@@ -112,6 +112,12 @@ package cf_tagpipe_pkg;
     return mask;
   endfunction
 
+  // Kinds whose pass can change a partition's occupancy.
+  function automatic logic changes_occupancy(tp_kind_e kind);
+    return kind == TpInstall || kind == TpInvalidate || kind == TpCleanInvalidate ||
+        kind == TpEvictRegions || kind == TpEccInvalidate;
+  endfunction
+
   // TREE PSEUDO-LRU
   // Nodes 0 to 14 in heap order over super-tags 0 to 15. A node bit of 0 marks its left
   // subtree as the colder side.
