@@ -261,23 +261,31 @@ module cf_tagpipe
   assign array_read_set = accept_op.laddr[SetMsb:SetLsb];
   assign t3_set = t3_op.laddr[SetMsb:SetLsb];
 
-  cf_tagpipe_array #(
-      .Sets (Cfg.Sets),
-      .Width($bits(tag_row_t))
-  ) u_tags (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .read_i      (accept),
-      .read_set_i  (array_read_set),
-      .stage_i     (stage),
-      .clear_i     (clearing),
-      .clear_set_i (init_set_q),
-      .commit_i    (commit),
-      .write_i     (tags_write),
-      .commit_set_i(t3_set),
-      .commit_row_i(new_tags),
-      .row_o       (t2_tags)
-  );
+  // The super-tags are kept in two arrays of eight. One array of all sixteen is too wide
+  // for register-file macros and would fall back to a bank pair, whose live-bank table lies
+  // in front of every macro address pin.
+  localparam int unsigned TagHalves = 2;
+  localparam int unsigned HalfTags = SuperTags / TagHalves;
+
+  for (genvar half = 0; half < TagHalves; half++) begin : g_tags
+    cf_tagpipe_array #(
+        .Sets (Cfg.Sets),
+        .Width(HalfTags * $bits(stag_t))
+    ) u_tags (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .read_i      (accept),
+        .read_set_i  (array_read_set),
+        .stage_i     (stage),
+        .clear_i     (clearing),
+        .clear_set_i (init_set_q),
+        .commit_i    (commit),
+        .write_i     (tags_write),
+        .commit_set_i(t3_set),
+        .commit_row_i(new_tags[half*HalfTags+:HalfTags]),
+        .row_o       (t2_tags[half*HalfTags+:HalfTags])
+    );
+  end
 
   cf_tagpipe_array #(
       .Sets (Cfg.Sets),
