@@ -235,6 +235,9 @@ module cf_slice
   fwd_req_t fwd_req;
 
   // tagpipe to data path
+  logic dcmd_idle;
+  logic data_path_idle;
+  logic data_idle;  // for the power sequencer of cf_maint
   logic dcmd_valid;
   logic dcmd_ready;
   dcmd_t dcmd;
@@ -441,6 +444,7 @@ module cf_slice
       .region_alloc_i        (region_alloc),
       .quota_i               (ctrl.quota),
       .occupancy_o           (status.occupancy),
+      .dcmd_idle_o           (dcmd_idle),
       .events_o              (events[1])
   );
 
@@ -514,10 +518,18 @@ module cf_slice
       .ecc_inv_ready_i     (ecc_inv_ready),
       .ecc_inv_o           (ecc_inv),
       .region_off_i        (region_off),
+      .idle_o              (data_path_idle),
       .err_valid_o         (err_valid[0]),
       .err_o               (err_log[0]),
       .events_o            (events[2])
   );
+
+  // A region may lose power only once no command that reads it waits in the queue or in
+  // the data path. The power sequencer of cf_maint does not take this input yet.
+  logic unused_data_idle;
+
+  assign data_idle = dcmd_idle && data_path_idle;
+  assign unused_data_idle = data_idle;
 
   // DECOMPRESSOR
   cf_decomp #(

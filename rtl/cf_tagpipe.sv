@@ -75,6 +75,7 @@ module cf_tagpipe
     output logic  dcmd_valid_o,
     input  logic  dcmd_ready_i,
     output dcmd_t dcmd_o,
+    output logic  dcmd_idle_o,   // the command queue is empty
 
     input  region_mask_t                                  region_alloc_i,
     input  logic         [Partitions-1:0][QuotaWidth-1:0] quota_i,
@@ -527,7 +528,8 @@ module cf_tagpipe
       .cmd_i       (cmd),
       .dcmd_valid_o(dcmd_valid_o),
       .dcmd_ready_i(dcmd_ready_i),
-      .dcmd_o      (dcmd_o)
+      .dcmd_o      (dcmd_o),
+      .empty_o     (dcmd_idle_o)
   );
 
   // ASSERTIONS

@@ -12,7 +12,8 @@ module cf_tagpipe_cmdq #(
 
     output logic  dcmd_valid_o,
     input  logic  dcmd_ready_i,
-    output dcmd_t dcmd_o
+    output dcmd_t dcmd_o,
+    output logic  empty_o
 );
 
   localparam int unsigned PointerWidth = $clog2(Depth);
@@ -72,7 +73,8 @@ module cf_tagpipe_cmdq #(
     end
   end
 
-  assign room_o = room_q;
+  assign room_o  = room_q;
+  assign empty_o = empty;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
