@@ -83,8 +83,8 @@ Arrays and wrappers
    * - array
      - organization at full size
      - ports
-   * - super-tags
-     - 2,048 x (16 x (18-bit tag + 4 x 7 state bits))
+   * - super-tags, two arrays of eight
+     - 2 x 2,048 x (8 x (18-bit tag + 4 x 7 state bits))
      - 1R1W
    * - back pointers
      - 2,048 x 448
@@ -107,6 +107,11 @@ Arrays and wrappers
    * - write-back buffer data
      - 16 x 512
      - 1R1W
+
+The super-tags are split in two arrays because one array of all sixteen is too
+wide to map onto register files at full size. The wrapper would then use a pair
+of one-port banks, whose live-bank table adds about 2 ns in front of the macro
+address pins.
 
 The tag and back-pointer arrays have two ports because streaming misses need a
 lookup and an install for up to 0.45 lines per cycle, about 1.3 array accesses
@@ -296,10 +301,12 @@ cycle. A read sampled at the same edge returns the old row. While the write
 register is valid, every pass of the same set that has already sampled its
 array read takes its rows from the write register: the pass in T2 through a mux
 in front of its compare logic, the holding entries, and the pass in T1, whose
-captured rows are replaced. Every pass granted before the write is visible is in
-one of these places in that cycle, so no pass works on a set state older than
-the newest decided write. Neither the forwarding nor the interlock below uses
-the combinational outcome of T3.
+captured rows are replaced. The pass granted in that same cycle samples its read
+at the edge of the write and gets the old row, so the write register's contents
+are kept for one more cycle and replace the rows of that pass in T1 as well.
+With these, no pass works on a set state older than the newest decided write.
+Neither the forwarding nor the interlock below uses the combinational outcome of
+T3.
 
 A pass in T2 whose T2 results were computed while an older pass of the same set
 was in T3 must not use them. So a pass in T2 never follows a pass of its own set
@@ -328,9 +335,12 @@ No ready signal from another unit reaches the decision of T3 in the same cycle.
   queue. The queue is a FIFO, so the order rule of the data path holds.
 * A command that reads a compressor entry (an install's write, or the copy of a
   line that is not installed) frees the entry only when ``cf_data`` takes it
-  from the head of the queue, and ``install_done`` for that entry is sent in
-  that cycle. A compressor entry can therefore never be reused before its data
-  has been read.
+  from the head of the queue. ``install_done`` is sent when the install leaves
+  T3 and says whether such a command is still due. The compressor then keeps the
+  entry until ``cf_data`` releases it, so a compressor entry can never be reused
+  before its data has been read.
+* The queue reports when it is empty. Together with an idle ``cf_data`` this
+  tells the power sequence that no read of a region is still waiting.
 * The write-back buffer answers an allocation lookup in the cycle after T3
   presents the line address, from registered state (see the write-back
   buffer). The answer is used in that cycle by the pass that presented it. T3
@@ -628,8 +638,9 @@ T3 allocates through a registered lookup. It presents a line address, and in the
 next cycle the buffer answers from its registered state: a free entry is
 reserved for T3, the line's unissued entry can be overwritten, or T3 must wait
 (the unissued entry still waits for its victim data, or no entry is free). An
-entry counts as issued from the cycle in which its AWVALID or its first WVALID
-is raised, and its data is frozen from that cycle, so a lookup that finds it
+entry counts as issued from the cycle in which its data is read out for the
+downstream write, which is before its AWVALID and first WVALID are raised, and its
+data is frozen from that cycle, so a lookup that finds it
 answers that a separate entry is needed. The answer is used in the cycle after
 the lookup by the pass that presented it. While a lookup is outstanding the
 buffer does not start issuing the unissued entry of that line, and the
@@ -847,9 +858,11 @@ Tag pipeline and allocation:
   so a region under power-down never receives new data.
 * The new dirty bit of an install is its own dirty bit or that of the line it
   replaces. A line keeps the partition it was installed with.
-* ``install_done`` is sent in the cycle in which ``cf_data`` takes the install's
-  last data command from the head of the command queue, and the data path may
-  read the compressor entry in that same cycle.
+* ``install_done`` is sent when the install leaves T3. When a data command of
+  the install still reads the compressor entry, the entry is freed by the
+  release of ``cf_data`` in the cycle that it takes that command from the head
+  of the command queue, and the data path may read the entry in that same
+  cycle.
 
 Ingress:
 
