@@ -23,7 +23,10 @@ module cf_bptr
     input line_idx_t                                   line_i,
     input logic        [SuperTags-1:0]                 tag_hit_i,
     input way_t                                        group_way_i,
-    input logic        [SuperTags-1:0][SuperLines-1:0] victim_ok_i,
+    input logic        [SuperTags-1:0][SuperLines-1:0] line_valid_i,
+    input part_t       [SuperTags-1:0][SuperLines-1:0] line_part_i,
+    input logic                                        at_quota_i,
+    input part_t                                       charge_part_i,
     input cold_group_t                                 cold_group_i,
     input slot_t                                       scrub_slot_i,
 
@@ -91,28 +94,48 @@ module cf_bptr
 
   // T2 VICTIM LINE PER REGION
   // Lines of the cold group come first, then the lowest slot. The line being placed is
-  // never a victim, and the tags say which owners are allowed (partition at quota).
+  // never a victim, and at quota only lines of the charged partition are. The state of
+  // each slot's owner is looked up from the row alone, so only the partition compare waits
+  // for the quota check.
   victim_t [Regions-1:0] victim;
   slot_mask_t [Regions-1:0] victim_owned;
+  slot_mask_t owner_valid;
+  part_t [SetSlots-1:0] owner_part;
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < SetSlots; slot++) begin
+      owner_valid[slot] = line_valid_i[row[slot].way][row[slot].line];
+      owner_part[slot]  = line_part_i[row[slot].way][row[slot].line];
+    end
+  end
 
   for (genvar region = 0; region < Regions; region++) begin : g_victim
     logic [RegionSlots-1:0] candidate;
     logic [RegionSlots-1:0] cold;
-    slot_t pick;
+    logic [RegionSlots-1:0] choice;
+    logic [RegionSlots-1:0] pick;
     way_t owner_way;
     line_idx_t owner_line;
 
     always_comb begin
       for (int unsigned slot = 0; slot < RegionSlots; slot++) begin
-        bptr_t entry;
-        entry = row[region*RegionSlots+slot];
-        candidate[slot] = entry.valid && !own_mask[region*RegionSlots+slot] &&
-            victim_ok_i[entry.way][entry.line];
-        cold[slot] = candidate[slot] && entry.way[WayWidth-1-:ColdGroupWidth] == cold_group_i;
+        candidate[slot] = row[region*RegionSlots+slot].valid &&
+            !own_mask[region*RegionSlots+slot] &&
+            owner_valid[region*RegionSlots+slot] &&
+            (!at_quota_i || owner_part[region*RegionSlots+slot] == charge_part_i);
+        cold[slot] = candidate[slot] &&
+            row[region*RegionSlots+slot].way[WayWidth-1-:ColdGroupWidth] == cold_group_i;
       end
-      pick = (|cold) ? lowest_slot(cold) : lowest_slot(candidate);
-      owner_way = row[region*RegionSlots+32'(pick)].way;
-      owner_line = row[region*RegionSlots+32'(pick)].line;
+      choice = (|cold) ? cold : candidate;
+      pick = choice & (~choice + 1'b1);
+      owner_way = '0;
+      owner_line = '0;
+      for (int unsigned slot = 0; slot < RegionSlots; slot++) begin
+        if (pick[slot]) begin
+          owner_way |= row[region*RegionSlots+slot].way;
+          owner_line |= row[region*RegionSlots+slot].line;
+        end
+      end
       for (int unsigned slot = 0; slot < SetSlots; slot++) begin
         victim_owned[region][slot] = row[slot].valid && row[slot].way == owner_way &&
             row[slot].line == owner_line;

@@ -312,7 +312,9 @@ module cf_tagpipe
   line_idx_t t2_line;
   logic [SuperTags-1:0] tag_hit;
   cold_group_t cold_group;
-  logic [SuperTags-1:0][SuperLines-1:0] victim_ok;
+  part_t charge_part;
+  logic [SuperTags-1:0][SuperLines-1:0] line_valid;
+  part_t [SuperTags-1:0][SuperLines-1:0] line_part;
 
   assign t2_line = t2_op.laddr[LineIndexWidth-1:0];
 
@@ -343,9 +345,18 @@ module cf_tagpipe
       .quota_i      (quota_i),
       .look_o       (t2_look),
       .tag_hit_o    (tag_hit),
-      .victim_ok_o  (victim_ok),
+      .charge_part_o(charge_part),
       .cold_group_o (cold_group)
   );
+
+  always_comb begin
+    for (int unsigned way = 0; way < SuperTags; way++) begin
+      for (int unsigned line = 0; line < SuperLines; line++) begin
+        line_valid[way][line] = t2_tags[way].lines[line].valid;
+        line_part[way][line]  = t2_tags[way].lines[line].part;
+      end
+    end
+  end
 
   // BACK POINTERS
   location_t own;
@@ -381,7 +392,10 @@ module cf_tagpipe
       .line_i        (t2_line),
       .tag_hit_i     (tag_hit),
       .group_way_i   (t2_look.group_way),
-      .victim_ok_i   (victim_ok),
+      .line_valid_i  (line_valid),
+      .line_part_i   (line_part),
+      .at_quota_i    (t2_look.at_quota),
+      .charge_part_i (charge_part),
       .cold_group_i  (cold_group),
       .scrub_slot_i  (t2_op.scrub_slot),
       .own_o         (own),

@@ -34,6 +34,7 @@ module cf_tagpipe_array
   set_t [HoldDepth-1:0] hold_set_q;
   row_t [HoldDepth-1:0] hold_row_q;
   logic write_valid_q;
+  logic t2_forward_q;  // the write register holds the set of the T2 pass
   set_t write_set_q;
   row_t write_row_q;
   logic last_valid_q;
@@ -69,6 +70,20 @@ module cf_tagpipe_array
     end
   end
 
+  // The T2 select is decided a cycle early, because it steers the whole row in front of the
+  // tag compare.
+  set_t t2_set;
+
+  assign t2_set = !stage_i.t2_load ? t2_set_q : stage_i.from_hold ? hold_set_q[0] : t1_set_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      t2_forward_q <= 1'b0;
+    end else begin
+      t2_forward_q <= commit_i && write_i && commit_set_i == t2_set;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (commit_i && write_i) begin
       write_set_q <= commit_set_i;
@@ -93,7 +108,7 @@ module cf_tagpipe_array
     if (write_valid_q && write_set_q == t1_set_q) begin
       t1_row = write_row_q;
     end
-    t2_row = (write_valid_q && write_set_q == t2_set_q) ? write_row_q : t2_row_q;
+    t2_row = t2_forward_q ? write_row_q : t2_row_q;
     for (int unsigned entry = 0; entry < HoldDepth; entry++) begin
       hold_row[entry] = (write_valid_q && write_set_q == hold_set_q[entry]) ? write_row_q :
           hold_row_q[entry];
@@ -103,8 +118,8 @@ module cf_tagpipe_array
   // STAGING
   always_ff @(posedge clk_i) begin
     t1_set_q <= read_set_i;
+    t2_set_q <= t2_set;
     if (stage_i.t2_load) begin
-      t2_set_q <= stage_i.from_hold ? hold_set_q[0] : t1_set_q;
       t2_row_q <= stage_i.from_hold ? hold_row[0] : t1_row;
     end else begin
       t2_row_q <= t2_row;
@@ -132,6 +147,10 @@ module cf_tagpipe_array
   clear_alone_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       clear_i |-> !read_i && !commit_i && !write_valid_q);
+
+  t2_forward_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      t2_forward_q == (write_valid_q && write_set_q == t2_set_q));
 
   one_source_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(stage_i.hold_load));

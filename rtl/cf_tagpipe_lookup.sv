@@ -26,10 +26,10 @@ module cf_tagpipe_lookup
     input logic      [   Partitions-1:0][QuotaWidth-1:0] occupancy_i,
     input logic      [   Partitions-1:0][QuotaWidth-1:0] quota_i,
 
-    output lookup_t                                     look_o,
-    output logic        [SuperTags-1:0]                 tag_hit_o,
-    output logic        [SuperTags-1:0][SuperLines-1:0] victim_ok_o,
-    output cold_group_t                                 cold_group_o
+    output lookup_t                     look_o,
+    output logic        [SuperTags-1:0] tag_hit_o,
+    output part_t                       charge_part_o,
+    output cold_group_t                 cold_group_o
 );
 
   // TAG COMPARE
@@ -120,12 +120,7 @@ module cf_tagpipe_lookup
       look_o.in_range[line] = !range_valid_i || (laddr >= range_first_i && laddr <= range_last_i);
     end
 
-    for (int unsigned way = 0; way < SuperTags; way++) begin
-      for (int unsigned line = 0; line < SuperLines; line++) begin
-        victim_ok_o[way][line] = tags_i[way].lines[line].valid &&
-            (!look_o.at_quota || tags_i[way].lines[line].part == charge_part);
-      end
-    end
+    charge_part_o = charge_part;
   end
 
 endmodule
