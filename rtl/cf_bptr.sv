@@ -98,7 +98,6 @@ module cf_bptr
   // each slot's owner is looked up from the row alone, so only the partition compare waits
   // for the quota check.
   victim_t [Regions-1:0] victim;
-  slot_mask_t [Regions-1:0] victim_owned;
   slot_mask_t owner_valid;
   part_t [SetSlots-1:0] owner_part;
 
@@ -136,16 +135,12 @@ module cf_bptr
           owner_line |= row[region*RegionSlots+slot].line;
         end
       end
-      for (int unsigned slot = 0; slot < SetSlots; slot++) begin
-        victim_owned[region][slot] = row[slot].valid && row[slot].way == owner_way &&
-            row[slot].line == owner_line;
-      end
     end
 
     assign victim[region].valid = |candidate;
     assign victim[region].way   = owner_way;
     assign victim[region].line  = owner_line;
-    assign victim[region].place = location_of(victim_owned[region]);
+    assign victim[region].place = '0;
   end
 
   // T3 REGISTERS
@@ -155,27 +150,42 @@ module cf_bptr
   slot_mask_t [SuperLines-1:0] group_mask_q;
   location_t [SuperLines-1:0] group_q;
   victim_t [Regions-1:0] victim_q;
-  slot_mask_t [Regions-1:0] victim_mask_q;
   region_mask_t scrub_mask_q;
 
   always_ff @(posedge clk_i) begin
     if (stage_i.t2_move) begin
-      t3_row_q      <= row;
-      own_mask_q    <= own_mask;
-      own_q         <= location_of(own_mask);
-      group_mask_q  <= group_mask;
-      victim_q      <= victim;
-      victim_mask_q <= victim_owned;
-      scrub_mask_q  <= scrub_mask;
+      t3_row_q     <= row;
+      own_mask_q   <= own_mask;
+      own_q        <= location_of(own_mask);
+      group_mask_q <= group_mask;
+      victim_q     <= victim;
+      scrub_mask_q <= scrub_mask;
       for (int unsigned line = 0; line < SuperLines; line++) begin
         group_q[line] <= location_of(group_mask[line]);
       end
     end
   end
 
+  // The slots of each victim line are found at T3, beside the free-map merge that they
+  // join only after the victim regions are known.
+  slot_mask_t [Regions-1:0] victim_owned;
+  victim_t [Regions-1:0] victim_t3;
+
+  always_comb begin
+    for (int unsigned region = 0; region < Regions; region++) begin
+      for (int unsigned slot = 0; slot < SetSlots; slot++) begin
+        victim_owned[region][slot] = t3_row_q[slot].valid &&
+            t3_row_q[slot].way == victim_q[region].way &&
+            t3_row_q[slot].line == victim_q[region].line;
+      end
+      victim_t3[region] = victim_q[region];
+      victim_t3[region].place = location_of(victim_owned[region]);
+    end
+  end
+
   assign own_o = own_q;
   assign group_o = group_q;
-  assign victim_o = victim_q;
+  assign victim_o = victim_t3;
   assign scrub_mask_o = scrub_mask_q;
 
   // T3 ALLOCATION
@@ -231,7 +241,7 @@ module cf_bptr
 
     victim_mask = '0;
     for (int unsigned region = 0; region < Regions; region++) begin
-      if (victim_regions[region]) victim_mask |= victim_mask_q[region];
+      if (victim_regions[region]) victim_mask |= victim_owned[region];
     end
     merged = base | (victim_mask & allowed);
 
