@@ -262,7 +262,10 @@ Splitting the allocator this way keeps T3 to about two add stages. A fifth
 stage would need two bubbles between same-set writers and would cut installs
 into one super-block to one per three cycles, below the streaming target.
 
-The tagpipe also holds an input register in front of T0. The line address and
+Installs reach T0 from a register of their own, so the compressor's choice
+among its entries does not reach the array read address in the same cycle. The
+compressor keeps the entry, and with it the line's hold, until the install
+leaves T3. The tagpipe also holds an input register in front of T0. The line address and
 valid bit of the input register, of each stage and of each holding entry are
 exported to the tracker.
 

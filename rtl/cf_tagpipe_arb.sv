@@ -44,6 +44,29 @@ module cf_tagpipe_arb
   typedef logic [LineIndexWidth-1:0] line_idx_t;
   typedef logic [StarveWidth-1:0] starve_t;
 
+  // INSTALL REGISTER
+  // Installs enter T0 from a register. The compressor picks its install among its entries
+  // late in the cycle, and the array read address and enables must not wait for that.
+  logic install_held_q;
+  install_t install_q;
+  logic install_take;
+
+  assign install_ready_o = !install_held_q || install_take;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      install_held_q <= 1'b0;
+    end else if (install_ready_o) begin
+      install_held_q <= install_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (install_valid_i && install_ready_o) begin
+      install_q <= install_i;
+    end
+  end
+
   // CANDIDATES
   op_t install_op;
   op_t maint_op;
@@ -54,14 +77,14 @@ module cf_tagpipe_arb
     install_op = '0;
     install_op.kind = TpInstall;
     install_op.has_line = 1'b1;
-    install_op.laddr = install_i.laddr;
-    install_op.part = install_i.part;
-    install_op.size = install_i.size;
-    install_op.dirty = install_i.dirty;
-    install_op.poison = install_i.poison;
-    install_op.ack = install_i.ack;
-    install_op.wslot = install_i.wslot;
-    install_op.entry = install_i.entry;
+    install_op.laddr = install_q.laddr;
+    install_op.part = install_q.part;
+    install_op.size = install_q.size;
+    install_op.dirty = install_q.dirty;
+    install_op.poison = install_q.poison;
+    install_op.ack = install_q.ack;
+    install_op.wslot = install_q.wslot;
+    install_op.entry = install_q.entry;
 
     maint_op = '0;
     maint_op.kind = maint_i.kind;
@@ -113,22 +136,22 @@ module cf_tagpipe_arb
     end
   end
 
-  assign install_ok = install_valid_i;
+  assign install_ok = install_held_q;
   assign maint_ok = maint_valid_i && !(maint_op.has_line && ecc_line_busy);
   assign ingress_ok = req_valid_i;
   assign scrub_ok = scrub_valid_i;
   assign scrub_starved = scrub_wait_q >= starve_t'(Cfg.ScrubStarveLimit);
 
   always_comb begin
-    install_ready_o = 1'b0;
-    maint_ready_o   = 1'b0;
-    req_ready_o     = 1'b0;
-    scrub_ready_o   = 1'b0;
-    accept_op_o     = scrub_op;
+    install_take  = 1'b0;
+    maint_ready_o = 1'b0;
+    req_ready_o   = 1'b0;
+    scrub_ready_o = 1'b0;
+    accept_op_o   = scrub_op;
     if (can_accept_i) begin
       if (install_ok) begin
-        install_ready_o = 1'b1;
-        accept_op_o     = install_op;
+        install_take = 1'b1;
+        accept_op_o  = install_op;
       end else if (maint_ok) begin
         maint_ready_o = 1'b1;
         accept_op_o   = maint_op;
@@ -143,7 +166,7 @@ module cf_tagpipe_arb
     end
   end
 
-  assign accept_o = install_ready_o || maint_ready_o || req_ready_o || scrub_ready_o;
+  assign accept_o = install_take || maint_ready_o || req_ready_o || scrub_ready_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -159,7 +182,7 @@ module cf_tagpipe_arb
 `ifndef SYNTHESIS
   one_grant_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
-      {req_ready_o, install_ready_o, maint_ready_o, scrub_ready_o}
+      {req_ready_o, install_take, maint_ready_o, scrub_ready_o}
   ));
 `endif
 
