@@ -77,7 +77,7 @@ report_cell_usage > $out_dir/cells.rpt
 report_design_area > $out_dir/area.rpt
 report_checks -path_delay max -group_path_count 5 > $out_dir/setup.rpt
 report_checks -path_delay min -group_path_count 5 > $out_dir/hold.rpt
-report_checks -path_delay max -group_path_count 500 -slack_max 0 -format end > $out_dir/failing.rpt
+report_checks -path_delay max -group_path_count 5000 -slack_max 0 -format end > $out_dir/failing.rpt
 report_wns -max > $out_dir/slack.rpt
 report_tns -max >> $out_dir/slack.rpt
 report_wns -min >> $out_dir/slack.rpt
