@@ -78,6 +78,18 @@ report_design_area > $out_dir/area.rpt
 report_checks -path_delay max -group_path_count 5 > $out_dir/setup.rpt
 report_checks -path_delay min -group_path_count 5 > $out_dir/hold.rpt
 report_checks -path_delay max -group_path_count 5000 -slack_max 0 -format end > $out_dir/failing.rpt
+
+# The worst path into each instance of the top level, in one file per instance.
+set units {}
+foreach cell [get_cells *] {
+  if {[regexp {^(u_[A-Za-z0-9_]+)\.} [get_full_name $cell] -> unit] && [lsearch -exact $units $unit] < 0} {
+    lappend units $unit
+  }
+}
+foreach unit $units {
+  report_checks -path_delay max -to [get_cells -regexp "${unit}\\..*"] > $out_dir/setup_$unit.rpt
+}
+
 report_wns -max > $out_dir/slack.rpt
 report_tns -max >> $out_dir/slack.rpt
 report_wns -min >> $out_dir/slack.rpt
