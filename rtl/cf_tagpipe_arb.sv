@@ -142,31 +142,23 @@ module cf_tagpipe_arb
   assign scrub_ok = scrub_valid_i;
   assign scrub_starved = scrub_wait_q >= starve_t'(Cfg.ScrubStarveLimit);
 
-  always_comb begin
-    install_take  = 1'b0;
-    maint_ready_o = 1'b0;
-    req_ready_o   = 1'b0;
-    scrub_ready_o = 1'b0;
-    accept_op_o   = scrub_op;
-    if (can_accept_i) begin
-      if (install_ok) begin
-        install_take = 1'b1;
-        accept_op_o  = install_op;
-      end else if (maint_ok) begin
-        maint_ready_o = 1'b1;
-        accept_op_o   = maint_op;
-      end else if (scrub_ok && scrub_starved) begin
-        scrub_ready_o = 1'b1;
-      end else if (ingress_ok) begin
-        req_ready_o = 1'b1;
-        accept_op_o = ingress_op;
-      end else if (scrub_ok) begin
-        scrub_ready_o = 1'b1;
-      end
-    end
-  end
+  // The ingress offer arrives last in the cycle, so it only steers the final choice, and
+  // its ready does not look at it.
+  logic other_take;
+  op_t  other_op;
+  logic req_take;
 
-  assign accept_o = install_take || maint_ready_o || req_ready_o || scrub_ready_o;
+  assign other_take = install_ok || maint_ok || (scrub_ok && scrub_starved);
+  assign other_op = install_ok ? install_op : (maint_ok ? maint_op : scrub_op);
+
+  assign install_take = can_accept_i && install_ok;
+  assign maint_ready_o = can_accept_i && !install_ok && maint_ok;
+  assign req_ready_o = can_accept_i && !other_take;
+  assign req_take = req_ready_o && ingress_ok;
+  assign scrub_ready_o = can_accept_i && scrub_ok && !install_ok && !maint_ok &&
+      (scrub_starved || !ingress_ok);
+  assign accept_op_o = req_take ? ingress_op : other_op;
+  assign accept_o = can_accept_i && (other_take || ingress_ok || scrub_ok);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -182,8 +174,12 @@ module cf_tagpipe_arb
 `ifndef SYNTHESIS
   one_grant_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
-      {req_ready_o, install_take, maint_ready_o, scrub_ready_o}
+      {req_take, install_take, maint_ready_o, scrub_ready_o}
   ));
+
+  accept_is_take_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      accept_o == (req_take || install_take || maint_ready_o || scrub_ready_o));
 `endif
 
 endmodule
