@@ -265,9 +265,9 @@ into one super-block to one per three cycles, below the streaming target.
 Installs reach T0 from a register of their own, so the compressor's choice
 among its entries does not reach the array read address in the same cycle. The
 compressor keeps the entry, and with it the line's hold, until the install
-leaves T3. The tagpipe also holds an input register in front of T0. The line address and
-valid bit of the input register, of each stage and of each holding entry are
-exported to the tracker.
+leaves T3. The tagpipe also holds an input register in front of T0. The line
+address and valid bit of the input register, of each stage and of each holding
+entry are exported to the tracker.
 
 Flow control
 ~~~~~~~~~~~~
@@ -290,6 +290,9 @@ the array macros, which have a long address setup.
   bypassed, so the idle read-hit budget below is unchanged.
 * A held pass keeps the rows it read and never reads the arrays again, so every
   pass reads super-tags, back pointers and LRU bits exactly once.
+* The ready of the ingress request port depends on the count and on the other
+  sources only, never on the ingress valid. The ingress offer arrives late in
+  the cycle and steers only the last choice of the read address.
 
 When a stall ends, the holding queue refills T2 while T0 restarts from the
 registered count, so the stall costs no cycle beyond its own length.
