@@ -143,17 +143,18 @@ module cf_tagpipe
 
   // T2 results of the tags, registered into T3.
   typedef struct packed {
-    logic                  match_found;  // the super-block has a super-tag
+    logic                  match_found;    // the super-block has a super-tag
     way_t                  match_way;
-    logic                  present;      // the line is valid
+    logic                  present;        // the line is valid
     line_state_t           line;
-    logic                  free_tag;     // a super-tag without valid lines exists
+    logic                  free_tag;       // a super-tag without valid lines exists
     way_t                  free_way;
-    way_t                  super_way;    // weighted cold-group victim
-    logic                  super_fail;   // no victim allowed at quota
+    way_t                  super_way;      // weighted cold-group victim
+    logic                  super_fail;     // no victim allowed at quota
     logic                  at_quota;
     way_t                  group_way;
-    logic [SuperLines-1:0] in_range;     // lines of a range walk inside its range
+    logic [SuperLines-1:0] in_range;       // lines of a range walk inside its range
+    logic                  may_writeback;  // T3 may need the write-back buffer
   } lookup_t;
 
   // INITIALIZATION WALK
@@ -328,25 +329,28 @@ module cf_tagpipe
       .tag_row_t(tag_row_t),
       .lookup_t (lookup_t)
   ) u_lookup (
-      .tags_i       (t2_tags),
-      .lru_i        (t2_lru),
-      .tag_i        (t2_op.laddr[LineAddrWidth-1:TagLsb]),
-      .set_i        (t2_op.laddr[SetMsb:SetLsb]),
-      .line_i       (t2_line),
-      .install_i    (t2_op.kind == TpInstall),
-      .walk_i       (t2_op.walk),
-      .walk_way_i   (t2_op.way),
+      .tags_i(t2_tags),
+      .lru_i(t2_lru),
+      .tag_i(t2_op.laddr[LineAddrWidth-1:TagLsb]),
+      .set_i(t2_op.laddr[SetMsb:SetLsb]),
+      .line_i(t2_line),
+      .install_i(t2_op.kind == TpInstall),
+      .writeback_i  (t2_op.kind == TpClean || t2_op.kind == TpCleanInvalidate ||
+                     t2_op.kind == TpEvictRegions),
+      .dirty_i(t2_op.dirty),
+      .walk_i(t2_op.walk),
+      .walk_way_i(t2_op.way),
       .range_valid_i(t2_op.range_valid),
       .range_first_i(t2_op.range_first),
-      .range_last_i (t2_op.range_last),
-      .part_i       (t2_op.part),
-      .size_i       (t2_op.size),
-      .occupancy_i  (occupancy),
-      .quota_i      (quota_i),
-      .look_o       (t2_look),
-      .tag_hit_o    (tag_hit),
+      .range_last_i(t2_op.range_last),
+      .part_i(t2_op.part),
+      .size_i(t2_op.size),
+      .occupancy_i(occupancy),
+      .quota_i(quota_i),
+      .look_o(t2_look),
+      .tag_hit_o(tag_hit),
       .charge_part_o(charge_part),
-      .cold_group_o (cold_group)
+      .cold_group_o(cold_group)
   );
 
   always_comb begin
@@ -425,6 +429,7 @@ module cf_tagpipe
   logic final_valid;
   logic final_wbuf;
   dcmd_t final_cmd;
+  logic may_writeback;
 
   cf_tagpipe_decide #(
       .Cfg           (Cfg),
@@ -472,6 +477,7 @@ module cf_tagpipe
       .final_cmd_o         (final_cmd),
       .new_tags_o          (new_tags),
       .new_lru_o           (new_lru),
+      .may_writeback_o     (may_writeback),
       .tags_write_o        (tags_write),
       .lru_write_o         (lru_write),
       .region_alloc_i      (region_alloc_i),
@@ -509,7 +515,9 @@ module cf_tagpipe
   ) u_seq (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
+      .t3_load_i          (stage.t2_move),
       .t3_valid_i         (t3_valid),
+      .may_writeback_i    (may_writeback),
       .item_need_i        (item_need),
       .item_cmd_i         (item_cmd),
       .final_valid_i      (final_valid),

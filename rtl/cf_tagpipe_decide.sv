@@ -62,6 +62,7 @@ module cf_tagpipe_decide
     // NEW ROWS
     output tag_row_t new_tags_o,
     output lru_t     new_lru_o,
+    output logic     may_writeback_o,
     output logic     tags_write_o,
     output logic     lru_write_o,
 
@@ -120,6 +121,7 @@ module cf_tagpipe_decide
   end
 
   assign look = t3_look_q;
+  assign may_writeback_o = look.may_writeback;
 
   // HELD INPUTS
   // Inputs that can change while T3 holds (allocatable regions, the free MSHR) are latched
