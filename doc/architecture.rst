@@ -356,6 +356,16 @@ No ready signal from another unit reaches the decision of T3 in the same cycle.
   whose every evicted super-block holds a dirty line takes 10 T3 cycles per 4
   lines, 0.40 lines per cycle, below the 0.425 of the downstream target, which
   is measured on clean streaming misses.
+* The leave of T3 depends on registered state, the registered queue room and
+  the buffer's answer only. T2 marks a pass that may need the write-back buffer:
+  a pass that can clean lines, or an install, in a set that holds a dirty line,
+  and every dirty install. An unmarked pass issues its command and leaves in its
+  first T3 cycle once the queue has room. A marked pass spends its first T3
+  cycle on the decision and its first lookup, the outcome is registered, and it
+  leaves at the earliest in its second cycle. The allocatable regions and the
+  free MSHR that the decision reads are held from the end of the first cycle.
+  Clean streaming fills stay unmarked, and dirty installs arrive at most one
+  every two cycles.
 * MSHR requests, forward requests, write acknowledgements and install done
   signals are valid-only and need no ready.
 
