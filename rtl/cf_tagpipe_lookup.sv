@@ -60,6 +60,7 @@ module cf_tagpipe_lookup
   part_t charge_part;  // partition the install is charged to
   logic [QuotaWidth:0] charge;
   logic [QuotaWidth:0] limit;
+  logic new_at_quota;  // the same check for a line without a super-tag
 
   always_comb begin
     look_o = '0;
@@ -84,6 +85,11 @@ module cf_tagpipe_lookup
     limit = (QuotaWidth + 1)'(quota_i[charge_part]) + (QuotaWidth + 1)'(look_o.line.size);
     look_o.at_quota = install_i && charge > limit;
 
+    // The super-block victim only serves an install whose line has no super-tag, which is
+    // charged to its own partition. Its choice therefore need not wait for the tag compare.
+    new_at_quota = install_i && (QuotaWidth + 1)'(occupancy_i[part_i]) + (QuotaWidth + 1)'(size_i) >
+        (QuotaWidth + 1)'(quota_i[part_i]);
+
     for (int unsigned member = 0; member < SuperLines; member++) begin
       line_state_t [SuperLines-1:0] lines;
       lines = tags_i[{cold_group_o, line_idx_t'(member)}].lines;
@@ -92,7 +98,7 @@ module cf_tagpipe_lookup
       for (int unsigned line = 0; line < SuperLines; line++) begin
         if (lines[line].valid) begin
           freed[member] += FreedWidth'(lines[line].size);
-          if (lines[line].part != charge_part) eligible[member] = !look_o.at_quota;
+          if (lines[line].part != part_i) eligible[member] = !new_at_quota;
         end
       end
     end
