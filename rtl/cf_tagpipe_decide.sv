@@ -388,40 +388,80 @@ module cf_tagpipe_decide
   assign lru_write_o  = installed || read_hit;
 
   // OCCUPANCY
+  // The sub-blocks that a leaving pass gains and frees are registered one by one and summed
+  // in the next cycle. T2 reads the occupancy with that sum added, so its quota check stays
+  // exact.
+  localparam int unsigned Terms = 2 + SuperLines + Regions;  // gain, own line, group, victims
+
+  typedef struct packed {
+    logic  valid;
+    part_t part;
+    size_t size;
+  } term_t;
+
+  term_t gain;
+  term_t [Terms-2:0] losses;
+  term_t gain_q;
+  term_t [Terms-2:0] losses_q;
   delta_t [Partitions-1:0] gained;
   delta_t [Partitions-1:0] lost;
   quota_t [Partitions-1:0] occupancy_q;
+  quota_t [Partitions-1:0] occupancy;
+
+  always_comb begin
+    gain = '{valid: is_install && !in_place && installed, part: new_part, size: op.size};
+    losses[0] = '{
+        valid: is_install && !in_place && look.present,
+        part: look.line.part,
+        size: look.line.size
+    };
+    for (int unsigned line = 0; line < SuperLines; line++) begin
+      losses[1+line] = '{
+          valid: group_gone[line],
+          part: group_tag.lines[line].part,
+          size: group_tag.lines[line].size
+      };
+    end
+    for (int unsigned region = 0; region < Regions; region++) begin
+      losses[1+SuperLines+region] = '{
+          valid: victim_evict_i[region],
+          part: victim_state[region].part,
+          size: victim_state[region].size
+      };
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gain_q   <= '0;
+      losses_q <= '0;
+    end else begin
+      gain_q   <= leave_i ? gain : '0;
+      losses_q <= leave_i ? losses : '0;
+    end
+  end
 
   always_comb begin
     gained = '0;
     lost   = '0;
-    if (is_install && !in_place) begin
-      if (installed) gained[new_part] += delta_t'(op.size);
-      if (look.present) lost[look.line.part] += delta_t'(look.line.size);
+    if (gain_q.valid) gained[gain_q.part] += delta_t'(gain_q.size);
+    for (int unsigned term = 0; term < Terms - 1; term++) begin
+      if (losses_q[term].valid) lost[losses_q[term].part] += delta_t'(losses_q[term].size);
     end
-    for (int unsigned line = 0; line < SuperLines; line++) begin
-      if (group_gone[line]) begin
-        lost[group_tag.lines[line].part] += delta_t'(group_tag.lines[line].size);
-      end
-    end
-    for (int unsigned region = 0; region < Regions; region++) begin
-      if (victim_evict_i[region]) begin
-        lost[victim_state[region].part] += delta_t'(victim_state[region].size);
-      end
+    for (int unsigned part = 0; part < Partitions; part++) begin
+      occupancy[part] = occupancy_q[part] + quota_t'(gained[part]) - quota_t'(lost[part]);
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       occupancy_q <= '0;
-    end else if (leave_i) begin
-      for (int unsigned part = 0; part < Partitions; part++) begin
-        occupancy_q[part] <= occupancy_q[part] + quota_t'(gained[part]) - quota_t'(lost[part]);
-      end
+    end else begin
+      occupancy_q <= occupancy;
     end
   end
 
-  assign occupancy_o = occupancy_q;
+  assign occupancy_o = occupancy;
 
   // TRACKER AND MSHR REQUESTS
   assign wbuf_fwd_laddr_o = op.laddr;
@@ -513,11 +553,10 @@ module cf_tagpipe_decide
 
   occupancy_no_wrap_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      leave_i |-> occupancy_q[0] + quota_t'(gained[0]) >= quota_t'(lost[0]) &&
+      occupancy_q[0] + quota_t'(gained[0]) >= quota_t'(lost[0]) &&
       occupancy_q[1] + quota_t'(gained[1]) >= quota_t'(lost[1]) &&
       occupancy_q[2] + quota_t'(gained[2]) >= quota_t'(lost[2]) &&
       occupancy_q[3] + quota_t'(gained[3]) >= quota_t'(lost[3]));
-
 `endif
 
 endmodule
