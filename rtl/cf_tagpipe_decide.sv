@@ -388,10 +388,10 @@ module cf_tagpipe_decide
   assign lru_write_o  = installed || read_hit;
 
   // OCCUPANCY
-  // The sub-blocks that a leaving pass gains and frees are registered one by one and summed
-  // in the next cycle. T2 reads the occupancy with that sum added, so its quota check stays
-  // exact.
-  localparam int unsigned Terms = 2 + SuperLines + Regions;  // gain, own line, group, victims
+  // The sub-blocks that a leaving pass gains and frees in each partition are registered and
+  // added to the occupancy in the next cycle. T2 reads the occupancy with them added, so its
+  // quota check stays exact.
+  localparam int unsigned Losses = 1 + SuperLines + Regions;  // own line, group, victims
 
   typedef struct packed {
     logic  valid;
@@ -399,17 +399,29 @@ module cf_tagpipe_decide
     size_t size;
   } term_t;
 
-  term_t gain;
-  term_t [Terms-2:0] losses;
-  term_t gain_q;
-  term_t [Terms-2:0] losses_q;
+  // Sum of the terms of one partition as a balanced tree, because a loop of conditional
+  // additions would chain them.
+  function automatic delta_t partition_sum(term_t [Losses-1:0] terms, part_t part);
+    delta_t [2*Losses-1:0] node;
+    for (int unsigned term = 0; term < Losses; term++) begin
+      node[Losses+term] = (terms[term].valid && terms[term].part == part) ?
+          delta_t'(terms[term].size) : '0;
+    end
+    for (int unsigned index = Losses - 1; index > 0; index--) begin
+      node[index] = node[2*index] + node[2*index+1];
+    end
+    return node[1];
+  endfunction
+
+  term_t [Losses-1:0] losses;
   delta_t [Partitions-1:0] gained;
   delta_t [Partitions-1:0] lost;
+  delta_t [Partitions-1:0] gained_q;
+  delta_t [Partitions-1:0] lost_q;
   quota_t [Partitions-1:0] occupancy_q;
   quota_t [Partitions-1:0] occupancy;
 
   always_comb begin
-    gain = '{valid: is_install && !in_place && installed, part: new_part, size: op.size};
     losses[0] = '{
         valid: is_install && !in_place && look.present,
         part: look.line.part,
@@ -429,35 +441,28 @@ module cf_tagpipe_decide
           size: victim_state[region].size
       };
     end
+    for (int unsigned part = 0; part < Partitions; part++) begin
+      gained[part] = (is_install && !in_place && installed && new_part == part_t'(part)) ?
+          delta_t'(op.size) : '0;
+      lost[part] = partition_sum(losses, part_t'(part));
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      gain_q   <= '0;
-      losses_q <= '0;
+      gained_q    <= '0;
+      lost_q      <= '0;
+      occupancy_q <= '0;
     end else begin
-      gain_q   <= leave_i ? gain : '0;
-      losses_q <= leave_i ? losses : '0;
+      gained_q    <= leave_i ? gained : '0;
+      lost_q      <= leave_i ? lost : '0;
+      occupancy_q <= occupancy;
     end
   end
 
   always_comb begin
-    gained = '0;
-    lost   = '0;
-    if (gain_q.valid) gained[gain_q.part] += delta_t'(gain_q.size);
-    for (int unsigned term = 0; term < Terms - 1; term++) begin
-      if (losses_q[term].valid) lost[losses_q[term].part] += delta_t'(losses_q[term].size);
-    end
     for (int unsigned part = 0; part < Partitions; part++) begin
-      occupancy[part] = occupancy_q[part] + quota_t'(gained[part]) - quota_t'(lost[part]);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      occupancy_q <= '0;
-    end else begin
-      occupancy_q <= occupancy;
+      occupancy[part] = occupancy_q[part] + quota_t'(gained_q[part]) - quota_t'(lost_q[part]);
     end
   end
 
@@ -553,10 +558,10 @@ module cf_tagpipe_decide
 
   occupancy_no_wrap_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      occupancy_q[0] + quota_t'(gained[0]) >= quota_t'(lost[0]) &&
-      occupancy_q[1] + quota_t'(gained[1]) >= quota_t'(lost[1]) &&
-      occupancy_q[2] + quota_t'(gained[2]) >= quota_t'(lost[2]) &&
-      occupancy_q[3] + quota_t'(gained[3]) >= quota_t'(lost[3]));
+      occupancy_q[0] + quota_t'(gained_q[0]) >= quota_t'(lost_q[0]) &&
+      occupancy_q[1] + quota_t'(gained_q[1]) >= quota_t'(lost_q[1]) &&
+      occupancy_q[2] + quota_t'(gained_q[2]) >= quota_t'(lost_q[2]) &&
+      occupancy_q[3] + quota_t'(gained_q[3]) >= quota_t'(lost_q[3]));
 `endif
 
 endmodule
