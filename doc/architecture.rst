@@ -269,6 +269,20 @@ leaves T3. The tagpipe also holds an input register in front of T0. The line
 address and valid bit of the input register, of each stage and of each holding
 entry are exported to the tracker.
 
+The RTL follows the stages:
+
+* ``cf_tagpipe_arb``, the install register and the T0 choice
+* ``cf_tagpipe_flow``, the grant count, the holding queue, the interlock and the
+  busy lists
+* ``cf_tagpipe_array``, one array with its write register, T1 capture, holding
+  rows and T2 row
+* ``cf_tagpipe_lookup``, the T2 tag compare and super-block victim
+* ``cf_bptr``, the T2 back-pointer match and victim lines, and the T3 allocator
+* ``cf_tagpipe_decide``, the T3 decision, new rows, occupancy and tracker
+  requests
+* ``cf_tagpipe_seq``, the T3 output sequence and the leave
+* ``cf_tagpipe_cmdq``, the data command queue.
+
 Flow control
 ~~~~~~~~~~~~
 
