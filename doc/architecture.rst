@@ -83,8 +83,8 @@ Arrays and wrappers
    * - array
      - organization at full size
      - ports
-   * - super-tags
-     - 2,048 x (16 x (18-bit tag + 4 x 7 state bits))
+   * - super-tags, two arrays of eight
+     - 2 x 2,048 x (8 x (18-bit tag + 4 x 7 state bits))
      - 1R1W
    * - back pointers
      - 2,048 x 448
@@ -107,6 +107,11 @@ Arrays and wrappers
    * - write-back buffer data
      - 16 x 512
      - 1R1W
+
+The super-tags are split in two arrays because one array of all sixteen is too
+wide to map onto register files at full size. The wrapper would then use a pair
+of one-port banks, whose live-bank table adds about 2 ns in front of the macro
+address pins.
 
 The tag and back-pointer arrays have two ports because streaming misses need a
 lookup and an install for up to 0.45 lines per cycle, about 1.3 array accesses
@@ -257,9 +262,26 @@ Splitting the allocator this way keeps T3 to about two add stages. A fifth
 stage would need two bubbles between same-set writers and would cut installs
 into one super-block to one per three cycles, below the streaming target.
 
-The tagpipe also holds an input register in front of T0. The line address and
-valid bit of the input register, of each stage and of each holding entry are
-exported to the tracker.
+Installs reach T0 from a register of their own, so the compressor's choice
+among its entries does not reach the array read address in the same cycle. The
+compressor keeps the entry, and with it the line's hold, until the install
+leaves T3. The tagpipe also holds an input register in front of T0. The line
+address and valid bit of the input register, of each stage and of each holding
+entry are exported to the tracker.
+
+The RTL follows the stages:
+
+* ``cf_tagpipe_arb``, the install register and the T0 choice
+* ``cf_tagpipe_flow``, the grant count, the holding queue, the interlock and the
+  busy lists
+* ``cf_tagpipe_array``, one array with its write register, T1 capture, holding
+  rows and T2 row
+* ``cf_tagpipe_lookup``, the T2 tag compare and super-block victim
+* ``cf_bptr``, the T2 back-pointer match and victim lines, and the T3 allocator
+* ``cf_tagpipe_decide``, the T3 decision, new rows, occupancy and tracker
+  requests
+* ``cf_tagpipe_seq``, the T3 output sequence and the leave
+* ``cf_tagpipe_cmdq``, the data command queue.
 
 Flow control
 ~~~~~~~~~~~~
@@ -282,6 +304,9 @@ the array macros, which have a long address setup.
   bypassed, so the idle read-hit budget below is unchanged.
 * A held pass keeps the rows it read and never reads the arrays again, so every
   pass reads super-tags, back pointers and LRU bits exactly once.
+* The ready of the ingress request port depends on the count and on the other
+  sources only, never on the ingress valid. The ingress offer arrives late in
+  the cycle and steers only the last choice of the read address.
 
 When a stall ends, the holding queue refills T2 while T0 restarts from the
 registered count, so the stall costs no cycle beyond its own length.
@@ -296,10 +321,12 @@ cycle. A read sampled at the same edge returns the old row. While the write
 register is valid, every pass of the same set that has already sampled its
 array read takes its rows from the write register: the pass in T2 through a mux
 in front of its compare logic, the holding entries, and the pass in T1, whose
-captured rows are replaced. Every pass granted before the write is visible is in
-one of these places in that cycle, so no pass works on a set state older than
-the newest decided write. Neither the forwarding nor the interlock below uses
-the combinational outcome of T3.
+captured rows are replaced. The pass granted in that same cycle samples its read
+at the edge of the write and gets the old row, so the write register's contents
+are kept for one more cycle and replace the rows of that pass in T1 as well.
+With these, no pass works on a set state older than the newest decided write.
+Neither the forwarding nor the interlock below uses the combinational outcome of
+T3.
 
 A pass in T2 whose T2 results were computed while an older pass of the same set
 was in T3 must not use them. So a pass in T2 never follows a pass of its own set
@@ -328,9 +355,12 @@ No ready signal from another unit reaches the decision of T3 in the same cycle.
   queue. The queue is a FIFO, so the order rule of the data path holds.
 * A command that reads a compressor entry (an install's write, or the copy of a
   line that is not installed) frees the entry only when ``cf_data`` takes it
-  from the head of the queue, and ``install_done`` for that entry is sent in
-  that cycle. A compressor entry can therefore never be reused before its data
-  has been read.
+  from the head of the queue. ``install_done`` is sent when the install leaves
+  T3 and says whether such a command is still due. The compressor then keeps the
+  entry until ``cf_data`` releases it, so a compressor entry can never be reused
+  before its data has been read.
+* The queue reports when it is empty. Together with an idle ``cf_data`` this
+  tells the power sequence that no read of a region is still waiting.
 * The write-back buffer answers an allocation lookup in the cycle after T3
   presents the line address, from registered state (see the write-back
   buffer). The answer is used in that cycle by the pass that presented it. T3
@@ -340,6 +370,16 @@ No ready signal from another unit reaches the decision of T3 in the same cycle.
   whose every evicted super-block holds a dirty line takes 10 T3 cycles per 4
   lines, 0.40 lines per cycle, below the 0.425 of the downstream target, which
   is measured on clean streaming misses.
+* The leave of T3 depends on registered state, the registered queue room and
+  the buffer's answer only. T2 marks a pass that may need the write-back buffer:
+  a pass that can clean lines, or an install, in a set that holds a dirty line,
+  and every dirty install. An unmarked pass issues its command and leaves in its
+  first T3 cycle once the queue has room. A marked pass spends its first T3
+  cycle on the decision and its first lookup, the outcome is registered, and it
+  leaves at the earliest in its second cycle. The allocatable regions and the
+  free MSHR that the decision reads are held from the end of the first cycle.
+  Clean streaming fills stay unmarked, and dirty installs arrive at most one
+  every two cycles.
 * MSHR requests, forward requests, write acknowledgements and install done
   signals are valid-only and need no ready.
 
@@ -565,41 +605,15 @@ An entry becomes closing when its data arrives. For a memory source that is the
 cycle of the first R beat. From that cycle ingress dispatches no request to the
 line. The entry then waits until no operation on its line is left in the input
 register, T0 to T3 or the holding queue, and walks its list. The wait is bounded
-by the longest T3 stall.
-
-The busy compare is registered, so the walker works from bits that are one
-cycle old. We keep the rule exact as follows, with F the cycle of the first
-beat (or of the forwarded or cached line), at whose end the closing bit is set:
-
-* Ingress compares each request with the registered closing bits in the cycle
-  of its handshake. The last request on the line can therefore be handshaked
-  in F, and none from F + 1 on.
-* An operation handshaked in cycle c is listed in ``busy`` from c + 1 until the
-  cycle after it leaves T3.
-* At the end of every cycle each entry registers a clear bit, which is set when
-  the entry is closing and its line is in no ``busy`` entry. A clear bit set at
-  the end of cycle c means that no request on the line was handshaked in c or
-  later and that no earlier one was still in the pipeline in c. Nothing can
-  enter afterwards, so the bit stays true until the entry is freed.
-* Only a complete entry with its clear bit set is chosen for a walk. The choice
-  is registered before it addresses the target list and the line buffer, and
-  the walk starts in the next cycle or later.
-
-A memory fill whose beats arrive in F and F + 1 is chosen in F + 2 and walks
-from F + 3. A forwarded or cached line that arrives in F is chosen in F + 2 and
-walks from F + 3 as well. Targets are written into the list one cycle after
-T3. The pass that wrote one is listed in the cycle after T3, so the list is
-complete before any walk reads it.
-
-During the walk a write merges its strobed bytes into the line buffer, and a
-read gets a copy of the line as it stands at that point. Ingress lends
-``cf_mshr`` a read port on the write data buffer for the merges and a write
-port on the return buffer for the read copies. The return port has a ready
-signal, because writes from ``cf_data`` always win. The result goes to the
-second input of ``cf_comp`` with the dirty flag set if any write merged. The
-entry is freed in the cycle that ``cf_comp`` accepts the line, and ``cf_comp``
-reports the line to the tracker from the next cycle, so the line is never
-outside the tracker in between.
+by the longest T3 stall. A
+write merges its strobed bytes into the line buffer, and a read gets a copy of
+the line as it stands at that point. Ingress lends ``cf_mshr`` a read port on
+the write data buffer for the merges and a write port on the return buffer for
+the read copies. The return port has a ready signal, because writes from
+``cf_data`` always win. The result goes to the second input of ``cf_comp`` with
+the dirty flag set if any write merged. The entry is freed in the cycle that
+``cf_comp`` accepts the line, and ``cf_comp`` reports the line to the tracker
+from the next cycle, so the line is never outside the tracker in between.
 
 Fast path
 ~~~~~~~~~
@@ -657,8 +671,9 @@ T3 allocates through a registered lookup. It presents a line address, and in the
 next cycle the buffer answers from its registered state: a free entry is
 reserved for T3, the line's unissued entry can be overwritten, or T3 must wait
 (the unissued entry still waits for its victim data, or no entry is free). An
-entry counts as issued from the cycle in which its AWVALID or its first WVALID
-is raised, and its data is frozen from that cycle, so a lookup that finds it
+entry counts as issued from the cycle in which its data is read out for the
+downstream write, which is before its AWVALID and first WVALID are raised, and its
+data is frozen from that cycle, so a lookup that finds it
 answers that a separate entry is needed. The answer is used in the cycle after
 the lookup by the pass that presented it. While a lookup is outstanding the
 buffer does not start issuing the unissued entry of that line, and the
@@ -876,9 +891,11 @@ Tag pipeline and allocation:
   so a region under power-down never receives new data.
 * The new dirty bit of an install is its own dirty bit or that of the line it
   replaces. A line keeps the partition it was installed with.
-* ``install_done`` is sent in the cycle in which ``cf_data`` takes the install's
-  last data command from the head of the command queue, and the data path may
-  read the compressor entry in that same cycle.
+* ``install_done`` is sent when the install leaves T3. When a data command of
+  the install still reads the compressor entry, the entry is freed by the
+  release of ``cf_data`` in the cycle that it takes that command from the head
+  of the command queue, and the data path may read the entry in that same
+  cycle.
 
 Ingress:
 

@@ -10,20 +10,23 @@ module cf_bptr
     input logic rst_ni,
 
     // ARRAY ACCESS
-    input logic                read_i,
-    input logic [SetWidth-1:0] read_set_i,
-    input logic                advance_i,
-    input logic                clear_i,
-    input logic [SetWidth-1:0] clear_set_i,
-    input logic                commit_i,
-    input logic                write_i,
-    input logic [SetWidth-1:0] commit_set_i,
+    input logic                       read_i,
+    input logic        [SetWidth-1:0] read_set_i,
+    input stage_ctrl_t                stage_i,
+    input logic                       clear_i,
+    input logic        [SetWidth-1:0] clear_set_i,
+    input logic                       commit_i,
+    input logic                       write_i,
+    input logic        [SetWidth-1:0] commit_set_i,
 
     // T2 CONTEXT FROM THE TAGS
     input line_idx_t                                   line_i,
     input logic        [SuperTags-1:0]                 tag_hit_i,
     input way_t                                        group_way_i,
-    input logic        [SuperTags-1:0][SuperLines-1:0] victim_ok_i,
+    input logic        [SuperTags-1:0][SuperLines-1:0] line_valid_i,
+    input part_t       [SuperTags-1:0][SuperLines-1:0] line_part_i,
+    input logic                                        at_quota_i,
+    input part_t                                       charge_part_i,
     input cold_group_t                                 cold_group_i,
     input slot_t                                       scrub_slot_i,
 
@@ -61,7 +64,7 @@ module cf_bptr
       .rst_ni      (rst_ni),
       .read_i      (read_i),
       .read_set_i  (read_set_i),
-      .advance_i   (advance_i),
+      .stage_i     (stage_i),
       .clear_i     (clear_i),
       .clear_set_i (clear_set_i),
       .commit_i    (commit_i),
@@ -91,38 +94,53 @@ module cf_bptr
 
   // T2 VICTIM LINE PER REGION
   // Lines of the cold group come first, then the lowest slot. The line being placed is
-  // never a victim, and the tags say which owners are allowed (partition at quota).
+  // never a victim, and at quota only lines of the charged partition are. The state of
+  // each slot's owner is looked up from the row alone, so only the partition compare waits
+  // for the quota check.
   victim_t [Regions-1:0] victim;
-  slot_mask_t [Regions-1:0] victim_owned;
+  slot_mask_t owner_valid;
+  part_t [SetSlots-1:0] owner_part;
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < SetSlots; slot++) begin
+      owner_valid[slot] = line_valid_i[row[slot].way][row[slot].line];
+      owner_part[slot]  = line_part_i[row[slot].way][row[slot].line];
+    end
+  end
 
   for (genvar region = 0; region < Regions; region++) begin : g_victim
     logic [RegionSlots-1:0] candidate;
     logic [RegionSlots-1:0] cold;
-    slot_t pick;
+    logic [RegionSlots-1:0] choice;
+    logic [RegionSlots-1:0] pick;
     way_t owner_way;
     line_idx_t owner_line;
 
     always_comb begin
       for (int unsigned slot = 0; slot < RegionSlots; slot++) begin
-        bptr_t entry;
-        entry = row[region*RegionSlots+slot];
-        candidate[slot] = entry.valid && !own_mask[region*RegionSlots+slot] &&
-            victim_ok_i[entry.way][entry.line];
-        cold[slot] = candidate[slot] && entry.way[WayWidth-1-:ColdGroupWidth] == cold_group_i;
+        candidate[slot] = row[region*RegionSlots+slot].valid &&
+            !own_mask[region*RegionSlots+slot] &&
+            owner_valid[region*RegionSlots+slot] &&
+            (!at_quota_i || owner_part[region*RegionSlots+slot] == charge_part_i);
+        cold[slot] = candidate[slot] &&
+            row[region*RegionSlots+slot].way[WayWidth-1-:ColdGroupWidth] == cold_group_i;
       end
-      pick = (|cold) ? lowest_slot(cold) : lowest_slot(candidate);
-      owner_way = row[region*RegionSlots+32'(pick)].way;
-      owner_line = row[region*RegionSlots+32'(pick)].line;
-      for (int unsigned slot = 0; slot < SetSlots; slot++) begin
-        victim_owned[region][slot] = row[slot].valid && row[slot].way == owner_way &&
-            row[slot].line == owner_line;
+      choice = (|cold) ? cold : candidate;
+      pick = choice & (~choice + 1'b1);
+      owner_way = '0;
+      owner_line = '0;
+      for (int unsigned slot = 0; slot < RegionSlots; slot++) begin
+        if (pick[slot]) begin
+          owner_way |= row[region*RegionSlots+slot].way;
+          owner_line |= row[region*RegionSlots+slot].line;
+        end
       end
     end
 
     assign victim[region].valid = |candidate;
     assign victim[region].way   = owner_way;
     assign victim[region].line  = owner_line;
-    assign victim[region].place = location_of(victim_owned[region]);
+    assign victim[region].place = '0;
   end
 
   // T3 REGISTERS
@@ -132,27 +150,42 @@ module cf_bptr
   slot_mask_t [SuperLines-1:0] group_mask_q;
   location_t [SuperLines-1:0] group_q;
   victim_t [Regions-1:0] victim_q;
-  slot_mask_t [Regions-1:0] victim_mask_q;
   region_mask_t scrub_mask_q;
 
   always_ff @(posedge clk_i) begin
-    if (advance_i) begin
-      t3_row_q      <= row;
-      own_mask_q    <= own_mask;
-      own_q         <= location_of(own_mask);
-      group_mask_q  <= group_mask;
-      victim_q      <= victim;
-      victim_mask_q <= victim_owned;
-      scrub_mask_q  <= scrub_mask;
+    if (stage_i.t2_move) begin
+      t3_row_q     <= row;
+      own_mask_q   <= own_mask;
+      own_q        <= location_of(own_mask);
+      group_mask_q <= group_mask;
+      victim_q     <= victim;
+      scrub_mask_q <= scrub_mask;
       for (int unsigned line = 0; line < SuperLines; line++) begin
         group_q[line] <= location_of(group_mask[line]);
       end
     end
   end
 
+  // The slots of each victim line are found at T3, beside the free-map merge that they
+  // join only after the victim regions are known.
+  slot_mask_t [Regions-1:0] victim_owned;
+  victim_t [Regions-1:0] victim_t3;
+
+  always_comb begin
+    for (int unsigned region = 0; region < Regions; region++) begin
+      for (int unsigned slot = 0; slot < SetSlots; slot++) begin
+        victim_owned[region][slot] = t3_row_q[slot].valid &&
+            t3_row_q[slot].way == victim_q[region].way &&
+            t3_row_q[slot].line == victim_q[region].line;
+      end
+      victim_t3[region] = victim_q[region];
+      victim_t3[region].place = location_of(victim_owned[region]);
+    end
+  end
+
   assign own_o = own_q;
   assign group_o = group_q;
-  assign victim_o = victim_q;
+  assign victim_o = victim_t3;
   assign scrub_mask_o = scrub_mask_q;
 
   // T3 ALLOCATION
@@ -208,7 +241,7 @@ module cf_bptr
 
     victim_mask = '0;
     for (int unsigned region = 0; region < Regions; region++) begin
-      if (victim_regions[region]) victim_mask |= victim_mask_q[region];
+      if (victim_regions[region]) victim_mask |= victim_owned[region];
     end
     merged = base | (victim_mask & allowed);
 

@@ -222,6 +222,7 @@ module cf_slice
   laddr_t tp_wbuf_fwd_laddr;
   logic tp_wbuf_fwd_hit;
   wbuf_idx_t tp_wbuf_fwd_idx;
+  logic tp_wbuf_lookup_valid;
   laddr_t tp_wbuf_alloc_laddr;
   logic tp_wbuf_alloc_ok;
   logic tp_wbuf_alloc_wait;
@@ -234,6 +235,9 @@ module cf_slice
   fwd_req_t fwd_req;
 
   // tagpipe to data path
+  logic dcmd_idle;
+  logic data_path_idle;
+  logic data_idle;  // for the power sequencer of cf_maint
   logic dcmd_valid;
   logic dcmd_ready;
   dcmd_t dcmd;
@@ -423,6 +427,7 @@ module cf_slice
       .wbuf_fwd_laddr_o      (tp_wbuf_fwd_laddr),
       .wbuf_fwd_hit_i        (tp_wbuf_fwd_hit),
       .wbuf_fwd_idx_i        (tp_wbuf_fwd_idx),
+      .wbuf_lookup_valid_o   (tp_wbuf_lookup_valid),
       .wbuf_alloc_laddr_o    (tp_wbuf_alloc_laddr),
       .wbuf_alloc_ok_i       (tp_wbuf_alloc_ok),
       .wbuf_alloc_wait_i     (tp_wbuf_alloc_wait),
@@ -439,6 +444,7 @@ module cf_slice
       .region_alloc_i        (region_alloc),
       .quota_i               (ctrl.quota),
       .occupancy_o           (status.occupancy),
+      .dcmd_idle_o           (dcmd_idle),
       .events_o              (events[1])
   );
 
@@ -512,10 +518,18 @@ module cf_slice
       .ecc_inv_ready_i     (ecc_inv_ready),
       .ecc_inv_o           (ecc_inv),
       .region_off_i        (region_off),
+      .idle_o              (data_path_idle),
       .err_valid_o         (err_valid[0]),
       .err_o               (err_log[0]),
       .events_o            (events[2])
   );
+
+  // A region may lose power only once no command that reads it waits in the queue or in
+  // the data path. The power sequencer of cf_maint does not take this input yet.
+  logic unused_data_idle;
+
+  assign data_idle = dcmd_idle && data_path_idle;
+  assign unused_data_idle = data_idle;
 
   // DECOMPRESSOR
   cf_decomp #(
@@ -618,6 +632,7 @@ module cf_slice
       .fwd_laddr_i        (tp_wbuf_fwd_laddr),
       .fwd_hit_o          (tp_wbuf_fwd_hit),
       .fwd_idx_o          (tp_wbuf_fwd_idx),
+      .lookup_valid_i     (tp_wbuf_lookup_valid),
       .alloc_laddr_i      (tp_wbuf_alloc_laddr),
       .alloc_ok_o         (tp_wbuf_alloc_ok),
       .alloc_wait_o       (tp_wbuf_alloc_wait),

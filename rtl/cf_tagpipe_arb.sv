@@ -8,16 +8,12 @@ module cf_tagpipe_arb
     parameter type install_t = logic,
     parameter type maint_op_t = logic,
     parameter type scrub_op_t = logic,
-    localparam int unsigned LineAddrWidth = line_addr_width(Cfg),
-    localparam int unsigned SetWidth = set_width(Cfg)
+    localparam int unsigned LineAddrWidth = line_addr_width(Cfg)
 ) (
     input logic clk_i,
     input logic rst_ni,
 
     input logic                                   can_accept_i,
-    input logic                                   t1_valid_i,
-    input logic [SetWidth-1:0]                    t1_set_i,
-    input logic                                   t1_changes_occupancy_i,
     input logic [TpStages-1:0]                    busy_valid_i,
     input logic [TpStages-1:0][LineAddrWidth-1:0] busy_laddr_i,
 
@@ -42,13 +38,34 @@ module cf_tagpipe_arb
 );
 
   localparam int unsigned TagWidth = tag_width(Cfg);
-  localparam int unsigned SetLsb = LineIndexWidth;
-  localparam int unsigned SetMsb = SetWidth + LineIndexWidth - 1;
   localparam int unsigned StarveWidth = $clog2(Cfg.ScrubStarveLimit + 1);
 
   typedef logic [TagWidth-1:0] tag_t;
   typedef logic [LineIndexWidth-1:0] line_idx_t;
   typedef logic [StarveWidth-1:0] starve_t;
+
+  // INSTALL REGISTER
+  // Installs enter T0 from a register. The compressor picks its install among its entries
+  // late in the cycle, and the array read address and enables must not wait for that.
+  logic install_held_q;
+  install_t install_q;
+  logic install_take;
+
+  assign install_ready_o = !install_held_q || install_take;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      install_held_q <= 1'b0;
+    end else if (install_ready_o) begin
+      install_held_q <= install_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (install_valid_i && install_ready_o) begin
+      install_q <= install_i;
+    end
+  end
 
   // CANDIDATES
   op_t install_op;
@@ -60,14 +77,14 @@ module cf_tagpipe_arb
     install_op = '0;
     install_op.kind = TpInstall;
     install_op.has_line = 1'b1;
-    install_op.laddr = install_i.laddr;
-    install_op.part = install_i.part;
-    install_op.size = install_i.size;
-    install_op.dirty = install_i.dirty;
-    install_op.poison = install_i.poison;
-    install_op.ack = install_i.ack;
-    install_op.wslot = install_i.wslot;
-    install_op.entry = install_i.entry;
+    install_op.laddr = install_q.laddr;
+    install_op.part = install_q.part;
+    install_op.size = install_q.size;
+    install_op.dirty = install_q.dirty;
+    install_op.poison = install_q.poison;
+    install_op.ack = install_q.ack;
+    install_op.wslot = install_q.wslot;
+    install_op.entry = install_q.entry;
 
     maint_op = '0;
     maint_op.kind = maint_i.kind;
@@ -78,6 +95,9 @@ module cf_tagpipe_arb
     maint_op.way = maint_i.way;
     maint_op.part_valid = maint_i.part_valid;
     maint_op.filter_part = maint_i.part;
+    maint_op.range_valid = maint_i.range_valid;
+    maint_op.range_first = maint_i.range_first;
+    maint_op.range_last = maint_i.range_last;
     maint_op.regions = maint_i.regions;
     maint_op.mask = maint_i.mask;
     maint_op.slots = maint_i.slots;
@@ -101,9 +121,6 @@ module cf_tagpipe_arb
   end
 
   // ARBITRATION
-  // Back-to-back passes on one set take one bubble, because T3 cannot forward its row to
-  // T2 in the same cycle. An install also waits one cycle behind a pass that can change
-  // occupancy, because the quota check is made at T2.
   logic install_ok;
   logic maint_ok;
   logic ingress_ok;
@@ -119,39 +136,29 @@ module cf_tagpipe_arb
     end
   end
 
-  assign install_ok = install_valid_i && !(t1_valid_i && t1_set_i == install_i.laddr[SetMsb:SetLsb])
-      && !t1_changes_occupancy_i;
-  assign maint_ok = maint_valid_i && !(t1_valid_i && t1_set_i == maint_op.laddr[SetMsb:SetLsb]) &&
-      !(maint_op.has_line && ecc_line_busy);
-  assign ingress_ok = req_valid_i && !(t1_valid_i && t1_set_i == req_i.laddr[SetMsb:SetLsb]);
-  assign scrub_ok = scrub_valid_i && !(t1_valid_i && t1_set_i == scrub_i.set);
+  assign install_ok = install_held_q;
+  assign maint_ok = maint_valid_i && !(maint_op.has_line && ecc_line_busy);
+  assign ingress_ok = req_valid_i;
+  assign scrub_ok = scrub_valid_i;
   assign scrub_starved = scrub_wait_q >= starve_t'(Cfg.ScrubStarveLimit);
 
-  always_comb begin
-    install_ready_o = 1'b0;
-    maint_ready_o   = 1'b0;
-    req_ready_o     = 1'b0;
-    scrub_ready_o   = 1'b0;
-    accept_op_o     = scrub_op;
-    if (can_accept_i) begin
-      if (install_ok) begin
-        install_ready_o = 1'b1;
-        accept_op_o     = install_op;
-      end else if (maint_ok) begin
-        maint_ready_o = 1'b1;
-        accept_op_o   = maint_op;
-      end else if (scrub_ok && scrub_starved) begin
-        scrub_ready_o = 1'b1;
-      end else if (ingress_ok) begin
-        req_ready_o = 1'b1;
-        accept_op_o = ingress_op;
-      end else if (scrub_ok) begin
-        scrub_ready_o = 1'b1;
-      end
-    end
-  end
+  // The ingress offer arrives last in the cycle, so it only steers the final choice, and
+  // its ready does not look at it.
+  logic other_take;
+  op_t  other_op;
+  logic req_take;
 
-  assign accept_o = install_ready_o || maint_ready_o || req_ready_o || scrub_ready_o;
+  assign other_take = install_ok || maint_ok || (scrub_ok && scrub_starved);
+  assign other_op = install_ok ? install_op : (maint_ok ? maint_op : scrub_op);
+
+  assign install_take = can_accept_i && install_ok;
+  assign maint_ready_o = can_accept_i && !install_ok && maint_ok;
+  assign req_ready_o = can_accept_i && !other_take;
+  assign req_take = req_ready_o && ingress_ok;
+  assign scrub_ready_o = can_accept_i && scrub_ok && !install_ok && !maint_ok &&
+      (scrub_starved || !ingress_ok);
+  assign accept_op_o = req_take ? ingress_op : other_op;
+  assign accept_o = can_accept_i && (other_take || ingress_ok || scrub_ok);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -167,8 +174,12 @@ module cf_tagpipe_arb
 `ifndef SYNTHESIS
   one_grant_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
-      {req_ready_o, install_ready_o, maint_ready_o, scrub_ready_o}
+      {req_take, install_take, maint_ready_o, scrub_ready_o}
   ));
+
+  accept_is_take_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      accept_o == (req_take || install_take || maint_ready_o || scrub_ready_o));
 `endif
 
 endmodule

@@ -6,24 +6,32 @@ module cf_tagpipe_lookup
     parameter cf_cfg_t Cfg = CfDefaultCfg,
     parameter type tag_row_t = logic,
     parameter type lookup_t = logic,
-    localparam int unsigned TagWidth = tag_width(Cfg)
+    localparam int unsigned TagWidth = tag_width(Cfg),
+    localparam int unsigned SetWidth = set_width(Cfg),
+    localparam int unsigned LineAddrWidth = line_addr_width(Cfg)
 ) (
-    input tag_row_t                                   tags_i,
-    input lru_t                                       lru_i,
-    input logic      [  TagWidth-1:0]                 tag_i,
-    input line_idx_t                                  line_i,
-    input logic                                       install_i,
-    input logic                                       walk_i,
-    input way_t                                       walk_way_i,
-    input part_t                                      part_i,
-    input size_t                                      size_i,
-    input logic      [Partitions-1:0][QuotaWidth-1:0] occupancy_i,
-    input logic      [Partitions-1:0][QuotaWidth-1:0] quota_i,
+    input tag_row_t                                      tags_i,
+    input lru_t                                          lru_i,
+    input logic      [     TagWidth-1:0]                 tag_i,
+    input logic      [     SetWidth-1:0]                 set_i,
+    input line_idx_t                                     line_i,
+    input logic                                          install_i,
+    input logic                                          writeback_i,    // a kind that cleans lines
+    input logic                                          dirty_i,
+    input logic                                          walk_i,
+    input way_t                                          walk_way_i,
+    input logic                                          range_valid_i,
+    input logic      [LineAddrWidth-1:0]                 range_first_i,
+    input logic      [LineAddrWidth-1:0]                 range_last_i,
+    input part_t                                         part_i,
+    input size_t                                         size_i,
+    input logic      [   Partitions-1:0][QuotaWidth-1:0] occupancy_i,
+    input logic      [   Partitions-1:0][QuotaWidth-1:0] quota_i,
 
-    output lookup_t                                     look_o,
-    output logic        [SuperTags-1:0]                 tag_hit_o,
-    output logic        [SuperTags-1:0][SuperLines-1:0] victim_ok_o,
-    output cold_group_t                                 cold_group_o
+    output lookup_t                     look_o,
+    output logic        [SuperTags-1:0] tag_hit_o,
+    output part_t                       charge_part_o,
+    output cold_group_t                 cold_group_o
 );
 
   // TAG COMPARE
@@ -52,6 +60,7 @@ module cf_tagpipe_lookup
   part_t charge_part;  // partition the install is charged to
   logic [QuotaWidth:0] charge;
   logic [QuotaWidth:0] limit;
+  logic new_at_quota;  // the same check for a line without a super-tag
 
   always_comb begin
     look_o = '0;
@@ -76,6 +85,11 @@ module cf_tagpipe_lookup
     limit = (QuotaWidth + 1)'(quota_i[charge_part]) + (QuotaWidth + 1)'(look_o.line.size);
     look_o.at_quota = install_i && charge > limit;
 
+    // The super-block victim only serves an install whose line has no super-tag, which is
+    // charged to its own partition. Its choice therefore need not wait for the tag compare.
+    new_at_quota = install_i && (QuotaWidth + 1)'(occupancy_i[part_i]) + (QuotaWidth + 1)'(size_i) >
+        (QuotaWidth + 1)'(quota_i[part_i]);
+
     for (int unsigned member = 0; member < SuperLines; member++) begin
       line_state_t [SuperLines-1:0] lines;
       lines = tags_i[{cold_group_o, line_idx_t'(member)}].lines;
@@ -84,7 +98,7 @@ module cf_tagpipe_lookup
       for (int unsigned line = 0; line < SuperLines; line++) begin
         if (lines[line].valid) begin
           freed[member] += FreedWidth'(lines[line].size);
-          if (lines[line].part != charge_part) eligible[member] = !look_o.at_quota;
+          if (lines[line].part != part_i) eligible[member] = !new_at_quota;
         end
       end
     end
@@ -107,12 +121,26 @@ module cf_tagpipe_lookup
       look_o.group_way = look_o.match_way;
     end
 
+    // Only a pass that may write a line back, or copy an install that finds no place, has
+    // to wait for the write-back buffer at T3.
+    look_o.may_writeback = 1'b0;
     for (int unsigned way = 0; way < SuperTags; way++) begin
       for (int unsigned line = 0; line < SuperLines; line++) begin
-        victim_ok_o[way][line] = tags_i[way].lines[line].valid &&
-            (!look_o.at_quota || tags_i[way].lines[line].part == charge_part);
+        if (tags_i[way].lines[line].dirty) look_o.may_writeback = install_i || writeback_i;
       end
     end
+    if (install_i && dirty_i) begin
+      look_o.may_writeback = 1'b1;
+    end
+
+    // A range walk acts only on the lines of its super-tag inside the range.
+    for (int unsigned line = 0; line < SuperLines; line++) begin
+      logic [LineAddrWidth-1:0] laddr;
+      laddr = {tags_i[walk_way_i].tag, set_i, line_idx_t'(line)};
+      look_o.in_range[line] = !range_valid_i || (laddr >= range_first_i && laddr <= range_last_i);
+    end
+
+    charge_part_o = charge_part;
   end
 
 endmodule
