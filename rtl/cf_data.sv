@@ -555,7 +555,7 @@ module cf_data
 
   always_comb begin
     events_o = '0;
-    events_o.ecc_corrected = chk_corrected;
+    events_o.ecc_corrected = chk_corrected && !chk_uncorrectable;
     // A stream that fails its check bits usually decodes as malformed too, and counts once.
     events_o.ecc_uncorrectable = chk_uncorrectable ||
         (dec_out_valid_i && !dec_out_half_i && dec_out_malformed_i && !dec_out_ctx_i.error);

@@ -525,11 +525,8 @@ module cf_slice
   );
 
   // A region may lose power only once no command that reads it waits in the queue or in
-  // the data path. The power sequencer of cf_maint does not take this input yet.
-  logic unused_data_idle;
-
+  // the data path.
   assign data_idle = dcmd_idle && data_path_idle;
-  assign unused_data_idle = data_idle;
 
   // DECOMPRESSOR
   cf_decomp #(
@@ -762,7 +759,7 @@ module cf_slice
       .wbuf_busy_laddr_i(wbuf_busy_laddr),
       .wbuf_busy_part_i (wbuf_busy_part),
       .wbuf_drain_o     (wbuf_drain),
-      .data_idle_i      (1'b1),
+      .data_idle_i      (data_idle),
       .region_alloc_o   (region_alloc),
       .region_off_o     (region_off),
       .pd_req_o         (pd_req_o),

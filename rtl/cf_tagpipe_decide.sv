@@ -526,6 +526,8 @@ module cf_tagpipe_decide
           (is_install && op.ack && !look.present);
       events_o.merge = mshr_join;
       events_o.eviction = |victim_evict_i || (placed_i && |super_victim_o);
+      events_o.eviction_lines = EvictionLinesWidth'($countones(victim_evict_i)) +
+          EvictionLinesWidth'($countones(placed_i ? super_victim_o : '0));
     end
   end
 
