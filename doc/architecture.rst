@@ -703,7 +703,9 @@ bound).
 
 An error response on a write-back is counted and logged with its address, and
 it raises the interrupt. The entry is freed as if the write had succeeded, so
-the data is lost and later reads get memory's contents.
+the data it held is lost. A later read that misses gets memory's contents, while
+a line that is still cached (after a clean, or installed again from the entry
+by forwarding) keeps its data and is written back again if it is dirty.
 
 Compression engines
 -------------------

@@ -537,7 +537,8 @@ An error response (SLVERR or DECERR) on R fails the fill as described above. It
 is counted in ``CNT_DOWN_READ_ERROR`` once per fill, logged and raises
 ``FILL_ERROR``. An error response on B is counted in ``CNT_DOWN_WRITE_ERROR``,
 logged with the line address and raises ``WB_ERROR``. The entry is freed and the
-data is not retried, so later reads get memory's contents.
+data is not retried. A later read that misses gets memory's contents, and a
+line still cached keeps its data.
 
 Region power handshake
 ----------------------
