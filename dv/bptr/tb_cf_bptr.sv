@@ -12,6 +12,7 @@ module tb_cf_bptr;
   localparam int unsigned WatchdogCycles = 200000;
 
   typedef logic [SuperTags-1:0][SuperLines-1:0] line_mask_t;
+  typedef part_t [SuperTags-1:0][SuperLines-1:0] part_map_t;
 
   // Context of one pass at T2 and T3. The group is always the super-tag of the line, which the
   // allocator takes as the owner of the slots that it frees.
@@ -23,11 +24,13 @@ module tb_cf_bptr;
     way_t         group_way;
     cold_group_t  cold_group;
     slot_t        scrub_slot;
-    line_mask_t   victim_ok;
+    line_mask_t   line_valid;
+    part_map_t    line_part;
+    part_t        part;          // partition charged for the line
     logic         place;
     size_t        size;
     region_mask_t region_alloc;
-    logic         restricted;    // partition at quota
+    logic         at_quota;
   } pass_t;
 
   // Outcome of one pass as the reference sees it.
@@ -51,13 +54,16 @@ module tb_cf_bptr;
   int unsigned multi_victim_passes;  // placements that evicted three or more
   int unsigned quota_victim_passes;  // placements at quota that evicted a line
   int unsigned unplaced_passes;  // placements that the reference refuses
+  int unsigned held_passes;  // passes taken out of a holding entry
 
   bptr_row_t rows[int unsigned];
+  line_mask_t zero_lines[int unsigned];
+  part_map_t parts[int unsigned];
 
   // DUT PORTS
   logic read;
   logic [SetWidth-1:0] read_set;
-  logic advance;
+  stage_ctrl_t stage;
   logic clear;
   logic [SetWidth-1:0] clear_set;
   logic commit;
@@ -66,7 +72,10 @@ module tb_cf_bptr;
   line_idx_t line;
   logic [SuperTags-1:0] tag_hit;
   way_t group_way;
-  line_mask_t victim_ok;
+  line_mask_t line_valid;
+  part_map_t line_part;
+  logic at_quota;
+  part_t charge_part;
   cold_group_t cold_group;
   slot_t scrub_slot;
   location_t own;
@@ -95,7 +104,7 @@ module tb_cf_bptr;
       .rst_ni        (rst_n),
       .read_i        (read),
       .read_set_i    (read_set),
-      .advance_i     (advance),
+      .stage_i       (stage),
       .clear_i       (clear),
       .clear_set_i   (clear_set),
       .commit_i      (commit),
@@ -104,7 +113,10 @@ module tb_cf_bptr;
       .line_i        (line),
       .tag_hit_i     (tag_hit),
       .group_way_i   (group_way),
-      .victim_ok_i   (victim_ok),
+      .line_valid_i  (line_valid),
+      .line_part_i   (line_part),
+      .at_quota_i    (at_quota),
+      .charge_part_i (charge_part),
       .cold_group_i  (cold_group),
       .scrub_slot_i  (scrub_slot),
       .own_o         (own),
@@ -168,7 +180,18 @@ module tb_cf_bptr;
   endfunction
 
   // The victim of a region is the lowest slot owned by a cold-group line, or else the lowest
-  // slot, among lines that may be evicted and never the line being placed.
+  // slot, among valid lines other than the line being placed. At quota only lines of the
+  // charged partition qualify.
+  function automatic logic may_evict(pass_t pass, bptr_t entry);
+    if (!entry.valid || (entry.way == pass.way && entry.line == pass.line)) begin
+      return 1'b0;
+    end
+    if (!pass.line_valid[entry.way][entry.line]) begin
+      return 1'b0;
+    end
+    return !pass.at_quota || pass.line_part[entry.way][entry.line] == pass.part;
+  endfunction
+
   function automatic victim_t region_victim(bptr_row_t row, pass_t pass, int unsigned region);
     victim_t chosen;
     int found_cold;
@@ -178,8 +201,7 @@ module tb_cf_bptr;
     for (int slot = RegionSlots - 1; slot >= 0; slot--) begin
       bptr_t entry;
       entry = row[slot_index(region, slot)];
-      if (entry.valid && !(entry.way == pass.way && entry.line == pass.line) &&
-          pass.victim_ok[entry.way][entry.line]) begin
+      if (may_evict(pass, entry)) begin
         found_any = slot;
         if (entry.way / 4 == pass.cold_group) begin
           found_cold = slot;
@@ -240,7 +262,7 @@ module tb_cf_bptr;
 
     // At quota only the line's own slots and those of its victims may be taken.
     for (int unsigned slot = 0; slot < SetSlots; slot++) begin
-      usable[slot] = !pass.restricted || (row[slot].valid && !free_row[slot].valid);
+      usable[slot] = !pass.at_quota || (row[slot].valid && !free_row[slot].valid);
     end
 
     // VICTIMS FOR REGIONS WITHOUT A FREE SLOT
@@ -336,13 +358,11 @@ module tb_cf_bptr;
     return lines;
   endfunction
 
-  task automatic describe(pass_t pass);
-    bptr_row_t row;
+  task automatic describe(pass_t pass, bptr_row_t row);
     string text;
-    row = rows.exists(pass.set) ? rows[pass.set] : '0;
     $display("  set %0d line %0d.%0d hit %b size %0d regions %b cold group %0d place %b quota %b",
              pass.set, pass.way, pass.line, pass.hit, pass.size, pass.region_alloc,
-             pass.cold_group, pass.place, pass.restricted);
+             pass.cold_group, pass.place, pass.at_quota);
     for (int unsigned region = 0; region < Regions; region++) begin
       text = "";
       for (int unsigned slot = 0; slot < RegionSlots; slot++) begin
@@ -354,7 +374,7 @@ module tb_cf_bptr;
     end
   endtask
 
-  task automatic compare(pass_t pass, result_t expected);
+  task automatic compare(pass_t pass, bptr_row_t row, result_t expected);
     int unsigned errors_before;
     errors_before = errors;
     if (pass.hit) begin
@@ -388,57 +408,64 @@ module tb_cf_bptr;
       end
     end
     if (errors != errors_before && errors_before < MaxErrors) begin
-      describe(pass);
+      describe(pass, row);
     end
   endtask
 
-  // PASS SEQUENCE
-  // Each pass is read at T0 and reaches T3 two advances later. Only a pass that places its line
-  // commits, since a commit tells the array that the pass wrote its set. The next pass starts
-  // after that.
-  task automatic run_pass(pass_t pass);
-    result_t   expected;
-    bptr_row_t row;
-    row = rows.exists(pass.set) ? rows[pass.set] : '0;
-    expected = reference(row, pass);
+  // MODEL STATE
+  function automatic bptr_row_t row_of(int unsigned set);
+    return rows.exists(set) ? rows[set] : '0;
+  endfunction
 
-    @(negedge clk);
-    read = 1'b1;
-    advance = 1'b1;
-    read_set = SetWidth'(pass.set);
-    line = pass.line;
-    tag_hit = pass.hit ? SuperTags'(1) << pass.way : '0;
-    group_way = pass.group_way;
-    victim_ok = pass.victim_ok;
-    cold_group = pass.cold_group;
-    scrub_slot = pass.scrub_slot;
-    @(negedge clk);
-    read = 1'b0;
-    @(negedge clk);
+  function automatic line_mask_t zero_lines_of(int unsigned set);
+    return zero_lines.exists(set) ? zero_lines[set] : '0;
+  endfunction
 
-    // T3
-    @(negedge clk);
-    place = pass.place;
-    size = pass.size;
-    region_alloc = pass.region_alloc;
-    own_free = pass.hit;
-    restrict_alloc = pass.restricted;
-    owner_way = pass.way;
-    owner_line = pass.line;
-    #1;
-    compare(pass, expected);
-    commit = pass.place && expected.placed;
-    write = commit;
-    commit_set = SetWidth'(pass.set);
-    @(negedge clk);
-    {commit, write, place, advance, restrict_alloc} = '0;
+  function automatic part_map_t parts_of(int unsigned set);
+    return parts.exists(set) ? parts[set] : '0;
+  endfunction
 
+  // A line is valid in the tags when it owns a slot or is a zero line.
+  function automatic line_mask_t valid_lines(int unsigned set);
+    bptr_row_t  row;
+    line_mask_t lines;
+    row   = row_of(set);
+    lines = zero_lines_of(set);
+    for (int unsigned slot = 0; slot < SetSlots; slot++) begin
+      if (row[slot].valid) begin
+        lines[row[slot].way][row[slot].line] = 1'b1;
+      end
+    end
+    return lines;
+  endfunction
+
+  // The own line of a pass takes its tag state from the pass, so the other lines are filled in
+  // from the model.
+  function automatic pass_t with_line_state(pass_t pass);
+    pass.line_valid = valid_lines(pass.set);
+    pass.line_valid[pass.way][pass.line] = pass.hit;
+    pass.line_part = parts_of(pass.set);
+    if (pass.hit) begin
+      pass.part = pass.line_part[pass.way][pass.line];
+    end
+    return pass;
+  endfunction
+
+  task automatic apply(pass_t pass, result_t expected);
+    line_mask_t lines;
+    part_map_t  owners;
     if (pass.place && !expected.placed) begin
       unplaced_passes++;
     end
     if (pass.place && expected.placed) begin
+      lines = zero_lines_of(pass.set);
+      owners = parts_of(pass.set);
+      lines[pass.way][pass.line] = pass.size == 0;
+      owners[pass.way][pass.line] = pass.part;
+      zero_lines[pass.set] = lines;
+      parts[pass.set] = owners;
       rows[pass.set] = expected.new_row;
-      if (pass.restricted && expected.victim_evict != '0) begin
+      if (pass.at_quota && expected.victim_evict != '0) begin
         quota_victim_passes++;
       end
       if (expected.victim_evict != '0) begin
@@ -451,25 +478,154 @@ module tb_cf_bptr;
     passes++;
   endtask
 
+  // PASS PORTS
+  task automatic drive_t2(pass_t pass);
+    line = pass.line;
+    tag_hit = pass.hit ? SuperTags'(1) << pass.way : '0;
+    group_way = pass.group_way;
+    line_valid = pass.line_valid;
+    line_part = pass.line_part;
+    at_quota = pass.at_quota;
+    charge_part = pass.part;
+    cold_group = pass.cold_group;
+    scrub_slot = pass.scrub_slot;
+  endtask
+
+  // Only a pass that places its line commits, since a commit tells the array that the pass
+  // wrote its set.
+  task automatic drive_t3(pass_t pass, bptr_row_t row, result_t expected);
+    place = pass.place;
+    size = pass.size;
+    region_alloc = pass.region_alloc;
+    own_free = pass.hit;
+    restrict_alloc = pass.at_quota;
+    owner_way = pass.way;
+    owner_line = pass.line;
+    #1;
+    compare(pass, row, expected);
+    commit = pass.place && expected.placed;
+    write = commit;
+    commit_set = SetWidth'(pass.set);
+  endtask
+
+  function automatic stage_ctrl_t stage_of(logic move, logic load, logic held, logic shift,
+                                           logic [HoldDepth-1:0] hold);
+    stage_ctrl_t control;
+    control.t2_move = move;
+    control.t2_load = load;
+    control.from_hold = held;
+    control.hold_shift = shift;
+    control.hold_load = hold;
+    return control;
+  endfunction
+
+  // LOCKSTEP PASS
+  // The pass is read at T0, loaded into T2 after T1 and moved into T3 one cycle later. The next
+  // pass starts after its commit.
+  task automatic run_pass(pass_t pass);
+    bptr_row_t row;
+    result_t   expected;
+    row = row_of(pass.set);
+    expected = reference(row, pass);
+
+    @(negedge clk);
+    read = 1'b1;
+    read_set = SetWidth'(pass.set);
+    stage = '0;
+    drive_t2(pass);
+    @(negedge clk);
+    read  = 1'b0;
+    stage = stage_of(1'b0, 1'b1, 1'b0, 1'b0, '0);
+    @(negedge clk);
+    stage = stage_of(1'b1, 1'b0, 1'b0, 1'b0, '0);
+
+    // T3
+    @(negedge clk);
+    stage = '0;
+    drive_t3(pass, row, expected);
+    @(negedge clk);
+    {commit, write, place, restrict_alloc} = '0;
+    apply(pass, expected);
+  endtask
+
+  // HELD PASS
+  // The second pass leaves T1 while the first stays in T2, so it parks in holding entry 0. With
+  // linger 0 it enters T2 as the first moves on and stays there until the first has left T3,
+  // as the interlock keeps it for a pass of the same set. Otherwise it stays in the holding
+  // entry for linger cycles after the first has left T3. Both orders must see the rows that the
+  // first pass wrote.
+  task automatic run_held_pair(pass_t first, int unsigned second_set, int unsigned linger);
+    bptr_row_t first_row;
+    bptr_row_t second_row;
+    result_t   first_expected;
+    result_t   second_expected;
+    pass_t     second;
+    first_row = row_of(first.set);
+    first_expected = reference(first_row, first);
+    apply(first, first_expected);
+    second = random_pass_in(second_set);
+    second_row = row_of(second.set);
+    second_expected = reference(second_row, second);
+    apply(second, second_expected);
+    held_passes++;
+
+    @(negedge clk);
+    read = 1'b1;
+    read_set = SetWidth'(first.set);
+    stage = '0;
+    drive_t2(first);
+    @(negedge clk);
+    read_set = SetWidth'(second.set);
+    stage = stage_of(1'b0, 1'b1, 1'b0, 1'b0, '0);
+    @(negedge clk);
+    read  = 1'b0;
+    stage = stage_of(1'b0, 1'b0, 1'b0, 1'b0, 2'b01);
+    @(negedge clk);
+    stage = stage_of(1'b1, linger == 0, linger == 0, linger == 0, '0);
+
+    // FIRST AT T3
+    @(negedge clk);
+    stage = '0;
+    if (linger == 0) begin
+      drive_t2(second);
+    end
+    drive_t3(first, first_row, first_expected);
+    @(negedge clk);
+    {commit, write, place, restrict_alloc} = '0;
+    if (linger != 0) begin
+      repeat (linger - 1) @(negedge clk);
+      stage = stage_of(1'b0, 1'b1, 1'b1, 1'b1, '0);
+      drive_t2(second);
+      @(negedge clk);
+    end
+    stage = stage_of(1'b1, 1'b0, 1'b0, 1'b0, '0);
+
+    // SECOND AT T3
+    @(negedge clk);
+    stage = '0;
+    drive_t3(second, second_row, second_expected);
+    @(negedge clk);
+    {commit, write, place, restrict_alloc} = '0;
+  endtask
+
   function automatic pass_t place_pass(int unsigned set, way_t way, line_idx_t line_index,
                                        size_t line_size);
     pass_t pass;
-    bptr_row_t row;
-    row = rows.exists(set) ? rows[set] : '0;
+    line_mask_t lines;
+    lines = valid_lines(set);
     pass.set = set;
     pass.way = way;
     pass.line = line_index;
-    pass.hit = location_in(row, way, line_index).regions != '0 || line_size == 0;
+    pass.hit = lines[way][line_index] || line_size == 0;
     pass.group_way = way;
     pass.cold_group = cold_group_t'(way / 4 + 1);
     pass.scrub_slot = '0;
-    pass.victim_ok = '1;
-    pass.victim_ok[way][line_index] = 1'b0;
+    pass.part = '0;
     pass.place = 1'b1;
     pass.size = line_size;
     pass.region_alloc = '1;
-    pass.restricted = 1'b0;
-    return pass;
+    pass.at_quota = 1'b0;
+    return with_line_state(pass);
   endfunction
 
   // DIRECTED
@@ -493,35 +649,51 @@ module tb_cf_bptr;
 
   // RANDOM
   // A line keeps its size only through a rewrite in place, which the tag pipeline decides
-  // without the allocator, so every placement here changes the size.
-  task automatic random_pass();
+  // without the allocator, so every placement here changes the size. Partitions are drawn from
+  // two values so that a partition at quota often finds victims of its own.
+  function automatic pass_t random_pass_in(int unsigned set);
     pass_t pass;
     bptr_row_t row;
-    pass.set = $urandom_range(RandomSets - 1);
-    row = rows.exists(pass.set) ? rows[pass.set] : '0;
+    line_mask_t lines;
+    pass.set = set;
+    row = row_of(set);
+    lines = valid_lines(set);
     pass.way = way_t'($urandom_range(SuperTags - 1));
     pass.line = line_idx_t'($urandom_range(SuperLines - 1));
-    pass.hit = $urandom_range(7) != 0 || location_in(row, pass.way, pass.line).regions != '0;
+    pass.hit = $urandom_range(7) != 0 || lines[pass.way][pass.line];
     pass.group_way = pass.way;
     pass.cold_group = cold_group_t'($urandom_range(3));
     pass.scrub_slot = slot_t'($urandom_range(RegionSlots - 1));
-    pass.restricted = $urandom_range(4) == 0;
-    pass.victim_ok = '1;
-    if (pass.restricted) begin
-      logic [SuperTags-1:0] partition_ways;
-      partition_ways = SuperTags'($urandom);
-      for (int unsigned way = 0; way < SuperTags; way++) begin
-        pass.victim_ok[way] = {SuperLines{partition_ways[way]}};
-      end
-    end
-    pass.victim_ok[pass.way][pass.line] = 1'b0;
+    pass.at_quota = $urandom_range(4) == 0;
+    pass.part = part_t'($urandom_range(1));
     pass.place = $urandom_range(9) != 0;
     pass.size = size_t'($urandom_range(RawSize));
     if (count_regions(location_in(row, pass.way, pass.line).regions) == pass.size) begin
       pass.size = size_t'((pass.size + 1 + $urandom_range(RawSize - 1)) % (RawSize + 1));
     end
     pass.region_alloc = $urandom_range(5) != 0 ? '1 : region_mask_t'({$urandom_range(7), 1'b1});
-    run_pass(pass);
+    pass = with_line_state(pass);
+
+    // An owner whose tag is invalid must never be chosen as a victim.
+    if ($urandom_range(15) == 0) begin
+      bptr_t entry;
+      entry = row[$urandom_range(SetSlots-1)];
+      if (entry.valid && !(entry.way == pass.way && entry.line == pass.line)) begin
+        pass.line_valid[entry.way][entry.line] = 1'b0;
+      end
+    end
+    return pass;
+  endfunction
+
+  task automatic random_step();
+    int unsigned set;
+    set = $urandom_range(RandomSets - 1);
+    if ($urandom_range(15) == 0) begin
+      run_held_pair(random_pass_in(set), $urandom_range(1) ? set : (set + 1) % RandomSets,
+                    $urandom_range(3));
+    end else begin
+      run_pass(random_pass_in(set));
+    end
   endtask
 
   // SEQUENCE
@@ -532,11 +704,13 @@ module tb_cf_bptr;
     multi_victim_passes = 0;
     quota_victim_passes = 0;
     unplaced_passes = 0;
+    held_passes = 0;
     if ($value$plusargs("seed=%d", seed)) begin
       void'($urandom(seed));
     end
-    {read, advance, clear, commit, write, place, block, restrict_alloc, own_free} = '0;
-    {read_set, clear_set, commit_set, line, tag_hit, group_way, victim_ok, cold_group} = '0;
+    {read, clear, commit, write, place, block, restrict_alloc, own_free, at_quota} = '0;
+    {stage, read_set, clear_set, commit_set, line, tag_hit, group_way, cold_group} = '0;
+    {line_valid, line_part, charge_part} = '0;
     {scrub_slot, size, region_alloc, evict_group, super_victim, owner_way, owner_line} = '0;
     rst_n = 1'b0;
     repeat (3) @(posedge clk);
@@ -555,12 +729,14 @@ module tb_cf_bptr;
       grow_one_to_four(DirectedSet + cold, cold_group_t'(cold));
     end
     for (int unsigned index = 0; index < RandomPasses && errors < MaxErrors; index++) begin
-      random_pass();
+      random_step();
     end
 
     $display("%0d passes, %0d with victims, %0d with three or more, %0d at quota, %0d not placed",
              passes, victim_passes, multi_victim_passes, quota_victim_passes, unplaced_passes);
-    if (multi_victim_passes == 0 || quota_victim_passes == 0 || unplaced_passes == 0) begin
+    $display("%0d passes held", held_passes);
+    if (multi_victim_passes == 0 || quota_victim_passes == 0 || unplaced_passes == 0 ||
+        held_passes == 0) begin
       errors++;
       $error("a kind of placement never happened");
     end
