@@ -608,6 +608,66 @@ module tb_cf_bptr;
     {commit, write, place, restrict_alloc} = '0;
   endtask
 
+  // Three passes fill T2 and both holding entries. The queue shifts as each held pass enters
+  // T2, and every pass stays one cycle in T2 behind the pass ahead of it, as for a set match.
+  task automatic run_held_triple(int unsigned first_set, int unsigned second_set,
+                                 int unsigned third_set);
+    pass_t       pass    [3];
+    bptr_row_t   row     [3];
+    result_t     expected[3];
+    int unsigned sets    [3];
+    sets = '{first_set, second_set, third_set};
+    for (int index = 0; index < 3; index++) begin
+      pass[index] = random_pass_in(sets[index]);
+      row[index] = row_of(sets[index]);
+      expected[index] = reference(row[index], pass[index]);
+      apply(pass[index], expected[index]);
+    end
+    held_passes += 2;
+
+    @(negedge clk);
+    read = 1'b1;
+    read_set = SetWidth'(sets[0]);
+    stage = '0;
+    drive_t2(pass[0]);
+    @(negedge clk);
+    read_set = SetWidth'(sets[1]);
+    stage = stage_of(1'b0, 1'b1, 1'b0, 1'b0, '0);
+    @(negedge clk);
+    read_set = SetWidth'(sets[2]);
+    stage = stage_of(1'b0, 1'b0, 1'b0, 1'b0, 2'b01);
+    @(negedge clk);
+    read  = 1'b0;
+    stage = stage_of(1'b0, 1'b0, 1'b0, 1'b0, 2'b10);
+    @(negedge clk);
+    stage = stage_of(1'b1, 1'b1, 1'b1, 1'b1, '0);
+
+    // FIRST AT T3
+    @(negedge clk);
+    stage = '0;
+    drive_t2(pass[1]);
+    drive_t3(pass[0], row[0], expected[0]);
+    @(negedge clk);
+    {commit, write, place, restrict_alloc} = '0;
+    stage = stage_of(1'b1, 1'b1, 1'b1, 1'b1, '0);
+
+    // SECOND AT T3
+    @(negedge clk);
+    stage = '0;
+    drive_t2(pass[2]);
+    drive_t3(pass[1], row[1], expected[1]);
+    @(negedge clk);
+    {commit, write, place, restrict_alloc} = '0;
+    stage = stage_of(1'b1, 1'b0, 1'b0, 1'b0, '0);
+
+    // THIRD AT T3
+    @(negedge clk);
+    stage = '0;
+    drive_t3(pass[2], row[2], expected[2]);
+    @(negedge clk);
+    {commit, write, place, restrict_alloc} = '0;
+  endtask
+
   function automatic pass_t place_pass(int unsigned set, way_t way, line_idx_t line_index,
                                        size_t line_size);
     pass_t pass;
@@ -691,6 +751,9 @@ module tb_cf_bptr;
     if ($urandom_range(15) == 0) begin
       run_held_pair(random_pass_in(set), $urandom_range(1) ? set : (set + 1) % RandomSets,
                     $urandom_range(3));
+    end else if ($urandom_range(15) == 0) begin
+      run_held_triple(set, $urandom_range(1) ? set : (set + 1) % RandomSets, $urandom_range(1
+                      ) ? set : (set + 2) % RandomSets);
     end else begin
       run_pass(random_pass_in(set));
     end
