@@ -24,10 +24,12 @@ placed side by side, interleaved by address.
    writes  |        |               +------+-------+              |
         +--v--------+---+  installs        |                      |
         |  cf_tagpipe   |<-----------------+                      |
-        |  T0..T3       |<----------------------------------------+
+        |  T0..T3,      |<----------------------------------------+
+        |  holding queue|
         |  + cf_bptr    |
         +--+-------+----+------------------+
- data cmds |       | MSHR alloc and join   | write-back allocation
+ command   |       | MSHR alloc and join   | write-back allocation
+ queue     |       |                       | (registered lookup)
         +--v-----+ |  +-----------+    +---v------+
         | cf_data| +->|  cf_mshr  |<---| cf_wbuf  |
         | 4 region    | 32 entries|    | 16 lines |
@@ -56,9 +58,11 @@ placed side by side, interleaved by address.
   drain.
 - Per-ID ordering of R and B, same-line ordering of every request, and SLVERR for illegal
   requests, uncorrectable errors and failed fills.
-- Clean, invalidate and clean-and-invalidate by address, range, partition and whole slice,
-  background scrub, region power-down under traffic, partition quotas, event counters and an
-  interrupt behind APB registers (`include/cf_slice_regs.h`).
+- Clean, invalidate and clean-and-invalidate by address, range, partition and whole slice.
+  A range larger than a whole-slice walk is walked set by set with the range as a filter, so
+  every operation ends within one walk. Background scrub, region power-down under traffic,
+  partition quotas, event counters and an interrupt sit behind APB registers
+  (`include/cf_slice_regs.h`).
 
 The specification is in `doc/`: `architecture.rst`, `compression.rst`, `interface.rst`
 (ports, request rules and registers) and `design_review.rst`.
@@ -72,7 +76,7 @@ elaboration check and the mutants. `make help` lists every target. Build product
 | Target | What it does |
 | --- | --- |
 | `make lint` | Verilator and slang on the shipped builds (`rtl/cf_common.f`, `rtl/cf_slice.f`) |
-| `make test` | every test of `dv/tests/tests.list` in the simulator and in Verilator |
+| `make test` | every test of `dv/tests/tests.list` in Verilator and in the simulator, there both from unknown values and with `cf_slice` started from random two-state values |
 | `make elab` | elaboration of `cf_slice` with no latch, loop or badly driven net |
 | `make mutants` | every row of `dv/mutants/table.tsv` against its test |
 | `make model` | the Murphi models of the protocol (not part of CI) |
@@ -83,49 +87,66 @@ The tools, their versions and the step that each one runs are listed in
 
 ## Measured results
 
-Every figure below comes from `make test` (the simulator run of the named test).
+The figures below come from `make test` (the simulator run of the named test) and from
+`make synth`.
 
-| Target | Required | Measured | Test |
+| Target | Required | Measured | Source |
 | --- | --- | --- | --- |
 | Idle read hit, raw or zero line, AR handshake to first R beat | 8 cycles or less | 7 | `test_dr9_idle_hit_latency` |
 | Idle read hit, compressed line, lower half first | 11 cycles or less | 10 | `test_dr9_idle_hit_latency` |
 | Idle read hit, compressed line, upper half first | 11 cycles or less | 11 | `test_dr9_idle_hit_latency` |
-| Upstream R beats on random two-beat hits from 16 IDs | 90% | 94% | `test_dr12_line_read_utilization` |
-| Downstream R beats on streaming misses, 60-cycle memory with backpressure | 85% | 92% | `test_dr11_streaming_miss_utilization` |
-| Effective capacity at steady state | 2.2x | not measured | none yet |
+| Upstream R beats on random two-beat hits from 16 IDs, over 4,000 cycles | 90% | 92% | `test_dr12_line_read_utilization` |
+| Downstream R beats on streaming misses, 60-cycle memory with backpressure | 85% | 87% | `test_dr11_streaming_miss_utilization` |
+| Effective capacity at steady state, 16 sets, sizes of one and two sub-blocks | 2.2x | 2.85x (45.6 valid lines per set) | `test_capacity_dense_super_blocks` |
 | Compressor and decompressor rate | one line per two cycles | one line per two cycles | `comp_roundtrip` |
+| Worst setup slack, full size, slow corner, 3,125 ps | 0 ps or more | -419.7 ps (total -145,492 ps) | `make synth` |
+| Cells and area of `cf_slice`, full size | | 275,516 cells, 989,866 um2 | `make synth` |
 
 One-beat hit reads of compressed lines reach 45% of the R beats (`test_dr12_line_read_utilization`),
-as the decompressor takes two cycles a line. This is reported, not held to the target.
+as the decompressor takes two cycles a line. This is reported, not held to the target. Seeds 1
+to 6 of the two-beat stream gave 90% to 91% before the tag pipeline's flow-control change,
+and seed 1 gives 92% after it, so the margin is small.
 
 ## Known issues
 
-- Verilator does not run the top-level testbench. Its build of that testbench takes tens of
-  minutes and the test runner builds it once per test, so `make test` runs the top-level
-  tests in the simulator alone and reports each Verilator run as skipped
-  (`dv/tests/simulator_only.list`).
-- The effective capacity target has no test yet.
-- The top-level tests start the slice from unknown values in the four-state simulator, not
-  from a random two-state start.
-- The slice has not been synthesized or timed as a whole (`make synth` was not run), and
-  `make pnr`, `make coverage` and `make formal` do not exist yet. Known timing risks: the tag
-  pipeline's T0 ready depends on T3 leaving, on the data command handshake and on the
-  write-back buffer's allocation lookup, which itself depends on the buffer's issue choice.
+- `make synth` at full size misses the clock: worst setup slack -419.7 ps (total negative
+  slack -145,492 ps). The worst path runs from the ingress request queue through its hold comparisons and T0 into the read
+  enables of the tag, back-pointer and LRU arrays. Next come the MSHR lookup register fed
+  from T3 (-180 ps) and the 64-entry pick arbiter of the read return buffer (-56 ps). The
+  tag pipeline's flow-control redesign and the registered MSHR, downstream master and
+  ingress paths took the slack from -1,033 ps to this figure.
+- `make pnr`, `make coverage` and `make formal` do not exist yet.
+- `test_scrub_double_error_clean` fails. An uncorrectable error that the scrubber finds on
+  a clean line does not request the ECC invalidation pass, because a scrub command carries
+  no line address. The line answers SLVERR on every read until a full write replaces it,
+  and `CNT_ECC_UNCORR` counts every scrub pass over it.
 - The reset pins are false paths in `syn/cf_slice.sdc`, so recovery and removal of the
   synchronized reset are not timed yet.
-- The two counterexamples of the protocol models (`doc/protocol_models.rst`) have no directed
-  test yet (`test_fast_path_same_cycle_dispatch`, `test_clean_behind_open_mshr`). The rules
-  that prevent them are in the RTL. The message model runs in four cut-down configurations,
-  because the full one does not finish within five minutes.
-- Partition quotas and maintenance by range or by partition are built but no top-level test
-  exercises them yet.
-- cf_bptr has no testbench of its own. The mutant shares of the units tested only at the top
-  level (tag pipeline, data path, MSHRs, write-back buffer, downstream master, maintenance,
-  registers) are not drawn yet.
+- A pass with k dirty victims holds T3 for k + 1 cycles. A stream whose every evicted
+  super-block holds a dirty line runs at about 0.40 lines per cycle, below the 0.425 that
+  85% of the downstream R beats needs. The target is measured on clean streaming misses,
+  and the dirty stream is not measured.
 - A poisoned dirty line that is later written back, cleaned or not installed reaches memory
   with its corrupted bytes, because AXI4 has no poison signal. Only the error log and the
   interrupt record it.
 - An invalidation request after an uncorrectable error on a clean line is dropped when its
   two-entry queue is full. The line is invalidated after a later failing read instead.
 - The compressor's eight entries sustain one line per two cycles only while each install
-  passes T3 within about four cycles of its header.
+  reaches the head of the data command queue within a few cycles of its header.
+- The tag-pipeline Murphi model (`doc/protocol_models.rst`) checks closing in the cycle of
+  the first fill beat. The RTL now sets the closing bit one cycle later and walks three
+  cycles after it, and the model has not been updated to that timing.
+- Test weaknesses:
+  - The random profiles count some events by inference (super-block victims as a lower
+    bound, same-line holds as overlapping requests) and do not compare the hit, miss,
+    eviction, forward, merge and ECC counters with the reference model.
+  - Write-back errors are planted only on lines that are cleaned and invalidated, so a
+    failed write-back of a line that stays cached is not exercised.
+  - `test_maint_range_largest` asserts its own completion allowance (sets x 16 passes at 4
+    cycles each plus 2,000 cycles), not the bound in `doc/interface.rst`.
+  - The `cf_bptr` testbench does not drive super-block victims or a rewrite in place. Both
+    are exercised at the top level only.
+  - Counter wrap at 32 bits and a counter clear meeting an event in the same cycle are not
+    tested.
+  - Verilator stops at the first `$error`, so its log shows one failure. The simulator's
+    two-state start is marked as a trial by the simulator.
