@@ -185,8 +185,9 @@ known issues of the README. Checks marked "not run" have not been done.
        compressor entry is freed when T3 pushes it. The next hand-off reuses
        the entry and ``cf_data`` writes another line into the install's slots.
      - high
-     - A command that reads a compressor entry frees it, and sends
-       ``install_done``, only when ``cf_data`` takes it from the queue head.
+     - A command that reads a compressor entry frees it only when ``cf_data``
+       takes it from the queue head. ``install_done``, sent when the install
+       leaves T3, tells the compressor that such a command is still due.
      - test_stall_data_queue_full, test_stall_victim_reads
    * - TR3
      - With the registered lookup a pass with k write-backs holds T3 for
@@ -205,8 +206,9 @@ known issues of the README. Checks marked "not run" have not been done.
        the same line overwrites it. The W beats then carry the old line and
        the newer data is lost at the B.
      - medium
-     - An entry counts as issued from the cycle its AWVALID or first WVALID
-       is raised, and its data is frozen from then.
+     - An entry counts as issued from the cycle its data is read for the
+       downstream write, before AWVALID rises, and its data is frozen from
+       then.
      - test_stall_writeback_refused, test_dr4_evict_rewrite_evict
    * - TR5
      - A read of L waits in the holding queue behind a T3 stall while L's
