@@ -1361,3 +1361,4 @@ end
 `CF_TB_TEST("test_irq_status_after_reset", test_irq_status_after_reset())
 `CF_TB_TEST("test_maint_address_registers_kept", test_maint_address_registers_kept())
 `CF_TB_TEST("test_maint_range_from_other_slice", test_maint_range_from_other_slice())
+`CF_TB_TEST("test_victims_only_for_missing_regions", test_victims_only_for_missing_regions())

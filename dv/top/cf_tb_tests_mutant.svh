@@ -109,3 +109,59 @@ task automatic test_maint_range_from_other_slice();
   range_case("address of slice 2 asked of slice 0", MaintClean, ScopeAddress, 64'(line_at(
              7, base, 1, 2)), '0, base, lines);
 endtask
+
+// VICTIMS ONLY FOR MISSING REGIONS
+// Forty-eight one-sub-block lines fill regions 0 to 2 of one set and leave region 3 empty.
+// A two-sub-block line then finds one region free and must evict exactly one line for the
+// other, so the eviction counter and the occupancy each move by one line.
+localparam int unsigned FillTags = 12;
+
+task automatic test_victims_only_for_missing_regions();
+  int unsigned evictions;
+  int unsigned held_before;
+  int unsigned held_after;
+  int unsigned occupancy;
+  addr_t wide_address;
+
+  for (int unsigned tag = 1; tag <= FillTags; tag++) begin
+    for (int unsigned line = 0; line < SuperLines; line++) begin
+      mem_store[key_of(line_at(5, tag, line))] = make_line(1);
+    end
+  end
+  wide_address = line_at(5, FillTags + 1);
+  mem_store[key_of(wide_address)] = make_line(2);
+
+  for (int unsigned tag = 1; tag <= FillTags; tag++) begin
+    for (int unsigned line = 0; line < SuperLines; line++) begin
+      read_line(line_at(5, tag, line));
+      wait_idle();
+    end
+  end
+  reg_write(0, RegCntClear, 1);
+  held_before = 0;
+  for (int unsigned part = 0; part < Partitions; part++) begin
+    read_occupancy(0, part, occupancy);
+    held_before += occupancy;
+  end
+  if (held_before != FillTags * SuperLines) begin
+    fail($sformatf(
+         "%0d sub-blocks held after the fill, expected %0d", held_before, FillTags * SuperLines));
+  end
+
+  read_line(wide_address);
+  wait_idle();
+  read_counter(0, RegCntEviction, evictions);
+  if (evictions != 1) begin
+    fail($sformatf("a two-sub-block line short of one region evicted %0d lines", evictions));
+  end
+  held_after = 0;
+  for (int unsigned part = 0; part < Partitions; part++) begin
+    read_occupancy(0, part, occupancy);
+    held_after += occupancy;
+  end
+  if (held_after != held_before + 1) begin
+    fail($sformatf(
+         "%0d sub-blocks held after the install, expected %0d", held_after, held_before + 1));
+  end
+  flush_and_compare();
+endtask
