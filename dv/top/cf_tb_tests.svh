@@ -1362,3 +1362,4 @@ end
 `CF_TB_TEST("test_maint_address_registers_kept", test_maint_address_registers_kept())
 `CF_TB_TEST("test_maint_range_from_other_slice", test_maint_range_from_other_slice())
 `CF_TB_TEST("test_victims_only_for_missing_regions", test_victims_only_for_missing_regions())
+`CF_TB_TEST("test_waited_writeback_first", test_waited_writeback_first())

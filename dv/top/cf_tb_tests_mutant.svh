@@ -165,3 +165,46 @@ task automatic test_victims_only_for_missing_regions();
   end
   flush_and_compare();
 endtask
+
+// WAITED-ON WRITE-BACK GOES FIRST
+// A failed fill leaves a partial entry in the write-back buffer while AR backpressure keeps
+// the downstream read queue full, so the buffer does not drain. A later read of the line
+// must then get the entry written at once instead of after the read queue empties. The age
+// bound is switched off to avoid issuing the entry by age.
+localparam int unsigned BackgroundReads = 24;  // fewer than the MSHRs, so the read finds one
+localparam int unsigned WaitedWriteBound = 100;
+
+task automatic test_waited_writeback_first();
+  addr_t address;
+  int unsigned writes_before;
+  address = line_at(7, 60);
+  reg_write(0, RegWbAge, 0);
+  set_memory(60);
+  set_stalls(99, 0, 0, 0);
+  mem_read_errors[key_of(address)] = 1;
+  set_mode(key_of(address), ModeEither);
+  read_line(address, 1);
+  poke_bytes(address, 2);
+  for (int unsigned index = 0; index < BackgroundReads; index++) begin
+    read_line(line_at(index % 16, 70 + index / 16), 3 + index % 8);
+  end
+  clocks(600);
+
+  writes_before = mem_writes[0];
+  if (writes_before != 0) begin
+    fail("the partial entry was written before the read queue emptied");
+  end
+  read_line(address, 12);
+  clocks(WaitedWriteBound);
+  if (mem_writes[0] == writes_before) begin
+    fail($sformatf("no write-back within %0d cycles of a read waiting on it", WaitedWriteBound));
+  end
+
+  set_stalls(0, 0, 0, 0);
+  wait_idle();
+  set_mode(key_of(address), ModeOkay);
+  read_line(address, 13);
+  wait_idle();
+  reg_write(0, RegWbAge, 4096);
+  flush_and_compare();
+endtask
