@@ -109,3 +109,102 @@ task automatic test_maint_range_from_other_slice();
   range_case("address of slice 2 asked of slice 0", MaintClean, ScopeAddress, 64'(line_at(
              7, base, 1, 2)), '0, base, lines);
 endtask
+
+// VICTIMS ONLY FOR MISSING REGIONS
+// Forty-eight one-sub-block lines fill regions 0 to 2 of one set and leave region 3 empty.
+// A two-sub-block line then finds one region free and must evict exactly one line for the
+// other, so the eviction counter and the occupancy each move by one line.
+localparam int unsigned FillTags = 12;
+
+task automatic test_victims_only_for_missing_regions();
+  int unsigned evictions;
+  int unsigned held_before;
+  int unsigned held_after;
+  int unsigned occupancy;
+  addr_t wide_address;
+
+  for (int unsigned tag = 1; tag <= FillTags; tag++) begin
+    for (int unsigned line = 0; line < SuperLines; line++) begin
+      mem_store[key_of(line_at(5, tag, line))] = make_line(1);
+    end
+  end
+  wide_address = line_at(5, FillTags + 1);
+  mem_store[key_of(wide_address)] = make_line(2);
+
+  for (int unsigned tag = 1; tag <= FillTags; tag++) begin
+    for (int unsigned line = 0; line < SuperLines; line++) begin
+      read_line(line_at(5, tag, line));
+      wait_idle();
+    end
+  end
+  reg_write(0, RegCntClear, 1);
+  held_before = 0;
+  for (int unsigned part = 0; part < Partitions; part++) begin
+    read_occupancy(0, part, occupancy);
+    held_before += occupancy;
+  end
+  if (held_before != FillTags * SuperLines) begin
+    fail($sformatf(
+         "%0d sub-blocks held after the fill, expected %0d", held_before, FillTags * SuperLines));
+  end
+
+  read_line(wide_address);
+  wait_idle();
+  read_counter(0, RegCntEviction, evictions);
+  if (evictions != 1) begin
+    fail($sformatf("a two-sub-block line short of one region evicted %0d lines", evictions));
+  end
+  held_after = 0;
+  for (int unsigned part = 0; part < Partitions; part++) begin
+    read_occupancy(0, part, occupancy);
+    held_after += occupancy;
+  end
+  if (held_after != held_before + 1) begin
+    fail($sformatf(
+         "%0d sub-blocks held after the install, expected %0d", held_after, held_before + 1));
+  end
+  flush_and_compare();
+endtask
+
+// WAITED-ON WRITE-BACK GOES FIRST
+// A failed fill leaves a partial entry in the write-back buffer while AR backpressure keeps
+// the downstream read queue full, so the buffer does not drain. A later read of the line
+// must then get the entry written at once instead of after the read queue empties. The age
+// bound is switched off to avoid issuing the entry by age.
+localparam int unsigned BackgroundReads = 24;  // fewer than the MSHRs, so the read finds one
+localparam int unsigned WaitedWriteBound = 100;
+
+task automatic test_waited_writeback_first();
+  addr_t address;
+  int unsigned writes_before;
+  address = line_at(7, 60);
+  reg_write(0, RegWbAge, 0);
+  set_memory(60);
+  set_stalls(99, 0, 0, 0);
+  mem_read_errors[key_of(address)] = 1;
+  set_mode(key_of(address), ModeEither);
+  read_line(address, 1);
+  poke_bytes(address, 2);
+  for (int unsigned index = 0; index < BackgroundReads; index++) begin
+    read_line(line_at(index % 16, 70 + index / 16), 3 + index % 8);
+  end
+  clocks(600);
+
+  writes_before = mem_writes[0];
+  if (writes_before != 0) begin
+    fail("the partial entry was written before the read queue emptied");
+  end
+  read_line(address, 12);
+  clocks(WaitedWriteBound);
+  if (mem_writes[0] == writes_before) begin
+    fail($sformatf("no write-back within %0d cycles of a read waiting on it", WaitedWriteBound));
+  end
+
+  set_stalls(0, 0, 0, 0);
+  wait_idle();
+  set_mode(key_of(address), ModeOkay);
+  read_line(address, 13);
+  wait_idle();
+  reg_write(0, RegWbAge, 4096);
+  flush_and_compare();
+endtask
