@@ -299,6 +299,11 @@ module cf_ram_1rw #(
   // ASSERTIONS
   address_in_range :
   assert property (@(posedge clk_i) en_i && !pd_i |-> 32'(addr_i) < Depth);
+
+  // A write strobe without the enable is a caller fault, even though the model ignores it,
+  // because a macro or a power-gated region may not.
+  write_with_enable :
+  assert property (@(posedge clk_i) we_i |-> en_i);
 `endif
 
 endmodule
