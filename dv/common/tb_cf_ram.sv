@@ -125,7 +125,7 @@ module tb_cf_ram;
         pd = 1'b0;
       end
       en = $urandom_range(1);
-      one_port_we = $urandom_range(1);
+      one_port_we = en && $urandom_range(1);  // a write strobe only with the enable
       addr = AddrWidth'($urandom_range(Depth - 1));
       one_port_wdata = random_word();
       one_port_check = en && !pd && !one_port_we && one_port_known[addr];
