@@ -82,6 +82,10 @@ elaboration check and the mutants. `make help` lists every target. Build product
 | `make model` | the Murphi models of the protocol (not part of CI) |
 | `make synth` | full-size synthesis and timing of `cf_slice` |
 
+`make ci` takes about 12 minutes on eight cores. The mutant table holds 30 rows across the
+units: 28 are caught by their tests and 2 are waived with their reasons in
+`dv/mutants/waivers.tsv`.
+
 The tools, their versions and the step that each one runs are listed in
 [tools/README.rst](tools/README.rst).
 
