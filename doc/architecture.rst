@@ -142,8 +142,9 @@ instantiated inside ``cf_tagpipe`` because it is part of stages T1 to T3.
    * - ``cf_ingress``
      - AXI4 slave. Checks requests, holds write data in the write data buffer,
        owns the read return buffer, returns R and B in order per ID, applies
-       the hold rules and dispatches to the tagpipe or the compressor. Holds
-       the MSHR credit counter.
+       the hold rules one cycle ahead and offers one request per cycle from its
+       offer register to the tagpipe or the compressor. Holds the MSHR credit
+       counter.
    * - ``cf_tagpipe``
      - The one pipeline that every operation passes (T0 to T3). Reads
        super-tags, back pointers and LRU bits, decides, writes the new set
@@ -262,16 +263,18 @@ Splitting the allocator this way keeps T3 to about two add stages. A fifth
 stage would need two bubbles between same-set writers and would cut installs
 into one super-block to one per three cycles, below the streaming target.
 
-Installs reach T0 from a register of their own, so the compressor's choice
-among its entries does not reach the array read address in the same cycle. The
-compressor keeps the entry, and with it the line's hold, until the install
-leaves T3. The tagpipe also holds an input register in front of T0. The line
-address and valid bit of the input register, of each stage and of each holding
-entry are exported to the tracker.
+Installs reach T0 from a register of their own, and ingress requests from the
+ingress offer register (see `Ingress offer register`_). Neither the compressor's
+choice among its entries nor the ingress pick among its queue entries reaches
+the array read address in the same cycle. The compressor keeps the entry, and
+with it the line's hold, until the install leaves T3. The line address and valid
+bit of T1, T2, T3, the cycle after T3 and each holding entry are exported to the
+tracker as the busy lines.
 
 The RTL follows the stages:
 
-* ``cf_tagpipe_arb``, the install register and the T0 choice
+* ``cf_tagpipe_arb``, the install register, the T0 choice and the read select
+  of each array
 * ``cf_tagpipe_flow``, the grant count, the holding queue, the interlock and the
   busy lists
 * ``cf_tagpipe_array``, one array with its write register, T1 capture, holding
@@ -304,9 +307,20 @@ the array macros, which have a long address setup.
   bypassed, so the idle read-hit budget below is unchanged.
 * A held pass keeps the rows it read and never reads the arrays again, so every
   pass reads super-tags, back pointers and LRU bits exactly once.
-* The ready of the ingress request port depends on the count and on the other
-  sources only, never on the ingress valid. The ingress offer arrives late in
-  the cycle and steers only the last choice of the read address.
+* The grant and the read set and enable of every array are a few gates after
+  registers: the grant count, the install register, the maintenance and scrub
+  requests, and the ingress offer register with its withdrawal. No line
+  comparison and no pick among queue entries lies on this path. The ready of
+  the ingress request port depends on the count and on the other sources only,
+  never on the ingress valid.
+* Each of the four arrays (the two super-tag halves, LRU and back pointers)
+  has its own copy of the offer's set, of the install register's set and of
+  the read select. The copies are kept apart in synthesis, so one select drives
+  the pins of one array only and not the 320 register-file macros of all four.
+* An ECC invalidation names a line, which must not be in T1 to T3 or the
+  holding queue when it is granted. Its line is compared with the busy lines of
+  the next cycle and the result registered, so a new ECC invalidation waits one
+  cycle before T0 can take it.
 
 When a stall ends, the holding queue refills T2 while T0 restarts from the
 registered count, so the stall costs no cycle beyond its own length.
@@ -394,8 +408,10 @@ Cycle 0 is the AR handshake, and the slice is otherwise idle.
 
    * - cycle
      - step
+   * - 0
+     - bypass check, ingress offer register loaded
    * - 1
-     - ingress dispatch into the input register, T0
+     - T0 from the offer register
    * - 2
      - T1 array read
    * - 3
@@ -573,7 +589,7 @@ request while any of the following is true:
 
 * an earlier-accepted request or maintenance request to the same line is still
   in ingress (waiting for W beats, a credit or its own hold)
-* the line has an operation in the tagpipe input register, in T0 to T3 or in the
+* the line has an operation in T0 to T3, in the cycle after T3 or in the
   holding queue, or an entry in ``cf_comp``
 * the line's MSHR entry is closing
 * the line's MSHR target list is full (``Cfg.MshrTargets``, 8).
@@ -594,6 +610,59 @@ later pass on the line sees the write. The write data slot is released
 separately, by ingress once a full write's line has gone to ``cf_comp`` and by
 ``cf_mshr`` once a merged write has been applied.
 
+Ingress offer register
+~~~~~~~~~~~~~~~~~~~~~~
+
+Ingress offers at most one request per cycle, to T0 or, for a full write
+without an MSHR entry, to its compressor stage. The offer comes from a register
+that holds the valid bit, the queue entry, line address, kind, partition,
+return and write slots, the full flag, the route and a mask of the MSHR entries
+that hold the line.
+
+In every cycle ingress computes the eligibility of each queue entry for the
+next cycle, picks one eligible entry round-robin and loads it into the offer
+register. An entry is eligible when all of these hold:
+
+* It is valid, its W beats have all arrived (or arrive in this cycle), it is
+  not sent or removed in this cycle, and no older entry of its line is in the
+  queue. Older entries are counted before this cycle's removals, because a line
+  removed from the queue is in T1 or in ``cf_comp`` in the next cycle.
+* Its line is not in T1, T2, T3 or a holding entry, and is not the line that T0
+  grants in this cycle to an install or an ECC invalidation. The cycle after T3
+  is left out, because the pass that is there has gone in the next cycle.
+* Its line has no ``cf_comp`` entry, no closing MSHR entry and no full target
+  list, and a maintenance request's line has no MSHR entry at all. These use the
+  registered state of this cycle. A pass that allocates or joins an MSHR entry
+  in this cycle is in T3, so the rule above already holds its line.
+* A read or partial write has a credit left after this cycle's take and
+  returns. A full write for the compressor needs the compressor stage free in
+  the next cycle.
+
+An offer that was not taken stays in the register while its entry is still
+eligible. Otherwise the pick loads a new one, and the round-robin pointer moves
+only when it does. A taken offer is removed from the queue at the end of its
+cycle and is never offered twice.
+
+The one hold that can start in the cycle of the offer is the MSHR closing bit,
+which ``cf_mshr`` sets at the end of the cycle of the first fill beat, the
+forward or the cache hand-off. The offer is withdrawn in any cycle in which an
+entry of its MSHR mask has its closing bit set. This is an AND-OR of 32 pairs of
+register bits and the only condition that withdraws an offer. Every other hold
+that starts in the offer's cycle was known a cycle earlier, so the offer was
+never loaded.
+
+A read or maintenance request accepted in cycle 0 bypasses the queue when no
+offer is kept and no queue entry is eligible for cycle 1. It is checked in cycle
+0 against the same rules, with every valid queue entry of its line and a write
+of its line accepted in the same cycle as older entries, and loaded straight
+into the offer register. It is still inserted into the queue, and T0 can take
+it in cycle 1, as in `Idle read-hit latency`_. Writes never bypass, because
+they wait for W.
+
+The eligibility, the pick and the bypass end at the offer register. Their paths
+hold the compare of every queue entry with 32 MSHR lines and the pick, but none
+of them reaches an array pin.
+
 MSHR entries and closing
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -603,8 +672,8 @@ evicted and its full entry is still queued) or the cache (partial write hit).
 
 An entry becomes closing when its data arrives. For a memory source that is the
 cycle of the first R beat. From that cycle ingress dispatches no request to the
-line. The entry then waits until no operation on its line is left in the input
-register, T0 to T3 or the holding queue, and walks its list. The wait is bounded
+line. The entry then waits until no operation on its line is left in T0 to T3 or
+the holding queue, and walks its list. The wait is bounded
 by the longest T3 stall. A
 write merges its strobed bytes into the line buffer, and a read gets a copy of
 the line as it stands at that point. Ingress lends ``cf_mshr`` a read port on
@@ -623,8 +692,7 @@ margin for memory backpressure, a fill from memory takes the fast path when both
 of these hold in the cycle of its last beat:
 
 * the entry has only read targets
-* no operation on the line is in the input register, in T0 to T3 or in the
-  holding queue.
+* no operation on the line is in T0 to T3 or in the holding queue.
 
 Because the closing hold starts with the first beat, no target can be added
 after this check. The check compares the current ``busy`` lines with the line
@@ -901,8 +969,9 @@ Tag pipeline and allocation:
 
 Ingress:
 
-* The ingress may withdraw an offered request when a hold starts on its line,
-  so the tag pipeline never waits on a stale request.
+* The ingress withdraws an offer only while an MSHR entry of its line has its
+  closing bit set. The request port therefore has no stability rule, and the
+  tag pipeline never waits on a stale request.
 * Full writes sent to the compressor and maintenance requests take no MSHR
   credit. Reads and partial writes take one.
 * A write slot stays allocated until its B has been sent, so a write slot names
