@@ -10,9 +10,11 @@ module cf_ingress
     parameter type fill_ret_t = logic,
     parameter type wdata_t = logic,
     parameter int unsigned MshrViews = Cfg.Mshrs,  // MSHR lines compared with each request
+    parameter int unsigned ReadCopies = 4,  // offer set copies, one per tag pipeline array
     localparam int unsigned UpIdWidth = Cfg.UpIdWidth,
     localparam int unsigned AddrWidth = Cfg.AddrWidth,
     localparam int unsigned LineAddrWidth = line_addr_width(Cfg),
+    localparam int unsigned SetWidth = set_width(Cfg),
     localparam int unsigned WslotWidth = index_width(Cfg.WriteSlots)
 ) (
     input logic clk_i,
@@ -53,12 +55,15 @@ module cf_ingress
     output logic s_axi_rvalid_o,
     input logic s_axi_rready_i,
 
-    output logic    tp_req_valid_o,
-    input  logic    tp_req_ready_i,
-    output tp_req_t tp_req_o,
+    output logic                                   tp_req_valid_o,
+    input  logic                                   tp_req_ready_i,
+    output tp_req_t                                tp_req_o,
+    output logic    [ReadCopies-1:0][SetWidth-1:0] tp_req_set_o,
 
     input logic [       TpStages-1:0]                    tp_busy_valid_i,
     input logic [       TpStages-1:0][LineAddrWidth-1:0] tp_busy_laddr_i,
+    input logic                                          tp_grant_valid_i,   // T0 grant of a line
+    input logic [  LineAddrWidth-1:0]                    tp_grant_laddr_i,   // to another source
     input logic [Cfg.CompEntries-1:0]                    comp_busy_valid_i,
     input logic [Cfg.CompEntries-1:0][LineAddrWidth-1:0] comp_busy_laddr_i,
 
@@ -227,11 +232,12 @@ module cf_ingress
 
   // REQUEST QUEUE AND DISPATCH
   cf_ingress_queue #(
-      .Cfg      (Cfg),
-      .tp_req_t (tp_req_t),
-      .comp_in_t(comp_in_t),
-      .Depth    (QueueDepth),
-      .MshrViews(MshrViews)
+      .Cfg       (Cfg),
+      .tp_req_t  (tp_req_t),
+      .comp_in_t (comp_in_t),
+      .Depth     (QueueDepth),
+      .MshrViews (MshrViews),
+      .ReadCopies(ReadCopies)
   ) u_queue (
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
@@ -253,6 +259,8 @@ module cf_ingress
       .done_full_i         (done_full),
       .tp_busy_valid_i     (tp_busy_valid_i),
       .tp_busy_laddr_i     (tp_busy_laddr_i),
+      .tp_grant_valid_i    (tp_grant_valid_i),
+      .tp_grant_laddr_i    (tp_grant_laddr_i),
       .comp_busy_valid_i   (comp_busy_valid_i),
       .comp_busy_laddr_i   (comp_busy_laddr_i),
       .mshr_valid_i        (mshr_valid_i),
@@ -262,6 +270,7 @@ module cf_ingress
       .tp_req_valid_o      (tp_req_valid_o),
       .tp_req_ready_i      (tp_req_ready_i),
       .tp_req_o            (tp_req_o),
+      .tp_req_set_o        (tp_req_set_o),
       .tp_credit_return_i  (tp_credit_return_i),
       .mshr_credit_return_i(mshr_credit_return_i),
       .own_read_valid_o    (own_read_valid),

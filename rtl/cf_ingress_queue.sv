@@ -1,4 +1,4 @@
-// Request queue with the same-line hold, MSHR credits and dispatch.
+// Request queue with the same-line hold, MSHR credits and the offer register.
 module cf_ingress_queue
   import cf_pkg::*;
 #(
@@ -7,7 +7,9 @@ module cf_ingress_queue
     parameter type comp_in_t = logic,
     parameter int unsigned Depth = 16,
     parameter int unsigned MshrViews = Cfg.Mshrs,
+    parameter int unsigned ReadCopies = 4,  // one offer set per tag pipeline array
     localparam int unsigned LineAddrWidth = line_addr_width(Cfg),
+    localparam int unsigned SetWidth = set_width(Cfg),
     localparam int unsigned RslotWidth = index_width(Cfg.ReturnSlots),
     localparam int unsigned WslotWidth = index_width(Cfg.WriteSlots),
     localparam int unsigned EntryWidth = index_width(Depth)
@@ -36,6 +38,8 @@ module cf_ingress_queue
 
     input logic [       TpStages-1:0]                    tp_busy_valid_i,
     input logic [       TpStages-1:0][LineAddrWidth-1:0] tp_busy_laddr_i,
+    input logic                                          tp_grant_valid_i,
+    input logic [  LineAddrWidth-1:0]                    tp_grant_laddr_i,
     input logic [Cfg.CompEntries-1:0]                    comp_busy_valid_i,
     input logic [Cfg.CompEntries-1:0][LineAddrWidth-1:0] comp_busy_laddr_i,
 
@@ -44,9 +48,10 @@ module cf_ingress_queue
     input logic [MshrViews-1:0]                    mshr_closing_i,
     input logic [MshrViews-1:0]                    mshr_full_i,
 
-    output logic    tp_req_valid_o,
-    input  logic    tp_req_ready_i,
-    output tp_req_t tp_req_o,
+    output logic                                   tp_req_valid_o,
+    input  logic                                   tp_req_ready_i,
+    output tp_req_t                                tp_req_o,
+    output logic    [ReadCopies-1:0][SetWidth-1:0] tp_req_set_o,
 
     input logic       tp_credit_return_i,
     input logic [1:0] mshr_credit_return_i,
@@ -98,30 +103,15 @@ module cf_ingress_queue
   logic [Depth-1:0] sent_q;  // on its way to the compressor
   logic [Depth-1:0] older_q[Depth];  // older entries of the same line
 
-  logic [Depth-1:0] tp_busy_hit;
-  logic [Depth-1:0] comp_busy_hit;
-  logic [Depth-1:0] mshr_hit;
-  logic [Depth-1:0] mshr_closing;
-  logic [Depth-1:0] mshr_full;
-  logic [Depth-1:0] mshr_hold;
-  logic [Depth-1:0] route_comp;
-  logic [Depth-1:0] eligible;
-  logic [Depth-1:0] grant;
   logic [Depth-1:0] remove;
   logic [Depth-1:0] write_older;
   logic [Depth-1:0] read_older;
+  logic [Depth-1:0] read_same_line;
 
-  logic candidate_valid;
-  entry_t candidate;
-  entry_t picked;
-  logic offered_q;
-  entry_t offered_entry_q;
-  logic keep_offer;
-  entry_kind_e candidate_kind;
-  logic candidate_full;
-  logic to_comp;
-  logic takes_credit;
   logic tp_fire;
+  logic withdraw;
+  logic offer_valid_q;
+  entry_t offer_entry_q;
 
   logic [CreditWidth-1:0] credit_q;
   logic [CreditWidth:0] credit_next;
@@ -134,66 +124,119 @@ module cf_ingress_queue
   part_t comp_part_q;
   logic [WslotWidth-1:0] comp_wslot_q;
   line_t comp_line_q;
-  logic comp_stage_free;
   logic comp_start;
   logic comp_fire;
 
   assign free_o = ~valid_q;
-  assign comp_stage_free = !comp_read_q && !comp_valid_q;
 
-  // LINE BUSY IN THE PIPELINE OR COMPRESSOR
+  // NEXT-CYCLE HOLDS
+  // The queue entries and the incoming read are compared with the lines that will be busy
+  // in the next cycle. The incoming read takes the last position.
+  localparam int unsigned Lines = Depth + 1;
+  localparam int unsigned Incoming = Depth;
+
+  logic [Lines-1:0][LineAddrWidth-1:0] check_laddr;
+  logic [Lines-1:0] line_busy;
+  logic [Lines-1:0][MshrViews-1:0] line_mshr;
+  logic [Lines-1:0] mshr_hit;
+  logic [Lines-1:0] mshr_closing;
+  logic [Lines-1:0] mshr_full;
+
   always_comb begin
     for (int unsigned entry = 0; entry < Depth; entry++) begin
-      tp_busy_hit[entry]   = 1'b0;
-      comp_busy_hit[entry] = 1'b0;
-      for (int unsigned stage = 0; stage < TpStages; stage++) begin
-        if (tp_busy_valid_i[stage] && tp_busy_laddr_i[stage] == laddr_q[entry]) begin
-          tp_busy_hit[entry] = 1'b1;
-        end
-      end
-      for (int unsigned line = 0; line < Cfg.CompEntries; line++) begin
-        if (comp_busy_valid_i[line] && comp_busy_laddr_i[line] == laddr_q[entry]) begin
-          comp_busy_hit[entry] = 1'b1;
-        end
-      end
+      check_laddr[entry] = laddr_q[entry];
     end
+    check_laddr[Incoming] = read_insert_laddr_i;
   end
 
-  // LINE IN AN MSHR
-  // Every entry is compared with every MSHR line, so the hold is known before the choice
-  // and no line multiplexer or lookup lies between the arbiter and the pipeline.
-  always_comb begin
-    for (int unsigned entry = 0; entry < Depth; entry++) begin
-      mshr_hit[entry] = 1'b0;
-      mshr_closing[entry] = 1'b0;
-      mshr_full[entry] = 1'b0;
-      for (int unsigned line = 0; line < MshrViews; line++) begin
-        if (mshr_valid_i[line] && mshr_laddr_i[line] == laddr_q[entry]) begin
-          mshr_hit[entry] = 1'b1;
-          mshr_closing[entry] |= mshr_closing_i[line];
-          mshr_full[entry] |= mshr_full_i[line];
-        end
-      end
-    end
-  end
+  cf_ingress_hold #(
+      .Cfg      (Cfg),
+      .Lines    (Lines),
+      .MshrViews(MshrViews)
+  ) u_hold (
+      .laddr_i          (check_laddr),
+      .tp_busy_valid_i  (tp_busy_valid_i),
+      .tp_busy_laddr_i  (tp_busy_laddr_i),
+      .grant_valid_i    (tp_grant_valid_i),
+      .grant_laddr_i    (tp_grant_laddr_i),
+      .comp_busy_valid_i(comp_busy_valid_i),
+      .comp_busy_laddr_i(comp_busy_laddr_i),
+      .mshr_valid_i     (mshr_valid_i),
+      .mshr_laddr_i     (mshr_laddr_i),
+      .mshr_closing_i   (mshr_closing_i),
+      .mshr_full_i      (mshr_full_i),
+      .busy_o           (line_busy),
+      .mshr_mask_o      (line_mshr),
+      .mshr_hit_o       (mshr_hit),
+      .mshr_closing_o   (mshr_closing),
+      .mshr_full_o      (mshr_full)
+  );
 
-  // CANDIDATES
-  // A maintenance request waits for the line's MSHR to go, and a read or write waits only
-  // while the MSHR can take no target. A full write without an MSHR goes to the compressor
-  // and needs no credit.
+  // NEXT-CYCLE ELIGIBILITY
+  // Older entries are counted before this cycle's removals, because a removed line is in
+  // T1 or in the compressor in the next cycle. A maintenance request waits for the line's
+  // MSHR to go, and a read or write waits only while the MSHR can take no target. A full
+  // write without an MSHR goes to the compressor and needs no credit.
+  logic [Depth-1:0] done_next;
+  logic [Depth-1:0] full_next;
+  logic [Depth-1:0] sent_next;
+  logic [Depth-1:0] route_comp;
+  logic [Depth-1:0] eligible;
+  logic credit_left;
+  logic comp_free_next;
+
+  assign credit_left = credit_next != '0;
+  assign comp_free_next = !comp_start && !comp_read_q && (!comp_valid_q || comp_fire);
+
   always_comb begin
     for (int unsigned entry = 0; entry < Depth; entry++) begin
-      logic full_write;
-      full_write = kind_q[entry] == EntryWrite && full_q[entry];
-      route_comp[entry] = full_write && !mshr_hit[entry];
-      mshr_hold[entry] = kind_q[entry] == EntryMaint ? mshr_hit[entry]
+      logic arriving;
+      logic held;
+      arriving = done_valid_i && done_entry_i == EntryWidth'(entry);
+      done_next[entry] = done_q[entry] || arriving;
+      full_next[entry] = arriving ? done_full_i : full_q[entry];
+      sent_next[entry] = sent_q[entry] || (comp_start && offer_entry_q == EntryWidth'(entry));
+      route_comp[entry] = kind_q[entry] == EntryWrite && full_next[entry] && !mshr_hit[entry];
+      held = kind_q[entry] == EntryMaint ? mshr_hit[entry]
           : mshr_closing[entry] || mshr_full[entry];
-      eligible[entry] = valid_q[entry] && !sent_q[entry] && done_q[entry]
-          && older_q[entry] == '0 && !tp_busy_hit[entry] && !comp_busy_hit[entry]
-          && !mshr_hold[entry] && (route_comp[entry] ? comp_stage_free
-          : kind_q[entry] == EntryMaint || credit_q != '0);
+      eligible[entry] = valid_q[entry] && !remove[entry] && !sent_next[entry]
+          && done_next[entry] && older_q[entry] == '0 && !line_busy[entry] && !held
+          && (route_comp[entry] ? comp_free_next : kind_q[entry] == EntryMaint || credit_left);
     end
   end
+
+  // BYPASS
+  // A read or maintenance request accepted in this cycle is offered in the next one when
+  // nothing in the queue is. Every queue entry of its line counts as older here.
+  logic incoming_older;
+  logic incoming_held;
+  logic incoming_eligible;
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < Depth; entry++) begin
+      read_same_line[entry] = valid_q[entry] && laddr_q[entry] == read_insert_laddr_i;
+    end
+  end
+
+  assign incoming_older = read_same_line != '0
+      || (write_insert_valid_i && write_insert_laddr_i == read_insert_laddr_i);
+  assign incoming_held = read_insert_maint_i ? mshr_hit[Incoming]
+      : mshr_closing[Incoming] || mshr_full[Incoming];
+  assign incoming_eligible = read_insert_valid_i && !incoming_older && !line_busy[Incoming]
+      && !incoming_held && (read_insert_maint_i || credit_left);
+
+  // PICK
+  // An offer that was not taken stays while its entry is eligible. The pointer moves only
+  // when the pick loads the register.
+  logic [Depth-1:0] grant;
+  logic [Depth-1:0] select;
+  logic keep;
+  logic pick;
+  logic bypass;
+
+  assign keep   = offer_valid_q && eligible[offer_entry_q];
+  assign pick   = !keep && eligible != '0;
+  assign bypass = !keep && !pick && incoming_eligible;
 
   cf_rr_arbiter #(
       .N(Depth)
@@ -202,62 +245,102 @@ module cf_ingress_queue
       .rst_ni  (rst_ni),
       .req_i   (eligible),
       .gnt_o   (grant),
-      .accept_i(candidate_valid && !keep_offer)
+      .accept_i(pick)
   );
 
   always_comb begin
-    picked = '0;
     for (int unsigned entry = 0; entry < Depth; entry++) begin
-      if (grant[entry]) begin
-        picked = picked | EntryWidth'(entry);
+      select[entry] = keep ? offer_entry_q == EntryWidth'(entry) : grant[entry];
+    end
+  end
+
+  // NEXT OFFER
+  // The chosen entry is read through a one-hot multiplexer, and the bypass takes the
+  // fields of the incoming request.
+  tp_req_t offer_next;
+  entry_t offer_entry_next;
+  logic offer_comp_next;
+  logic [MshrViews-1:0] offer_mshr_next;
+
+  always_comb begin
+    offer_next = '0;
+    offer_entry_next = '0;
+    offer_comp_next = 1'b0;
+    offer_mshr_next = '0;
+    if (bypass) begin
+      offer_next.laddr  = read_insert_laddr_i;
+      offer_next.part   = read_insert_maint_i ? '0 : read_insert_part_i;
+      offer_next.rslot  = read_insert_slot_i;
+      offer_next.credit = !read_insert_maint_i;
+      offer_next.kind   = read_insert_maint_i ? maint_kind(read_insert_op_i) : TpRead;
+      offer_entry_next  = read_insert_entry_i;
+      offer_mshr_next   = line_mshr[Incoming];
+    end else begin
+      for (int unsigned entry = 0; entry < Depth; entry++) begin
+        if (select[entry]) begin
+          tp_req_t fields;
+          fields = '0;
+          fields.laddr = laddr_q[entry];
+          fields.part = part_q[entry];
+          fields.rslot = rslot_q[entry];
+          fields.wslot = wslot_q[entry];
+          fields.full = kind_q[entry] == EntryWrite && full_next[entry];
+          fields.credit = kind_q[entry] != EntryMaint;
+          case (kind_q[entry])
+            EntryRead: fields.kind = TpRead;
+            EntryWrite: fields.kind = TpWrite;
+            default: fields.kind = maint_kind(op_q[entry]);
+          endcase
+          offer_next = offer_next | fields;
+          offer_entry_next = offer_entry_next | EntryWidth'(entry);
+          offer_comp_next = offer_comp_next | route_comp[entry];
+          offer_mshr_next = offer_mshr_next | line_mshr[entry];
+        end
       end
     end
   end
 
-  // An offer that the pipeline did not take stays the candidate while it is eligible.
-  assign keep_offer = offered_q && eligible[offered_entry_q];
-  assign candidate  = keep_offer ? offered_entry_q : picked;
+  // OFFER REGISTER
+  // Each array of the tag pipeline reads its set from a copy of its own, so that no
+  // select fans out to the macros of all four. The copies must not be merged.
+  (* keep *) logic [ReadCopies-1:0][SetWidth-1:0] offer_set_q;
+  logic offer_comp_q;
+  logic [MshrViews-1:0] offer_mshr_q;
+  tp_req_t offer_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      offered_q       <= 1'b0;
-      offered_entry_q <= '0;
+      offer_valid_q <= 1'b0;
+      offer_entry_q <= '0;
+      offer_comp_q  <= 1'b0;
+      offer_mshr_q  <= '0;
     end else begin
-      offered_q       <= tp_req_valid_o && !tp_req_ready_i;
-      offered_entry_q <= candidate;
+      offer_valid_q <= keep || pick || bypass;
+      offer_entry_q <= offer_entry_next;
+      offer_comp_q  <= offer_comp_next;
+      offer_mshr_q  <= offer_mshr_next;
     end
   end
 
-  assign candidate_valid = |eligible;
-  assign candidate_kind = kind_q[candidate];
-  assign candidate_full = candidate_kind == EntryWrite && full_q[candidate];
-
-  // ROUTE
-  assign to_comp = route_comp[candidate];
-  assign takes_credit = candidate_kind != EntryMaint;
-
-  // The request is offered afresh every cycle, so a hold that starts while the pipeline
-  // is not ready withdraws it.
-  assign tp_req_valid_o = candidate_valid && !to_comp;
-  assign tp_fire = tp_req_valid_o && tp_req_ready_i;
-
-  always_comb begin
-    tp_req_o        = '0;
-    tp_req_o.laddr  = laddr_q[candidate];
-    tp_req_o.part   = part_q[candidate];
-    tp_req_o.rslot  = rslot_q[candidate];
-    tp_req_o.wslot  = wslot_q[candidate];
-    tp_req_o.full   = candidate_full;
-    tp_req_o.credit = takes_credit;
-    case (candidate_kind)
-      EntryRead: tp_req_o.kind = TpRead;
-      EntryWrite: tp_req_o.kind = TpWrite;
-      default: tp_req_o.kind = maint_kind(op_q[candidate]);
-    endcase
+  always_ff @(posedge clk_i) begin
+    offer_q <= offer_next;
+    for (int unsigned copy = 0; copy < ReadCopies; copy++) begin
+      offer_set_q[copy] <= offer_next.laddr[LineIndexWidth+:SetWidth];
+    end
   end
 
-  assign own_read_valid_o = candidate_valid && to_comp;
-  assign own_read_slot_o = wslot_q[candidate];
+  // OFFER
+  // The closing bit of an MSHR entry of the line is set at the end of the cycle of the
+  // first fill beat, so it cannot be seen a cycle ahead. It withdraws the offer from two
+  // registers and no line compare.
+  assign withdraw = (offer_mshr_q & mshr_closing_i) != '0;
+  assign tp_req_valid_o = offer_valid_q && !offer_comp_q && !withdraw;
+  assign tp_req_o = offer_q;
+  assign tp_req_set_o = offer_set_q;
+  assign tp_fire = tp_req_valid_o && tp_req_ready_i;
+
+  assign own_read_valid_o = offer_valid_q && offer_comp_q;
+  assign own_read_slot_o = offer_q.wslot;
   assign comp_start = own_read_valid_o && own_read_ready_i;
 
   // CREDITS
@@ -266,7 +349,7 @@ module cf_ingress_queue
   logic       tp_credit_return_q;
   logic [1:0] mshr_credit_return_q;
 
-  assign credit_next = {1'b0, credit_q} - (CreditWidth + 1)'(tp_fire && takes_credit)
+  assign credit_next = {1'b0, credit_q} - (CreditWidth + 1)'(tp_fire && offer_q.credit)
       + (CreditWidth + 1)'(tp_credit_return_q) + (CreditWidth + 1)'(mshr_credit_return_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -309,10 +392,10 @@ module cf_ingress_queue
     end else begin
       if (comp_start) begin
         comp_read_q  <= 1'b1;
-        comp_entry_q <= candidate;
-        comp_laddr_q <= laddr_q[candidate];
-        comp_part_q  <= part_q[candidate];
-        comp_wslot_q <= wslot_q[candidate];
+        comp_entry_q <= offer_entry_q;
+        comp_laddr_q <= offer_q.laddr;
+        comp_part_q  <= offer_q.part;
+        comp_wslot_q <= offer_q.wslot;
       end else if (own_data_valid_i) begin
         comp_read_q  <= 1'b0;
         comp_valid_q <= 1'b1;
@@ -331,12 +414,11 @@ module cf_ingress_queue
   // INSERT AND REMOVE
   always_comb begin
     for (int unsigned entry = 0; entry < Depth; entry++) begin
-      remove[entry] = (tp_fire && candidate == EntryWidth'(entry))
+      remove[entry] = (tp_fire && offer_entry_q == EntryWidth'(entry))
           || (comp_fire && comp_entry_q == EntryWidth'(entry));
       write_older[entry] = valid_q[entry] && !remove[entry]
           && laddr_q[entry] == write_insert_laddr_i;
-      read_older[entry] = (valid_q[entry] && !remove[entry]
-          && laddr_q[entry] == read_insert_laddr_i)
+      read_older[entry] = (read_same_line[entry] && !remove[entry])
           || (write_insert_valid_i && write_insert_entry_i == EntryWidth'(entry)
           && write_insert_laddr_i == read_insert_laddr_i);
     end
@@ -357,7 +439,7 @@ module cf_ingress_queue
         older_q[entry] <= older_q[entry] & ~remove;
       end
       if (comp_start) begin
-        sent_q[candidate] <= 1'b1;
+        sent_q[offer_entry_q] <= 1'b1;
       end
       if (done_valid_i) begin
         done_q[done_entry_i] <= 1'b1;
@@ -423,7 +505,7 @@ module cf_ingress_queue
   end
 
   assign dispatch = tp_fire || comp_start;
-  assign dispatch_laddr = laddr_q[candidate];
+  assign dispatch_laddr = offer_q.laddr;
 
   logic lookup_hit;
   logic lookup_closing;
@@ -442,20 +524,24 @@ module cf_ingress_queue
     end
   end
 
+  entry_kind_e offer_kind;
+
+  assign offer_kind = kind_q[offer_entry_q];
+
   always_comb begin
     dispatch_held = lookup_closing;
-    if (candidate_kind == EntryMaint && lookup_hit) begin
+    if (offer_kind == EntryMaint && lookup_hit) begin
       dispatch_held = 1'b1;
     end
-    if (candidate_kind != EntryMaint && lookup_hit && lookup_full) begin
+    if (offer_kind != EntryMaint && lookup_hit && lookup_full) begin
       dispatch_held = 1'b1;
     end
-    if (candidate_kind == EntryWrite && !done_q[candidate]) begin
+    if (offer_kind == EntryWrite && !done_q[offer_entry_q]) begin
       dispatch_held = 1'b1;
     end
     for (int unsigned entry = 0; entry < Depth; entry++) begin
-      if (valid_q[entry] && entry != 32'(candidate) && laddr_q[entry] == dispatch_laddr
-          && age_q[entry] < age_q[candidate]) begin
+      if (valid_q[entry] && entry != 32'(offer_entry_q) && laddr_q[entry] == dispatch_laddr
+          && age_q[entry] < age_q[offer_entry_q]) begin
         dispatch_held = 1'b1;
       end
     end
@@ -479,7 +565,7 @@ module cf_ingress_queue
 
   credit_for_pipeline :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    tp_req_valid_o && takes_credit |-> credit_q != '0);
+    tp_req_valid_o && offer_q.credit |-> credit_q != '0);
 
   credit_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -487,7 +573,20 @@ module cf_ingress_queue
 
   credit_taken_when_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    tp_fire && takes_credit |-> credit_q != '0);
+    tp_fire && offer_q.credit |-> credit_q != '0);
+
+  offer_names_its_entry :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    offer_valid_q |-> valid_q[offer_entry_q] && laddr_q[offer_entry_q] == offer_q.laddr
+      && !sent_q[offer_entry_q]);
+
+  offer_copies_equal :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    offer_valid_q |-> offer_set_q == {ReadCopies{offer_q.laddr[LineIndexWidth+:SetWidth]}});
+
+  compressor_offer_without_mshr :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    own_read_valid_o |-> offer_mshr_q == '0 && !withdraw);
 
   inserts_into_free_entries :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

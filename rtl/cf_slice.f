@@ -7,6 +7,7 @@ ${CF_ROOT}/rtl/cf_decomp.sv
 ${CF_ROOT}/rtl/cf_ingress_order.sv
 ${CF_ROOT}/rtl/cf_ingress_rbuf.sv
 ${CF_ROOT}/rtl/cf_ingress_wbuf.sv
+${CF_ROOT}/rtl/cf_ingress_hold.sv
 ${CF_ROOT}/rtl/cf_ingress_queue.sv
 ${CF_ROOT}/rtl/cf_ingress.sv
 ${CF_ROOT}/rtl/cf_tagpipe_pkg.sv

@@ -143,9 +143,14 @@ module cf_slice
   err_log_t [ErrSources-1:0] err_log;
 
   // ingress to tagpipe
+  localparam int unsigned TpReadCopies = 4;  // one per tag pipeline array
+
   logic tp_req_valid;
   logic tp_req_ready;
   tp_req_t tp_req;
+  logic [TpReadCopies-1:0][set_width(Cfg)-1:0] tp_req_set;
+  logic tp_grant_valid;
+  laddr_t tp_grant_laddr;
 
   // tracker
   logic [TpStages-1:0] tp_busy_valid;
@@ -307,7 +312,8 @@ module cf_slice
       .maint_req_t(maint_req_t),
       .ret_t      (ret_t),
       .fill_ret_t (fill_ret_t),
-      .wdata_t    (wdata_t)
+      .wdata_t    (wdata_t),
+      .ReadCopies (TpReadCopies)
   ) u_ingress (
       .clk_i                (clk_i),
       .rst_ni               (rst_n),
@@ -348,8 +354,11 @@ module cf_slice
       .tp_req_valid_o       (tp_req_valid),
       .tp_req_ready_i       (tp_req_ready),
       .tp_req_o             (tp_req),
+      .tp_req_set_o         (tp_req_set),
       .tp_busy_valid_i      (tp_busy_valid),
       .tp_busy_laddr_i      (tp_busy_laddr),
+      .tp_grant_valid_i     (tp_grant_valid),
+      .tp_grant_laddr_i     (tp_grant_laddr),
       .comp_busy_valid_i    (comp_busy_valid),
       .comp_busy_laddr_i    (comp_busy_laddr),
       .mshr_valid_i         (mshr_lines_valid),
@@ -392,7 +401,8 @@ module cf_slice
       .dcmd_t        (dcmd_t),
       .mshr_req_t    (mshr_req_t),
       .wb_alloc_t    (wb_alloc_t),
-      .fwd_req_t     (fwd_req_t)
+      .fwd_req_t     (fwd_req_t),
+      .ReadCopies    (TpReadCopies)
   ) u_tagpipe (
       .clk_i                 (clk_i),
       .rst_ni                (rst_n),
@@ -400,6 +410,7 @@ module cf_slice
       .req_valid_i           (tp_req_valid),
       .req_ready_o           (tp_req_ready),
       .req_i                 (tp_req),
+      .req_set_i             (tp_req_set),
       .install_valid_i       (install_valid),
       .install_ready_o       (install_ready),
       .install_i             (install),
@@ -414,6 +425,8 @@ module cf_slice
       .maint_done_o          (tp_maint_done),
       .busy_valid_o          (tp_busy_valid),
       .busy_laddr_o          (tp_busy_laddr),
+      .grant_valid_o         (tp_grant_valid),
+      .grant_laddr_o         (tp_grant_laddr),
       .wr_ack_valid_o        (wr_ack_valid),
       .wr_ack_wslot_o        (wr_ack_wslot),
       .credit_return_o       (tp_credit_return),

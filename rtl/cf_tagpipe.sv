@@ -12,7 +12,9 @@ module cf_tagpipe
     parameter type mshr_req_t = logic,
     parameter type wb_alloc_t = logic,
     parameter type fwd_req_t = logic,
+    parameter int unsigned ReadCopies = 4,  // the two super-tag halves, LRU and back pointers
     localparam int unsigned LineAddrWidth = line_addr_width(Cfg),
+    localparam int unsigned SetWidth = set_width(Cfg),
     localparam int unsigned WslotWidth = index_width(Cfg.WriteSlots),
     localparam int unsigned MshrWidth = index_width(Cfg.Mshrs),
     localparam int unsigned WbufWidth = index_width(Cfg.WbufEntries)
@@ -21,9 +23,10 @@ module cf_tagpipe
     input  logic rst_ni,
     output logic init_done_o,
 
-    input  logic    req_valid_i,
-    output logic    req_ready_o,
-    input  tp_req_t req_i,
+    input  logic                                   req_valid_i,
+    output logic                                   req_ready_o,
+    input  tp_req_t                                req_i,
+    input  logic    [ReadCopies-1:0][SetWidth-1:0] req_set_i,
 
     input  logic     install_valid_i,
     output logic     install_ready_o,
@@ -42,8 +45,10 @@ module cf_tagpipe
 
     output logic maint_done_o,
 
-    output logic [TpStages-1:0]                    busy_valid_o,
-    output logic [TpStages-1:0][LineAddrWidth-1:0] busy_laddr_o,
+    output logic [     TpStages-1:0]                    busy_valid_o,
+    output logic [     TpStages-1:0][LineAddrWidth-1:0] busy_laddr_o,
+    output logic                                        grant_valid_o,  // T0 grants a line to an
+    output logic [LineAddrWidth-1:0]                    grant_laddr_o,  // install or ECC pass
 
     output logic                  wr_ack_valid_o,
     output logic [WslotWidth-1:0] wr_ack_wslot_o,
@@ -86,7 +91,6 @@ module cf_tagpipe
 
   import cf_tagpipe_pkg::*;
 
-  localparam int unsigned SetWidth = set_width(Cfg);
   localparam int unsigned TagWidth = tag_width(Cfg);
   localparam int unsigned RslotWidth = index_width(Cfg.ReturnSlots);
   localparam int unsigned EntryWidth = index_width(Cfg.CompEntries);
@@ -188,6 +192,8 @@ module cf_tagpipe
   op_t accept_op;
   logic [TpStages-1:0] busy_valid;
   logic [TpStages-1:0][LineAddrWidth-1:0] busy_laddr;
+  logic [ReadCopies-1:0] array_read;
+  set_t [ReadCopies-1:0] array_read_set;
 
   cf_tagpipe_arb #(
       .Cfg       (Cfg),
@@ -195,7 +201,8 @@ module cf_tagpipe
       .tp_req_t  (tp_req_t),
       .install_t (install_t),
       .maint_op_t(maint_op_t),
-      .scrub_op_t(scrub_op_t)
+      .scrub_op_t(scrub_op_t),
+      .ReadCopies(ReadCopies)
   ) u_arb (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -205,6 +212,7 @@ module cf_tagpipe
       .req_valid_i    (req_valid_i),
       .req_ready_o    (req_ready_o),
       .req_i          (req_i),
+      .req_set_i      (req_set_i),
       .install_valid_i(install_valid_i),
       .install_ready_o(install_ready_o),
       .install_i      (install_i),
@@ -215,7 +223,11 @@ module cf_tagpipe
       .scrub_ready_o  (scrub_ready_o),
       .scrub_i        (scrub_i),
       .accept_o       (accept),
-      .accept_op_o    (accept_op)
+      .accept_op_o    (accept_op),
+      .read_o         (array_read),
+      .read_set_o     (array_read_set),
+      .grant_valid_o  (grant_valid_o),
+      .grant_laddr_o  (grant_laddr_o)
   );
 
   // PASS FLOW
@@ -253,14 +265,12 @@ module cf_tagpipe
   logic tags_write;
   logic lru_write;
   logic bptr_write;
-  set_t array_read_set;
   set_t t3_set;
   tag_row_t t2_tags;
   lru_t t2_lru;
   tag_row_t new_tags;
   lru_t new_lru;
 
-  assign array_read_set = accept_op.laddr[SetMsb:SetLsb];
   assign t3_set = t3_op.laddr[SetMsb:SetLsb];
 
   // The super-tags are kept in two arrays of eight. One array of all sixteen is too wide
@@ -268,6 +278,12 @@ module cf_tagpipe
   // in front of every macro address pin.
   localparam int unsigned TagHalves = 2;
   localparam int unsigned HalfTags = SuperTags / TagHalves;
+  localparam int unsigned LruCopy = TagHalves;
+  localparam int unsigned BptrCopy = TagHalves + 1;
+
+  if (ReadCopies != BptrCopy + 1) begin : g_copies_mismatch
+    $error("one read copy per array is needed");
+  end
 
   for (genvar half = 0; half < TagHalves; half++) begin : g_tags
     cf_tagpipe_array #(
@@ -276,8 +292,8 @@ module cf_tagpipe
     ) u_tags (
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
-        .read_i      (accept),
-        .read_set_i  (array_read_set),
+        .read_i      (array_read[half]),
+        .read_set_i  (array_read_set[half]),
         .stage_i     (stage),
         .clear_i     (clearing),
         .clear_set_i (init_set_q),
@@ -295,8 +311,8 @@ module cf_tagpipe
   ) u_lru (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .read_i      (accept),
-      .read_set_i  (array_read_set),
+      .read_i      (array_read[LruCopy]),
+      .read_set_i  (array_read_set[LruCopy]),
       .stage_i     (stage),
       .clear_i     (clearing),
       .clear_set_i (init_set_q),
@@ -385,8 +401,8 @@ module cf_tagpipe
   ) u_bptr (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .read_i        (accept),
-      .read_set_i    (array_read_set),
+      .read_i        (array_read[BptrCopy]),
+      .read_set_i    (array_read_set[BptrCopy]),
       .stage_i       (stage),
       .clear_i       (clearing),
       .clear_set_i   (init_set_q),

@@ -8,7 +8,9 @@ module cf_tagpipe_arb
     parameter type install_t = logic,
     parameter type maint_op_t = logic,
     parameter type scrub_op_t = logic,
-    localparam int unsigned LineAddrWidth = line_addr_width(Cfg)
+    parameter int unsigned ReadCopies = 4,  // arrays with a read select of their own
+    localparam int unsigned LineAddrWidth = line_addr_width(Cfg),
+    localparam int unsigned SetWidth = set_width(Cfg)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -17,9 +19,10 @@ module cf_tagpipe_arb
     input logic [TpStages-1:0]                    busy_valid_i,
     input logic [TpStages-1:0][LineAddrWidth-1:0] busy_laddr_i,
 
-    input  logic    req_valid_i,
-    output logic    req_ready_o,
-    input  tp_req_t req_i,
+    input  logic                                   req_valid_i,
+    output logic                                   req_ready_o,
+    input  tp_req_t                                req_i,
+    input  logic    [ReadCopies-1:0][SetWidth-1:0] req_set_i,    // copies of req_i's set
 
     input  logic     install_valid_i,
     output logic     install_ready_o,
@@ -34,7 +37,13 @@ module cf_tagpipe_arb
     input  scrub_op_t scrub_i,
 
     output logic accept_o,
-    output op_t  accept_op_o
+    output op_t  accept_op_o,
+
+    output logic [ReadCopies-1:0]               read_o,
+    output logic [ReadCopies-1:0][SetWidth-1:0] read_set_o,
+
+    output logic                     grant_valid_o,  // a line granted to another source
+    output logic [LineAddrWidth-1:0] grant_laddr_o
 );
 
   localparam int unsigned TagWidth = tag_width(Cfg);
@@ -43,12 +52,16 @@ module cf_tagpipe_arb
   typedef logic [TagWidth-1:0] tag_t;
   typedef logic [LineIndexWidth-1:0] line_idx_t;
   typedef logic [StarveWidth-1:0] starve_t;
+  typedef logic [SetWidth-1:0] set_t;
 
   // INSTALL REGISTER
   // Installs enter T0 from a register. The compressor picks its install among its entries
   // late in the cycle, and the array read address and enables must not wait for that.
+  // The held bit and the set are copied once per array. The copies must not be merged.
   logic install_held_q;
   install_t install_q;
+  (* keep *) logic [ReadCopies-1:0] install_copy_held_q;
+  (* keep *) set_t [ReadCopies-1:0] install_copy_set_q;
   logic install_take;
 
   assign install_ready_o = !install_held_q || install_take;
@@ -56,14 +69,17 @@ module cf_tagpipe_arb
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       install_held_q <= 1'b0;
+      install_copy_held_q <= '0;
     end else if (install_ready_o) begin
       install_held_q <= install_valid_i;
+      install_copy_held_q <= {ReadCopies{install_valid_i}};
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (install_valid_i && install_ready_o) begin
       install_q <= install_i;
+      install_copy_set_q <= {ReadCopies{install_i.laddr[LineIndexWidth+:SetWidth]}};
     end
   end
 
@@ -125,19 +141,37 @@ module cf_tagpipe_arb
   logic maint_ok;
   logic ingress_ok;
   logic scrub_ok;
-  logic ecc_line_busy;
   logic scrub_starved;
   starve_t scrub_wait_q;
 
+  // ECC LINE CHECK
+  // An ECC invalidation waits until its line was found free of T1 to T3 and the holding
+  // queue in the cycle before, against the lines of that cycle and its grant. The request
+  // is held stable while it waits, so the registered result still belongs to it.
+  localparam int unsigned RetireStage = 3;  // gone by the next cycle
+
+  logic ecc_line_busy;
+  logic ecc_clear_q;
+
   always_comb begin
-    ecc_line_busy = 1'b0;
+    ecc_line_busy = accept_o && accept_op_o.has_line && accept_op_o.laddr == maint_i.laddr;
     for (int unsigned stage = 0; stage < TpStages; stage++) begin
-      if (busy_valid_i[stage] && busy_laddr_i[stage] == maint_i.laddr) ecc_line_busy = 1'b1;
+      if (stage != RetireStage && busy_valid_i[stage] && busy_laddr_i[stage] == maint_i.laddr) begin
+        ecc_line_busy = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ecc_clear_q <= 1'b0;
+    end else begin
+      ecc_clear_q <= maint_valid_i && !maint_ready_o && maint_op.has_line && !ecc_line_busy;
     end
   end
 
   assign install_ok = install_held_q;
-  assign maint_ok = maint_valid_i && !(maint_op.has_line && ecc_line_busy);
+  assign maint_ok = maint_valid_i && (!maint_op.has_line || ecc_clear_q);
   assign ingress_ok = req_valid_i;
   assign scrub_ok = scrub_valid_i;
   assign scrub_starved = scrub_wait_q >= starve_t'(Cfg.ScrubStarveLimit);
@@ -159,6 +193,35 @@ module cf_tagpipe_arb
       (scrub_starved || !ingress_ok);
   assign accept_op_o = req_take ? ingress_op : other_op;
   assign accept_o = can_accept_i && (other_take || ingress_ok || scrub_ok);
+  assign grant_valid_o = accept_o && !req_take && other_op.has_line;
+  assign grant_laddr_o = other_op.laddr;
+
+  // ARRAY READS
+  // Each array gets the enable and set of the grant above from its own copies, a few
+  // gates after registers.
+  set_t maint_set;
+  set_t scrub_set;
+
+  assign maint_set = maint_op.laddr[LineIndexWidth+:SetWidth];
+  assign scrub_set = scrub_i.set;
+
+  always_comb begin
+    for (int unsigned copy = 0; copy < ReadCopies; copy++) begin
+      logic other_copy;
+      other_copy = install_copy_held_q[copy] || maint_ok || (scrub_ok && scrub_starved);
+      read_o[copy] = can_accept_i && (install_copy_held_q[copy] || maint_ok || ingress_ok
+          || scrub_ok);
+      if (!other_copy && ingress_ok) begin
+        read_set_o[copy] = req_set_i[copy];
+      end else if (install_copy_held_q[copy]) begin
+        read_set_o[copy] = install_copy_set_q[copy];
+      end else if (maint_ok) begin
+        read_set_o[copy] = maint_set;
+      end else begin
+        read_set_o[copy] = scrub_set;
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -180,6 +243,23 @@ module cf_tagpipe_arb
   accept_is_take_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       accept_o == (req_take || install_take || maint_ready_o || scrub_ready_o));
+
+  for (genvar copy = 0; copy < ReadCopies; copy++) begin : g_copy_checks
+    read_copy_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        read_o[copy] == accept_o
+        && (!accept_o || read_set_o[copy] == accept_op_o.laddr[LineIndexWidth+:SetWidth]));
+
+    install_copy_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        install_copy_held_q[copy] == install_held_q
+        && (!install_held_q || install_copy_set_q[copy]
+            == install_q.laddr[LineIndexWidth+:SetWidth]));
+  end
+
+  ecc_line_free_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      maint_ready_o && maint_op.has_line |-> ecc_clear_q);
 `endif
 
 endmodule
