@@ -2,6 +2,7 @@
 +incdir+${CF_ROOT}/rtl
 ${CF_ROOT}/rtl/cf_pkg.sv
 ${CF_ROOT}/rtl/cf_ingress_order.sv
+${CF_ROOT}/rtl/cf_ingress_hold.sv
 ${CF_ROOT}/rtl/cf_ingress_queue.sv
 ${CF_ROOT}/rtl/cf_ingress_rbuf.sv
 ${CF_ROOT}/rtl/cf_ingress_wbuf.sv

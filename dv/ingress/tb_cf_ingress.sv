@@ -168,6 +168,7 @@ module tb_cf_ingress;
     bit error;
     int unsigned count;
     int unsigned pending;
+    int unsigned view;  // row of the MSHR table, fixed for the entry's life as in cf_mshr
   } entry_t;
 
   typedef struct {
@@ -342,6 +343,8 @@ module tb_cf_ingress;
       .tp_req_o             (tp_req),
       .tp_busy_valid_i      (tp_busy_valid),
       .tp_busy_laddr_i      (tp_busy_laddr),
+      .tp_grant_valid_i     (1'b0),
+      .tp_grant_laddr_i     ('0),
       .comp_busy_valid_i    (comp_busy_valid),
       .comp_busy_laddr_i    (comp_busy_laddr),
       .mshr_valid_i         (lookup_valid),
@@ -1354,6 +1357,16 @@ module tb_cf_ingress;
     entry.error = chance(fill_error_percent);
     entry.count = 0;
     entry.pending = 0;
+    entry.view = 0;
+    for (int unsigned view = 0; view < VisMshrs; view++) begin
+      bit used;
+      used = 1'b0;
+      foreach (entries[i]) if (entries[i].view == view) used = 1'b1;
+      if (!used) begin
+        entry.view = view;
+        break;
+      end
+    end
     entries.push_back(entry);
     return entries.size() - 1;
   endfunction
@@ -1591,9 +1604,10 @@ module tb_cf_ingress;
       tp_busy_valid[s] <= 1'b0;
     end
     foreach (pipe[i]) begin
-      if (cycle + 1 <= pipe[i].handshake + BusyCycles) begin
-        tp_busy_valid[pipe[i].handshake%PipeSlots] <= 1'b1;
-        tp_busy_laddr[pipe[i].handshake%PipeSlots] <= pipe[i].laddr;
+      // T1, T2, T3 and the cycle after T3 take busy slots 0 to 3 in turn, as in the tagpipe.
+      if (cycle >= pipe[i].handshake && cycle + 1 <= pipe[i].handshake + BusyCycles) begin
+        tp_busy_valid[cycle-pipe[i].handshake] <= 1'b1;
+        tp_busy_laddr[cycle-pipe[i].handshake] <= pipe[i].laddr;
       end
     end
     tp_busy_valid[ForeignSlot] <= 1'b0;
@@ -1643,14 +1657,13 @@ module tb_cf_ingress;
 
     // MSHR table
     for (int i = 0; i < VisMshrs; i++) begin
-      if (i < entries.size()) begin
-        vis_valid[i] <= 1'b1;
-        vis_laddr[i] <= entries[i].laddr;
-        vis_closing[i] <= entries[i].state != EntryFilling;
-        vis_full[i] <= entries[i].count >= Cfg.MshrTargets;
-      end else begin
-        vis_valid[i] <= 1'b0;
-      end
+      vis_valid[i] <= 1'b0;
+    end
+    foreach (entries[i]) begin
+      vis_valid[entries[i].view] <= 1'b1;
+      vis_laddr[entries[i].view] <= entries[i].laddr;
+      vis_closing[entries[i].view] <= entries[i].state != EntryFilling;
+      vis_full[entries[i].view] <= entries[i].count >= Cfg.MshrTargets;
     end
 
     // return data
