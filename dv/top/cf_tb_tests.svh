@@ -1357,6 +1357,12 @@ end
 `CF_TB_TEST("test_fast_path_same_cycle_dispatch", test_fast_path_same_cycle_dispatch())
 `CF_TB_TEST("test_clean_behind_open_mshr", test_clean_behind_open_mshr())
 
+// offer register tests
+`CF_TB_TEST("test_offer_withdrawn_by_closing", test_offer_withdrawn_by_closing())
+`CF_TB_TEST("test_offer_bypass_idle", test_offer_bypass_idle())
+`CF_TB_TEST("test_offer_full_queue_stalled_t3", test_offer_full_queue_stalled_t3())
+`CF_TB_TEST("test_offer_reset_pending", test_offer_reset_pending())
+
 // tests added for mutants
 `CF_TB_TEST("test_irq_status_after_reset", test_irq_status_after_reset())
 `CF_TB_TEST("test_maint_address_registers_kept", test_maint_address_registers_kept())

@@ -514,6 +514,7 @@ module tb_cf_top;
   `include "cf_tb_tests_partition.svh"
   `include "cf_tb_tests_random.svh"
   `include "cf_tb_tests_stall.svh"
+  `include "cf_tb_tests_offer.svh"
   `include "cf_tb_tests_mutant.svh"
   `include "cf_tb_tests.svh"
 
