@@ -623,13 +623,17 @@ In every cycle ingress computes the eligibility of each queue entry for the
 next cycle, picks one eligible entry round-robin and loads it into the offer
 register. An entry is eligible when all of these hold:
 
-* It is valid, its W beats have all arrived (or arrive in this cycle), it is
-  not sent or removed in this cycle, and no older entry of its line is in the
-  queue. Older entries are counted before this cycle's removals, because a line
-  removed from the queue is in T1 or in ``cf_comp`` in the next cycle.
-* Its line is not in T1, T2, T3 or a holding entry, and is not the line that T0
-  grants in this cycle to an install or an ECC invalidation. The cycle after T3
-  is left out, because the pass that is there has gone in the next cycle.
+* It is valid, its last W beat arrived in an earlier cycle, it is not sent or
+  removed in this cycle, and no older entry of its line is in the queue. Older
+  entries are counted before this cycle's removals, because a line removed from
+  the queue is in T1 or in ``cf_comp`` in the next cycle. The W channel arrives
+  late in the cycle and is kept out of the pick, so a write is offered at the
+  earliest in the second cycle after its last W beat.
+* Its line is not in T1, T2, T3 or a holding entry, and is not the line of an
+  ECC invalidation whose registered check has passed, because T0 may grant that
+  one in this cycle. The cycle after T3 is left out, because the pass that is
+  there has gone in the next cycle. An install's line needs no such rule, as
+  ``cf_comp`` lists it until the install leaves T3.
 * Its line has no ``cf_comp`` entry, no closing MSHR entry and no full target
   list, and a maintenance request's line has no MSHR entry at all. These use the
   registered state of this cycle. A pass that allocates or joins an MSHR entry
@@ -638,10 +642,14 @@ register. An entry is eligible when all of these hold:
   returns. A full write for the compressor needs the compressor stage free in
   the next cycle.
 
-An offer that was not taken stays in the register while its entry is still
-eligible. Otherwise the pick loads a new one, and the round-robin pointer moves
-only when it does. A taken offer is removed from the queue at the end of its
-cycle and is never offered twice.
+Whether T0 takes the offer is known late in the cycle, so two next offers are
+prepared and the take only chooses between them. An offer that was not taken
+stays in the register while its own entry is still eligible, and the register
+is empty for one cycle when it is not. Otherwise the round-robin pick among the
+other eligible entries loads the register, and counts the credit and compressor
+stage of the current offer as used. The pointer moves only on such a pick. A
+taken offer is removed from the queue at the end of its cycle and is never
+offered twice.
 
 The one hold that can start in the cycle of the offer is the MSHR closing bit,
 which ``cf_mshr`` sets at the end of the cycle of the first fill beat, the

@@ -62,8 +62,8 @@ module cf_ingress
 
     input logic [       TpStages-1:0]                    tp_busy_valid_i,
     input logic [       TpStages-1:0][LineAddrWidth-1:0] tp_busy_laddr_i,
-    input logic                                          tp_grant_valid_i,   // T0 grant of a line
-    input logic [  LineAddrWidth-1:0]                    tp_grant_laddr_i,   // to another source
+    input logic                                          tp_grant_valid_i,   // line that T0 may
+    input logic [  LineAddrWidth-1:0]                    tp_grant_laddr_i,   // grant elsewhere
     input logic [Cfg.CompEntries-1:0]                    comp_busy_valid_i,
     input logic [Cfg.CompEntries-1:0][LineAddrWidth-1:0] comp_busy_laddr_i,
 

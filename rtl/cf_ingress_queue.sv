@@ -112,9 +112,15 @@ module cf_ingress_queue
   logic withdraw;
   logic offer_valid_q;
   entry_t offer_entry_q;
+  logic [Depth-1:0] offer_select_q;  // offer_entry_q, one-hot
+  logic offer_comp_q;  // to the compressor stage
+  logic [MshrViews-1:0] offer_mshr_q;  // MSHR entries of the line
+  tp_req_t offer_q;
 
   logic [CreditWidth-1:0] credit_q;
   logic [CreditWidth:0] credit_next;
+  logic tp_credit_return_q;
+  logic [1:0] mshr_credit_return_q;
 
   // COMPRESSOR STAGE
   logic comp_read_q;
@@ -176,32 +182,44 @@ module cf_ingress_queue
   // Older entries are counted before this cycle's removals, because a removed line is in
   // T1 or in the compressor in the next cycle. A maintenance request waits for the line's
   // MSHR to go, and a read or write waits only while the MSHR can take no target. A full
-  // write without an MSHR goes to the compressor and needs no credit.
-  logic [Depth-1:0] done_next;
-  logic [Depth-1:0] full_next;
-  logic [Depth-1:0] sent_next;
+  // write without an MSHR goes to the compressor and needs no credit. A last W beat counts
+  // from the cycle after it, because the W port arrives late in the cycle.
+  //
+  // Whether T0 takes the offer is known late, so two cases are prepared. If the offer stays,
+  // only its own entry is checked. Otherwise a new entry is picked, and that pick leaves out
+  // the offered entry and counts its credit and compressor stage as used.
   logic [Depth-1:0] route_comp;
+  logic [Depth-1:0] ready;
   logic [Depth-1:0] eligible;
+  logic [Depth-1:0] stay_ready;
+  logic [CreditWidth:0] credit_free;
   logic credit_left;
-  logic comp_free_next;
+  logic stay_credit_left;
+  logic comp_stage_free;
+  logic comp_left;
+  logic stay_comp_left;
 
-  assign credit_left = credit_next != '0;
-  assign comp_free_next = !comp_start && !comp_read_q && (!comp_valid_q || comp_fire);
+  assign credit_free = {1'b0, credit_q} + (CreditWidth + 1)'(tp_credit_return_q)
+      + (CreditWidth + 1)'(mshr_credit_return_q);
+  assign stay_credit_left = credit_free != '0;
+  assign credit_left = credit_free > (CreditWidth + 1)'(offer_valid_q && offer_q.credit);
+  assign comp_stage_free = !comp_read_q && (!comp_valid_q || comp_fire);
+  assign stay_comp_left = comp_stage_free;
+  assign comp_left = comp_stage_free && !(offer_valid_q && offer_comp_q);
 
   always_comb begin
     for (int unsigned entry = 0; entry < Depth; entry++) begin
-      logic arriving;
       logic held;
-      arriving = done_valid_i && done_entry_i == EntryWidth'(entry);
-      done_next[entry] = done_q[entry] || arriving;
-      full_next[entry] = arriving ? done_full_i : full_q[entry];
-      sent_next[entry] = sent_q[entry] || (comp_start && offer_entry_q == EntryWidth'(entry));
-      route_comp[entry] = kind_q[entry] == EntryWrite && full_next[entry] && !mshr_hit[entry];
-      held = kind_q[entry] == EntryMaint ? mshr_hit[entry]
-          : mshr_closing[entry] || mshr_full[entry];
-      eligible[entry] = valid_q[entry] && !remove[entry] && !sent_next[entry]
-          && done_next[entry] && older_q[entry] == '0 && !line_busy[entry] && !held
-          && (route_comp[entry] ? comp_free_next : kind_q[entry] == EntryMaint || credit_left);
+      logic maint;
+      maint = kind_q[entry] == EntryMaint;
+      route_comp[entry] = kind_q[entry] == EntryWrite && full_q[entry] && !mshr_hit[entry];
+      held = maint ? mshr_hit[entry] : mshr_closing[entry] || mshr_full[entry];
+      ready[entry] = valid_q[entry] && !sent_q[entry] && done_q[entry] && older_q[entry] == '0
+          && !line_busy[entry] && !held;
+      eligible[entry] = ready[entry] && !(offer_valid_q && offer_select_q[entry])
+          && (route_comp[entry] ? comp_left : maint || credit_left);
+      stay_ready[entry] = ready[entry]
+          && (route_comp[entry] ? stay_comp_left : maint || stay_credit_left);
     end
   end
 
@@ -226,17 +244,11 @@ module cf_ingress_queue
       && !incoming_held && (read_insert_maint_i || credit_left);
 
   // PICK
-  // An offer that was not taken stays while its entry is eligible. The pointer moves only
-  // when the pick loads the register.
   logic [Depth-1:0] grant;
-  logic [Depth-1:0] select;
-  logic keep;
+  logic offer_hold;
+  logic stay;
   logic pick;
   logic bypass;
-
-  assign keep   = offer_valid_q && eligible[offer_entry_q];
-  assign pick   = !keep && eligible != '0;
-  assign bypass = !keep && !pick && incoming_eligible;
 
   cf_rr_arbiter #(
       .N(Depth)
@@ -248,55 +260,81 @@ module cf_ingress_queue
       .accept_i(pick)
   );
 
+  assign offer_hold = offer_valid_q && !tp_fire && !comp_start;
+  assign stay = offer_hold && (stay_ready & offer_select_q) != '0;
+  assign pick = !stay && eligible != '0;
+  assign bypass = !stay && eligible == '0 && incoming_eligible;
+
+  // NEXT OFFER
+  // The picked entry is read through a one-hot multiplexer and the bypass takes the fields
+  // of the incoming request. A staying offer keeps its fields and refreshes its MSHR mask.
+  tp_req_t picked;
+  entry_t picked_entry;
+  logic picked_comp;
+  logic [MshrViews-1:0] picked_mshr;
+  logic [MshrViews-1:0] stay_mshr;
+
   always_comb begin
+    picked = '0;
+    picked_entry = '0;
+    picked_comp = 1'b0;
+    picked_mshr = '0;
+    stay_mshr = '0;
     for (int unsigned entry = 0; entry < Depth; entry++) begin
-      select[entry] = keep ? offer_entry_q == EntryWidth'(entry) : grant[entry];
+      if (grant[entry]) begin
+        tp_req_t fields;
+        fields = '0;
+        fields.laddr = laddr_q[entry];
+        fields.part = part_q[entry];
+        fields.rslot = rslot_q[entry];
+        fields.wslot = wslot_q[entry];
+        fields.full = kind_q[entry] == EntryWrite && full_q[entry];
+        fields.credit = kind_q[entry] != EntryMaint;
+        case (kind_q[entry])
+          EntryRead: fields.kind = TpRead;
+          EntryWrite: fields.kind = TpWrite;
+          default: fields.kind = maint_kind(op_q[entry]);
+        endcase
+        picked = picked | fields;
+        picked_entry = picked_entry | EntryWidth'(entry);
+        picked_comp = picked_comp | route_comp[entry];
+        picked_mshr = picked_mshr | line_mshr[entry];
+      end
+      if (offer_select_q[entry]) begin
+        stay_mshr = stay_mshr | line_mshr[entry];
+      end
     end
   end
 
-  // NEXT OFFER
-  // The chosen entry is read through a one-hot multiplexer, and the bypass takes the
-  // fields of the incoming request.
   tp_req_t offer_next;
   entry_t offer_entry_next;
+  logic [Depth-1:0] offer_select_next;
   logic offer_comp_next;
   logic [MshrViews-1:0] offer_mshr_next;
 
   always_comb begin
     offer_next = '0;
-    offer_entry_next = '0;
+    offer_next.laddr = read_insert_laddr_i;
+    offer_next.part = read_insert_maint_i ? '0 : read_insert_part_i;
+    offer_next.rslot = read_insert_slot_i;
+    offer_next.credit = !read_insert_maint_i;
+    offer_next.kind = read_insert_maint_i ? maint_kind(read_insert_op_i) : TpRead;
+    offer_entry_next = read_insert_entry_i;
+    offer_select_next = Depth'(1) << read_insert_entry_i;
     offer_comp_next = 1'b0;
-    offer_mshr_next = '0;
-    if (bypass) begin
-      offer_next.laddr  = read_insert_laddr_i;
-      offer_next.part   = read_insert_maint_i ? '0 : read_insert_part_i;
-      offer_next.rslot  = read_insert_slot_i;
-      offer_next.credit = !read_insert_maint_i;
-      offer_next.kind   = read_insert_maint_i ? maint_kind(read_insert_op_i) : TpRead;
-      offer_entry_next  = read_insert_entry_i;
-      offer_mshr_next   = line_mshr[Incoming];
-    end else begin
-      for (int unsigned entry = 0; entry < Depth; entry++) begin
-        if (select[entry]) begin
-          tp_req_t fields;
-          fields = '0;
-          fields.laddr = laddr_q[entry];
-          fields.part = part_q[entry];
-          fields.rslot = rslot_q[entry];
-          fields.wslot = wslot_q[entry];
-          fields.full = kind_q[entry] == EntryWrite && full_next[entry];
-          fields.credit = kind_q[entry] != EntryMaint;
-          case (kind_q[entry])
-            EntryRead: fields.kind = TpRead;
-            EntryWrite: fields.kind = TpWrite;
-            default: fields.kind = maint_kind(op_q[entry]);
-          endcase
-          offer_next = offer_next | fields;
-          offer_entry_next = offer_entry_next | EntryWidth'(entry);
-          offer_comp_next = offer_comp_next | route_comp[entry];
-          offer_mshr_next = offer_mshr_next | line_mshr[entry];
-        end
-      end
+    offer_mshr_next = line_mshr[Incoming];
+    if (stay) begin
+      offer_next = offer_q;
+      offer_entry_next = offer_entry_q;
+      offer_select_next = offer_select_q;
+      offer_comp_next = offer_comp_q;
+      offer_mshr_next = stay_mshr;
+    end else if (pick) begin
+      offer_next = picked;
+      offer_entry_next = picked_entry;
+      offer_select_next = grant;
+      offer_comp_next = picked_comp;
+      offer_mshr_next = picked_mshr;
     end
   end
 
@@ -304,21 +342,20 @@ module cf_ingress_queue
   // Each array of the tag pipeline reads its set from a copy of its own, so that no
   // select fans out to the macros of all four. The copies must not be merged.
   (* keep *) logic [ReadCopies-1:0][SetWidth-1:0] offer_set_q;
-  logic offer_comp_q;
-  logic [MshrViews-1:0] offer_mshr_q;
-  tp_req_t offer_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      offer_valid_q <= 1'b0;
-      offer_entry_q <= '0;
-      offer_comp_q  <= 1'b0;
-      offer_mshr_q  <= '0;
+      offer_valid_q  <= 1'b0;
+      offer_entry_q  <= '0;
+      offer_select_q <= '0;
+      offer_comp_q   <= 1'b0;
+      offer_mshr_q   <= '0;
     end else begin
-      offer_valid_q <= keep || pick || bypass;
-      offer_entry_q <= offer_entry_next;
-      offer_comp_q  <= offer_comp_next;
-      offer_mshr_q  <= offer_mshr_next;
+      offer_valid_q  <= stay || pick || bypass;
+      offer_entry_q  <= offer_entry_next;
+      offer_select_q <= offer_select_next;
+      offer_comp_q   <= offer_comp_next;
+      offer_mshr_q   <= offer_mshr_next;
     end
   end
 
@@ -346,8 +383,6 @@ module cf_ingress_queue
   // CREDITS
   // Returned credits are registered before they count, because both sources decide them
   // late in the cycle. A credit that comes back one cycle late only delays a request.
-  logic       tp_credit_return_q;
-  logic [1:0] mshr_credit_return_q;
 
   assign credit_next = {1'b0, credit_q} - (CreditWidth + 1)'(tp_fire && offer_q.credit)
       + (CreditWidth + 1)'(tp_credit_return_q) + (CreditWidth + 1)'(mshr_credit_return_q);
@@ -414,7 +449,7 @@ module cf_ingress_queue
   // INSERT AND REMOVE
   always_comb begin
     for (int unsigned entry = 0; entry < Depth; entry++) begin
-      remove[entry] = (tp_fire && offer_entry_q == EntryWidth'(entry))
+      remove[entry] = (tp_fire && offer_select_q[entry])
           || (comp_fire && comp_entry_q == EntryWidth'(entry));
       write_older[entry] = valid_q[entry] && !remove[entry]
           && laddr_q[entry] == write_insert_laddr_i;
@@ -579,6 +614,10 @@ module cf_ingress_queue
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     offer_valid_q |-> valid_q[offer_entry_q] && laddr_q[offer_entry_q] == offer_q.laddr
       && !sent_q[offer_entry_q]);
+
+  offer_select_one_hot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    offer_valid_q |-> offer_select_q == Depth'(1) << offer_entry_q);
 
   offer_copies_equal :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

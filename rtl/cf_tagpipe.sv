@@ -47,8 +47,8 @@ module cf_tagpipe
 
     output logic [     TpStages-1:0]                    busy_valid_o,
     output logic [     TpStages-1:0][LineAddrWidth-1:0] busy_laddr_o,
-    output logic                                        grant_valid_o,  // T0 grants a line to an
-    output logic [LineAddrWidth-1:0]                    grant_laddr_o,  // install or ECC pass
+    output logic                                        grant_valid_o,  // T0 may grant this line
+    output logic [LineAddrWidth-1:0]                    grant_laddr_o,  // to an ECC invalidation
 
     output logic                  wr_ack_valid_o,
     output logic [WslotWidth-1:0] wr_ack_wslot_o,

@@ -42,7 +42,7 @@ module cf_tagpipe_arb
     output logic [ReadCopies-1:0]               read_o,
     output logic [ReadCopies-1:0][SetWidth-1:0] read_set_o,
 
-    output logic                     grant_valid_o,  // a line granted to another source
+    output logic                     grant_valid_o,  // line an ECC invalidation may take
     output logic [LineAddrWidth-1:0] grant_laddr_o
 );
 
@@ -152,6 +152,7 @@ module cf_tagpipe_arb
 
   logic ecc_line_busy;
   logic ecc_clear_q;
+  logic [LineAddrWidth-1:0] ecc_line_q;
 
   always_comb begin
     ecc_line_busy = accept_o && accept_op_o.has_line && accept_op_o.laddr == maint_i.laddr;
@@ -168,6 +169,10 @@ module cf_tagpipe_arb
     end else begin
       ecc_clear_q <= maint_valid_i && !maint_ready_o && maint_op.has_line && !ecc_line_busy;
     end
+  end
+
+  always_ff @(posedge clk_i) begin
+    ecc_line_q <= maint_i.laddr;
   end
 
   assign install_ok = install_held_q;
@@ -193,8 +198,12 @@ module cf_tagpipe_arb
       (scrub_starved || !ingress_ok);
   assign accept_op_o = req_take ? ingress_op : other_op;
   assign accept_o = can_accept_i && (other_take || ingress_ok || scrub_ok);
-  assign grant_valid_o = accept_o && !req_take && other_op.has_line;
-  assign grant_laddr_o = other_op.laddr;
+
+  // An ECC invalidation may be granted in any cycle in which its registered check has
+  // passed, and ingress holds its line from then on. An install's line is held through the
+  // compressor, which keeps it until the install leaves T3.
+  assign grant_valid_o = ecc_clear_q;
+  assign grant_laddr_o = ecc_line_q;
 
   // ARRAY READS
   // Each array gets the enable and set of the grant above from its own copies, a few
@@ -259,7 +268,7 @@ module cf_tagpipe_arb
 
   ecc_line_free_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      maint_ready_o && maint_op.has_line |-> ecc_clear_q);
+      maint_ready_o && maint_op.has_line |-> ecc_clear_q && ecc_line_q == maint_i.laddr);
 `endif
 
 endmodule
