@@ -584,18 +584,22 @@ Tracker and hold rules
 ----------------------
 
 The tracker is the set of line operations in flight outside the tagpipe: lines
-in ``cf_comp``, MSHR entries and write-back buffer entries. Ingress holds a
-request while any of the following is true:
+in ``cf_comp``, MSHR entries and write-back buffer entries. Ingress does not
+offer a request in a cycle in which any of the following is true:
 
 * an earlier-accepted request or maintenance request to the same line is still
   in ingress (waiting for W beats, a credit or its own hold)
-* the line has an operation in T0 to T3, in the cycle after T3 or in the
+* the line has an operation in T1 to T3, in the cycle after T3 or in the
   holding queue, or an entry in ``cf_comp``
-* the line's MSHR entry is closing
+* the line's MSHR entry has its registered closing bit set
 * the line's MSHR target list is full (``Cfg.MshrTargets``, 8).
 
 A maintenance request by address is also held while its line has any MSHR
-entry. At most one operation per line is therefore in the tagpipe, and the tracker
+entry. These rules are checked one cycle ahead, against the state that the
+next cycle will have (see `Ingress offer register`_). A pass that is in T3 in
+the checking cycle is in the cycle after T3 in the offer cycle, which is why
+the check names T3 and leaves the cycle after T3 out. A same-line pair is
+therefore granted five cycles apart on an idle pipeline. At most one operation per line is therefore in the tagpipe, and the tracker
 state seen at T3 is exact.
 
 A read or write dispatched to the tagpipe takes one MSHR credit from the counter
@@ -679,8 +683,11 @@ arrival order. Its source is memory, the write-back buffer (the line was
 evicted and its full entry is still queued) or the cache (partial write hit).
 
 An entry becomes closing when its data arrives. For a memory source that is the
-cycle of the first R beat. From that cycle ingress dispatches no request to the
-line. The entry then waits until no operation on its line is left in T0 to T3 or
+cycle of the first R beat, and ``cf_mshr`` sets the closing bit at the end of
+that cycle. A request granted in the cycle of the first beat is allowed and
+joins the closing entry, because the walk starts only after the line has left
+the pipeline. From the next cycle ingress grants no request to the line, and an
+offer of the line is withdrawn. The entry then waits until no operation on its line is left in T0 to T3 or
 the holding queue, and walks its list. The wait is bounded
 by the longest T3 stall. A
 write merges its strobed bytes into the line buffer, and a read gets a copy of

@@ -16,6 +16,13 @@ range maintenance by set walk, before their RTL was written. It was done the
 same way, by one reviewer who got only the requirements and the changed plan,
 and nothing was run.
 
+A fourth review (UR1) covered the ingress offer register, the hold check made
+one cycle ahead and the per-array read selects of the tag pipeline, while their
+RTL was written. One reviewer who had no part in it got the requirements, the
+architecture and interface notes and the changed plan, worked cases through
+them by reading only, and ran nothing. The tests named in its row were run in
+the simulator, and ``make synth`` was run on the result.
+
 Every test named below is a top-level test of ``dv/tests/tests.list``. ``make test`` runs
 it in the simulator from unknown values and from a random two-state start, and in
 Verilator. A test that does not pass yet carries its reason in the list and stands in the
@@ -258,3 +265,18 @@ known issues of the README. Checks marked "not run" have not been done.
        compare registered at T2 entry. The region macros' pins are driven
        from registers only.
      - make synth (see the README for its worst slack)
+   * - UR1
+     - A read of L is offered in the cycle of L's first fill beat and
+       granted, because the closing bit is set only at the end of that cycle.
+       The plan still said that ingress dispatches nothing from the beat
+       cycle on, and its hold list named T0 and the cycle after T3 while the
+       one-cycle-ahead check leaves the cycle after T3 out, so an
+       implementation could put an unregistered closing bit on the grant path
+       or lose a cycle on every same-line pair.
+     - low
+     - The hold list is stated for the offer cycle and says that it is
+       checked one cycle ahead. The closing rule says that a request granted
+       in the beat cycle joins the closing entry, and that an offer of the
+       line is withdrawn from the next cycle.
+     - test_offer_withdrawn_by_closing, test_offer_bypass_idle (same-line
+       pair granted five cycles apart), test_fast_path_same_cycle_dispatch

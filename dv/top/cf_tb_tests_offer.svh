@@ -17,6 +17,8 @@ int unsigned offer_kept_longest;
 int unsigned offer_entry_changes;  // refused offers replaced while T0 refused
 int unsigned offer_last_entry;
 int unsigned offer_full_queue_cycles;  // cycles with every queue entry taken
+int unsigned closing_set_cycle[key_t];  // first cycle with the line's MSHR closing bit set
+logic [TbCfg.Mshrs-1:0] closing_seen;
 
 task automatic offer_watch_clear();
   offer_withdrawals = 0;
@@ -82,6 +84,15 @@ always @(posedge clk or negedge rst_n) begin
       offer_full_queue_cycles++;
     end
 
+    // MSHR CLOSING
+    for (int unsigned entry = 0; entry < TbCfg.Mshrs; entry++) begin
+      if (g_slice[0].u_slice.mshr_lines_closing[entry] === 1'b1 && !closing_seen[entry]) begin
+        closing_set_cycle[
+            key_of_laddr(0, tb_laddr_t'(g_slice[0].u_slice.mshr_lines_laddr[entry]))] = cycle;
+      end
+      closing_seen[entry] = g_slice[0].u_slice.mshr_lines_closing[entry] === 1'b1;
+    end
+
     // AR PORT
     if (s_arvalid[0] === 1'b1 && s_arready[0] === 1'b1) begin
       offer_ar_cycle[key_of(f_araddr)] = cycle;
@@ -140,6 +151,7 @@ task automatic test_offer_withdrawn_by_closing();
   int unsigned delay;
   int unsigned tag;
   int unsigned withdrawn_lines;
+  int unsigned beat_cycle_grants;
   set_memory(40);
   offer_watch_clear();
 
@@ -157,6 +169,7 @@ task automatic test_offer_withdrawn_by_closing();
 
   tag = 2;
   withdrawn_lines = 0;
+  beat_cycle_grants = 0;
   for (int lead = int'(delay) + 3; lead >= int'(delay) - 8; lead--) begin
     int unsigned first_ar;
     int unsigned withdrawals_before;
@@ -183,11 +196,21 @@ task automatic test_offer_withdrawn_by_closing();
       $display("offer of line %h withdrawn, second AR %0d cycles from the first beat", key,
                int'(up_ar_cycle[key]) - int'(first_beat_cycle[key]));
     end
+    // A grant in the cycle before the closing bit is set joins the closing entry.
+    if (closing_set_cycle.exists(
+            key
+        ) && offer_grant_cycle.exists(
+            key
+        ) && offer_grant_cycle[key] + 1 == closing_set_cycle[key]) begin
+      beat_cycle_grants++;
+      $display("read of line %h granted in the cycle of its first fill beat", key);
+    end
     if (down_reads_of[key] != 1) begin
       fail($sformatf("line %h read from memory %0d times", key, down_reads_of[key]));
     end
   end
   stall_expect("lines whose offer was withdrawn by the closing bit", withdrawn_lines, 1);
+  stall_expect("reads granted in the cycle of their line's first fill beat", beat_cycle_grants, 1);
   flush_and_compare();
 endtask
 
