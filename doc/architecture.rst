@@ -251,9 +251,9 @@ T2
    free map, and everything else that depends only on the set state: the
    sub-blocks that each super-tag would free, the super-block victim of the
    cold group with its slot mask, and per region the preferred victim line
-   with its slot mask.
+   with its slot mask. The MSHR lookup of the line, registered into T3.
 T3
-   Decision. Hit or miss, the tracker lookups (MSHR and write-back buffer),
+   Decision. Hit or miss, the write-back buffer lookup,
    removal of the line's own slots and of excluded victims, one merge of the
    free map, one priority pass, the new tag and back-pointer rows, the LRU
    update, occupancy, and the data command.
@@ -418,10 +418,42 @@ Cycle 0 is the AR handshake, and the slice is otherwise idle.
 The targets are 8 cycles for raw or zero lines and 11 for compressed lines. The
 R output register is loaded straight from the SECDED or decompressor output when
 the read is the oldest of its ID and R is idle. The return slot is written in
-parallel. A path through the return buffer RAM would add two cycles and miss
-both targets. Raw and zero lines bypass ``cf_decomp``. Words 8 to 15 of a
-compressed line decode one cycle after words 0 to 7, which is why a read that
-starts with the upper half needs cycle 11.
+parallel. A path through the return buffer RAM and its pick register would
+add several cycles and miss both targets. Raw and zero lines bypass
+``cf_decomp``. Words 8 to 15 of a compressed line decode one cycle after words
+0 to 7, which is why a read that starts with the upper half needs cycle 11.
+
+Read return buffer
+~~~~~~~~~~~~~~~~~~
+
+Every read owns a return slot from its AR handshake until its last beat has
+been issued to the R output queue. Per ID, the slots are linked in AR order and
+only the head of each list may issue. A read issues in one of two ways:
+
+* straight from the data path, as in the latency table above, when R and the
+  output queue are idle and the slot is the head of its ID
+* from the buffer RAM, through the pick register.
+
+The pick register holds one slot chosen from the buffer, with its first half,
+length, ID and error flag. A slot is eligible when it is allocated, heads its
+ID, has its first half in the RAM, and is neither the slot in the pick
+register nor an issued read that has not yet retired. The round-robin over the
+64 eligible bits loads the register when it is empty or when its slot issues
+in the same cycle. The issue itself reads only registers: the pick register,
+the current read and the output queue count. The RAM read address and enables
+come from the pick register or the current read.
+
+A slot stays eligible until it issues, because each half is written to the RAM
+once, a slot retires only by its own issue, and only the head of an ID can be
+eligible. A pick that waits behind a straight read or behind a two-beat read
+in progress is therefore still valid when it issues. A new pick starts only
+while no read is in progress, so bursts of different IDs never interleave.
+
+The register adds one cycle to a read that waits in the buffer, counted from
+the cycle in which its first half is written. It costs no R beat under load: a
+two-beat read keeps the current-read register for two cycles, while the
+register is refilled in the cycle its slot issues, and one-beat reads still
+issue one per cycle.
 
 Throughput
 ~~~~~~~~~~
@@ -442,8 +474,8 @@ One-beat reads of compressed lines still take the decompressor for two cycles,
 so such a stream reaches at most half the R beats. We measure and report it but
 do not hold it to the target.
 
-For streaming misses an MSHR credit lives from dispatch to hand-off, about 70
-cycles behind a 60-cycle memory. 32 credits then carry 0.457 lines per cycle
+For streaming misses an MSHR credit lives from dispatch to hand-off, about 71
+cycles behind a 60-cycle memory. 32 credits then carry 0.45 lines per cycle
 against the 0.425 that 85% of the downstream R beats need. The target is
 measured with this memory model:
 
@@ -581,6 +613,18 @@ request while any of the following is true:
 A maintenance request by address is also held while its line has any MSHR
 entry. At most one operation per line is therefore in the tagpipe, and the tracker
 state seen at T3 is exact.
+
+The MSHR match that T3 acts on is looked up in the last cycle of the pass in
+T2 and registered with the pass, so the 32 line compares stay off the decision.
+The registered match cannot go stale while the pass waits in T3:
+
+* No other pass allocates an entry for the line, because at most one operation
+  per line is in the tagpipe and ``busy`` still lists a pass in the cycle after
+  it leaves T3.
+* The line's entry is not freed, because its walk waits until the line has
+  left the tagpipe.
+* The entry may become closing, or its target count may grow only by this pass,
+  and a join is correct in both cases.
 
 A read or write dispatched to the tagpipe takes one MSHR credit from the counter
 in ingress and waits for one if none is left. The tagpipe returns the credit
@@ -920,10 +964,14 @@ Miss path:
 * One walker serves the MSHRs, so at most one entry is freed per cycle. A walk
   of n targets takes about n + 2 cycles, and a normal walk starts at the
   earliest three cycles after the closing bit is set.
-* An MSHR read is picked in one cycle, looked up in the write-back buffer from
-  a register in the next, and offered to the read queue from a request register
-  after a miss. A lookup that hits drops the pick, and the entry is picked again
-  later.
+* A memory read of an MSHR passes three registers in turn: the pick register,
+  the write-back buffer lookup and the request offered to the read queue. The
+  round-robin over the entries that need a read, leaving out the entries held
+  in any of the three, loads the pick register when it is empty or its entry
+  moves on to the lookup. A lookup that hits drops the entry, which is picked
+  again later. An entry that needs a read cannot close, be freed or change its
+  line, so a waiting pick is still valid when it moves on. The pick register
+  adds one cycle between allocation and the downstream AR.
 * A strobed partial line from a failed fill never merges into an unissued
   entry. It takes an entry of its own, which waits for the older entry's B.
 * The write-back buffer issues first the entries that an MSHR or a partial line
