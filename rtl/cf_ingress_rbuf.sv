@@ -107,12 +107,13 @@ module cf_ingress_rbuf
 
   logic        [   Slots-1:0]      eligible;
   logic        [   Slots-1:0]      grant;
-  slot_t                           pick_slot;
+  slot_t                           grant_slot;
+  logic        [   Slots-1:0]      issued_q;  // picked, not yet retired
+  logic                            pick_load;
   logic                            pick_start;
   logic                            pick_single;
   logic                            pick_retire_q;  // one-beat read picked last cycle
   slot_t                           pick_retire_slot_q;
-  logic        [   Slots-1:0]      pick_retire_mask_q;
 
   logic                            read_valid;
   logic                            read_half;
@@ -169,14 +170,27 @@ module cf_ingress_rbuf
   assign cur_issue = cur_from_ret || cur_from_ram;
 
   // NEXT READ FROM THE BUFFER
+  // The choice is registered. A slot stays eligible until it issues, so a pick that waits
+  // behind another read is still good. The slot in the register and every issued slot that
+  // has not retired are left out, so no slot is picked twice.
+  logic                 pick_valid_q;
+  logic  [   Slots-1:0] pick_mask_q;
+  slot_t                pick_slot_q;
+  logic                 pick_upper_q;
+  logic                 pick_illegal_q;
+  logic                 pick_error_q;
+  logic  [ IdWidth-1:0] pick_id_q;
+  logic  [LenWidth-1:0] pick_len_q;
+
   always_comb begin
     for (int unsigned slot = 0; slot < Slots; slot++) begin
       eligible[slot] = valid_q[slot] && head[slot] && ready_q[slot][upper_q[slot]]
-          && !pick_retire_mask_q[slot];
+          && !issued_q[slot] && !pick_mask_q[slot];
     end
   end
 
-  assign pick_start = !cur_valid_q && !direct_start && |eligible && ram_space;
+  assign pick_start = pick_valid_q && !cur_valid_q && !direct_start && ram_space;
+  assign pick_load  = !pick_valid_q || pick_start;
 
   cf_rr_arbiter #(
       .N(Slots)
@@ -185,52 +199,73 @@ module cf_ingress_rbuf
       .rst_ni  (rst_ni),
       .req_i   (eligible),
       .gnt_o   (grant),
-      .accept_i(pick_start)
+      .accept_i(pick_load && |eligible)
   );
 
   always_comb begin
-    pick_slot = '0;
+    grant_slot = '0;
     for (int unsigned slot = 0; slot < Slots; slot++) begin
       if (grant[slot]) begin
-        pick_slot = pick_slot | IndexWidth'(slot);
+        grant_slot = grant_slot | IndexWidth'(slot);
       end
     end
   end
 
-  // PICKED SLOT STATE
   // Selected by the one-hot grant, so the slot number is not needed first.
-  logic                pick_upper;
-  logic                pick_illegal;
-  logic                pick_error;
-  logic [ IdWidth-1:0] pick_id;
-  logic [LenWidth-1:0] pick_len;
+  logic                grant_upper;
+  logic                grant_illegal;
+  logic                grant_error;
+  logic [ IdWidth-1:0] grant_id;
+  logic [LenWidth-1:0] grant_len;
 
   always_comb begin
-    pick_upper   = 1'b0;
-    pick_illegal = 1'b0;
-    pick_error   = 1'b0;
-    pick_id      = '0;
-    pick_len     = '0;
+    grant_upper   = 1'b0;
+    grant_illegal = 1'b0;
+    grant_error   = 1'b0;
+    grant_id      = '0;
+    grant_len     = '0;
     for (int unsigned slot = 0; slot < Slots; slot++) begin
       if (grant[slot]) begin
-        pick_upper |= upper_q[slot];
-        pick_illegal |= illegal_q[slot];
-        pick_error |= error_q[slot][upper_q[slot]];
-        pick_id |= id_q[slot];
-        pick_len |= len_q[slot];
+        grant_upper |= upper_q[slot];
+        grant_illegal |= illegal_q[slot];
+        grant_error |= error_q[slot][upper_q[slot]];
+        grant_id |= id_q[slot];
+        grant_len |= len_q[slot];
       end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pick_valid_q   <= 1'b0;
+      pick_mask_q    <= '0;
+      pick_slot_q    <= '0;
+      pick_upper_q   <= 1'b0;
+      pick_illegal_q <= 1'b0;
+      pick_error_q   <= 1'b0;
+      pick_id_q      <= '0;
+      pick_len_q     <= '0;
+    end else if (pick_load) begin
+      pick_valid_q   <= |eligible;
+      pick_mask_q    <= grant;
+      pick_slot_q    <= grant_slot;
+      pick_upper_q   <= grant_upper;
+      pick_illegal_q <= grant_illegal;
+      pick_error_q   <= grant_error;
+      pick_id_q      <= grant_id;
+      pick_len_q     <= grant_len;
     end
   end
 
   // BUFFER READ
-  assign read_half = cur_valid_q ? cur_half : pick_upper;
-  assign read_valid = (cur_from_ram && !cur_illegal_q) || (pick_start && !pick_illegal);
-  assign ram_read_slot = cur_valid_q ? cur_slot_q : pick_slot;
+  assign read_half = cur_valid_q ? cur_half : pick_upper_q;
+  assign read_valid = (cur_from_ram && !cur_illegal_q) || (pick_start && !pick_illegal_q);
+  assign ram_read_slot = cur_valid_q ? cur_slot_q : pick_slot_q;
   assign ram_read = {read_valid && read_half, read_valid && !read_half};
 
   // RETIRE
   // A one-beat read picked from the buffer retires in the next cycle, which keeps the
-  // arbiter off the order lists. No other read can retire in that cycle, because the
+  // issue off the order lists. No other read can retire in that cycle, because the
   // buffer read is then in flight and no current read is open.
   always_comb begin
     retire_valid = 1'b0;
@@ -246,17 +281,22 @@ module cf_ingress_rbuf
     end
   end
 
-  assign pick_single = pick_len == '0;
+  assign pick_single = pick_len_q == '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pick_retire_q      <= 1'b0;
       pick_retire_slot_q <= '0;
-      pick_retire_mask_q <= '0;
+      issued_q           <= '0;
     end else begin
       pick_retire_q      <= pick_start && pick_single;
-      pick_retire_slot_q <= pick_slot;
-      pick_retire_mask_q <= pick_start && pick_single ? grant : '0;
+      pick_retire_slot_q <= pick_slot_q;
+      if (retire_valid) begin
+        issued_q[retire_slot] <= 1'b0;
+      end
+      if (pick_start) begin
+        issued_q[pick_slot_q] <= 1'b1;
+      end
     end
   end
 
@@ -364,16 +404,16 @@ module cf_ingress_rbuf
         cur_id_q      <= id_q[ret_slot];
       end else if (pick_start) begin
         cur_valid_q     <= !pick_single;
-        cur_slot_q      <= pick_slot;
+        cur_slot_q      <= pick_slot_q;
         cur_beat_q      <= 8'd1;
-        cur_len_q       <= pick_len;
-        cur_upper_q     <= pick_upper;
-        cur_illegal_q   <= pick_illegal;
-        cur_id_q        <= pick_id;
-        inflight_half_q <= pick_upper;
-        inflight_zero_q <= pick_illegal;
-        inflight_id_q   <= pick_id;
-        inflight_resp_q <= resp_of(pick_error);
+        cur_len_q       <= pick_len_q;
+        cur_upper_q     <= pick_upper_q;
+        cur_illegal_q   <= pick_illegal_q;
+        cur_id_q        <= pick_id_q;
+        inflight_half_q <= pick_upper_q;
+        inflight_zero_q <= pick_illegal_q;
+        inflight_id_q   <= pick_id_q;
+        inflight_resp_q <= resp_of(pick_error_q);
         inflight_last_q <= pick_single;
       end else if (cur_issue) begin
         cur_valid_q <= !cur_last;
@@ -571,6 +611,20 @@ module cf_ingress_rbuf
   one_retire_per_cycle :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     pick_retire_q |-> !direct_start && !cur_issue);
+
+  pick_mask_one_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    pick_mask_q == (pick_valid_q ? Slots'(1) << pick_slot_q : '0));
+
+  pick_still_eligible :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    pick_valid_q |-> valid_q[pick_slot_q] && head[pick_slot_q] && !issued_q[pick_slot_q]
+      && ready_q[pick_slot_q][pick_upper_q] && upper_q[pick_slot_q] == pick_upper_q
+      && illegal_q[pick_slot_q] == pick_illegal_q && id_q[pick_slot_q] == pick_id_q
+      && len_q[pick_slot_q] == pick_len_q && error_q[pick_slot_q][pick_upper_q] == pick_error_q);
+
+  issued_until_retired :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (issued_q & ~valid_q) == '0);
 
   one_issue_per_cycle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
