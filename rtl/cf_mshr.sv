@@ -239,11 +239,16 @@ module cf_mshr
   );
 
   // MEMORY READS
-  // An entry is picked, then looked up in the write-back buffer from the picked register,
-  // then offered downstream from a request register. A line in an MSHR never gains a
-  // write-back entry, so a lookup that missed stays true while the request waits.
+  // An entry is picked into a register, looked up in the write-back buffer from the next
+  // register, then offered downstream from a request register. The round-robin leaves out
+  // the entries held in any of the three. An entry that needs a read cannot close or be
+  // freed, so a pick that waits is still good. A line in an MSHR never gains a write-back
+  // entry, so a lookup that missed stays true while the request waits.
   entry_mask_t read_grant;
-  laddr_t      read_grant_laddr;
+  logic        pick_valid_q;
+  idx_t        pick_idx_q;
+  entry_mask_t pick_mask_q;
+  laddr_t      pick_laddr;
   logic        lookup_valid_q;
   idx_t        lookup_idx_q;
   entry_mask_t lookup_mask_q;
@@ -253,37 +258,44 @@ module cf_mshr
   idx_t        request_idx_q;
   laddr_t      request_laddr_q;
   entry_mask_t read_taken;
+  entry_mask_t read_wanted;
+  logic        pick_load;
   logic        lookup_move;
   logic        lookup_drop;
   logic        lookup_load;
   logic        read_sent;
 
-  assign read_taken = lookup_mask_q | request_mask_q;
+  assign read_taken  = pick_mask_q | lookup_mask_q | request_mask_q;
+  assign read_wanted = need_read_q & ~read_taken;
 
   always_comb begin
-    read_grant_laddr = '0;
+    pick_laddr = '0;
     for (int unsigned entry = 0; entry < Entries; entry++) begin
-      read_grant_laddr |= read_grant[entry] ? laddr_q[entry] : '0;
+      pick_laddr |= pick_mask_q[entry] ? laddr_q[entry] : '0;
     end
   end
 
   assign read_sent   = request_valid_q && rd_req_ready_i;
   assign lookup_drop = lookup_valid_q && wbuf_lookup_hit_i;
   assign lookup_move = lookup_valid_q && !wbuf_lookup_hit_i && (!request_valid_q || read_sent);
-  assign lookup_load = (!lookup_valid_q || lookup_drop || lookup_move) && read_grant != '0;
+  assign lookup_load = (!lookup_valid_q || lookup_drop || lookup_move) && pick_valid_q;
+  assign pick_load   = !pick_valid_q || lookup_load;
 
   cf_rr_arbiter #(
       .N(Entries)
   ) u_read_arbiter (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
-      .req_i   (need_read_q & ~read_taken),
+      .req_i   (read_wanted),
       .gnt_o   (read_grant),
-      .accept_i(lookup_load)
+      .accept_i(pick_load && read_wanted != '0)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      pick_valid_q    <= 1'b0;
+      pick_idx_q      <= '0;
+      pick_mask_q     <= '0;
       lookup_valid_q  <= 1'b0;
       lookup_idx_q    <= '0;
       lookup_mask_q   <= '0;
@@ -293,11 +305,16 @@ module cf_mshr
       request_idx_q   <= '0;
       request_laddr_q <= '0;
     end else begin
+      if (pick_load) begin
+        pick_valid_q <= read_wanted != '0;
+        pick_idx_q   <= encode(read_grant);
+        pick_mask_q  <= read_grant;
+      end
       if (lookup_load) begin
         lookup_valid_q <= 1'b1;
-        lookup_idx_q   <= encode(read_grant);
-        lookup_mask_q  <= read_grant;
-        lookup_laddr_q <= read_grant_laddr;
+        lookup_idx_q   <= pick_idx_q;
+        lookup_mask_q  <= pick_mask_q;
+        lookup_laddr_q <= pick_laddr;
       end else if (lookup_drop || lookup_move) begin
         lookup_valid_q <= 1'b0;
         lookup_mask_q  <= '0;
@@ -819,6 +836,25 @@ module cf_mshr
 
   write_data_follows_read :
   assert property (@(posedge clk_i) disable iff (!rst_ni) wdb_rd_data_valid_i == pending_q);
+
+  read_stages_apart :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (pick_mask_q & lookup_mask_q) == '0 && (pick_mask_q & request_mask_q) == '0 &&
+        (lookup_mask_q & request_mask_q) == '0);
+
+  pick_mask_one_entry :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    pick_mask_q == (pick_valid_q ? Entries'(1) << pick_idx_q : '0));
+
+  pick_still_needs_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    pick_valid_q |-> valid_q[pick_idx_q] && need_read_q[pick_idx_q] &&
+        src_q[pick_idx_q] == SrcMemory);
+
+  lookup_still_needs_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    lookup_valid_q |-> valid_q[lookup_idx_q] && need_read_q[lookup_idx_q] &&
+        laddr_q[lookup_idx_q] == lookup_laddr_q);
 
   rd_req_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
