@@ -319,6 +319,7 @@ package cf_tb_pkg;
   write_txn w_order[Slices][$];
   write_txn b_pending[int][$];
   read_txn r_pending[int][$];
+  int r_burst_id[Slices] = '{-1, -1, -1, -1};  // ID of the burst in progress, -1 if none
   int unsigned reads_open;
   int unsigned writes_open;
 
@@ -457,6 +458,11 @@ package cf_tb_pkg;
     int tag;
     tag = txn_tag(slice, id);
     up_r_beats[slice]++;
+    if (r_burst_id[slice] >= 0 && r_burst_id[slice] != int'(id)) begin
+      fail($sformatf(
+           "slice %0d sent R for ID %0d inside the burst of ID %0d", slice, id, r_burst_id[slice]));
+    end
+    r_burst_id[slice] = last ? -1 : int'(id);
     if (!r_pending.exists(tag) || r_pending[tag].size() == 0) begin
       fail($sformatf("slice %0d sent R for ID %0d with no read open", slice, id));
       return;
@@ -644,6 +650,7 @@ package cf_tb_pkg;
     end
     b_pending.delete();
     r_pending.delete();
+    r_burst_id  = '{default: -1};
     reads_open  = 0;
     writes_open = 0;
     if (lines.first(key) != 0) begin

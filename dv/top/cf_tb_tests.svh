@@ -1357,6 +1357,12 @@ end
 `CF_TB_TEST("test_fast_path_same_cycle_dispatch", test_fast_path_same_cycle_dispatch())
 `CF_TB_TEST("test_clean_behind_open_mshr", test_clean_behind_open_mshr())
 
+// registered pick tests
+`CF_TB_TEST("test_rbuf_pick_waits", test_rbuf_pick_waits())
+`CF_TB_TEST("test_rbuf_pick_reset_pending", test_rbuf_pick_reset_pending())
+`CF_TB_TEST("test_mshr_pick_dropped_lookup", test_mshr_pick_dropped_lookup())
+`CF_TB_TEST("test_mshr_pick_reset_pending", test_mshr_pick_reset_pending())
+
 // tests added for mutants
 `CF_TB_TEST("test_irq_status_after_reset", test_irq_status_after_reset())
 `CF_TB_TEST("test_maint_address_registers_kept", test_maint_address_registers_kept())
