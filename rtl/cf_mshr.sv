@@ -807,6 +807,20 @@ module cf_mshr
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     req_valid_i && req_i.alloc |-> (valid_q & tp_match) == '0 || tp_lookup_laddr_i != req_i.laddr);
 
+  // The match that T3 acts on was registered at T2, so it must still hold at T3.
+  logic alloc_line_open;
+
+  always_comb begin
+    alloc_line_open = 1'b0;
+    for (int unsigned entry = 0; entry < Entries; entry++) begin
+      alloc_line_open |= valid_q[entry] && laddr_q[entry] == req_i.laddr;
+    end
+  end
+
+  alloc_line_not_open :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    req_valid_i && req_i.alloc |-> !alloc_line_open);
+
   join_open_entry :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     req_valid_i && !req_i.alloc |-> valid_q[req_i.idx] && !(run && walk_idx_q == req_i.idx) &&
