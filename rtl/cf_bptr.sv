@@ -77,29 +77,60 @@ module cf_bptr
   // T2 MATCH
   slot_mask_t own_mask;
   slot_mask_t [SuperLines-1:0] group_mask;
+  location_t [SuperLines-1:0] group_place;
   region_mask_t scrub_mask;
 
   always_comb begin
     for (int unsigned slot = 0; slot < SetSlots; slot++) begin
       own_mask[slot] = row[slot].valid && tag_hit_i[row[slot].way] && row[slot].line == line_i;
-      for (int unsigned line = 0; line < SuperLines; line++) begin
-        group_mask[line][slot] = row[slot].valid && row[slot].way == group_way_i &&
-            row[slot].line == line_idx_t'(line);
-      end
     end
     for (int unsigned region = 0; region < Regions; region++) begin
       scrub_mask[region] = row[region*RegionSlots+32'(scrub_slot_i)].valid;
     end
   end
 
+  // The low bits of the group's way are the member of the cold group, which the weighted
+  // victim choice gives last. The group's slots are matched and located for all four
+  // members, and those bits only select among them.
+  localparam int unsigned MemberWidth = $bits(line_idx_t);
+  localparam int unsigned Members = 1 << MemberWidth;
+
+  slot_mask_t [Members-1:0][SuperLines-1:0] member_mask;
+  location_t  [Members-1:0][SuperLines-1:0] member_place;
+
+  always_comb begin
+    for (int unsigned member = 0; member < Members; member++) begin
+      for (int unsigned line = 0; line < SuperLines; line++) begin
+        for (int unsigned slot = 0; slot < SetSlots; slot++) begin
+          member_mask[member][line][slot] = row[slot].valid &&
+              row[slot].way == {group_way_i[WayWidth-1:MemberWidth], line_idx_t'(member)} &&
+              row[slot].line == line_idx_t'(line);
+        end
+        member_place[member][line] = location_of(member_mask[member][line]);
+      end
+    end
+  end
+
+  assign group_mask  = member_mask[group_way_i[MemberWidth-1:0]];
+  assign group_place = member_place[group_way_i[MemberWidth-1:0]];
+
   // T2 VICTIM LINE PER REGION
   // Lines of the cold group come first, then the lowest slot. The line being placed is
   // never a victim, and at quota only lines of the charged partition are. The state of
-  // each slot's owner is looked up from the row alone, so only the partition compare waits
-  // for the quota check.
+  // each slot's owner is looked up from the row alone. The quota check ends late, so the
+  // victim is chosen both with and without it and the check only selects.
   victim_t [Regions-1:0] victim;
   slot_mask_t owner_valid;
   part_t [SetSlots-1:0] owner_part;
+
+  function automatic logic [RegionSlots-1:0] lowest_set(logic [RegionSlots-1:0] mask);
+    logic [RegionSlots-1:0] below;
+    below = mask;
+    for (int unsigned span = 1; span < RegionSlots; span = span * 2) begin
+      below = below | (below << span);
+    end
+    return mask & ~(below << 1);
+  endfunction
 
   always_comb begin
     for (int unsigned slot = 0; slot < SetSlots; slot++) begin
@@ -109,38 +140,34 @@ module cf_bptr
   end
 
   for (genvar region = 0; region < Regions; region++) begin : g_victim
-    logic [RegionSlots-1:0] candidate;
-    logic [RegionSlots-1:0] cold;
-    logic [RegionSlots-1:0] choice;
-    logic [RegionSlots-1:0] pick;
-    way_t owner_way;
-    line_idx_t owner_line;
+    victim_t [1:0] choice_of;  // without and with the quota check
 
     always_comb begin
-      for (int unsigned slot = 0; slot < RegionSlots; slot++) begin
-        candidate[slot] = row[region*RegionSlots+slot].valid &&
-            !own_mask[region*RegionSlots+slot] &&
-            owner_valid[region*RegionSlots+slot] &&
-            (!at_quota_i || owner_part[region*RegionSlots+slot] == charge_part_i);
-        cold[slot] = candidate[slot] &&
-            row[region*RegionSlots+slot].way[WayWidth-1-:ColdGroupWidth] == cold_group_i;
-      end
-      choice = (|cold) ? cold : candidate;
-      pick = choice & (~choice + 1'b1);
-      owner_way = '0;
-      owner_line = '0;
-      for (int unsigned slot = 0; slot < RegionSlots; slot++) begin
-        if (pick[slot]) begin
-          owner_way |= row[region*RegionSlots+slot].way;
-          owner_line |= row[region*RegionSlots+slot].line;
+      for (int unsigned quota = 0; quota < 2; quota++) begin
+        logic [RegionSlots-1:0] candidate;
+        logic [RegionSlots-1:0] cold;
+        logic [RegionSlots-1:0] pick;
+        for (int unsigned slot = 0; slot < RegionSlots; slot++) begin
+          candidate[slot] = row[region*RegionSlots+slot].valid &&
+              !own_mask[region*RegionSlots+slot] &&
+              owner_valid[region*RegionSlots+slot] &&
+              (quota == 0 || owner_part[region*RegionSlots+slot] == charge_part_i);
+          cold[slot] = candidate[slot] &&
+              row[region*RegionSlots+slot].way[WayWidth-1-:ColdGroupWidth] == cold_group_i;
+        end
+        pick = lowest_set((|cold) ? cold : candidate);
+        choice_of[quota] = '0;
+        choice_of[quota].valid = |candidate;
+        for (int unsigned slot = 0; slot < RegionSlots; slot++) begin
+          if (pick[slot]) begin
+            choice_of[quota].way |= row[region*RegionSlots+slot].way;
+            choice_of[quota].line |= row[region*RegionSlots+slot].line;
+          end
         end
       end
     end
 
-    assign victim[region].valid = |candidate;
-    assign victim[region].way   = owner_way;
-    assign victim[region].line  = owner_line;
-    assign victim[region].place = '0;
+    assign victim[region] = choice_of[at_quota_i];
   end
 
   // T3 REGISTERS
@@ -160,9 +187,7 @@ module cf_bptr
       group_mask_q <= group_mask;
       victim_q     <= victim;
       scrub_mask_q <= scrub_mask;
-      for (int unsigned line = 0; line < SuperLines; line++) begin
-        group_q[line] <= location_of(group_mask[line]);
-      end
+      group_q      <= group_place;
     end
   end
 
