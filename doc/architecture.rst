@@ -428,32 +428,54 @@ Read return buffer
 
 Every read owns a return slot from its AR handshake until its last beat has
 been issued to the R output queue. Per ID, the slots are linked in AR order and
-only the head of each list may issue. A read issues in one of two ways:
+only the head of each list may issue. Each slot has a ready bit and an error
+flag per half. The bits are set:
 
-* straight from the data path, as in the latency table above, when R and the
-  output queue are idle and the slot is the head of its ID
+* by a write from ``cf_data``, which gives one half or both halves in a cycle
+  (a compressed line gives its upper half one cycle after the lower half)
+* by the MSHR walker, which writes the whole line in one cycle, with the error
+  flag of both halves set for a failed fill
+* at allocation for an illegal read, whose halves are never written and
+  answer zeros with SLVERR.
+
+A read issues in one of two ways:
+
+* straight from the data path, as in the latency table above. This needs an
+  empty output queue, no RAM read in flight, an idle current-read register, the
+  slot at the head of its ID, and ``cf_data`` giving the read's first half in
+  that cycle.
 * from the buffer RAM, through the pick register.
 
 The pick register holds one slot chosen from the buffer, with its first half,
 length, ID and error flag. A slot is eligible when it is allocated, heads its
-ID, has its first half in the RAM, and is neither the slot in the pick
-register nor an issued read that has not yet retired. The round-robin over the
-64 eligible bits loads the register when it is empty or when its slot issues
-in the same cycle. The issue itself reads only registers: the pick register,
-the current read and the output queue count. The RAM read address and enables
-come from the pick register or the current read.
+ID, has the ready bit of its first half set, and is neither the slot in the
+pick register nor an issued read that has not yet retired. The round-robin over
+the 64 eligible bits loads the register when it is empty or when its slot
+issues in the same cycle. The issue itself reads only registers: the pick
+register, the current read and the output queue count. The RAM read address and
+enables come from the pick register or the current read.
 
-A slot stays eligible until it issues, because each half is written to the RAM
-once, a slot retires only by its own issue, and only the head of an ID can be
-eligible. A pick that waits behind a straight read or behind a two-beat read
-in progress is therefore still valid when it issues. A new pick starts only
-while no read is in progress, so bursts of different IDs never interleave.
+A slot stays eligible until it issues. Each half is written once, a slot
+retires only by its own issue, and only the head of an ID can be eligible. A
+slot cannot issue straight while it is eligible, because the straight path needs
+the first half to arrive in that cycle, and a half that has arrived is not
+given again. A pick that waits behind a straight read or behind a read in
+progress is therefore still valid when it issues.
 
-The register adds one cycle to a read that waits in the buffer, counted from
-the cycle in which its first half is written. It costs no R beat under load: a
-two-beat read keeps the current-read register for two cycles, while the
-register is refilled in the cycle its slot issues, and one-beat reads still
-issue one per cycle.
+The output queue in front of R holds two beats. A RAM read lands in the queue
+one cycle after it is issued, so a read is issued only when the queued beats
+plus the beat in flight do not exceed one plus the beat that R takes in this
+cycle. A two-beat read that issues from the pick register in cycle i reads its
+first half in cycle i. The current-read register reads the second half in
+cycle i+1 once its ready bit is set, and the read retires then. The next pick
+issues in cycle i+2, so under load the RAM is read in every cycle and R is busy
+in every cycle. A new pick starts only while the current-read register is idle,
+so bursts of different IDs never interleave. One-beat reads issue one per
+cycle.
+
+The pick register adds one cycle to a read that waits in the buffer, counted
+from the cycle in which its first half becomes ready. Under load it costs no R
+beat, because the register is refilled in the cycle its slot issues.
 
 Throughput
 ~~~~~~~~~~
@@ -474,8 +496,8 @@ One-beat reads of compressed lines still take the decompressor for two cycles,
 so such a stream reaches at most half the R beats. We measure and report it but
 do not hold it to the target.
 
-For streaming misses an MSHR credit lives from dispatch to hand-off, about 71
-cycles behind a 60-cycle memory. 32 credits then carry 0.45 lines per cycle
+For streaming misses an MSHR credit lives from dispatch to hand-off, about 72
+cycles behind a 60-cycle memory. 32 credits then carry 0.44 lines per cycle
 against the 0.425 that 85% of the downstream R beats need. The target is
 measured with this memory model:
 

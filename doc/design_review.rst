@@ -16,6 +16,13 @@ range maintenance by set walk, before their RTL was written. It was done the
 same way, by one reviewer who got only the requirements and the changed plan,
 and nothing was run.
 
+A fourth review (UR3 to UR6) covered the registered pick of the read return
+buffer, the registered pick of the MSHR memory reads and the MSHR match
+registered at T2, in the same way and before their RTL was final. The RTL
+already kept a ready bit per half and gave the straight path only to a first
+half, so UR3 to UR5 were fixed in the plan text and each got an assertion and a
+directed test.
+
 Every test named below is a top-level test of ``dv/tests/tests.list``. ``make test`` runs
 it in the simulator from unknown values and from a random two-state start, and in
 Verilator. A test that does not pass yet carries its reason in the list and stands in the
@@ -258,3 +265,42 @@ known issues of the README. Checks marked "not run" have not been done.
        compare registered at T2 entry. The region macros' pins are driven
        from registers only.
      - make synth (see the README for its worst slack)
+   * - UR3
+     - A fast-path fill writes its return slot one downstream beat at a time.
+       A two-beat read that is picked after the first beat reads its second
+       half before the late second beat is written, and R returns stale data
+       with OKAY.
+     - high
+     - Each half of a slot has a ready bit. A slot is eligible once its first
+       half is ready, and the current read issues its second half only when
+       that half is ready. The MSHR walker writes both halves in one cycle, and
+       the halves from ``cf_data`` come at most one cycle apart.
+     - test_rbuf_pick_waits (two-beat reads picked before their second half
+       is ready), assertion read_half_written in every test
+   * - UR4
+     - An illegal read, or a read of a failed fill, owns a slot that no RAM
+       write fills. It never becomes eligible, and every later read of its ID
+       hangs.
+     - medium
+     - An illegal read has both ready bits set at allocation and answers zeros
+       with SLVERR. The MSHR walker sets both ready bits with the error flag
+       for a failed fill.
+     - test_rbuf_pick_unwritten_slots, test_illegal_requests
+   * - UR5
+     - A compressed read's lower half is written to the buffer while R is busy.
+       R is idle when the upper half arrives, the read issues straight with the
+       upper half first, and the pick register issues it a second time.
+     - medium
+     - A read issues straight only when ``cf_data`` gives its first half in
+       that cycle. A half arrives once, so a slot that is eligible can never
+       issue straight.
+     - test_rbuf_pick_waits (second halves given alone with the straight path
+       free), assertion straight_never_picked in every test
+   * - UR6
+     - Read literally, a two-beat read keeps the current-read register for two
+       cycles after its issue, which gives two R beats in three cycles, and the
+       output queue depth was not given.
+     - low
+     - The plan gives the issue cycles (one RAM read in every cycle under
+       load) and the two-beat output queue with its room rule.
+     - test_dr12_line_read_utilization, test_rbuf_pick_waits

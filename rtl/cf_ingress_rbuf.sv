@@ -623,6 +623,15 @@ module cf_ingress_rbuf
       && illegal_q[pick_slot_q] == pick_illegal_q && id_q[pick_slot_q] == pick_id_q
       && len_q[pick_slot_q] == pick_len_q && error_q[pick_slot_q][pick_upper_q] == pick_error_q);
 
+  read_half_written :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    read_valid |-> ready_q[ram_read_slot][read_half]);
+
+  straight_never_picked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    direct_start |-> !eligible[ret_slot] && !issued_q[ret_slot]
+      && !(pick_valid_q && pick_slot_q == ret_slot));
+
   issued_until_retired :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (issued_q & ~valid_q) == '0);
 

@@ -1360,6 +1360,7 @@ end
 // registered pick tests
 `CF_TB_TEST("test_rbuf_pick_waits", test_rbuf_pick_waits())
 `CF_TB_TEST("test_rbuf_pick_reset_pending", test_rbuf_pick_reset_pending())
+`CF_TB_TEST("test_rbuf_pick_unwritten_slots", test_rbuf_pick_unwritten_slots())
 `CF_TB_TEST("test_mshr_pick_dropped_lookup", test_mshr_pick_dropped_lookup())
 `CF_TB_TEST("test_mshr_pick_reset_pending", test_mshr_pick_reset_pending())
 

@@ -8,21 +8,29 @@ int unsigned pick_held_current;  // a two-beat read in progress while a pick wai
 int unsigned pick_held_no_space;  // no room in the output queue while a pick waits
 int unsigned pick_reloaded;  // a new pick loaded in the cycle its predecessor issued
 int unsigned pick_single_streak;  // a one-beat pick issued right after another
+int unsigned pick_half_pending;  // a two-beat read picked before its second half is ready
+int unsigned pick_illegal_issues;  // an illegal read issued from the pick register
+int unsigned pick_error_issues;  // a failed-fill read issued from the pick register
+int unsigned straight_second_half;  // a second half given alone while the straight path is free
 int unsigned mshr_lookup_drops;  // lookup found a write-back entry of the line
 int unsigned mshr_repicks;  // a dropped entry picked again
 int unsigned mshr_pick_moves;
 logic [31:0] mshr_dropped_mask;
 
 task automatic pick_watch_clear();
-  pick_held_straight = 0;
-  pick_held_current  = 0;
-  pick_held_no_space = 0;
-  pick_reloaded      = 0;
-  pick_single_streak = 0;
-  mshr_lookup_drops  = 0;
-  mshr_repicks       = 0;
-  mshr_pick_moves    = 0;
-  mshr_dropped_mask  = '0;
+  pick_held_straight   = 0;
+  pick_held_current    = 0;
+  pick_held_no_space   = 0;
+  pick_reloaded        = 0;
+  pick_single_streak   = 0;
+  pick_half_pending    = 0;
+  pick_illegal_issues  = 0;
+  pick_error_issues    = 0;
+  straight_second_half = 0;
+  mshr_lookup_drops    = 0;
+  mshr_repicks         = 0;
+  mshr_pick_moves      = 0;
+  mshr_dropped_mask    = '0;
 endtask
 
 always @(posedge clk) begin
@@ -42,6 +50,34 @@ always @(posedge clk) begin
       end
       if (g_slice[0].u_slice.u_ingress.u_rbuf.pick_retire_q === 1'b1) begin
         pick_single_streak++;
+      end
+      if (g_slice[0].u_slice.u_ingress.u_rbuf.pick_illegal_q === 1'b1) begin
+        pick_illegal_issues++;
+      end else if (g_slice[0].u_slice.u_ingress.u_rbuf.pick_error_q === 1'b1) begin
+        pick_error_issues++;
+      end
+    end
+    if (g_slice[0].u_slice.u_ingress.u_rbuf.pick_load === 1'b1 &&
+        g_slice[0].u_slice.u_ingress.u_rbuf.eligible != '0) begin
+      int unsigned slot;
+      slot = int'(g_slice[0].u_slice.u_ingress.u_rbuf.grant_slot);
+      if (g_slice[0].u_slice.u_ingress.u_rbuf.len_q[slot] == 8'd1 &&
+          g_slice[0].u_slice.u_ingress.u_rbuf.ready_q[slot] != 2'b11) begin
+        pick_half_pending++;
+      end
+    end
+    if (g_slice[0].u_slice.u_ingress.u_rbuf.ret_valid_i === 1'b1) begin
+      int unsigned slot;
+      logic upper;
+      slot  = int'(g_slice[0].u_slice.u_ingress.u_rbuf.ret_slot);
+      upper = g_slice[0].u_slice.u_ingress.u_rbuf.upper_q[slot];
+      if (g_slice[0].u_slice.u_ingress.u_rbuf.ret_i.halves[upper] !== 1'b1 &&
+          g_slice[0].u_slice.u_ingress.u_rbuf.len_q[slot] == 8'd1 &&
+          g_slice[0].u_slice.u_ingress.u_rbuf.head[slot] === 1'b1 &&
+          g_slice[0].u_slice.u_ingress.u_rbuf.cur_valid_q === 1'b0 &&
+          g_slice[0].u_slice.u_ingress.u_rbuf.count_q == 2'd0 &&
+          g_slice[0].u_slice.u_ingress.u_rbuf.inflight_q === 1'b0) begin
+        straight_second_half++;
       end
     end
 
@@ -106,6 +142,37 @@ task automatic test_rbuf_pick_waits();
   pick_expect("pick waited for output queue room", pick_held_no_space, 1);
   pick_expect("pick reloaded in its issue cycle", pick_reloaded, 1);
   pick_expect("one-beat picks back to back", pick_single_streak, 1);
+  pick_expect("two-beat reads picked before their second half was ready", pick_half_pending, 1);
+  pick_expect("second halves given alone with the straight path free", straight_second_half, 1);
+  flush_and_compare();
+endtask
+
+// Illegal reads and reads of a failed fill are answered from slots that nothing writes
+// after allocation. With R throttled they wait in the buffer and issue through the pick
+// register, ahead of later reads of their IDs.
+task automatic test_rbuf_pick_unwritten_slots();
+  addr_t failing;
+  pick_watch_clear();
+  install_hit_lines(340, 32);
+  set_memory(30);
+  rready_pct = 30;
+  for (int unsigned round = 0; round < 6; round++) begin
+    failing = line_at(round, 360 + round);
+    mem_read_errors[key_of(failing)] = 1;
+    set_mode(key_of(failing), ModeSlvErr);
+    random_hit_reads(340, 32, 8);
+    u_master.read(5, line_at(round, 340), 0, BurstIncr, 3'd4);
+    u_master.read(5, line_at(round, 340), 2, BurstIncr);
+    read_line(line_at(round, 340), 5);
+    read_line(failing, 6);
+    read_line(line_at(round + 1, 340), 6);
+    random_hit_reads(340, 32, 8);
+    wait_idle();
+    set_mode(key_of(failing), ModeOkay);
+  end
+  rready_pct = 100;
+  pick_expect("illegal reads issued from the pick register", pick_illegal_issues, 1);
+  pick_expect("failed-fill reads issued from the pick register", pick_error_issues, 1);
   flush_and_compare();
 endtask
 
