@@ -109,6 +109,7 @@ module cf_ingress_rbuf
   logic        [   Slots-1:0]      grant;
   slot_t                           grant_slot;
   logic        [   Slots-1:0]      issued_q;  // picked, not yet retired
+  logic                            pick_valid_q;
   logic                            pick_load;
   logic                            pick_start;
   logic                            pick_single;
@@ -149,7 +150,8 @@ module cf_ingress_rbuf
   assign ram_space = ({1'b0, count_q} + {2'b00, inflight_q}) <= {2'b00, pop} + 3'd1;
 
   // STRAIGHT FROM THE DATA PATH
-  // Only registered state decides, because the line itself arrives late in the cycle.
+  // Only registered state decides, because the line itself arrives late in the cycle. A
+  // waiting pick goes first, so the late return does not reach the pick register enables.
   assign second_needed = len_q[ret_slot] != '0;
   assign second_from_ret = ret_i.halves[!ret_upper];
   assign second_from_stage = stage_valid_q && stage_slot_q == ret_slot
@@ -157,7 +159,8 @@ module cf_ingress_rbuf
   assign direct_both = second_needed && (second_from_ret || second_from_stage);
 
   assign direct_start = ret_valid_i && !cur_valid_q && count_q == '0 && !inflight_q
-      && valid_q[ret_slot] && head[ret_slot] && !illegal_q[ret_slot] && ret_i.halves[ret_upper];
+      && !pick_valid_q && valid_q[ret_slot] && head[ret_slot] && !illegal_q[ret_slot]
+      && ret_i.halves[ret_upper];
 
   // CURRENT READ
   assign cur_half = cur_upper_q ^ cur_beat_q[0];
@@ -173,7 +176,6 @@ module cf_ingress_rbuf
   // The choice is registered. A slot stays eligible until it issues, so a pick that waits
   // behind another read is still good. The slot in the register and every issued slot that
   // has not retired are left out, so no slot is picked twice.
-  logic                 pick_valid_q;
   logic  [   Slots-1:0] pick_mask_q;
   slot_t                pick_slot_q;
   logic                 pick_upper_q;
@@ -189,7 +191,7 @@ module cf_ingress_rbuf
     end
   end
 
-  assign pick_start = pick_valid_q && !cur_valid_q && !direct_start && ram_space;
+  assign pick_start = pick_valid_q && !cur_valid_q && ram_space;
   assign pick_load  = !pick_valid_q || pick_start;
 
   cf_rr_arbiter #(

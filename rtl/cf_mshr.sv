@@ -451,6 +451,8 @@ module cf_mshr
 
   idx_t                         walk_start_idx;
   count_t                       walk_count_q;  // entry state is final once its walk starts
+  laddr_t                       walk_laddr_q;
+  part_t                        walk_part_q;
   count_t                       walk_write_end_q;
   logic                         walk_error_q;
   logic                         walk_poison_q;
@@ -497,16 +499,16 @@ module cf_mshr
   assign wb_part_valid_o = handoff_valid && walk_fill_error;
   assign handoff_take = (comp_valid_o && comp_ready_i) || (wb_part_valid_o && wb_part_ready_i);
 
-  assign comp_o.laddr = laddr_q[walk_idx_q];
-  assign comp_o.part = part_q[walk_idx_q];
+  assign comp_o.laddr = walk_laddr_q;
+  assign comp_o.part = walk_part_q;
   assign comp_o.line = line_q;
   assign comp_o.dirty = walk_write_end_q != '0 || walk_dirty_q || walk_poison_q;
   assign comp_o.poison = walk_poison_q;
   assign comp_o.ack = 1'b0;
   assign comp_o.wslot = '0;
 
-  assign wb_part_o.laddr = laddr_q[walk_idx_q];
-  assign wb_part_o.part = part_q[walk_idx_q];
+  assign wb_part_o.laddr = walk_laddr_q;
+  assign wb_part_o.part = walk_part_q;
   assign wb_part_o.line = line_q;
   assign wb_part_o.strb = strb_q;
 
@@ -589,6 +591,8 @@ module cf_mshr
     if (!rst_ni) begin
       walk_state_q     <= WalkIdle;
       walk_idx_q       <= '0;
+      walk_laddr_q     <= '0;
+      walk_part_q      <= '0;
       walk_first_q     <= 1'b0;
       walk_count_q     <= '0;
       walk_write_end_q <= '0;
@@ -608,6 +612,8 @@ module cf_mshr
       if (normal_start || fast_load) begin
         walk_state_q     <= WalkRun;
         walk_idx_q       <= walk_start_idx;
+        walk_laddr_q     <= laddr_q[walk_start_idx];
+        walk_part_q      <= part_q[walk_start_idx];
         walk_count_q     <= count_q[walk_start_idx];
         walk_write_end_q <= write_end_q[walk_start_idx];
         walk_error_q     <= error_q[walk_start_idx];

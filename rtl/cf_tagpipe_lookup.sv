@@ -52,10 +52,13 @@ module cf_tagpipe_lookup
   // SET STATE
   // The weighted victim is the member of the cold group that frees the most sub-blocks,
   // the lowest index on a tie. At quota only super-blocks wholly of the install's own
-  // partition may be chosen.
+  // partition may be chosen. Every pair of members is compared on its freed sub-blocks
+  // alone, so the quota check, which ends late, meets only the final choice.
   logic [SuperLines-1:0][FreedWidth-1:0] freed;
+  logic [SuperLines-1:0] mixed;  // holds a valid line of another partition
   logic [SuperLines-1:0] eligible;
-  logic [FreedWidth-1:0] best_freed;
+  logic [SuperLines-1:0][SuperLines-1:0] beats;  // beats[m][k]: m is chosen over k
+  logic [SuperLines-1:0] wins;
   logic super_found;
   part_t charge_part;  // partition the install is charged to
   logic [QuotaWidth:0] charge;
@@ -94,22 +97,33 @@ module cf_tagpipe_lookup
       line_state_t [SuperLines-1:0] lines;
       lines = tags_i[{cold_group_o, line_idx_t'(member)}].lines;
       freed[member] = '0;
-      eligible[member] = 1'b1;
+      mixed[member] = 1'b0;
       for (int unsigned line = 0; line < SuperLines; line++) begin
         if (lines[line].valid) begin
           freed[member] += FreedWidth'(lines[line].size);
-          if (lines[line].part != part_i) eligible[member] = !new_at_quota;
+          if (lines[line].part != part_i) mixed[member] = 1'b1;
         end
       end
     end
-    super_found = 1'b0;
-    best_freed  = '0;
     for (int unsigned member = 0; member < SuperLines; member++) begin
-      if (eligible[member] && (!super_found || freed[member] > best_freed)) begin
-        super_found = 1'b1;
-        best_freed = freed[member];
-        look_o.super_way = {cold_group_o, line_idx_t'(member)};
+      for (int unsigned other = 0; other < SuperLines; other++) begin
+        beats[member][other] = member < other ? freed[member] >= freed[other] :
+            freed[member] > freed[other];
       end
+    end
+
+    eligible = new_at_quota ? ~mixed : '1;
+    for (int unsigned member = 0; member < SuperLines; member++) begin
+      wins[member] = eligible[member];
+      for (int unsigned other = 0; other < SuperLines; other++) begin
+        if (other != member && eligible[other] && !beats[member][other]) wins[member] = 1'b0;
+      end
+    end
+    // Without an eligible member the way is never used, because the pass is blocked.
+    super_found = |eligible;
+    look_o.super_way = {cold_group_o, line_idx_t'(0)};
+    for (int unsigned member = 0; member < SuperLines; member++) begin
+      if (wins[member]) look_o.super_way[LineIndexWidth-1:0] |= line_idx_t'(member);
     end
     look_o.super_fail = !super_found;
 

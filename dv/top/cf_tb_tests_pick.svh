@@ -3,7 +3,7 @@
 // PICK OBSERVATION
 // Slice 0 is watched from inside its return buffer and MSHR unit, to show that each case
 // was reached. Data, order and burst checks come from the reference model.
-int unsigned pick_held_straight;  // a straight read issued while a pick waits
+int unsigned straight_deferred;  // a read that could go straight found a pick waiting
 int unsigned pick_held_current;  // a two-beat read in progress while a pick waits
 int unsigned pick_held_no_space;  // no room in the output queue while a pick waits
 int unsigned pick_reloaded;  // a new pick loaded in the cycle its predecessor issued
@@ -18,7 +18,7 @@ int unsigned mshr_pick_moves;
 logic [31:0] mshr_dropped_mask;
 
 task automatic pick_watch_clear();
-  pick_held_straight   = 0;
+  straight_deferred    = 0;
   pick_held_current    = 0;
   pick_held_no_space   = 0;
   pick_reloaded        = 0;
@@ -36,9 +36,7 @@ endtask
 always @(posedge clk) begin
   if (rst_n === 1'b1) begin
     if (g_slice[0].u_slice.u_ingress.u_rbuf.pick_valid_q === 1'b1) begin
-      if (g_slice[0].u_slice.u_ingress.u_rbuf.direct_start === 1'b1) begin
-        pick_held_straight++;
-      end else if (g_slice[0].u_slice.u_ingress.u_rbuf.cur_valid_q === 1'b1) begin
+      if (g_slice[0].u_slice.u_ingress.u_rbuf.cur_valid_q === 1'b1) begin
         pick_held_current++;
       end else if (g_slice[0].u_slice.u_ingress.u_rbuf.pick_start === 1'b0) begin
         pick_held_no_space++;
@@ -71,6 +69,16 @@ always @(posedge clk) begin
       logic upper;
       slot  = int'(g_slice[0].u_slice.u_ingress.u_rbuf.ret_slot);
       upper = g_slice[0].u_slice.u_ingress.u_rbuf.upper_q[slot];
+      if (g_slice[0].u_slice.u_ingress.u_rbuf.ret_i.halves[upper] === 1'b1 &&
+          g_slice[0].u_slice.u_ingress.u_rbuf.valid_q[slot] === 1'b1 &&
+          g_slice[0].u_slice.u_ingress.u_rbuf.illegal_q[slot] === 1'b0 &&
+          g_slice[0].u_slice.u_ingress.u_rbuf.head[slot] === 1'b1 &&
+          g_slice[0].u_slice.u_ingress.u_rbuf.cur_valid_q === 1'b0 &&
+          g_slice[0].u_slice.u_ingress.u_rbuf.count_q == 2'd0 &&
+          g_slice[0].u_slice.u_ingress.u_rbuf.inflight_q === 1'b0 &&
+          g_slice[0].u_slice.u_ingress.u_rbuf.pick_valid_q === 1'b1) begin
+        straight_deferred++;
+      end
       if (g_slice[0].u_slice.u_ingress.u_rbuf.ret_i.halves[upper] !== 1'b1 &&
           g_slice[0].u_slice.u_ingress.u_rbuf.len_q[slot] == 8'd1 &&
           g_slice[0].u_slice.u_ingress.u_rbuf.head[slot] === 1'b1 &&
@@ -126,8 +134,8 @@ endtask
 
 // RETURN BUFFER
 // Mixed one-beat and two-beat hits from 16 IDs, first with R throttled and then at full
-// rate, so that a waiting pick meets a straight read, a read in progress and a full output
-// queue, and one-beat picks issue back to back.
+// rate, so that a waiting pick meets a read that could go straight, a read in progress and
+// a full output queue, and one-beat picks issue back to back.
 task automatic test_rbuf_pick_waits();
   pick_watch_clear();
   install_hit_lines(300, 48);
@@ -137,7 +145,7 @@ task automatic test_rbuf_pick_waits();
   rready_pct = 100;
   random_hit_reads(300, 48, 600);
   wait_idle();
-  pick_expect("pick waited behind a straight read", pick_held_straight, 1);
+  pick_expect("straight reads deferred behind a waiting pick", straight_deferred, 1);
   pick_expect("pick waited behind a two-beat read", pick_held_current, 1);
   pick_expect("pick waited for output queue room", pick_held_no_space, 1);
   pick_expect("pick reloaded in its issue cycle", pick_reloaded, 1);
