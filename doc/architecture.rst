@@ -441,9 +441,9 @@ flag per half. The bits are set:
 A read issues in one of two ways:
 
 * straight from the data path, as in the latency table above. This needs an
-  empty output queue, no RAM read in flight, an idle current-read register, the
-  slot at the head of its ID, and ``cf_data`` giving the read's first half in
-  that cycle.
+  empty output queue, no RAM read in flight, an idle current-read register, an
+  empty pick register, the slot at the head of its ID, and ``cf_data`` giving
+  the read's first half in that cycle.
 * from the buffer RAM, through the pick register.
 
 The pick register holds one slot chosen from the buffer, with its first half,
@@ -459,8 +459,13 @@ A slot stays eligible until it issues. Each half is written once, a slot
 retires only by its own issue, and only the head of an ID can be eligible. A
 slot cannot issue straight while it is eligible, because the straight path needs
 the first half to arrive in that cycle, and a half that has arrived is not
-given again. A pick that waits behind a straight read or behind a read in
-progress is therefore still valid when it issues.
+given again. A pick that waits behind a read in progress is therefore still
+valid when it issues.
+
+A waiting pick goes before a read that could go straight, and that read is
+written to the buffer like any other. The pick register's enables then depend
+on registers and RREADY only, not on the late return from ``cf_data``. An idle
+slice has an empty pick register, so the latency table holds.
 
 The output queue in front of R holds two beats. A RAM read lands in the queue
 one cycle after it is issued, so a read is issued only when the queued beats

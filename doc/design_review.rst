@@ -292,8 +292,8 @@ known issues of the README. Checks marked "not run" have not been done.
        upper half first, and the pick register issues it a second time.
      - medium
      - A read issues straight only when ``cf_data`` gives its first half in
-       that cycle. A half arrives once, so a slot that is eligible can never
-       issue straight.
+       that cycle and the pick register is empty. A half arrives once, so a
+       slot that is eligible can never issue straight.
      - test_rbuf_pick_waits (second halves given alone with the straight path
        free), assertion straight_never_picked in every test
    * - UR6
