@@ -252,9 +252,9 @@ T2
    free map, and everything else that depends only on the set state: the
    sub-blocks that each super-tag would free, the super-block victim of the
    cold group with its slot mask, and per region the preferred victim line
-   with its slot mask.
+   with its slot mask. The MSHR lookup of the line, registered into T3.
 T3
-   Decision. Hit or miss, the tracker lookups (MSHR and write-back buffer),
+   Decision. Hit or miss, the write-back buffer lookup,
    removal of the line's own slots and of excluded victims, one merge of the
    free map, one priority pass, the new tag and back-pointer rows, the LRU
    update, occupancy, and the data command.
@@ -434,10 +434,69 @@ Cycle 0 is the AR handshake, and the slice is otherwise idle.
 The targets are 8 cycles for raw or zero lines and 11 for compressed lines. The
 R output register is loaded straight from the SECDED or decompressor output when
 the read is the oldest of its ID and R is idle. The return slot is written in
-parallel. A path through the return buffer RAM would add two cycles and miss
-both targets. Raw and zero lines bypass ``cf_decomp``. Words 8 to 15 of a
-compressed line decode one cycle after words 0 to 7, which is why a read that
-starts with the upper half needs cycle 11.
+parallel. A path through the return buffer RAM and its pick register would
+add several cycles and miss both targets. Raw and zero lines bypass
+``cf_decomp``. Words 8 to 15 of a compressed line decode one cycle after words
+0 to 7, which is why a read that starts with the upper half needs cycle 11.
+
+Read return buffer
+~~~~~~~~~~~~~~~~~~
+
+Every read owns a return slot from its AR handshake until its last beat has
+been issued to the R output queue. Per ID, the slots are linked in AR order and
+only the head of each list may issue. Each slot has a ready bit and an error
+flag per half. The bits are set:
+
+* by a write from ``cf_data``, which gives one half or both halves in a cycle
+  (a compressed line gives its upper half one cycle after the lower half)
+* by the MSHR walker, which writes the whole line in one cycle, with the error
+  flag of both halves set for a failed fill
+* at allocation for an illegal read, whose halves are never written and
+  answer zeros with SLVERR.
+
+A read issues in one of two ways:
+
+* straight from the data path, as in the latency table above. This needs an
+  empty output queue, no RAM read in flight, an idle current-read register, an
+  empty pick register, the slot at the head of its ID, and ``cf_data`` giving
+  the read's first half in that cycle.
+* from the buffer RAM, through the pick register.
+
+The pick register holds one slot chosen from the buffer, with its first half,
+length, ID and error flag. A slot is eligible when it is allocated, heads its
+ID, has the ready bit of its first half set, and is neither the slot in the
+pick register nor an issued read that has not yet retired. The round-robin over
+the 64 eligible bits loads the register when it is empty or when its slot
+issues in the same cycle. The issue itself reads only registers: the pick
+register, the current read and the output queue count. The RAM read address and
+enables come from the pick register or the current read.
+
+A slot stays eligible until it issues. Each half is written once, a slot
+retires only by its own issue, and only the head of an ID can be eligible. A
+slot cannot issue straight while it is eligible, because the straight path needs
+the first half to arrive in that cycle, and a half that has arrived is not
+given again. A pick that waits behind a read in progress is therefore still
+valid when it issues.
+
+A waiting pick goes before a read that could go straight, and that read is
+written to the buffer like any other. The pick register's enables then depend
+on registers and RREADY only, not on the late return from ``cf_data``. An idle
+slice has an empty pick register, so the latency table holds.
+
+The output queue in front of R holds two beats. A RAM read lands in the queue
+one cycle after it is issued, so a read is issued only when the queued beats
+plus the beat in flight do not exceed one plus the beat that R takes in this
+cycle. A two-beat read that issues from the pick register in cycle i reads its
+first half in cycle i. The current-read register reads the second half in
+cycle i+1 once its ready bit is set, and the read retires then. The next pick
+issues in cycle i+2, so under load the RAM is read in every cycle and R is busy
+in every cycle. A new pick starts only while the current-read register is idle,
+so bursts of different IDs never interleave. One-beat reads issue one per
+cycle.
+
+The pick register adds one cycle to a read that waits in the buffer, counted
+from the cycle in which its first half becomes ready. Under load it costs no R
+beat, because the register is refilled in the cycle its slot issues.
 
 Throughput
 ~~~~~~~~~~
@@ -458,8 +517,8 @@ One-beat reads of compressed lines still take the decompressor for two cycles,
 so such a stream reaches at most half the R beats. We measure and report it but
 do not hold it to the target.
 
-For streaming misses an MSHR credit lives from dispatch to hand-off, about 70
-cycles behind a 60-cycle memory. 32 credits then carry 0.457 lines per cycle
+For streaming misses an MSHR credit lives from dispatch to hand-off, about 72
+cycles behind a 60-cycle memory. 32 credits then carry 0.44 lines per cycle
 against the 0.425 that 85% of the downstream R beats need. The target is
 measured with this memory model:
 
@@ -601,6 +660,18 @@ the checking cycle is in the cycle after T3 in the offer cycle, which is why
 the check names T3 and leaves the cycle after T3 out. A same-line pair is
 therefore granted five cycles apart on an idle pipeline. At most one operation per line is therefore in the tagpipe, and the tracker
 state seen at T3 is exact.
+
+The MSHR match that T3 acts on is looked up in the last cycle of the pass in
+T2 and registered with the pass, so the 32 line compares stay off the decision.
+The registered match cannot go stale while the pass waits in T3:
+
+* No other pass allocates an entry for the line, because at most one operation
+  per line is in the tagpipe and ``busy`` still lists a pass in the cycle after
+  it leaves T3.
+* The line's entry is not freed, because its walk waits until the line has
+  left the tagpipe.
+* The entry may become closing, or its target count may grow only by this pass,
+  and a join is correct in both cases.
 
 A read or write dispatched to the tagpipe takes one MSHR credit from the counter
 in ingress and waits for one if none is left. The tagpipe returns the credit
@@ -1004,10 +1075,14 @@ Miss path:
 * One walker serves the MSHRs, so at most one entry is freed per cycle. A walk
   of n targets takes about n + 2 cycles, and a normal walk starts at the
   earliest three cycles after the closing bit is set.
-* An MSHR read is picked in one cycle, looked up in the write-back buffer from
-  a register in the next, and offered to the read queue from a request register
-  after a miss. A lookup that hits drops the pick, and the entry is picked again
-  later.
+* A memory read of an MSHR passes three registers in turn: the pick register,
+  the write-back buffer lookup and the request offered to the read queue. The
+  round-robin over the entries that need a read, leaving out the entries held
+  in any of the three, loads the pick register when it is empty or its entry
+  moves on to the lookup. A lookup that hits drops the entry, which is picked
+  again later. An entry that needs a read cannot close, be freed or change its
+  line, so a waiting pick is still valid when it moves on. The pick register
+  adds one cycle between allocation and the downstream AR.
 * A strobed partial line from a failed fill never merges into an unissued
   entry. It takes an entry of its own, which waits for the older entry's B.
 * The write-back buffer issues first the entries that an MSHR or a partial line

@@ -1362,6 +1362,12 @@ end
 `CF_TB_TEST("test_offer_bypass_idle", test_offer_bypass_idle())
 `CF_TB_TEST("test_offer_full_queue_stalled_t3", test_offer_full_queue_stalled_t3())
 `CF_TB_TEST("test_offer_reset_pending", test_offer_reset_pending())
+// registered pick tests
+`CF_TB_TEST("test_rbuf_pick_waits", test_rbuf_pick_waits())
+`CF_TB_TEST("test_rbuf_pick_reset_pending", test_rbuf_pick_reset_pending())
+`CF_TB_TEST("test_rbuf_pick_unwritten_slots", test_rbuf_pick_unwritten_slots())
+`CF_TB_TEST("test_mshr_pick_dropped_lookup", test_mshr_pick_dropped_lookup())
+`CF_TB_TEST("test_mshr_pick_reset_pending", test_mshr_pick_reset_pending())
 
 // tests added for mutants
 `CF_TB_TEST("test_irq_status_after_reset", test_irq_status_after_reset())
