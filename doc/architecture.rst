@@ -344,42 +344,46 @@ T3 outputs
 ~~~~~~~~~~
 
 No ready signal from another unit reaches the decision of T3 in the same cycle.
+A pass leaves T3 in its first cycle unless the command queue or the write-back
+buffer lacks room. It then waits in T3 and decides again in every cycle. A pass
+shows nothing to another unit before the cycle in which it leaves, so a waiting
+pass can change its decision without harm.
 
-* Data commands enter a four-entry command queue in front of ``cf_data``. T3
-  sees only the registered count of free queue entries and issues a command
-  while one is free. An empty queue loads a command from T3 straight into
+* Data commands enter a four-entry command queue in front of ``cf_data``. One
+  entry holds all that a pass gives the data path: the reads of its dirty
+  victims (up to eight) and its own command. T3 sees only the registered count
+  of free queue entries and pushes one entry while one is free. ``cf_data``
+  takes the victim reads of the head entry one per cycle, group lines first and
+  then the victim line of each region, then the pass's own command. The entry
+  leaves the queue with the last of them.
+* An empty queue hands a pass that has no victim reads straight into
   ``cf_data``'s command register when ``cf_data`` can take it, so an idle read
-  hit still has its region addresses registered at the end of cycle 4. The
-  region macros' address and enable pins are driven from registers only.
-  ``cf_data``'s own hold for reserved output cycles acts on the head of the
-  queue. The queue is a FIFO, so the order rule of the data path holds.
+  hit still has its region addresses registered at the end of cycle 4. A pass
+  with victim reads is always stored first. The region macros' address and
+  enable pins are driven from registers only. ``cf_data``'s own hold for
+  reserved output cycles acts on the head command. The queue is a FIFO, so the
+  order rule of the data path holds.
 * A command that reads a compressor entry (an install's write, or the copy of a
   line that is not installed) frees the entry only when ``cf_data`` takes it
   from the head of the queue. ``install_done`` is sent when the install leaves
   T3 and says whether such a command is still due. The compressor then keeps the
   entry until ``cf_data`` releases it, so a compressor entry can never be reused
   before its data has been read.
-* The queue reports when it is empty. Together with an idle ``cf_data`` this
-  tells the power sequence that no read of a region is still waiting.
-* The write-back buffer answers an allocation lookup in the cycle after T3
-  presents the line address, from registered state (see the write-back
-  buffer). The answer is used in that cycle by the pass that presented it. T3
-  presents the address of its next write-back while it allocates the current
-  one, so a pass with k write-backs holds T3 for k + 1 cycles instead of k.
-  Streaming read misses evict clean lines and are not slowed by this. A stream
-  whose every evicted super-block holds a dirty line takes 10 T3 cycles per 4
-  lines, 0.40 lines per cycle, below the 0.425 of the downstream target, which
-  is measured on clean streaming misses.
-* The leave of T3 depends on registered state, the registered queue room and
-  the buffer's answer only. T2 marks a pass that may need the write-back buffer:
-  a pass that can clean lines, or an install, in a set that holds a dirty line,
-  and every dirty install. An unmarked pass issues its command and leaves in its
-  first T3 cycle once the queue has room. A marked pass spends its first T3
-  cycle on the decision and its first lookup, the outcome is registered, and it
-  leaves at the earliest in its second cycle. The allocatable regions and the
-  free MSHR that the decision reads are held from the end of the first cycle.
-  Clean streaming fills stay unmarked, and dirty installs arrive at most one
-  every two cycles.
+* The queue reports when it is empty, that is, when every command of every
+  entry has been taken. Together with an idle ``cf_data`` this tells the power
+  sequence that no read of a region is still waiting.
+* The write-back buffer gives T3 its count of free entries and its free entries
+  in index order, both from registered state. A pass with k write-backs leaves
+  only when k is 0 or less than the free count. It takes the k lowest free
+  entries, one per write-back in item order, in the cycle it leaves, so no
+  lookup and no extra cycle is spent per write-back. T3 never takes the last
+  free entry, which is kept for the partial lines of ``cf_mshr`` (see
+  `Write-back buffer`_). A pass that waits for entries makes the buffer drain.
+* The leave of T3 depends only on the registers of T3, the registered queue
+  room and the registered state of the write-back buffer. The count k comes
+  from the decision of T3 itself. T2 marks the passes that may write back (a
+  pass that can clean lines, or an install, in a set that holds a dirty line,
+  and every dirty install), and only marked passes wait for the buffer.
 * MSHR requests, forward requests, write acknowledgements and install done
   signals are valid-only and need no ready.
 
@@ -454,16 +458,30 @@ measured with this memory model:
   pattern
 * BVALID 20 cycles after the last W beat.
 
+The target also holds when every evicted line is dirty, so that each fill
+causes one write-back. The budget per line is then as follows.
+
+* The tagpipe takes one read pass and one install pass, two T3 cycles whatever
+  the number of victims, which allows 0.5 lines per cycle.
+* The data path takes one write and at most one victim read per line on
+  average, two commands, which allows 0.5 lines per cycle. A raw fill that
+  replaces a raw dirty victim reads and writes each region once.
+* The downstream W channel takes two beats per line, and with WREADY low one
+  cycle in eight it carries 0.4375 lines per cycle, 97% busy at the target.
+* A write-back buffer entry lives about 26 cycles from its allocation to its B
+  when it is issued at once, so about 11 of the 16 entries are in flight at the
+  target. The buffer drains whenever T3 waits for entries.
+
 Data path
 ---------
 
-``cf_data`` executes data commands from T3 strictly in order, one per cycle,
-taking them from the command queue described under T3 outputs.
-The commands are read regions to a sink, write regions from a compressor entry,
-copy a compressor entry's original line to the write-back buffer, and scrub one
-slot row. A pass with k dirty victims holds T3 for k + 1 extra cycles (see T3
-outputs) and issues the k victim reads before its own command, so a slot is never overwritten before an
-earlier read of it.
+``cf_data`` executes data commands strictly in order, one per cycle, taking
+them from the command queue described under T3 outputs. The commands are read
+regions to a sink, write regions from a compressor entry, copy a compressor
+entry's original line to the write-back buffer, and scrub one slot row. The
+victim reads of a pass are executed before its own command and after every
+command of the passes that left T3 before it, so a slot is never overwritten
+before an earlier read of it.
 
 Read data leaves ``cf_data`` on three valid-only outputs with no backpressure,
 because every sink is reserved before its command is issued:
@@ -539,8 +557,9 @@ down.
 4. If the line's super-block has no super-tag in the set, it takes the lowest
    super-tag that has no valid line. If there is none, a whole super-block is
    the victim. Its slots join the free map before step 2.
-5. Dirty victims are written back. T3 holds until the write-back buffer has an
-   entry for each of them.
+5. Dirty victims are written back. Each takes a write-back buffer entry when
+   the pass leaves T3, and T3 holds while the buffer has no more free entries
+   than the pass has write-backs.
 
 The cold group is the four super-tags that the two top levels of the LRU tree
 point at. The super-block victim is the member of the cold group that frees the
@@ -561,8 +580,8 @@ in the same pass, and a dirty line is written back from its compressor entry.
 The line stays correct because memory or the write-back buffer then holds it.
 
 An install that evicts at most one super-block and four lines can cause eight
-write-backs. The buffer has 16 entries, so T3 can always be satisfied once the
-buffer drains.
+write-backs, which need nine free entries. The buffer has 16 entries, so T3 can
+always be satisfied once the buffer drains.
 
 Tracker and hold rules
 ----------------------
@@ -655,36 +674,39 @@ fills. Entries are allocated at T3 (victims, lines not installed, maintenance)
 or by ``cf_mshr`` (partial lines). The rules for one line are:
 
 * A line has at most one entry that has not been issued downstream. A new
-  write-back of the line overwrites that entry and the strobes merge.
-* If the unissued entry is still waiting for its victim data from ``cf_data``,
-  a new write-back of the line holds T3 until that data has arrived. The new
-  data then overwrites it. Without this, late victim data would replace a newer
-  line.
-* If the line's older entry has been issued, the new entry is allocated
-  separately and is not issued before the older entry's B.
+  write-back of a line that has an unissued entry takes a new entry, and the
+  older entry is dropped in the same cycle. Every write-back from T3 is a whole
+  line, so the older entry holds nothing that the new one lacks.
+* A dropped entry that holds its data is freed at once. A dropped entry that
+  still waits for its victim data from ``cf_data`` stays allocated until the
+  data arrives, and the data is then discarded. Late victim data therefore never
+  replaces a newer line, and T3 never waits for it.
+* If the line's older entry has been issued, or is picked for issue in the cycle
+  of the new write-back, it is not dropped. The new entry is then not issued
+  before the older entry's B.
 * An entry that waits for victim data is neither issued nor forwarded until the
-  data has arrived.
+  data has arrived. A dropped entry is never issued or forwarded.
 * At most one write of a line is outstanding downstream, and an entry is freed
-  only when its B returns.
+  only when its B returns or when it is dropped.
 
-T3 allocates through a registered lookup. It presents a line address, and in the
-next cycle the buffer answers from its registered state: a free entry is
-reserved for T3, the line's unissued entry can be overwritten, or T3 must wait
-(the unissued entry still waits for its victim data, or no entry is free). An
-entry counts as issued from the cycle in which its data is read out for the
-downstream write, which is before its AWVALID and first WVALID are raised, and its
-data is frozen from that cycle, so a lookup that finds it
-answers that a separate entry is needed. The answer is used in the cycle after
-the lookup by the pass that presented it. While a lookup is outstanding the
-buffer does not start issuing the unissued entry of that line, and the
-partial-line port of ``cf_mshr`` cannot take the reserved entry, so an answer
-stays true until T3 uses it. Neither the issue choice nor the downstream AW and
-W ready signals reach the answer in the same cycle.
+An entry that an MSHR is being forwarded from is never dropped. Its line is
+absent from the tags until that MSHR hands off, which is after the forward, so
+the line cannot be a victim or a maintenance target in between.
 
-A miss on a line looks the buffer up. If the youngest entry of the line is full,
-the MSHR is sourced from it (forwarding). If the youngest entry is partial, the
-MSHR waits until every entry of the line has received its B and then reads
-memory. Any entry of the line blocks the MSHR's memory read, so a downstream
+T3 allocates without a lookup. The buffer gives T3 the count of free entries and
+the free entries in index order, from registered state. A leaving pass takes the
+lowest k of them for its k write-backs, and k is less than the free count. The
+partial-line port of ``cf_mshr`` takes only the highest free entry, and only
+while two entries are free, so the two never take the same entry. An entry counts
+as issued from the cycle in which its data is read out for the downstream write,
+which is before its AWVALID and first WVALID are raised, and its data is frozen
+from that cycle. Neither the issue choice nor the downstream AW and W ready
+signals reach T3.
+
+A miss on a line looks the buffer up. If the youngest entry of the line holds a
+full line, the MSHR is sourced from it (forwarding). If the youngest entry is
+partial, or still waits for its victim data, the MSHR waits until every entry of
+the line has received its B and then reads memory. Any entry of the line blocks the MSHR's memory read, so a downstream
 read never passes a write of the same line.
 
 The buffer issues entries oldest first. It drains when:
@@ -698,8 +720,7 @@ The buffer issues entries oldest first. It drains when:
 
 An entry that an MSHR or a maintenance operation waits on is issued at once,
 ahead of older ones. An entry older than ``WB_AGE`` cycles, counted from its
-allocation and not restarted by an overwrite, is issued at once (0 disables the
-bound).
+allocation, is issued at once (0 disables the bound).
 
 An error response on a write-back is counted and logged with its address, and
 it raises the interrupt. The entry is freed as if the write had succeeded, so
