@@ -372,13 +372,13 @@ pass can change its decision without harm.
 * The queue reports when it is empty, that is, when every command of every
   entry has been taken. Together with an idle ``cf_data`` this tells the power
   sequence that no read of a region is still waiting.
-* The write-back buffer gives T3 its count of free entries and its free entries
+* The write-back buffer offers T3 a count of free entries and its free entries
   in index order, both from registered state. A pass with k write-backs leaves
-  only when k is 0 or less than the free count. It takes the k lowest free
+  only when k is no more than the count offered. It takes the k lowest free
   entries, one per write-back in item order, in the cycle it leaves, so no
-  lookup and no extra cycle is spent per write-back. T3 never takes the last
-  free entry, which is kept for the partial lines of ``cf_mshr`` (see
-  `Write-back buffer`_). A pass that waits for entries makes the buffer drain.
+  lookup and no extra cycle is spent per write-back. While a partial line of
+  ``cf_mshr`` waits, one entry fewer is offered (see `Write-back buffer`_). A
+  pass that waits for entries makes the buffer drain.
 * The leave of T3 depends only on the registers of T3, the registered queue
   room and the registered state of the write-back buffer. The count k comes
   from the decision of T3 itself. T2 marks the passes that may write back (a
@@ -693,11 +693,13 @@ An entry that an MSHR is being forwarded from is never dropped. Its line is
 absent from the tags until that MSHR hands off, which is after the forward, so
 the line cannot be a victim or a maintenance target in between.
 
-T3 allocates without a lookup. The buffer gives T3 the count of free entries and
+T3 allocates without a lookup. The buffer offers T3 a count of free entries and
 the free entries in index order, from registered state. A leaving pass takes the
-lowest k of them for its k write-backs, and k is less than the free count. The
-partial-line port of ``cf_mshr`` takes only the highest free entry, and only
-while two entries are free, so the two never take the same entry. An entry counts
+lowest k of them for its k write-backs, and k is no more than the count offered.
+The partial-line port of ``cf_mshr`` is ready only from the second cycle of a
+request, and then takes the highest free entry. From that cycle the count
+offered to T3 is one less than the free entries, so the two never take the same
+entry. An entry counts
 as issued from the cycle in which its data is read out for the downstream write,
 which is before its AWVALID and first WVALID are raised, and its data is frozen
 from that cycle. Neither the issue choice nor the downstream AW and W ready

@@ -112,6 +112,8 @@ module cf_slice
   localparam int unsigned LineAddrWidth = line_addr_width(Cfg);
   localparam int unsigned ErrSources = 3;
   localparam int unsigned EventSources = 6;
+  localparam int unsigned PassWritebacks = 2 * SuperLines;
+  localparam int unsigned WbufFreeWidth = $clog2(Cfg.WbufEntries + 1);
 
   // RESET AND SYNCHRONIZERS
   logic rst_n;
@@ -222,15 +224,11 @@ module cf_slice
   laddr_t tp_wbuf_fwd_laddr;
   logic tp_wbuf_fwd_hit;
   wbuf_idx_t tp_wbuf_fwd_idx;
-  logic tp_wbuf_lookup_valid;
-  laddr_t tp_wbuf_alloc_laddr;
-  logic tp_wbuf_alloc_ok;
-  logic tp_wbuf_alloc_wait;
-  logic tp_wbuf_alloc_overwrite;
-  wbuf_idx_t tp_wbuf_alloc_idx;
+  logic [WbufFreeWidth-1:0] tp_wbuf_free_count;
+  wbuf_idx_t [PassWritebacks-1:0] tp_wbuf_free_list;
   logic tp_wbuf_waiting;
-  logic wb_alloc_valid;
-  wb_alloc_t wb_alloc;
+  logic [PassWritebacks:0] wb_alloc_valid;  // one port per write-back and the copy
+  wb_alloc_t [PassWritebacks:0] wb_alloc;
   logic fwd_req_valid;
   fwd_req_t fwd_req;
 
@@ -394,58 +392,54 @@ module cf_slice
       .wb_alloc_t    (wb_alloc_t),
       .fwd_req_t     (fwd_req_t)
   ) u_tagpipe (
-      .clk_i                 (clk_i),
-      .rst_ni                (rst_n),
-      .init_done_o           (init_done),
-      .req_valid_i           (tp_req_valid),
-      .req_ready_o           (tp_req_ready),
-      .req_i                 (tp_req),
-      .install_valid_i       (install_valid),
-      .install_ready_o       (install_ready),
-      .install_i             (install),
-      .install_done_valid_o  (install_done_valid),
-      .install_done_o        (install_done),
-      .maint_valid_i         (maint_op_valid),
-      .maint_ready_o         (maint_op_ready),
-      .maint_i               (maint_op),
-      .scrub_valid_i         (scrub_valid),
-      .scrub_ready_o         (scrub_ready),
-      .scrub_i               (scrub_op),
-      .maint_done_o          (tp_maint_done),
-      .busy_valid_o          (tp_busy_valid),
-      .busy_laddr_o          (tp_busy_laddr),
-      .wr_ack_valid_o        (wr_ack_valid),
-      .wr_ack_wslot_o        (wr_ack_wslot),
-      .credit_return_o       (tp_credit_return),
-      .mshr_lookup_laddr_o   (tp_mshr_laddr),
-      .mshr_lookup_hit_i     (tp_mshr_hit),
-      .mshr_lookup_idx_i     (tp_mshr_idx),
-      .mshr_free_valid_i     (mshr_free_valid),
-      .mshr_free_idx_i       (mshr_free_idx),
-      .mshr_req_valid_o      (mshr_req_valid),
-      .mshr_req_o            (mshr_req),
-      .wbuf_fwd_laddr_o      (tp_wbuf_fwd_laddr),
-      .wbuf_fwd_hit_i        (tp_wbuf_fwd_hit),
-      .wbuf_fwd_idx_i        (tp_wbuf_fwd_idx),
-      .wbuf_lookup_valid_o   (tp_wbuf_lookup_valid),
-      .wbuf_alloc_laddr_o    (tp_wbuf_alloc_laddr),
-      .wbuf_alloc_ok_i       (tp_wbuf_alloc_ok),
-      .wbuf_alloc_wait_i     (tp_wbuf_alloc_wait),
-      .wbuf_alloc_overwrite_i(tp_wbuf_alloc_overwrite),
-      .wbuf_alloc_idx_i      (tp_wbuf_alloc_idx),
-      .wbuf_waiting_o        (tp_wbuf_waiting),
-      .wb_alloc_valid_o      (wb_alloc_valid),
-      .wb_alloc_o            (wb_alloc),
-      .fwd_req_valid_o       (fwd_req_valid),
-      .fwd_req_o             (fwd_req),
-      .dcmd_valid_o          (dcmd_valid),
-      .dcmd_ready_i          (dcmd_ready),
-      .dcmd_o                (dcmd),
-      .region_alloc_i        (region_alloc),
-      .quota_i               (ctrl.quota),
-      .occupancy_o           (status.occupancy),
-      .dcmd_idle_o           (dcmd_idle),
-      .events_o              (events[1])
+      .clk_i               (clk_i),
+      .rst_ni              (rst_n),
+      .init_done_o         (init_done),
+      .req_valid_i         (tp_req_valid),
+      .req_ready_o         (tp_req_ready),
+      .req_i               (tp_req),
+      .install_valid_i     (install_valid),
+      .install_ready_o     (install_ready),
+      .install_i           (install),
+      .install_done_valid_o(install_done_valid),
+      .install_done_o      (install_done),
+      .maint_valid_i       (maint_op_valid),
+      .maint_ready_o       (maint_op_ready),
+      .maint_i             (maint_op),
+      .scrub_valid_i       (scrub_valid),
+      .scrub_ready_o       (scrub_ready),
+      .scrub_i             (scrub_op),
+      .maint_done_o        (tp_maint_done),
+      .busy_valid_o        (tp_busy_valid),
+      .busy_laddr_o        (tp_busy_laddr),
+      .wr_ack_valid_o      (wr_ack_valid),
+      .wr_ack_wslot_o      (wr_ack_wslot),
+      .credit_return_o     (tp_credit_return),
+      .mshr_lookup_laddr_o (tp_mshr_laddr),
+      .mshr_lookup_hit_i   (tp_mshr_hit),
+      .mshr_lookup_idx_i   (tp_mshr_idx),
+      .mshr_free_valid_i   (mshr_free_valid),
+      .mshr_free_idx_i     (mshr_free_idx),
+      .mshr_req_valid_o    (mshr_req_valid),
+      .mshr_req_o          (mshr_req),
+      .wbuf_fwd_laddr_o    (tp_wbuf_fwd_laddr),
+      .wbuf_fwd_hit_i      (tp_wbuf_fwd_hit),
+      .wbuf_fwd_idx_i      (tp_wbuf_fwd_idx),
+      .wbuf_free_count_i   (tp_wbuf_free_count),
+      .wbuf_free_list_i    (tp_wbuf_free_list),
+      .wbuf_waiting_o      (tp_wbuf_waiting),
+      .wb_alloc_valid_o    (wb_alloc_valid),
+      .wb_alloc_o          (wb_alloc),
+      .fwd_req_valid_o     (fwd_req_valid),
+      .fwd_req_o           (fwd_req),
+      .dcmd_valid_o        (dcmd_valid),
+      .dcmd_ready_i        (dcmd_ready),
+      .dcmd_o              (dcmd),
+      .region_alloc_i      (region_alloc),
+      .quota_i             (ctrl.quota),
+      .occupancy_o         (status.occupancy),
+      .dcmd_idle_o         (dcmd_idle),
+      .events_o            (events[1])
   );
 
   // COMPRESSOR
@@ -629,12 +623,8 @@ module cf_slice
       .fwd_laddr_i        (tp_wbuf_fwd_laddr),
       .fwd_hit_o          (tp_wbuf_fwd_hit),
       .fwd_idx_o          (tp_wbuf_fwd_idx),
-      .lookup_valid_i     (tp_wbuf_lookup_valid),
-      .alloc_laddr_i      (tp_wbuf_alloc_laddr),
-      .alloc_ok_o         (tp_wbuf_alloc_ok),
-      .alloc_wait_o       (tp_wbuf_alloc_wait),
-      .alloc_overwrite_o  (tp_wbuf_alloc_overwrite),
-      .alloc_idx_o        (tp_wbuf_alloc_idx),
+      .free_count_o       (tp_wbuf_free_count),
+      .free_list_o        (tp_wbuf_free_list),
       .tp_waiting_i       (tp_wbuf_waiting),
       .alloc_valid_i      (wb_alloc_valid),
       .alloc_i            (wb_alloc),

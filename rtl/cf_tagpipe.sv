@@ -15,7 +15,10 @@ module cf_tagpipe
     localparam int unsigned LineAddrWidth = line_addr_width(Cfg),
     localparam int unsigned WslotWidth = index_width(Cfg.WriteSlots),
     localparam int unsigned MshrWidth = index_width(Cfg.Mshrs),
-    localparam int unsigned WbufWidth = index_width(Cfg.WbufEntries)
+    localparam int unsigned WbufWidth = index_width(Cfg.WbufEntries),
+    localparam int unsigned FreeWidth = $clog2(Cfg.WbufEntries + 1),
+    localparam int unsigned Items = 2 * SuperLines,  // write-backs of one pass
+    localparam int unsigned AllocPorts = Items + 1
 ) (
     input  logic clk_i,
     input  logic rst_ni,
@@ -57,20 +60,16 @@ module cf_tagpipe
     output logic                          mshr_req_valid_o,
     output mshr_req_t                     mshr_req_o,
 
-    output logic      [LineAddrWidth-1:0] wbuf_fwd_laddr_o,
-    input  logic                          wbuf_fwd_hit_i,
-    input  logic      [    WbufWidth-1:0] wbuf_fwd_idx_i,
-    output logic                          wbuf_lookup_valid_o,
-    output logic      [LineAddrWidth-1:0] wbuf_alloc_laddr_o,
-    input  logic                          wbuf_alloc_ok_i,
-    input  logic                          wbuf_alloc_wait_i,
-    input  logic                          wbuf_alloc_overwrite_i,
-    input  logic      [    WbufWidth-1:0] wbuf_alloc_idx_i,
-    output logic                          wbuf_waiting_o,
-    output logic                          wb_alloc_valid_o,
-    output wb_alloc_t                     wb_alloc_o,
-    output logic                          fwd_req_valid_o,
-    output fwd_req_t                      fwd_req_o,
+    output logic      [LineAddrWidth-1:0]                wbuf_fwd_laddr_o,
+    input  logic                                         wbuf_fwd_hit_i,
+    input  logic      [    WbufWidth-1:0]                wbuf_fwd_idx_i,
+    input  logic      [    FreeWidth-1:0]                wbuf_free_count_i,
+    input  logic      [        Items-1:0][WbufWidth-1:0] wbuf_free_list_i,
+    output logic                                         wbuf_waiting_o,
+    output logic      [   AllocPorts-1:0]                wb_alloc_valid_o,
+    output wb_alloc_t [   AllocPorts-1:0]                wb_alloc_o,
+    output logic                                         fwd_req_valid_o,
+    output fwd_req_t                                     fwd_req_o,
 
     output logic  dcmd_valid_o,
     input  logic  dcmd_ready_i,
@@ -90,7 +89,6 @@ module cf_tagpipe
   localparam int unsigned TagWidth = tag_width(Cfg);
   localparam int unsigned RslotWidth = index_width(Cfg.ReturnSlots);
   localparam int unsigned EntryWidth = index_width(Cfg.CompEntries);
-  localparam int unsigned Items = 2 * SuperLines;  // write-backs of one pass
   localparam int unsigned CmdDepth = 4;
 
   localparam int unsigned SetLsb = LineIndexWidth;
@@ -104,6 +102,22 @@ module cf_tagpipe
   typedef logic [WslotWidth-1:0] wslot_t;
   typedef logic [EntryWidth-1:0] entry_t;
   typedef logic [QuotaWidth-1:0] quota_t;
+
+  // One command queue entry per pass: its victim reads, then its own command.
+  typedef struct packed {
+    region_mask_t         mask;
+    region_slots_t        slots;
+    size_t                size;
+    logic [WbufWidth-1:0] wbuf;
+    laddr_t               laddr;
+  } victim_read_t;
+
+  typedef struct packed {
+    logic [Items-1:0]         reads;
+    victim_read_t [Items-1:0] read;
+    logic                     final_valid;
+    dcmd_t                    final_cmd;
+  } pass_t;
 
   typedef struct packed {
     tag_t tag;
@@ -423,7 +437,6 @@ module cf_tagpipe
   );
 
   // T3 DECISION
-  logic committed;
   logic [Items-1:0] item_need;
   dcmd_t [Items-1:0] item_cmd;
   logic final_valid;
@@ -453,7 +466,6 @@ module cf_tagpipe
       .t3_valid_i          (t3_valid),
       .t3_op_i             (t3_op),
       .leave_i             (leave),
-      .committed_i         (committed),
       .own_i               (own),
       .group_i             (group),
       .victim_i            (victim),
@@ -503,51 +515,48 @@ module cf_tagpipe
   assign occupancy_o = occupancy;
   assign commit = leave && (tags_write || bptr_write || lru_write);
 
-  // T3 OUTPUT SEQUENCE
+  // T3 LEAVE AND COMMAND QUEUE
   logic  cmd_room;
   logic  cmd_push;
-  dcmd_t cmd;
+  pass_t cmd;
 
   cf_tagpipe_seq #(
       .Cfg       (Cfg),
       .dcmd_t    (dcmd_t),
+      .pass_t    (pass_t),
       .wb_alloc_t(wb_alloc_t)
   ) u_seq (
-      .clk_i              (clk_i),
-      .rst_ni             (rst_ni),
-      .t3_load_i          (stage.t2_move),
-      .t3_valid_i         (t3_valid),
-      .may_writeback_i    (may_writeback),
-      .item_need_i        (item_need),
-      .item_cmd_i         (item_cmd),
-      .final_valid_i      (final_valid),
-      .final_wbuf_i       (final_wbuf),
-      .final_cmd_i        (final_cmd),
-      .leave_o            (leave),
-      .committed_o        (committed),
-      .wbuf_lookup_valid_o(wbuf_lookup_valid_o),
-      .wbuf_lookup_laddr_o(wbuf_alloc_laddr_o),
-      .wbuf_ok_i          (wbuf_alloc_ok_i),
-      .wbuf_wait_i        (wbuf_alloc_wait_i),
-      .wbuf_overwrite_i   (wbuf_alloc_overwrite_i),
-      .wbuf_idx_i         (wbuf_alloc_idx_i),
-      .wbuf_waiting_o     (wbuf_waiting_o),
-      .wb_alloc_valid_o   (wb_alloc_valid_o),
-      .wb_alloc_o         (wb_alloc_o),
-      .cmd_room_i         (cmd_room),
-      .cmd_push_o         (cmd_push),
-      .cmd_o              (cmd)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .t3_valid_i      (t3_valid),
+      .may_writeback_i (may_writeback),
+      .item_need_i     (item_need),
+      .item_cmd_i      (item_cmd),
+      .final_valid_i   (final_valid),
+      .final_wbuf_i    (final_wbuf),
+      .final_cmd_i     (final_cmd),
+      .leave_o         (leave),
+      .free_count_i    (wbuf_free_count_i),
+      .free_list_i     (wbuf_free_list_i),
+      .wbuf_waiting_o  (wbuf_waiting_o),
+      .wb_alloc_valid_o(wb_alloc_valid_o),
+      .wb_alloc_o      (wb_alloc_o),
+      .cmd_room_i      (cmd_room),
+      .cmd_push_o      (cmd_push),
+      .cmd_o           (cmd)
   );
 
   cf_tagpipe_cmdq #(
       .Depth (CmdDepth),
+      .Reads (Items),
+      .pass_t(pass_t),
       .dcmd_t(dcmd_t)
   ) u_cmdq (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .room_o      (cmd_room),
       .push_i      (cmd_push),
-      .cmd_i       (cmd),
+      .pass_i      (cmd),
       .dcmd_valid_o(dcmd_valid_o),
       .dcmd_ready_i(dcmd_ready_i),
       .dcmd_o      (dcmd_o),

@@ -32,7 +32,6 @@ module cf_tagpipe_decide
     input logic t3_valid_i,
     input op_t  t3_op_i,
     input logic leave_i,
-    input logic committed_i, // the pass has shown a lookup or a command
 
     // BACK POINTERS
     input  location_t                     own_i,
@@ -123,32 +122,13 @@ module cf_tagpipe_decide
   assign look = t3_look_q;
   assign may_writeback_o = look.may_writeback;
 
-  // HELD INPUTS
-  // Inputs that can change while T3 holds (allocatable regions, the free MSHR) are latched
-  // once the pass has shown a lookup or a command, so its items stay the same.
-  logic committed_q;
-  region_mask_t alloc_regions_q;
-  mshr_idx_t free_idx_q;
+  // A waiting pass has shown nothing yet, so it takes the allocatable regions and the free
+  // MSHR of the cycle in which it leaves.
   region_mask_t alloc_regions;
   mshr_idx_t free_idx;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      committed_q <= 1'b0;
-    end else begin
-      committed_q <= (committed_q || committed_i) && !leave_i;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (!committed_q) begin
-      alloc_regions_q <= region_alloc_i;
-      free_idx_q      <= mshr_free_idx_i;
-    end
-  end
-
-  assign alloc_regions = committed_q ? alloc_regions_q : region_alloc_i;
-  assign free_idx = committed_q ? free_idx_q : mshr_free_idx_i;
+  assign alloc_regions = region_alloc_i;
+  assign free_idx = mshr_free_idx_i;
   assign alloc_regions_o = alloc_regions;
 
   // KINDS
@@ -264,7 +244,7 @@ module cf_tagpipe_decide
 
   // WRITE-BACK ITEMS
   // Group lines (a super-block victim or the lines a maintenance pass acts on) come first,
-  // then the victim line of each region. Every read of old data is issued before the
+  // then the victim line of each region. The data path reads them in this order before the
   // pass's own command.
   always_comb begin
     item_cmd_o = '0;
@@ -535,7 +515,7 @@ module cf_tagpipe_decide
 `ifndef SYNTHESIS
   mshr_free_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      mshr_req_valid_o && mshr_req_o.alloc |-> mshr_free_valid_i || committed_q);
+      mshr_req_valid_o && mshr_req_o.alloc |-> mshr_free_valid_i);
 
   full_write_joins_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -543,7 +523,7 @@ module cf_tagpipe_decide
 
   allocation_allowed_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      t3_valid_i && placed_i && !committed_q |-> (alloc_i.regions & ~region_alloc_i) == '0);
+      t3_valid_i && placed_i |-> (alloc_i.regions & ~region_alloc_i) == '0);
 
   victim_not_own_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -131,7 +131,6 @@
   \
   typedef struct packed { \
     wbuf_idx_t idx; \
-    logic overwrite; \
     laddr_t laddr; \
     cf_pkg::part_t part; \
   } wb_alloc_t; \

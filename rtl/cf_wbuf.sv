@@ -12,25 +12,24 @@ module cf_wbuf
     parameter type wb_rsp_t = logic,
     parameter type err_log_t = logic,
     localparam int unsigned LineAddrWidth = line_addr_width(Cfg),
-    localparam int unsigned WbufWidth = index_width(Cfg.WbufEntries)
+    localparam int unsigned WbufWidth = index_width(Cfg.WbufEntries),
+    localparam int unsigned FreeWidth = $clog2(Cfg.WbufEntries + 1),
+    localparam int unsigned Writebacks = 2 * SuperLines,  // most write-backs of one pass
+    localparam int unsigned AllocPorts = Writebacks + 1
 ) (
     input logic clk_i,
     input logic rst_ni,
 
-    input  logic      [LineAddrWidth-1:0] fwd_laddr_i,
-    output logic                          fwd_hit_o,
-    output logic      [    WbufWidth-1:0] fwd_idx_o,
-    input  logic                          lookup_valid_i,
-    input  logic      [LineAddrWidth-1:0] alloc_laddr_i,
-    output logic                          alloc_ok_o,
-    output logic                          alloc_wait_o,
-    output logic                          alloc_overwrite_o,
-    output logic      [    WbufWidth-1:0] alloc_idx_o,
-    input  logic                          tp_waiting_i,
-    input  logic                          alloc_valid_i,
-    input  wb_alloc_t                     alloc_i,
-    input  logic                          fwd_req_valid_i,
-    input  fwd_req_t                      fwd_req_i,
+    input  logic      [LineAddrWidth-1:0]                fwd_laddr_i,
+    output logic                                         fwd_hit_o,
+    output logic      [    WbufWidth-1:0]                fwd_idx_o,
+    output logic      [    FreeWidth-1:0]                free_count_o,     // offered to the tagpipe
+    output logic      [   Writebacks-1:0][WbufWidth-1:0] free_list_o,      // lowest free entries
+    input  logic                                         tp_waiting_i,
+    input  logic      [   AllocPorts-1:0]                alloc_valid_i,
+    input  wb_alloc_t [   AllocPorts-1:0]                alloc_i,
+    input  logic                                         fwd_req_valid_i,
+    input  fwd_req_t                                     fwd_req_i,
 
     output logic       fwd_valid_o,
     input  logic       fwd_ready_i,
@@ -75,7 +74,7 @@ module cf_wbuf
 
   typedef enum logic [1:0] {
     EntryFree,
-    EntryAwaiting,  // reserved, victim data not yet arrived
+    EntryAwaiting,  // allocated, victim data not yet arrived
     EntryQueued,
     EntryIssued
   } entry_state_e;
@@ -124,6 +123,7 @@ module cf_wbuf
   idx_t [Entries-1:0] dep_idx_q;
   logic [Entries-1:0][AgeWidth-1:0] age_q;
   entry_mask_t [Entries-1:0] older_q;  // older_q[i][j]: entry i was allocated before j
+  entry_mask_t dropped_q;  // replaced while awaiting, freed when its data arrives
 
   entry_mask_t valid;
   entry_mask_t awaiting;
@@ -140,38 +140,18 @@ module cf_wbuf
     end
   end
 
-  assign unissued = awaiting | queued;
-
-  // TAGPIPE LOOKUP REGISTER
-  // The tagpipe shows a line address and reads the answer in the next cycle, so the answer
-  // comes from registered state only.
-  logic   lookup_valid_q;
-  laddr_t lookup_laddr_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      lookup_valid_q <= 1'b0;
-    end else begin
-      lookup_valid_q <= lookup_valid_i;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    lookup_laddr_q <= alloc_laddr_i;
-  end
+  assign unissued = (awaiting & ~dropped_q) | queued;
 
   // LINE MATCHES
-  entry_mask_t alloc_match;
   entry_mask_t fwd_match;
   entry_mask_t mshr_match;
   entry_mask_t part_match;
 
   always_comb begin
     for (int unsigned entry = 0; entry < Entries; entry++) begin
-      alloc_match[entry] = valid[entry] && laddr_q[entry] == lookup_laddr_q;
-      fwd_match[entry]   = valid[entry] && laddr_q[entry] == fwd_laddr_i;
-      mshr_match[entry]  = valid[entry] && laddr_q[entry] == mshr_lookup_laddr_i;
-      part_match[entry]  = valid[entry] && laddr_q[entry] == part_i.laddr;
+      fwd_match[entry]  = valid[entry] && laddr_q[entry] == fwd_laddr_i;
+      mshr_match[entry] = valid[entry] && laddr_q[entry] == mshr_lookup_laddr_i;
+      part_match[entry] = valid[entry] && laddr_q[entry] == part_i.laddr;
     end
   end
 
@@ -203,9 +183,7 @@ module cf_wbuf
     end
   end
 
-  // The unissued entry of the line looked up stays unissued until the tagpipe uses the
-  // answer, which may overwrite it.
-  assign eligible = queued & ~dep_valid_q & ~(lookup_valid_q ? alloc_match : '0);
+  assign eligible = queued & ~dep_valid_q;
   assign drain = draining_q || tp_waiting_q || part_waiting_q || read_queue_empty_i || drain_all_i;
 
   // Waited-on entries go first, then aged ones, then the oldest when draining.
@@ -235,33 +213,31 @@ module cf_wbuf
   assign issue_go = oldest != '0 && !fwd_go && !issue_inflight_q && (!wr_valid_q || wr_ready_i);
   assign issue_pick = issue_go ? oldest : '0;
 
-  // TAGPIPE ANSWER
-  // An issued entry of the line is never overwritten, because its data is on its way out.
-  // A partial line takes the highest free entry and only while another one is free, so it
-  // never takes the lowest, which is the one offered to the tagpipe.
-  entry_mask_t line_unissued;
-  entry_mask_t line_issued;
-  entry_mask_t free_low;
+  // FREE ENTRIES FOR THE TAGPIPE
+  // The tagpipe takes the lowest free entries and leaves at least one free. A partial line
+  // takes the highest free entry and only while two are free, so the two never meet.
   entry_mask_t free_high;
   entry_mask_t fwd_youngest;
   logic [CountWidth-1:0] free_count;
+  logic [CountWidth-1:0] free_rank;
 
-  assign line_unissued = alloc_match & unissued;
-  assign line_issued = alloc_match & issued;
-  assign free_low = lowest(~valid);
   assign free_high = highest(~valid);
 
   always_comb begin
-    free_count = '0;
+    free_count  = '0;
+    free_list_o = '0;
     for (int unsigned entry = 0; entry < Entries; entry++) begin
+      free_rank = free_count;
+      for (int unsigned rank = 0; rank < Writebacks; rank++) begin
+        if (!valid[entry] && 32'(free_rank) == rank) begin
+          free_list_o[rank] |= idx_t'(entry);
+        end
+      end
       free_count += CountWidth'(!valid[entry]);
     end
   end
 
-  assign alloc_wait_o = (line_unissued & awaiting) != '0;
-  assign alloc_overwrite_o = (line_unissued & queued) != '0;
-  assign alloc_ok_o = alloc_overwrite_o || (line_unissued == '0 && free_low != '0);
-  assign alloc_idx_o = alloc_overwrite_o ? encode(line_unissued) : encode(free_low);
+  assign free_count_o = free_count;
 
   assign fwd_youngest = (fwd_match & unissued) != '0 ? fwd_match & unissued : fwd_match & issued;
   assign fwd_hit_o = (fwd_youngest & full_q & ~awaiting) != '0;
@@ -384,27 +360,61 @@ module cf_wbuf
   assign fwd_valid_o = fwd_valid_q;
   assign fwd_o       = fwd_q;
 
-  // ENTRY UPDATES
+  // ALLOCATION BY THE TAGPIPE
+  // A new write-back replaces the unissued entry of its line, which is dropped. An entry
+  // picked for issue in the same cycle is kept, and the new entry waits for its B.
+  entry_mask_t [AllocPorts-1:0] port_new;
+  entry_mask_t [AllocPorts-1:0] port_line;
   entry_mask_t alloc_new;
-  entry_mask_t alloc_over;
+  entry_mask_t alloc_drop;
+  entry_mask_t [Entries-1:0] alloc_younger;  // taken in the same cycle by a later port
+  entry_mask_t [Entries-1:0] alloc_after;  // older write of the same line
+  entry_mask_t later;
+
+  always_comb begin
+    alloc_new  = '0;
+    alloc_drop = '0;
+    for (int unsigned port = 0; port < AllocPorts; port++) begin
+      port_new[port] = '0;
+      if (alloc_valid_i[port]) begin
+        port_new[port][alloc_i[port].idx] = 1'b1;
+      end
+      for (int unsigned entry = 0; entry < Entries; entry++) begin
+        port_line[port][entry] = valid[entry] && laddr_q[entry] == alloc_i[port].laddr;
+      end
+      alloc_new |= port_new[port];
+      if (alloc_valid_i[port]) begin
+        alloc_drop |= port_line[port] & unissued & ~issue_pick;
+      end
+    end
+
+    alloc_younger = '0;
+    alloc_after = '0;
+    later = '0;
+    for (int port = AllocPorts - 1; port >= 0; port--) begin
+      for (int unsigned entry = 0; entry < Entries; entry++) begin
+        if (port_new[port][entry]) begin
+          alloc_younger[entry] = later;
+          alloc_after[entry]   = port_line[port] & (issued | issue_pick);
+        end
+      end
+      later |= port_new[port];
+    end
+  end
+
+  // ENTRY UPDATES
   entry_mask_t part_new;
   entry_mask_t freed;
   entry_mask_t unpinned;
   entry_mask_t responded;
+  entry_mask_t data_in;
+  entry_mask_t cleared;
 
   always_comb begin
-    alloc_new  = '0;
-    alloc_over = '0;
-    part_new   = '0;
-    unpinned   = '0;
-    responded  = '0;
-    if (alloc_valid_i) begin
-      if (alloc_i.overwrite) begin
-        alloc_over[alloc_i.idx] = 1'b1;
-      end else begin
-        alloc_new[alloc_i.idx] = 1'b1;
-      end
-    end
+    part_new  = '0;
+    unpinned  = '0;
+    responded = '0;
+    data_in   = '0;
     if (part_take) begin
       part_new = free_high;
     end
@@ -414,9 +424,16 @@ module cf_wbuf
     if (rsp_valid_i) begin
       responded[rsp_i.wbuf] = 1'b1;
     end
+    if (data_valid_q) begin
+      data_in[data_q.wbuf] = 1'b1;
+    end
   end
 
-  assign freed = ((responded | acked_q) & ~(pin_q & ~unpinned));
+  assign freed   = ((responded | acked_q) & ~(pin_q & ~unpinned));
+
+  // Entries that leave without a write: dropped with their data (or as it lands), or
+  // dropped earlier and now given their late victim data.
+  assign cleared = (alloc_drop & (queued | data_in)) | (data_in & dropped_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -433,6 +450,7 @@ module cf_wbuf
       dep_idx_q   <= '0;
       age_q       <= '0;
       older_q     <= '0;
+      dropped_q   <= '0;
     end else begin
       for (int unsigned entry = 0; entry < Entries; entry++) begin
         // ages
@@ -444,7 +462,7 @@ module cf_wbuf
 
         // order, a partial line counting as older than an allocation in the same cycle
         if (alloc_new[entry]) begin
-          older_q[entry] <= '0;
+          older_q[entry] <= alloc_younger[entry];
         end else if (part_new[entry]) begin
           older_q[entry] <= alloc_new;
         end else if (valid[entry]) begin
@@ -453,8 +471,8 @@ module cf_wbuf
 
         // waiting for an older write of the line
         if (alloc_new[entry]) begin
-          dep_valid_q[entry] <= (line_issued & ~freed) != '0;
-          dep_idx_q[entry]   <= encode(line_issued);
+          dep_valid_q[entry] <= (alloc_after[entry] & ~freed) != '0;
+          dep_idx_q[entry]   <= encode(alloc_after[entry]);
         end else if (part_new[entry]) begin
           dep_valid_q[entry] <= (part_after & ~freed) != '0;
           dep_idx_q[entry]   <= encode(part_after);
@@ -463,7 +481,7 @@ module cf_wbuf
         end
 
         // urgency
-        if (issue_pick[entry] || alloc_new[entry] || part_new[entry]) begin
+        if (issue_pick[entry] || alloc_new[entry] || part_new[entry] || cleared[entry]) begin
           urgent_q[entry] <= 1'b0;
         end else if ((mshr_lookup_valid_i && mshr_match[entry]) ||
                      (part_valid_i && part_blocker[entry])) begin
@@ -491,14 +509,25 @@ module cf_wbuf
           acked_q[entry] <= 1'b1;
         end
 
+        // dropped entries
+        if (alloc_drop[entry] && !cleared[entry]) begin
+          dropped_q[entry] <= 1'b1;
+        end else if (cleared[entry]) begin
+          dropped_q[entry] <= 1'b0;
+        end
+
         // state
         if (alloc_new[entry]) begin
           state_q[entry] <= EntryAwaiting;
-          laddr_q[entry] <= alloc_i.laddr;
-          part_q[entry]  <= alloc_i.part;
           full_q[entry]  <= 1'b0;
-        end else if (alloc_over[entry]) begin
-          state_q[entry] <= EntryAwaiting;
+          for (int unsigned port = 0; port < AllocPorts; port++) begin
+            if (port_new[port][entry]) begin
+              laddr_q[entry] <= alloc_i[port].laddr;
+              part_q[entry]  <= alloc_i[port].part;
+            end
+          end
+        end else if (cleared[entry]) begin
+          state_q[entry] <= EntryFree;
         end else if (part_new[entry]) begin
           state_q[entry] <= EntryQueued;
           laddr_q[entry] <= part_i.laddr;
@@ -586,30 +615,33 @@ module cf_wbuf
   data_for_awaiting :
   assert property (@(posedge clk_i) disable iff (!rst_ni) data_valid_i |-> awaiting[data_i.wbuf]);
 
-  new_alloc_on_free :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    alloc_valid_i && !alloc_i.overwrite |-> !valid[alloc_i.idx]);
+  for (genvar port = 0; port < AllocPorts; port++) begin : g_ports
+    new_alloc_on_free :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      alloc_valid_i[port] |-> !valid[alloc_i[port].idx]);
 
-  overwrite_on_queued :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    alloc_valid_i && alloc_i.overwrite |-> queued[alloc_i.idx] && !issue_pick[alloc_i.idx] &&
-        !pin_q[alloc_i.idx] && laddr_q[alloc_i.idx] == alloc_i.laddr);
+    for (genvar other = port + 1; other < AllocPorts; other++) begin : g_other
+      alloc_distinct :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        alloc_valid_i[port] && alloc_valid_i[other] |-> alloc_i[port].idx != alloc_i[other].idx &&
+            alloc_i[port].laddr != alloc_i[other].laddr);
+    end
+  end
 
-  new_alloc_no_unissued :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    alloc_valid_i && !alloc_i.overwrite |-> (alloc_match & unissued) == '0);
+  offered_entries_only :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'($countones(
+      alloc_valid_i
+  )) <= 32'(free_count_o));
 
-  alloc_after_lookup :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    alloc_valid_i |-> lookup_valid_q && alloc_i.laddr == lookup_laddr_q);
+  dropped_not_pinned :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (alloc_drop & pin_q) == '0);
 
-  looked_up_line_not_issued :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    lookup_valid_q |-> (issue_pick & alloc_match) == '0);
+  dropped_awaiting :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (dropped_q & ~awaiting) == '0);
 
-  partial_not_offered :
+  partial_not_allocated :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    part_take |-> (free_high & free_low) == '0);
+    part_take |-> (free_high & alloc_new) == '0);
 
   forward_has_data :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
