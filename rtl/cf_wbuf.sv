@@ -123,7 +123,9 @@ module cf_wbuf
   idx_t [Entries-1:0] dep_idx_q;
   logic [Entries-1:0][AgeWidth-1:0] age_q;
   entry_mask_t [Entries-1:0] older_q;  // older_q[i][j]: entry i was allocated before j
-  entry_mask_t dropped_q;  // replaced while awaiting, freed when its data arrives
+  entry_mask_t dropped_q;  // replaced by a newer write-back of its line
+  entry_mask_t drop_wait_q;  // the entry that replaced it is still allocated
+  idx_t [Entries-1:0] successor_q;
 
   entry_mask_t valid;
   entry_mask_t awaiting;
@@ -140,7 +142,7 @@ module cf_wbuf
     end
   end
 
-  assign unissued = (awaiting & ~dropped_q) | queued;
+  assign unissued = (awaiting | queued) & ~dropped_q;
 
   // LINE MATCHES
   entry_mask_t fwd_match;
@@ -160,6 +162,7 @@ module cf_wbuf
   logic                         draining_q;
   logic                         tp_waiting_q;
   logic                         part_waiting_q;
+  logic                         free_short_q;
   logic                         drain;
   entry_mask_t                  aged;
   entry_mask_t                  eligible;
@@ -183,8 +186,11 @@ module cf_wbuf
     end
   end
 
-  assign eligible = queued & ~dep_valid_q;
-  assign drain = draining_q || tp_waiting_q || part_waiting_q || read_queue_empty_i || drain_all_i;
+  assign eligible = queued & ~dep_valid_q & ~dropped_q;
+  // Fewer free entries than one pass can take also drains, so that T3 seldom waits for an
+  // entry whose write has not even started.
+  assign drain = draining_q || tp_waiting_q || part_waiting_q || read_queue_empty_i ||
+      drain_all_i || free_short_q;
 
   // Waited-on entries go first, then aged ones, then the oldest when draining.
   always_comb begin
@@ -363,6 +369,9 @@ module cf_wbuf
   // ALLOCATION BY THE TAGPIPE
   // A new write-back replaces the unissued entry of its line, which is dropped. An entry
   // picked for issue in the same cycle is kept, and the new entry waits for its B.
+  // A dropped entry stays allocated until the entry that replaced it is freed, so that a
+  // maintenance or power-down snapshot that holds it waits for the newer write.
+  idx_t [Entries-1:0] drop_by;  // port entry that replaces each dropped entry
   entry_mask_t [AllocPorts-1:0] port_new;
   entry_mask_t [AllocPorts-1:0] port_line;
   entry_mask_t alloc_new;
@@ -374,6 +383,7 @@ module cf_wbuf
   always_comb begin
     alloc_new  = '0;
     alloc_drop = '0;
+    drop_by    = '0;
     for (int unsigned port = 0; port < AllocPorts; port++) begin
       port_new[port] = '0;
       if (alloc_valid_i[port]) begin
@@ -385,6 +395,11 @@ module cf_wbuf
       alloc_new |= port_new[port];
       if (alloc_valid_i[port]) begin
         alloc_drop |= port_line[port] & unissued & ~issue_pick;
+        for (int unsigned entry = 0; entry < Entries; entry++) begin
+          if (port_line[port][entry] && unissued[entry]) begin
+            drop_by[entry] = alloc_i[port].idx;
+          end
+        end
       end
     end
 
@@ -409,6 +424,7 @@ module cf_wbuf
   entry_mask_t responded;
   entry_mask_t data_in;
   entry_mask_t cleared;
+  entry_mask_t leaving;
 
   always_comb begin
     part_new  = '0;
@@ -431,9 +447,10 @@ module cf_wbuf
 
   assign freed   = ((responded | acked_q) & ~(pin_q & ~unpinned));
 
-  // Entries that leave without a write: dropped with their data (or as it lands), or
-  // dropped earlier and now given their late victim data.
-  assign cleared = (alloc_drop & (queued | data_in)) | (data_in & dropped_q);
+  // Dropped entries leave without a write once their data has arrived and the entry that
+  // replaced them has left.
+  assign cleared = dropped_q & ~drop_wait_q & queued;
+  assign leaving = freed | cleared;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -451,6 +468,8 @@ module cf_wbuf
       age_q       <= '0;
       older_q     <= '0;
       dropped_q   <= '0;
+      drop_wait_q <= '0;
+      successor_q <= '0;
     end else begin
       for (int unsigned entry = 0; entry < Entries; entry++) begin
         // ages
@@ -510,10 +529,17 @@ module cf_wbuf
         end
 
         // dropped entries
-        if (alloc_drop[entry] && !cleared[entry]) begin
-          dropped_q[entry] <= 1'b1;
-        end else if (cleared[entry]) begin
-          dropped_q[entry] <= 1'b0;
+        if (alloc_drop[entry]) begin
+          dropped_q[entry]   <= 1'b1;
+          drop_wait_q[entry] <= 1'b1;
+          successor_q[entry] <= drop_by[entry];
+        end else begin
+          if (cleared[entry]) begin
+            dropped_q[entry] <= 1'b0;
+          end
+          if (leaving[successor_q[entry]]) begin
+            drop_wait_q[entry] <= 1'b0;
+          end
         end
 
         // state
@@ -551,7 +577,9 @@ module cf_wbuf
       draining_q     <= 1'b0;
       tp_waiting_q   <= 1'b0;
       part_waiting_q <= 1'b0;
+      free_short_q   <= 1'b0;
     end else begin
+      free_short_q <= free_count < CountWidth'(Writebacks);
       draining_q <= 32'(unissued_count) >= 32'(high_mark_i) ||
           (draining_q && 32'(unissued_count) > 32'(low_mark_i));
       tp_waiting_q <= tp_waiting_i;
@@ -636,8 +664,15 @@ module cf_wbuf
   dropped_not_pinned :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (alloc_drop & pin_q) == '0);
 
-  dropped_awaiting :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (dropped_q & ~awaiting) == '0);
+  dropped_not_issued :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (dropped_q & ~(awaiting | queued)) == '0);
+
+  for (genvar entry = 0; entry < Entries; entry++) begin : g_dropped
+    dropped_has_successor :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      dropped_q[entry] && drop_wait_q[entry] |-> valid[successor_q[entry]] &&
+          laddr_q[successor_q[entry]] == laddr_q[entry]);
+  end
 
   partial_not_allocated :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
