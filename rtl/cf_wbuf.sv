@@ -422,7 +422,6 @@ module cf_wbuf
   entry_mask_t freed;
   entry_mask_t unpinned;
   entry_mask_t responded;
-  entry_mask_t data_in;
   entry_mask_t cleared;
   entry_mask_t leaving;
 
@@ -430,7 +429,6 @@ module cf_wbuf
     part_new  = '0;
     unpinned  = '0;
     responded = '0;
-    data_in   = '0;
     if (part_take) begin
       part_new = free_high;
     end
@@ -439,9 +437,6 @@ module cf_wbuf
     end
     if (rsp_valid_i) begin
       responded[rsp_i.wbuf] = 1'b1;
-    end
-    if (data_valid_q) begin
-      data_in[data_q.wbuf] = 1'b1;
     end
   end
 
