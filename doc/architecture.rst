@@ -381,9 +381,16 @@ pass can change its decision without harm.
   pass that waits for entries makes the buffer drain.
 * The leave of T3 depends only on the registers of T3, the registered queue
   room and the registered state of the write-back buffer. The count k comes
-  from the decision of T3 itself. T2 marks the passes that may write back (a
-  pass that can clean lines, or an install, in a set that holds a dirty line,
-  and every dirty install), and only marked passes wait for the buffer.
+  from the decision of T3 itself, after the free-map merge and the choice of
+  victim regions, but before the slot priority pass, which it does not need.
+  T2 marks the passes that may write back (a pass that can clean lines, or an
+  install, in a set that holds a dirty line, and every dirty install), and
+  only marked passes wait for the buffer. A bound taken from the T2 candidates
+  would be cheaper, but in a set full of dirty lines it counts the victim line
+  of every region for every install, and such a stream would wait for four
+  entries or more per line.
+* Victim reads read dirty lines only, so they never ask for an ECC
+  invalidation. Only the pass's own command can read a clean line.
 * MSHR requests, forward requests, write acknowledgements and install done
   signals are valid-only and need no ready.
 
@@ -458,19 +465,29 @@ measured with this memory model:
   pattern
 * BVALID 20 cycles after the last W beat.
 
-The target also holds when every evicted line is dirty, so that each fill
-causes one write-back. The budget per line is then as follows.
+When every evicted line is dirty, each fill causes one write-back, and the
+budget per line is as follows.
 
 * The tagpipe takes one read pass and one install pass, two T3 cycles whatever
   the number of victims, which allows 0.5 lines per cycle.
-* The data path takes one write and at most one victim read per line on
-  average, two commands, which allows 0.5 lines per cycle. A raw fill that
-  replaces a raw dirty victim reads and writes each region once.
+* The data path takes one write and one victim read per line, which allows 0.5
+  lines per cycle when the victims are raw. A raw fill that replaces a raw
+  dirty victim reads and writes each region once.
+* Compressed victims take the decompressor every other cycle, and the data path
+  executes in order. A super-block of four compressed dirty lines then takes
+  cycles 0, 2, 4 and 6 for its victim reads and cycles 7 to 10 for the four
+  writes that follow them, which allows 0.364 lines per cycle (73% of the R
+  beats).
 * The downstream W channel takes two beats per line, and with WREADY low one
   cycle in eight it carries 0.4375 lines per cycle, 97% busy at the target.
-* A write-back buffer entry lives about 26 cycles from its allocation to its B
-  when it is issued at once, so about 11 of the 16 entries are in flight at the
-  target. The buffer drains whenever T3 waits for entries.
+* A write-back buffer entry lives about 26 cycles from its issue to its B, plus
+  the wait for its victim data, so at the target about 11 to 14 of the 16
+  entries are busy, and the buffer drains whenever fewer than eight are free.
+
+So the downstream target is not reached when every evicted line is dirty:
+compressed victims are bound by the data path and raw victims by the write-back
+buffer. The figures measured by ``test_dr11_streaming_dirty_utilization`` are
+listed with the results of the project.
 
 Data path
 ---------
@@ -558,8 +575,8 @@ down.
    super-tag that has no valid line. If there is none, a whole super-block is
    the victim. Its slots join the free map before step 2.
 5. Dirty victims are written back. Each takes a write-back buffer entry when
-   the pass leaves T3, and T3 holds while the buffer has no more free entries
-   than the pass has write-backs.
+   the pass leaves T3, and T3 holds while the buffer offers fewer entries than
+   the pass has write-backs.
 
 The cold group is the four super-tags that the two top levels of the LRU tree
 point at. The super-block victim is the member of the cold group that frees the
@@ -580,7 +597,7 @@ in the same pass, and a dirty line is written back from its compressor entry.
 The line stays correct because memory or the write-back buffer then holds it.
 
 An install that evicts at most one super-block and four lines can cause eight
-write-backs, which need nine free entries. The buffer has 16 entries, so T3 can
+write-backs, which need eight entries. The buffer has 16 entries, so T3 can
 always be satisfied once the buffer drains.
 
 Tracker and hold rules
@@ -677,17 +694,20 @@ or by ``cf_mshr`` (partial lines). The rules for one line are:
   write-back of a line that has an unissued entry takes a new entry, and the
   older entry is dropped in the same cycle. Every write-back from T3 is a whole
   line, so the older entry holds nothing that the new one lacks.
-* A dropped entry that holds its data is freed at once. A dropped entry that
-  still waits for its victim data from ``cf_data`` stays allocated until the
-  data arrives, and the data is then discarded. Late victim data therefore never
-  replaces a newer line, and T3 never waits for it.
+* A dropped entry is never issued or forwarded. Its victim data, if still due
+  from ``cf_data``, is written into it and never used, so late victim data
+  never replaces a newer line, and T3 never waits for it.
+* A dropped entry stays allocated until its data has arrived and the entry that
+  replaced it has been freed. A maintenance completion or a power-down drain
+  that waits for the dropped entry therefore waits for the newer write too.
 * If the line's older entry has been issued, or is picked for issue in the cycle
-  of the new write-back, it is not dropped. The new entry is then not issued
-  before the older entry's B.
+  of the new write-back, it is not dropped. A new entry is never issued before
+  the B of the line's issued entry, also when it replaces an entry that waited
+  for the same B.
 * An entry that waits for victim data is neither issued nor forwarded until the
-  data has arrived. A dropped entry is never issued or forwarded.
-* At most one write of a line is outstanding downstream, and an entry is freed
-  only when its B returns or when it is dropped.
+  data has arrived.
+* At most one write of a line is outstanding downstream. An entry that is not
+  dropped is freed when its B returns.
 
 An entry that an MSHR is being forwarded from is never dropped. Its line is
 absent from the tags until that MSHR hands off, which is after the forward, so
@@ -717,6 +737,8 @@ The buffer issues entries oldest first. It drains when:
   the count is at or below ``WB_LOW`` (draining = count >= ``WB_HIGH``, or
   draining in the previous cycle and count > ``WB_LOW``)
 * T3 is waiting for entries
+* fewer than eight entries are free, the most that one pass can take, so that
+  T3 seldom waits behind entries whose write has not started
 * the downstream read queue is empty
 * ``cf_maint`` requests a drain.
 

@@ -16,6 +16,12 @@ range maintenance by set walk, before their RTL was written. It was done the
 same way, by one reviewer who got only the requirements and the changed plan,
 and nothing was run.
 
+A fourth review (UR7 to UR13) covered the change that queues a pass's victim
+reads in its own command queue entry and takes all its write-back buffer entries
+when it leaves T3, again by one reviewer with the requirements and the changed
+plan, reading only. Where a finding changed the fix of an earlier row, that row
+now gives the current fix.
+
 Every test named below is a top-level test of ``dv/tests/tests.list``. ``make test`` runs
 it in the simulator from unknown values and from a random two-state start, and in
 Verilator. A test that does not pass yet carries its reason in the list and stands in the
@@ -57,7 +63,7 @@ known issues of the README. Checks marked "not run" have not been done.
      - X is evicted twice and has two buffer entries. The older may be issued
        last, or a read may forward from it, and the newer write is lost.
      - high
-     - At most one unissued entry per line, which a new write-back overwrites.
+     - At most one unissued entry per line, which a new write-back replaces.
        A new entry behind an issued one waits for its B. Forwarding takes the
        youngest full entry.
      - test_dr4_evict_rewrite_evict
@@ -140,8 +146,8 @@ known issues of the README. Checks marked "not run" have not been done.
        newer write-back of X overwrites the unissued entry, and the late victim
        data then replaces it.
      - high
-     - A new write-back holds T3 while the line's unissued entry waits for
-       victim data, then overwrites it.
+     - A new write-back takes a new entry and drops the line's unissued
+       entry. Victim data for a dropped entry is never used.
      - test_sr2_victim_data_vs_newer_writeback
    * - SR3
      - A partial write hits a dirty line with a double error. The merge
@@ -195,12 +201,12 @@ known issues of the README. Checks marked "not run" have not been done.
        line falls to 0.40 lines per cycle, and the plan's rule "used while T3
        still presents the same address" allowed no pipelining at all.
      - medium
-     - The answer is used in the cycle after the lookup by the pass that made
-       it, and the next address is presented while the current entry is
-       allocated. The dirty-stream rate is stated. The target is measured on
-       clean streaming misses.
-     - test_dr11_streaming_miss_utilization (clean stream). The dirty stream
-       rate is not measured.
+     - Superseded by the fourth review: a pass takes all its entries in the
+       cycle it leaves T3, and its victim reads wait in its command queue
+       entry, so T3 no longer holds one cycle per write-back.
+     - test_dr11_streaming_miss_utilization (clean stream),
+       test_dr11_streaming_dirty_utilization (dirty streams, known failure,
+       see UR12)
    * - TR4
      - An entry's AWVALID is up but not yet accepted when a new write-back of
        the same line overwrites it. The W beats then carry the old line and
@@ -258,3 +264,63 @@ known issues of the README. Checks marked "not run" have not been done.
        compare registered at T2 entry. The region macros' pins are driven
        from registers only.
      - make synth (see the README for its worst slack)
+   * - UR7
+     - The leave of T3 now waits on the count of write-backs, which comes from
+       the T3 decision (own and victim slot removal, free-map merge, victim
+       choice), and the leave drives many load enables.
+     - medium
+     - No change of method. The count needs only the region-level victim
+       choice, not the slot priority pass. A bound from the T2 candidates would
+       make every install in a set full of dirty lines wait for four or more
+       entries. Full-size synthesis is the check.
+     - make synth (worst path through the leave in the README)
+   * - UR8
+     - Step 5 of the allocation asked for more free entries than T3 outputs
+       (k + 1 against k), so the model and the RTL could differ by one entry.
+     - low
+     - One condition: a pass with k write-backs leaves when k is no more than
+       the entries offered. Eight write-backs need eight entries.
+     - test_stall_writeback_refused (T3 fills all 16 entries)
+   * - UR9
+     - A clean of L waits for entry E1, which is still unissued. A later
+       write-back of L drops E1, E1 is freed when its data lands, and DONE
+       rises while the newer entry is unissued. A reset then loses the data.
+     - medium
+     - A dropped entry stays allocated until its data has arrived and the entry
+       that replaced it has been freed, so every snapshot holding it waits for
+       the newer write.
+     - test_victims_clean_waits_for_replacement
+   * - UR10
+     - E1 of L is issued and waits for its B, E2 waits behind it, and E3 drops
+       E2. Nothing made E3 wait for E1, so two writes of L could be out.
+     - medium
+     - A new entry waits for the B of the line's issued entry whatever it
+       drops. This was already so in the RTL, and the text now says it.
+     - test_victims_drop_behind_issued (B withheld, at most one write of a line
+       outstanding)
+   * - UR11
+     - A read of L misses while L's victim data is still queued. The MSHR waits
+       for the entry's B and reads memory, and a write error on that B makes
+       the read return the line from before the eviction.
+     - medium
+     - No change. An entry that waits for victim data was never forwarded, and
+       data lost to a failed write-back is the stated outcome of a write
+       error. Without an error the read returns the evicted line.
+     - test_victims_read_while_queued (reads that meet queued victim data)
+   * - UR12
+     - With compressed dirty victims the data path runs four victim reads on
+       alternate cycles and then four writes, 0.364 lines per cycle, below the
+       0.425 of the downstream target that the plan claimed.
+     - medium
+     - The claim is withdrawn. The plan gives both bounds (data path for
+       compressed victims, write-back buffer for raw ones), and the dirty
+       streams are measured and listed as a known failure.
+     - test_dr11_streaming_dirty_utilization (known failure)
+   * - UR13
+     - The ECC request bound counts commands in the command queue, and one
+       entry now holds up to nine commands.
+     - low
+     - Victim reads read dirty lines only and never ask for an invalidation,
+       which the plan states and an assertion checks.
+     - victim_read_dirty_a in every test with victims (test_stall_victim_reads,
+       test_victims_queue_full_depth)

@@ -533,6 +533,19 @@ module cf_tagpipe_decide
       (victim_evict_i[2] && victim_i[2].way == look.match_way && victim_i[2].line == line3) ||
       (victim_evict_i[3] && victim_i[3].way == look.match_way && victim_i[3].line == line3)));
 
+  for (genvar item = 0; item < Items; item++) begin : g_items
+    way_t item_way;
+    if (item < SuperLines) begin : g_group
+      assign item_way = look.group_way;
+    end else begin : g_region
+      assign item_way = victim_i[item-SuperLines].way;
+    end
+
+    victim_read_dirty_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        item_need_o[item] |-> t3_tags_q[item_way].lines[item_cmd_o[item].laddr[LineIndexWidth-1:0]].dirty);
+  end
+
   lru_known_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) leave_i && lru_write_o |-> !$isunknown(
       new_lru_o
