@@ -422,8 +422,6 @@ module cf_wbuf
   entry_mask_t freed;
   entry_mask_t unpinned;
   entry_mask_t responded;
-  entry_mask_t cleared;
-  entry_mask_t leaving;
 
   always_comb begin
     part_new  = '0;
@@ -440,10 +438,14 @@ module cf_wbuf
     end
   end
 
-  assign freed   = ((responded | acked_q) & ~(pin_q & ~unpinned));
+  assign freed = ((responded | acked_q) & ~(pin_q & ~unpinned));
 
-  // Dropped entries leave without a write once their data has arrived and the entry that
-  // replaced them has left.
+  // DROPPED ENTRIES
+  // They leave without a write once their data has arrived and the entry that replaced them
+  // has left.
+  entry_mask_t cleared;
+  entry_mask_t leaving;
+
   assign cleared = dropped_q & ~drop_wait_q & queued;
   assign leaving = freed | cleared;
 
