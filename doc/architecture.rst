@@ -719,17 +719,17 @@ lowest k of them for its k write-backs, and k is no more than the count offered.
 The partial-line port of ``cf_mshr`` is ready only from the second cycle of a
 request, and then takes the highest free entry. From that cycle the count
 offered to T3 is one less than the free entries, so the two never take the same
-entry. An entry counts
-as issued from the cycle in which its data is read out for the downstream write,
-which is before its AWVALID and first WVALID are raised, and its data is frozen
-from that cycle. Neither the issue choice nor the downstream AW and W ready
-signals reach T3.
+entry. An entry counts as issued from the cycle in which its data is read out
+for the downstream write, which is before its AWVALID and first WVALID are
+raised, and its data is frozen from that cycle. Neither the issue choice nor the
+downstream AW and W ready signals reach T3.
 
 A miss on a line looks the buffer up. If the youngest entry of the line holds a
 full line, the MSHR is sourced from it (forwarding). If the youngest entry is
-partial, or still waits for its victim data, the MSHR waits until every entry of
-the line has received its B and then reads memory. Any entry of the line blocks the MSHR's memory read, so a downstream
-read never passes a write of the same line.
+partial, or still waits for its victim data, the MSHR waits until the line has
+no entry left in the buffer and then reads memory. Any entry of the line blocks
+the MSHR's memory read, so a downstream read never passes a write of the same
+line.
 
 The buffer issues entries oldest first. It drains when:
 
