@@ -515,7 +515,7 @@ module tb_cf_top;
   `include "cf_tb_tests_random.svh"
   `include "cf_tb_tests_stall.svh"
   `include "cf_tb_tests_mutant.svh"
-  `include "cf_tb_tests_victims.svh"
   `include "cf_tb_tests.svh"
+  `include "cf_tb_tests_victims.svh"
 
 endmodule
