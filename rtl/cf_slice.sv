@@ -112,6 +112,8 @@ module cf_slice
   localparam int unsigned LineAddrWidth = line_addr_width(Cfg);
   localparam int unsigned ErrSources = 3;
   localparam int unsigned EventSources = 6;
+  localparam int unsigned PassWritebacks = 2 * SuperLines;
+  localparam int unsigned WbufFreeWidth = $clog2(Cfg.WbufEntries + 1);
 
   // RESET AND SYNCHRONIZERS
   logic rst_n;
@@ -227,15 +229,11 @@ module cf_slice
   laddr_t tp_wbuf_fwd_laddr;
   logic tp_wbuf_fwd_hit;
   wbuf_idx_t tp_wbuf_fwd_idx;
-  logic tp_wbuf_lookup_valid;
-  laddr_t tp_wbuf_alloc_laddr;
-  logic tp_wbuf_alloc_ok;
-  logic tp_wbuf_alloc_wait;
-  logic tp_wbuf_alloc_overwrite;
-  wbuf_idx_t tp_wbuf_alloc_idx;
+  logic [WbufFreeWidth-1:0] tp_wbuf_free_count;
+  wbuf_idx_t [PassWritebacks-1:0] tp_wbuf_free_list;
   logic tp_wbuf_waiting;
-  logic wb_alloc_valid;
-  wb_alloc_t wb_alloc;
+  logic [PassWritebacks:0] wb_alloc_valid;  // one port per write-back and the copy
+  wb_alloc_t [PassWritebacks:0] wb_alloc;
   logic fwd_req_valid;
   fwd_req_t fwd_req;
 
@@ -440,12 +438,8 @@ module cf_slice
       .wbuf_fwd_laddr_o      (tp_wbuf_fwd_laddr),
       .wbuf_fwd_hit_i        (tp_wbuf_fwd_hit),
       .wbuf_fwd_idx_i        (tp_wbuf_fwd_idx),
-      .wbuf_lookup_valid_o   (tp_wbuf_lookup_valid),
-      .wbuf_alloc_laddr_o    (tp_wbuf_alloc_laddr),
-      .wbuf_alloc_ok_i       (tp_wbuf_alloc_ok),
-      .wbuf_alloc_wait_i     (tp_wbuf_alloc_wait),
-      .wbuf_alloc_overwrite_i(tp_wbuf_alloc_overwrite),
-      .wbuf_alloc_idx_i      (tp_wbuf_alloc_idx),
+      .wbuf_free_count_i     (tp_wbuf_free_count),
+      .wbuf_free_list_i      (tp_wbuf_free_list),
       .wbuf_waiting_o        (tp_wbuf_waiting),
       .wb_alloc_valid_o      (wb_alloc_valid),
       .wb_alloc_o            (wb_alloc),
@@ -642,12 +636,8 @@ module cf_slice
       .fwd_laddr_i        (tp_wbuf_fwd_laddr),
       .fwd_hit_o          (tp_wbuf_fwd_hit),
       .fwd_idx_o          (tp_wbuf_fwd_idx),
-      .lookup_valid_i     (tp_wbuf_lookup_valid),
-      .alloc_laddr_i      (tp_wbuf_alloc_laddr),
-      .alloc_ok_o         (tp_wbuf_alloc_ok),
-      .alloc_wait_o       (tp_wbuf_alloc_wait),
-      .alloc_overwrite_o  (tp_wbuf_alloc_overwrite),
-      .alloc_idx_o        (tp_wbuf_alloc_idx),
+      .free_count_o       (tp_wbuf_free_count),
+      .free_list_o        (tp_wbuf_free_list),
       .tp_waiting_i       (tp_wbuf_waiting),
       .alloc_valid_i      (wb_alloc_valid),
       .alloc_i            (wb_alloc),
