@@ -218,10 +218,11 @@ decision stage (T3) depends on the kind.
    * - ECC invalidation
      - ``cf_maint``
      - Drop a clean line after an uncorrectable error, if it is still clean
-       and owns the same slots.
+       and still owns every slot that the request names.
    * - scrub
      - ``cf_maint``
-     - Check and correct one slot row (slot k of all four regions of a set).
+     - Check and correct one slot row (slot k of all four regions of a set),
+       and name the owner of each slot.
    * - initialization
      - ``cf_tagpipe``
      - Clear the tags, back pointers and LRU bits of one set after reset.
@@ -244,6 +245,9 @@ T0
    Arbitration and array read addresses. The order is installs, then
    maintenance and ECC invalidation, then ingress, then scrub. A scrub pass
    that has waited ``Cfg.ScrubStarveLimit`` cycles (64) wins over ingress.
+   While ``cf_maint`` offers an operation, T0 grants no ingress or scrub pass,
+   even when the offer itself must wait (an ECC invalidation whose line is
+   still in the pipeline). This bounds the ECC request queue (see SECDED).
 T1
    Array read of super-tags, back pointers and LRU bits.
 T2
@@ -461,7 +465,9 @@ Data path
 taking them from the command queue described under T3 outputs.
 The commands are read regions to a sink, write regions from a compressor entry,
 copy a compressor entry's original line to the write-back buffer, and scrub one
-slot row. A pass with k dirty victims holds T3 for k + 1 extra cycles (see T3
+slot row. A scrub command also carries, for each region, the tag and line index
+of the slot's owner and whether that line is valid and clean, taken at T3 from
+the back-pointer and tag rows. A pass with k dirty victims holds T3 for k + 1 extra cycles (see T3
 outputs) and issues the k victim reads before its own command, so a slot is never overwritten before an
 earlier read of it.
 
@@ -490,9 +496,15 @@ Each stored sub-block is protected by a (137,128) Hsiao code with 9 check bits
 * An uncorrectable error (a double error or a malformed stream) is counted,
   logged and raises the error interrupt. A read answers SLVERR on every beat.
 * For a clean line, ``cf_data`` requests an ECC invalidation pass through
-  ``cf_maint``. The pass first checks that the line is still clean and owns the
-  same slots, and then drops it, so the next access refetches it from memory.
-  This holds whatever the sink of the failing read.
+  ``cf_maint``. The request names the line and the slots that were read. The
+  pass first checks that the line is still present, clean and owns every named
+  slot, and then drops it, so the next access refetches it from memory. This
+  holds whatever the sink of the failing read, and for a slot that the scrubber
+  finds bad (see Scrub).
+* Requests wait in a queue in ``cf_data`` that is never full when a request
+  arrives, so no request is dropped. The queue takes up to five requests in one
+  cycle (a scrub row with four bad slots of different owners, and a
+  decompressed read) and is sized below.
 * A dirty line keeps its bad sub-block. Every read of it answers SLVERR until a
   full write replaces it.
 * A dirty victim or a cleaned line with an uncorrectable error is still written
@@ -515,6 +527,26 @@ merge:
 A poisoned line that cannot be installed (fewer than four allocatable regions,
 or its partition at quota with no own victim) is written back with its merged
 data like any dirty line that is not installed.
+
+The ECC request queue is sized to the requests that can be outstanding at
+once. The head of the queue is offered to T0 from the cycle after the first
+request enters, and from then until the queue is empty T0 grants only installs
+and maintenance passes, neither of which reads a clean line. Only commands
+already in flight can therefore add requests:
+
+* up to 4 passes granted and not yet out of T3 (``MaxPasses``)
+* up to 4 commands in the data command queue (``CommandDepth``)
+* up to 6 commands in ``cf_data`` between the command handshake and the
+  decompressor output, where the last request of a compressed read is made.
+
+Each of these 14 makes at most one request, except the one scrub command that
+can be outstanding, which makes up to four. This gives 17 entries
+(``EccQueueDepth``). An assertion checks
+that no request finds the queue full. If the command queue or the pass count
+grows, ``EccQueueDepth`` grows with them, because it is computed from the same
+constants. The queue is not a source of backpressure on purpose: a data path
+that waited for room would stop the command queue, T3 and with it the T0 grant
+of the very pass that empties the queue.
 
 Allocation and replacement
 --------------------------
@@ -580,7 +612,8 @@ request while any of the following is true:
 
 A maintenance request by address is also held while its line has any MSHR
 entry. At most one operation per line is therefore in the tagpipe, and the tracker
-state seen at T3 is exact.
+state seen at T3 is exact. An ECC invalidation comes from ``cf_maint`` and not through
+ingress. T0 grants it only while no other pass of its line is in the pipeline.
 
 A read or write dispatched to the tagpipe takes one MSHR credit from the counter
 in ingress and waits for one if none is left. The tagpipe returns the credit
@@ -786,9 +819,27 @@ T1 and gives ``cf_data`` one scrub command, which reads slot k of every powered
 region of the set, checks it and writes a corrected sub-block back before
 ``cf_data`` takes its next command. A correction can therefore never land after
 a younger write to the same slot. Only owned slots are checked and counted,
-because unowned slots hold whatever the RAM held after reset. An uncorrectable
-error found by the scrubber is counted and logged, and a clean owner gets an ECC
-invalidation pass.
+because unowned slots hold whatever the RAM held after reset.
+
+At T3 the scrub pass names the owner of each owned slot. The back pointer of the
+slot gives the super-tag and line index, the tag row gives the tag and the
+line's state, and the command carries the tag, the line index and a clean flag
+per region. An uncorrectable error in a slot whose owner was clean requests the
+ECC invalidation of that line, naming the set, the slot and every failing
+region of the same owner, as a failing read would. The pass checks the line
+against the tag state of its own T3, so a line that was written (and is now
+dirty) or replaced in the meantime is left alone. Once the line is dropped the
+slot is unowned, later scrub passes skip it and the error is counted once. A
+dirty owner keeps its bad sub-block, and every scrub pass over it counts the
+error again until a full write replaces the line.
+
+Every scrub pass issues its command, also for a row with no owned slot (the
+command then enables no region), and ``cf_maint`` sends the next pass only
+after ``cf_data`` has checked the row of the previous one. At most one scrub
+command is therefore outstanding, which the ECC queue bound needs. A scrub pass
+takes at least seven cycles from its grant to the check, so a
+``SCRUB_INTERVAL`` below that scrubs one row per pass rather than one per
+interval.
 
 Power-down
 ----------
@@ -942,11 +993,14 @@ Data path:
   reads reach the decompressor at most every other cycle.
 * A scrub pass reads, checks and writes back its slot row before the next
   command is taken. An uncorrectable error found by the scrubber is counted and
-  logged with the set in the address.
+  logged with the set in the address, once per scrub command.
 * An uncorrectable error or a malformed stream on a clean line read for a return
-  slot or an MSHR asks for one invalidation pass. Requests that find the
-  two-entry request queue full are dropped, and a later read of the line asks
-  again.
+  slot or an MSHR asks for one invalidation pass, and so does each clean owner
+  of a failing slot in a scrub row. A raw read and a decompressed read can
+  both ask in the same cycle, and both requests are queued.
+* The ECC invalidation pass compares the named slots with the line's own slots
+  as a subset. A request from a read names all of the line's slots, and a
+  request from the scrubber names slot k in its failing regions.
 * The compressor takes seven cycles from its input handshake to the install
   header. The decompressor gives words 0 to 7 three cycles after its input
   handshake and words 8 to 15 one cycle later.

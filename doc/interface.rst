@@ -480,6 +480,19 @@ Requests to the same line take effect in the order the slice accepts them.
        partial write is acknowledged OKAY, and the line stays poisoned, so
        reads keep answering SLVERR. If the line is written back, memory gets
        the data as decoded, and the error is logged.
+   * - uncorrectable ECC error found by the scrubber in a slot of a clean line
+     - The line is invalidated, and the next access refetches it from memory.
+       ``CNT_ECC_UNCORR`` counts the scrub pass once, and later scrub passes
+       skip the slot, which has no owner then. A read of the line before the
+       invalidation answers SLVERR and is counted as well.
+   * - uncorrectable ECC error found by the scrubber in a slot of a dirty line
+     - The line keeps its data and answers SLVERR as above. Every scrub pass
+       over the slot counts the error again until a full write replaces the
+       line.
+   * - uncorrectable ECC errors on many clean lines at once, from reads and
+       the scrubber
+     - Every line is invalidated. No invalidation is lost, whatever the
+       number of failing lines.
    * - uncorrectable ECC error found by a partial write to a clean line
      - The line is refetched from memory and the write is merged onto it. Later
        reads return OKAY data.
@@ -753,7 +766,8 @@ never reached. ``WB_AGE`` bounds how long an entry waits after its allocation.
 
 Scrubbing runs when ``CTRL.SCRUB_ENABLE`` is 1 and ``SCRUB_INTERVAL`` is not 0.
 One slot row (one slot of every powered region of one set) is checked per
-interval.
+interval. One scrub pass is in flight at a time, so with an interval shorter
+than a pass (at least seven cycles) one row is checked per pass.
 
 Quotas and occupancy
 ~~~~~~~~~~~~~~~~~~~~
