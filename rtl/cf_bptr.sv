@@ -31,10 +31,10 @@ module cf_bptr
     input slot_t                                       scrub_slot_i,
 
     // T3 VIEW OF THE SET
-    output location_t                     own_o,
-    output location_t    [SuperLines-1:0] group_o,
-    output victim_t      [   Regions-1:0] victim_o,
-    output region_mask_t                  scrub_mask_o,
+    output location_t                  own_o,
+    output location_t [SuperLines-1:0] group_o,
+    output victim_t   [   Regions-1:0] victim_o,
+    output bptr_t     [   Regions-1:0] scrub_owner_o,
 
     // T3 ALLOCATION
     input  logic                          place_i,
@@ -77,7 +77,7 @@ module cf_bptr
   // T2 MATCH
   slot_mask_t own_mask;
   slot_mask_t [SuperLines-1:0] group_mask;
-  region_mask_t scrub_mask;
+  bptr_t [Regions-1:0] scrub_owner;
 
   always_comb begin
     for (int unsigned slot = 0; slot < SetSlots; slot++) begin
@@ -88,7 +88,7 @@ module cf_bptr
       end
     end
     for (int unsigned region = 0; region < Regions; region++) begin
-      scrub_mask[region] = row[region*RegionSlots+32'(scrub_slot_i)].valid;
+      scrub_owner[region] = row[region*RegionSlots+32'(scrub_slot_i)];
     end
   end
 
@@ -150,16 +150,16 @@ module cf_bptr
   slot_mask_t [SuperLines-1:0] group_mask_q;
   location_t [SuperLines-1:0] group_q;
   victim_t [Regions-1:0] victim_q;
-  region_mask_t scrub_mask_q;
+  bptr_t [Regions-1:0] scrub_owner_q;
 
   always_ff @(posedge clk_i) begin
     if (stage_i.t2_move) begin
-      t3_row_q     <= row;
-      own_mask_q   <= own_mask;
-      own_q        <= location_of(own_mask);
-      group_mask_q <= group_mask;
-      victim_q     <= victim;
-      scrub_mask_q <= scrub_mask;
+      t3_row_q      <= row;
+      own_mask_q    <= own_mask;
+      own_q         <= location_of(own_mask);
+      group_mask_q  <= group_mask;
+      victim_q      <= victim;
+      scrub_owner_q <= scrub_owner;
       for (int unsigned line = 0; line < SuperLines; line++) begin
         group_q[line] <= location_of(group_mask[line]);
       end
@@ -186,7 +186,7 @@ module cf_bptr
   assign own_o = own_q;
   assign group_o = group_q;
   assign victim_o = victim_t3;
-  assign scrub_mask_o = scrub_mask_q;
+  assign scrub_owner_o = scrub_owner_q;
 
   // T3 ALLOCATION
   // One merge of the free map and one priority pass. Victim regions are the lowest

@@ -46,6 +46,7 @@ module cf_data
     output logic      ecc_inv_valid_o,
     input  logic      ecc_inv_ready_i,
     output maint_op_t ecc_inv_o,
+    output logic      scrub_done_o,     // the row of a scrub command has been checked
 
     input  region_mask_t region_off_i,
     output logic         idle_o,        // no command between acceptance and the region RAMs
@@ -370,15 +371,14 @@ module cf_data
   // Placement of compressed reads, kept beside the decompressor for the
   // invalidation request of a clean line whose stream turns out malformed.
   typedef struct packed {
-    set_t set;
-    region_mask_t mask;
+    region_mask_t  mask;
     region_slots_t slots;
   } place_t;
 
   place_t [DecOutOffset-DecInOffset-1:0] place_q;
 
   always_ff @(posedge clk_i) begin
-    place_q[0] <= '{set: chk_cmd_q.set, mask: chk_cmd_q.mask, slots: chk_cmd_q.slots};
+    place_q[0] <= '{mask: chk_cmd_q.mask, slots: chk_cmd_q.slots};
     for (int unsigned stage = 1; stage < DecOutOffset - DecInOffset; stage++) begin
       place_q[stage] <= place_q[stage-1];
     end
@@ -490,51 +490,86 @@ module cf_data
   assign wbuf_valid_o = wbuf_valid_q;
 
   // INVALIDATION OF CLEAN LINES
-  // One request per cycle is queued. A request that meets a full queue is dropped,
-  // and the line is invalidated after a later failing read instead.
+  // The check stage asks for up to one line per region (a raw read uses lane 0, a scrub row
+  // one lane per failing owner), and the decompressor output for one more line.
+  localparam int unsigned InvLanes = Regions + 1;
+
+  typedef struct packed {
+    laddr_t laddr;
+    region_mask_t mask;
+    region_slots_t slots;
+  } inv_req_t;
+
   logic inv_raw;
   logic inv_dec;
-  logic inv_push;
-  logic unused_inv_ready;
-  maint_op_t inv_op;
-  logic [1:0] unused_inv_count;
+  region_mask_t scrub_bad;
+  logic [InvLanes-1:0] inv_push;
+  inv_req_t [InvLanes-1:0] inv_req;
+  inv_req_t inv_head;
 
   assign inv_raw = chk_read && !chk_compressed && chk_cmd_q.sink != SinkWbuf &&
       chk_uncorrectable && !chk_cmd_q.dirty;
   assign inv_dec = dec_out_valid_i && !dec_out_half_i && dec_out_ctx_i.sink != SinkWbuf &&
       dec_error && !dec_out_ctx_i.dirty;
-  assign inv_push = inv_raw || inv_dec;
+  assign scrub_bad = chk_scrub ? (double_error & chk_cmd_q.mask) : '0;
 
+  // One request per owner. A line whose slot k fails in several regions is named once, with
+  // every failing region, by the lowest of them.
   always_comb begin
-    inv_op = '0;
-    inv_op.kind = TpEccInvalidate;
-    if (inv_dec) begin
-      inv_op.laddr = dec_out_ctx_i.laddr;
-      inv_op.set   = place_q[DecOutOffset-DecInOffset-1].set;
-      inv_op.mask  = place_q[DecOutOffset-DecInOffset-1].mask;
-      inv_op.slots = place_q[DecOutOffset-DecInOffset-1].slots;
-    end else begin
-      inv_op.laddr = chk_cmd_q.laddr;
-      inv_op.set   = chk_cmd_q.set;
-      inv_op.mask  = chk_cmd_q.mask;
-      inv_op.slots = chk_cmd_q.slots;
+    for (int unsigned region = 0; region < Regions; region++) begin
+      inv_push[region] = scrub_bad[region] && chk_cmd_q.owner[region].clean;
+      inv_req[region].laddr = laddr_t'({
+        chk_cmd_q.owner[region].tag, chk_cmd_q.set, chk_cmd_q.owner[region].line
+      });
+      inv_req[region].mask = '0;
+      inv_req[region].slots = chk_cmd_q.slots;
+      for (int unsigned other = 0; other < Regions; other++) begin
+        if (scrub_bad[other] && chk_cmd_q.owner[other].clean &&
+            chk_cmd_q.owner[other].tag == chk_cmd_q.owner[region].tag &&
+            chk_cmd_q.owner[other].line == chk_cmd_q.owner[region].line) begin
+          inv_req[region].mask[other] = 1'b1;
+          if (other < region) inv_push[region] = 1'b0;
+        end
+      end
     end
+
+    if (inv_raw) begin
+      inv_push[0] = 1'b1;
+      inv_req[0]  = '{laddr: chk_cmd_q.laddr, mask: chk_cmd_q.mask, slots: chk_cmd_q.slots};
+    end
+
+    inv_push[Regions] = inv_dec;
+    inv_req[Regions] = '{
+        laddr: dec_out_ctx_i.laddr,
+        mask: place_q[DecOutOffset-DecInOffset-1].mask,
+        slots: place_q[DecOutOffset-DecInOffset-1].slots
+    };
   end
 
-  cf_fifo #(
-      .Depth (2),
-      .data_t(maint_op_t)
-  ) u_inv_fifo (
+  cf_inv_queue #(
+      .Depth (cf_tagpipe_pkg::EccQueueDepth),
+      .Lanes (InvLanes),
+      .data_t(inv_req_t)
+  ) u_inv_queue (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (inv_push),
-      .in_ready_o (unused_inv_ready),
-      .in_data_i  (inv_op),
+      .push_i     (inv_push),
+      .data_i     (inv_req),
       .out_valid_o(ecc_inv_valid_o),
       .out_ready_i(ecc_inv_ready_i),
-      .out_data_o (ecc_inv_o),
-      .count_o    (unused_inv_count)
+      .out_data_o (inv_head)
   );
+
+  always_comb begin
+    ecc_inv_o       = '0;
+    ecc_inv_o.kind  = TpEccInvalidate;
+    ecc_inv_o.laddr = inv_head.laddr;
+    ecc_inv_o.set   = inv_head.laddr[LineIndexWidth+:$bits(set_t)];
+    ecc_inv_o.mask  = inv_head.mask;
+    ecc_inv_o.slots = inv_head.slots;
+  end
+
+  assign scrub_done_o = chk_scrub;
 
   // ERROR LOG AND EVENTS
   logic dec_fault;

@@ -26,6 +26,7 @@ module cf_maint
     output logic      scrub_valid_o,
     input  logic      scrub_ready_i,
     output scrub_op_t scrub_o,
+    input  logic      scrub_done_i,
 
     input logic tp_done_i,
 
@@ -465,6 +466,7 @@ module cf_maint
   logic [ScrubIntervalWidth-1:0] scrub_timer_q;
   logic scrub_pending_q;
   logic [SetWidth+SlotWidth-1:0] scrub_row_q;
+  logic scrub_busy_q;  // a pass is between its grant and the check of its row
   logic scrub_fire;
 
   assign scrub_fire = scrub_valid_o && scrub_ready_i;
@@ -474,7 +476,9 @@ module cf_maint
       scrub_timer_q <= '0;
       scrub_pending_q <= 1'b0;
       scrub_row_q <= '0;
+      scrub_busy_q <= 1'b0;
     end else begin
+      scrub_busy_q <= (scrub_busy_q && !scrub_done_i) || scrub_fire;
       if (scrub_fire) begin
         scrub_pending_q <= 1'b0;
         scrub_row_q <= scrub_row_q + 1'b1;
@@ -490,7 +494,9 @@ module cf_maint
     end
   end
 
-  assign scrub_valid_o = scrub_pending_q;
+  // One scrub row at a time, because the ECC request queue has room for the failing owners
+  // of a single row.
+  assign scrub_valid_o = scrub_pending_q && !scrub_busy_q;
   assign scrub_o.set   = scrub_row_q[SetWidth+SlotWidth-1:SlotWidth];
   assign scrub_o.slot  = scrub_row_q[SlotWidth-1:0];
 
@@ -517,6 +523,9 @@ module cf_maint
     scrub_valid_o && !scrub_ready_i |=> scrub_valid_o && $stable(
       scrub_o
   ));
+
+  scrub_done_once_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) scrub_done_i |-> scrub_busy_q);
 
   pending_range_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) tp_done_q |-> pending_q != '0);

@@ -19,6 +19,7 @@ ${CF_ROOT}/rtl/cf_tagpipe_decide.sv
 ${CF_ROOT}/rtl/cf_tagpipe_seq.sv
 ${CF_ROOT}/rtl/cf_tagpipe_cmdq.sv
 ${CF_ROOT}/rtl/cf_tagpipe.sv
+${CF_ROOT}/rtl/cf_inv_queue.sv
 ${CF_ROOT}/rtl/cf_data.sv
 ${CF_ROOT}/rtl/cf_mshr_lines.sv
 ${CF_ROOT}/rtl/cf_mshr.sv

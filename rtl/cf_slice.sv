@@ -199,6 +199,7 @@ module cf_slice
   scrub_op_t scrub_op;
   logic tp_maint_done;
   logic ecc_inv_valid;
+  logic scrub_done;
   logic ecc_inv_ready;
   maint_op_t ecc_inv;
   region_mask_t region_alloc;
@@ -517,6 +518,7 @@ module cf_slice
       .ecc_inv_valid_o     (ecc_inv_valid),
       .ecc_inv_ready_i     (ecc_inv_ready),
       .ecc_inv_o           (ecc_inv),
+      .scrub_done_o        (scrub_done),
       .region_off_i        (region_off),
       .idle_o              (data_path_idle),
       .err_valid_o         (err_valid[0]),
@@ -749,6 +751,7 @@ module cf_slice
       .scrub_valid_o    (scrub_valid),
       .scrub_ready_i    (scrub_ready),
       .scrub_o          (scrub_op),
+      .scrub_done_i     (scrub_done),
       .tp_done_i        (tp_maint_done),
       .ecc_inv_valid_i  (ecc_inv_valid),
       .ecc_inv_ready_o  (ecc_inv_ready),

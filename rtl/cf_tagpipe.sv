@@ -91,7 +91,7 @@ module cf_tagpipe
   localparam int unsigned RslotWidth = index_width(Cfg.ReturnSlots);
   localparam int unsigned EntryWidth = index_width(Cfg.CompEntries);
   localparam int unsigned Items = 2 * SuperLines;  // write-backs of one pass
-  localparam int unsigned CmdDepth = 4;
+  localparam int unsigned CmdDepth = CommandDepth;
 
   localparam int unsigned SetLsb = LineIndexWidth;
   localparam int unsigned SetMsb = SetWidth + LineIndexWidth - 1;
@@ -366,7 +366,7 @@ module cf_tagpipe
   location_t own;
   location_t [SuperLines-1:0] group;
   victim_t [Regions-1:0] victim;
-  region_mask_t scrub_mask;
+  bptr_t [Regions-1:0] scrub_owner;
   logic place;
   logic block;
   logic restrict_victims;
@@ -405,7 +405,7 @@ module cf_tagpipe
       .own_o         (own),
       .group_o       (group),
       .victim_o      (victim),
-      .scrub_mask_o  (scrub_mask),
+      .scrub_owner_o (scrub_owner),
       .place_i       (place),
       .block_i       (block),
       .size_i        (t3_op.size),
@@ -457,7 +457,7 @@ module cf_tagpipe
       .own_i               (own),
       .group_i             (group),
       .victim_i            (victim),
-      .scrub_mask_i        (scrub_mask),
+      .scrub_owner_i       (scrub_owner),
       .placed_i            (placed),
       .alloc_i             (alloc),
       .victim_evict_i      (victim_evict),

@@ -138,8 +138,11 @@ module cf_tagpipe_arb
 
   assign install_ok = install_held_q;
   assign maint_ok = maint_valid_i && !(maint_op.has_line && ecc_line_busy);
-  assign ingress_ok = req_valid_i;
-  assign scrub_ok = scrub_valid_i;
+
+  // Ingress and scrub also wait behind an ECC invalidation that waits for its line. Passes
+  // granted meanwhile could add ECC requests, and the request queue is sized without them.
+  assign ingress_ok = req_valid_i && !maint_valid_i;
+  assign scrub_ok = scrub_valid_i && !maint_valid_i;
   assign scrub_starved = scrub_wait_q >= starve_t'(Cfg.ScrubStarveLimit);
 
   // The ingress offer arrives last in the cycle, so it only steers the final choice, and
@@ -153,7 +156,7 @@ module cf_tagpipe_arb
 
   assign install_take = can_accept_i && install_ok;
   assign maint_ready_o = can_accept_i && !install_ok && maint_ok;
-  assign req_ready_o = can_accept_i && !other_take;
+  assign req_ready_o = can_accept_i && !other_take && !maint_valid_i;
   assign req_take = req_ready_o && ingress_ok;
   assign scrub_ready_o = can_accept_i && scrub_ok && !install_ok && !maint_ok &&
       (scrub_starved || !ingress_ok);

@@ -38,7 +38,7 @@ module cf_tagpipe_decide
     input  location_t                     own_i,
     input  location_t    [SuperLines-1:0] group_i,
     input  victim_t      [   Regions-1:0] victim_i,
-    input  region_mask_t                  scrub_mask_i,
+    input  bptr_t        [   Regions-1:0] scrub_owner_i,
     input  logic                          placed_i,
     input  location_t                     alloc_i,
     input  region_mask_t                  victim_evict_i,
@@ -228,7 +228,7 @@ module cf_tagpipe_decide
   logic [SuperLines-1:0] group_gone;
 
   always_comb begin
-    ecc_match = look.present && !look.line.dirty && own_i.regions == op.mask;
+    ecc_match = look.present && !look.line.dirty && (op.mask & ~own_i.regions) == '0;
     for (int unsigned region = 0; region < Regions; region++) begin
       if (op.mask[region] && own_i.slots[region] != op.slots[region]) ecc_match = 1'b0;
     end
@@ -259,6 +259,17 @@ module cf_tagpipe_decide
   always_comb begin
     for (int unsigned region = 0; region < Regions; region++) begin
       victim_state[region] = t3_tags_q[victim_i[region].way].lines[victim_i[region].line];
+    end
+  end
+
+  // SCRUB OWNERS
+  region_mask_t scrub_mask;
+  line_state_t [Regions-1:0] scrub_state;
+
+  always_comb begin
+    for (int unsigned region = 0; region < Regions; region++) begin
+      scrub_mask[region]  = scrub_owner_i[region].valid;
+      scrub_state[region] = t3_tags_q[scrub_owner_i[region].way].lines[scrub_owner_i[region].line];
     end
   end
 
@@ -333,11 +344,18 @@ module cf_tagpipe_decide
       final_cmd_o.size = op.size;
       final_cmd_o.entry = op.entry;
       final_cmd_o.dirty = 1'b1;
-    end else if (is_scrub && scrub_mask_i != '0) begin
+    end else if (is_scrub) begin
+      // A row with no owned slot still gets its command, which tells cf_maint the pass is over.
       final_valid_o = 1'b1;
       final_cmd_o.kind = DcScrub;
-      final_cmd_o.mask = scrub_mask_i;
+      final_cmd_o.mask = scrub_mask;
       final_cmd_o.slots = {Regions{op.scrub_slot}};
+      for (int unsigned region = 0; region < Regions; region++) begin
+        final_cmd_o.owner[region].clean = scrub_mask[region] && scrub_state[region].valid &&
+            !scrub_state[region].dirty;
+        final_cmd_o.owner[region].tag = t3_tags_q[scrub_owner_i[region].way].tag;
+        final_cmd_o.owner[region].line = scrub_owner_i[region].line;
+      end
     end
     if (!t3_valid_i) begin
       final_valid_o = 1'b0;

@@ -8,6 +8,14 @@ package cf_tagpipe_pkg;
   localparam int unsigned CountWidth = 3;  // 0 to 4 regions
   localparam int unsigned HoldDepth = 2;  // passes that left T1 while T2 was full
   localparam int unsigned MaxPasses = 4;  // granted and not yet left T3
+  localparam int unsigned CommandDepth = 4;  // data command queue
+
+  // ECC invalidation requests that can still arrive once the first one waits: one from each
+  // pass, queued command and command in the data path (handshake to decompressor output),
+  // and three more from the one scrub row in flight.
+  localparam int unsigned DataRequestStages = 6;
+  localparam int unsigned EccQueueDepth = MaxPasses + CommandDepth + DataRequestStages +
+      Regions - 1;
 
   typedef logic [LineIndexWidth-1:0] line_idx_t;
   typedef logic [SlotWidth-1:0] slot_t;

@@ -80,6 +80,12 @@
   } maint_req_t; \
   \
   typedef struct packed { \
+    logic clean; \
+    logic [cf_pkg::tag_width(CFG)-1:0] tag; \
+    logic [cf_pkg::LineIndexWidth-1:0] line; \
+  } scrub_owner_t; \
+  \
+  typedef struct packed { \
     cf_pkg::dcmd_kind_e kind; \
     set_t set; \
     cf_pkg::region_mask_t mask; \
@@ -94,6 +100,7 @@
     logic dirty; \
     laddr_t laddr; \
     cf_pkg::part_t part; \
+    scrub_owner_t [cf_pkg::Regions-1:0] owner; \
   } dcmd_t; \
   \
   typedef struct packed { \
