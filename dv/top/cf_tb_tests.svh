@@ -1315,6 +1315,7 @@ end
 `CF_TB_TEST("test_scrub_double_error_clean", test_scrub_double_error_clean())
 `CF_TB_TEST("test_scrub_double_error_dirty", test_scrub_double_error_dirty())
 `CF_TB_TEST("test_scrub_starvation_under_traffic", test_scrub_starvation_under_traffic())
+`CF_TB_TEST("test_ecc_invalidation_burst", test_ecc_invalidation_burst())
 `CF_TB_TEST("test_counter_events", test_counter_events())
 `CF_TB_TEST("test_counter_power_down", test_counter_power_down())
 `CF_TB_TEST("test_counter_ecc_per_line", test_counter_ecc_per_line())

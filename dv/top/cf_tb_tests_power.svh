@@ -49,6 +49,7 @@ int unsigned scrub_row_slot;
 int unsigned scrub_row_region;
 int unsigned scrub_row_passes;
 int unsigned scrub_commands_seen;
+int unsigned ecc_queue_peak;  // requests waiting in the ECC invalidation queue of slice 0
 
 // scrub arbitration on slice 0
 int unsigned scrub_wait;
@@ -205,6 +206,13 @@ always @(posedge clk) begin
       default: begin
       end
     endcase
+  end
+end
+
+// ECC REQUEST QUEUE MONITOR
+always @(posedge clk) begin
+  if (rst_n === 1'b1 && int'(g_slice[0].u_slice.u_data.u_inv_queue.count_q) > ecc_queue_peak) begin
+    ecc_queue_peak = int'(g_slice[0].u_slice.u_data.u_inv_queue.count_q);
   end
 end
 
@@ -815,6 +823,16 @@ task automatic test_power_reset_mid_sequence();
 endtask
 
 // SCRUB HELPERS
+// Slot of the lowest region that a line holds.
+function automatic int unsigned first_slot(input addr_t address);
+  placement_t placement;
+  placement = placements[0][key_of(address)];
+  for (int unsigned region = 0; region < Regions; region++) begin
+    if (placement.mask[region]) return int'(placement.slots[region]);
+  end
+  return 0;
+endfunction
+
 function automatic bit region_of_sub_block(input addr_t address, input int unsigned sub_block,
                                            output int unsigned region);
   placement_t  placement;
@@ -1026,6 +1044,109 @@ task automatic test_scrub_double_error_dirty();
   read_line(address, 4);
   wait_idle();
   expect_reg(0, RegCntEccUncorr, expected, "CNT_ECC_UNCORR after the line was replaced");
+  clear_error_log();
+  flush_and_compare();
+endtask
+
+// More clean lines fail at once than one invalidation pass can drop: a burst of reads from
+// every ID, and a scrub row in which two lines of one sub-block each hold a double error.
+// Every line must be dropped, and its next read must miss and return the model's data.
+task automatic test_ecc_invalidation_burst();
+  addr_t bad_lines[$];
+  addr_t read_lines[$];
+  addr_t row_lines[$];
+  logic [31:0] misses;
+  logic [31:0] uncorrectable;
+  logic [31:0] value;
+
+  // clean lines of one sub-block in set 5, and clean lines read from memory in sets 8 to 15
+  install_lines(5, 40, 20, 1);
+  maint_start(0, MaintClean, ScopeAll);
+  wait_maint_done(0);
+  for (int unsigned set = 8; set < 16; set++) begin
+    for (int unsigned tag = 60; tag < 124; tag++) begin
+      addr_t address;
+      address = line_at(set, tag);
+      if (ref_size(initial_line(key_of(address))) >= 1 && read_lines.size() < 2 * (set - 7)) begin
+        read_line(address, 1 + read_lines.size() % 15);
+        read_lines.push_back(address);
+      end
+    end
+  end
+  wait_idle();
+
+  // two lines of set 5 that share a slot row in different regions go to the scrubber
+  for (int unsigned first = 0; first < 20 && row_lines.size() == 0; first++) begin
+    for (int unsigned second = 0; second < 20 && row_lines.size() == 0; second++) begin
+      addr_t first_line;
+      addr_t second_line;
+      region_mask_t shared;
+      first_line = line_at(5, 40 + first / 4, first % 4);
+      second_line = line_at(5, 40 + second / 4, second % 4);
+      shared = placements[0][key_of(first_line)].mask & placements[0][key_of(second_line)].mask;
+      if (shared == '0 && first_slot(first_line) == first_slot(second_line)) begin
+        row_lines.push_back(first_line);
+        row_lines.push_back(second_line);
+      end
+    end
+  end
+  if (row_lines.size() != 2) begin
+    fail("no slot row of set 5 holds two lines");
+    return;
+  end
+  for (int unsigned index = 0; index < 20; index++) begin
+    addr_t address;
+    address = line_at(5, 40 + index / 4, index % 4);
+    if (address != row_lines[0] && address != row_lines[1]) begin
+      read_lines.push_back(address);
+    end
+  end
+  bad_lines = {read_lines, row_lines};
+  foreach (bad_lines[index]) begin
+    flip_stored_bit(bad_lines[index], 0, 6);
+    flip_stored_bit(bad_lines[index], 0, 11, flip_actor);
+    set_mode(key_of(bad_lines[index]), ModeEither);
+  end
+  $display("%0d bad clean lines, %0d of them read, 2 in scrub row %0d of set 5", bad_lines.size(),
+           read_lines.size(), first_slot(row_lines[0]));
+
+  // Two reads of each line from different IDs, with full writes of other lines between
+  // them, start a few rows before the scrubber reaches the bad row. The installs of the
+  // writes go ahead of the invalidation passes at T0, so requests pile up.
+  reg_read(0, RegCntReadMiss, misses);
+  ecc_queue_peak = 0;
+  scrub_start(1);
+  while (scrub_commands_seen < 5 * RegionSlots - 4) begin
+    @(posedge clk);
+  end
+  foreach (read_lines[index]) begin
+    read_line(read_lines[index], (2 * index) % 16);
+    write_line(line_at(index % 4, 200 + index / 4), make_line(1 + index % 4), (2 * index + 1) % 16);
+    read_line(read_lines[index], (2 * index + 1) % 16);
+  end
+  wait_idle();
+  scrub_wait_sweep();
+  scrub_stop();
+  wait_idle();
+  $display("ECC request queue held up to %0d requests", ecc_queue_peak);
+  if (ecc_queue_peak <= 2) begin
+    fail($sformatf("the ECC request queue never held more than %0d requests", ecc_queue_peak));
+  end
+
+  // A line that was not dropped would answer SLVERR here. Every line is fetched again at
+  // least once after its error, and more than once when a late request drops the new copy.
+  reg_read(0, RegCntEccUncorr, uncorrectable);
+  foreach (bad_lines[index]) begin
+    set_mode(key_of(bad_lines[index]), ModeOkay);
+    read_line(bad_lines[index], index % 16);
+  end
+  wait_idle();
+  expect_reg(0, RegCntEccUncorr, uncorrectable, "CNT_ECC_UNCORR after rereading every bad line");
+  reg_read(0, RegCntReadMiss, value);
+  if (value < misses + bad_lines.size()) begin
+    fail($sformatf("%0d read misses after %0d lines were dropped", value - misses, bad_lines.size()
+         ));
+  end
   clear_error_log();
   flush_and_compare();
 endtask
