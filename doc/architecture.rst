@@ -506,7 +506,7 @@ Each stored sub-block is protected by a (137,128) Hsiao code with 9 check bits
   cycle (a scrub row with four bad slots of different owners, and a
   decompressed read) and is sized below.
 * A dirty line keeps its bad sub-block. Every read of it answers SLVERR until a
-  full write replaces it.
+  full write replaces it or a clean writes it back (see Scrub).
 * A dirty victim or a cleaned line with an uncorrectable error is still written
   back, with the data as decoded. The error is counted and logged again.
 
@@ -535,13 +535,16 @@ and maintenance passes, neither of which reads a clean line. Only commands
 already in flight can therefore add requests:
 
 * up to 4 passes granted and not yet out of T3 (``MaxPasses``)
-* up to 4 commands in the data command queue (``CommandDepth``)
+* up to 4 entries in the data command queue (``CommandDepth``), one per pass
 * up to 6 commands in ``cf_data`` between the command handshake and the
   decompressor output, where the last request of a compressed read is made.
 
-Each of these 14 makes at most one request, except the one scrub command that
-can be outstanding, which makes up to four. This gives 17 entries
-(``EccQueueDepth``). An assertion checks
+Only the own command of a pass (a read for a return slot or an MSHR, or a scrub)
+can ask for an invalidation. The reads of dirty victims and of lines that a
+clean writes back go to the write-back buffer, which never asks, and an
+assertion checks that they are of dirty lines. Each of these 14 therefore makes
+at most one request, except the one scrub command that can be outstanding, which
+makes up to four. This gives 17 entries (``EccQueueDepth``). An assertion checks
 that no request finds the queue full. If the command queue or the pass count
 grows, ``EccQueueDepth`` grows with them, because it is computed from the same
 constants. The queue is not a source of backpressure on purpose: a data path
@@ -831,15 +834,22 @@ against the tag state of its own T3, so a line that was written (and is now
 dirty) or replaced in the meantime is left alone. Once the line is dropped the
 slot is unowned, later scrub passes skip it and the error is counted once. A
 dirty owner keeps its bad sub-block, and every scrub pass over it counts the
-error again until a full write replaces the line.
+error again until a full write replaces the line or a clean writes it back.
 
 Every scrub pass issues its command, also for a row with no owned slot (the
 command then enables no region), and ``cf_maint`` sends the next pass only
 after ``cf_data`` has checked the row of the previous one. At most one scrub
-command is therefore outstanding, which the ECC queue bound needs. A scrub pass
-takes at least seven cycles from its grant to the check, so a
-``SCRUB_INTERVAL`` below that scrubs one row per pass rather than one per
-interval.
+command is therefore outstanding, which the ECC queue bound needs. On an idle
+slice the check comes five cycles after the grant and the next grant one cycle
+later, so scrub passes are at least six cycles apart, whatever
+``SCRUB_INTERVAL`` holds.
+
+A clean of a dirty line with a bad sub-block writes the data as decoded back to
+memory and leaves the line clean, bad sub-block included. From then on the line
+is treated as a clean line: the next read answers SLVERR and asks for its
+invalidation, or the scrubber does, and the access after that reads the
+decoded data from memory with OKAY. The error log and the interrupt are the only
+record, as for a poisoned line that is written back.
 
 Power-down
 ----------

@@ -16,6 +16,11 @@ range maintenance by set walk, before their RTL was written. It was done the
 same way, by one reviewer who got only the requirements and the changed plan,
 and nothing was run.
 
+A later review (UR13 to UR15) covered the scrubber naming the owners of its
+slots and the ECC request queue that never drops a request. It was done the same
+way, by one reviewer who got only the requirements and the changed plan, and
+nothing was run.
+
 Every test named below is a top-level test of ``dv/tests/tests.list``. ``make test`` runs
 it in the simulator from unknown values and from a random two-state start, and in
 Verilator. A test that does not pass yet carries its reason in the list and stands in the
@@ -258,3 +263,34 @@ known issues of the README. Checks marked "not run" have not been done.
        compare registered at T2 entry. The region macros' pins are driven
        from registers only.
      - make synth (see the README for its worst slack)
+   * - UR13
+     - The ECC queue bound counted four commands in the data command queue.
+       Once a queue entry holds a pass's victim reads and its own command, the
+       queue holds up to 36 commands, and the bound holds only because victim
+       reads never ask for an invalidation, which the plan did not say.
+     - low
+     - The bound counts queue entries, one per pass, and states that only a
+       pass's own command can ask. An assertion in ``cf_data`` checks that every
+       read for the write-back buffer is of a dirty line, and the request logic
+       ignores that sink.
+     - victim_read_dirty_a and the queue's never_full_a in every top-level
+       test, test_ecc_invalidation_burst
+   * - UR14
+     - The plan gave seven cycles from a scrub grant to its check. The idle
+       pipeline gives five, and the next grant follows one cycle later, so a
+       test of the scrub rate with a short interval could not tell which
+       figure was meant.
+     - low
+     - Both notes give one figure: scrub passes are at least six cycles
+       apart on an idle slice.
+     - test_scrub_shortest_spacing
+   * - UR15
+     - A clean writes a dirty line with a bad sub-block back as decoded and
+       leaves it clean. The next scrub pass or read then has it invalidated,
+       and later reads return the decoded data with OKAY, while the plan said
+       that reads answer SLVERR until a full write.
+     - low
+     - No change of the design, because memory already holds the decoded data
+       once the clean has written it back. Both notes state that a clean ends
+       the SLVERR period and what memory receives.
+     - test_scrub_double_error_cleaned

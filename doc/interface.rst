@@ -476,7 +476,8 @@ Requests to the same line take effect in the order the slice accepts them.
      - The read answers SLVERR. The line is invalidated, and the next access
        refetches it from memory.
    * - uncorrectable ECC error on a dirty line
-     - Every read answers SLVERR until a full write replaces the line. A
+     - Every read answers SLVERR until a full write replaces the line or a
+       clean writes it back (see below). A
        partial write is acknowledged OKAY, and the line stays poisoned, so
        reads keep answering SLVERR. If the line is written back, memory gets
        the data as decoded, and the error is logged.
@@ -488,7 +489,12 @@ Requests to the same line take effect in the order the slice accepts them.
    * - uncorrectable ECC error found by the scrubber in a slot of a dirty line
      - The line keeps its data and answers SLVERR as above. Every scrub pass
        over the slot counts the error again until a full write replaces the
-       line.
+       line or a clean writes it back.
+   * - clean of a dirty line with an uncorrectable error
+     - Memory receives the data as decoded, and the line stays cached as a clean
+       line with its bad sub-block. The next read answers SLVERR, or a scrub
+       pass finds it, and the line is invalidated. Later reads return the
+       decoded data with OKAY.
    * - uncorrectable ECC errors on many clean lines at once, from reads and
        the scrubber
      - Every line is invalidated. No invalidation is lost, whatever the
@@ -766,8 +772,9 @@ never reached. ``WB_AGE`` bounds how long an entry waits after its allocation.
 
 Scrubbing runs when ``CTRL.SCRUB_ENABLE`` is 1 and ``SCRUB_INTERVAL`` is not 0.
 One slot row (one slot of every powered region of one set) is checked per
-interval. One scrub pass is in flight at a time, so with an interval shorter
-than a pass (at least seven cycles) one row is checked per pass.
+interval. One scrub pass is in flight at a time, and on an idle slice two passes are at
+least six cycles apart, so an interval below six checks one row every six
+cycles.
 
 Quotas and occupancy
 ~~~~~~~~~~~~~~~~~~~~

@@ -623,6 +623,11 @@ module cf_data
       dcmd_i.mask
   ) == int'(dcmd_i.size));
 
+  // Victim reads never ask for an invalidation, which the ECC queue bound relies on.
+  victim_read_dirty_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    accept && is_read && dcmd_i.sink == SinkWbuf |-> dcmd_i.dirty);
+
   scrub_row_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     accept && is_scrub |-> dcmd_i.slots[0] == dcmd_i.slots[1] &&

@@ -1316,6 +1316,8 @@ end
 `CF_TB_TEST("test_scrub_double_error_dirty", test_scrub_double_error_dirty())
 `CF_TB_TEST("test_scrub_starvation_under_traffic", test_scrub_starvation_under_traffic())
 `CF_TB_TEST("test_ecc_invalidation_burst", test_ecc_invalidation_burst())
+`CF_TB_TEST("test_scrub_double_error_cleaned", test_scrub_double_error_cleaned())
+`CF_TB_TEST("test_scrub_shortest_spacing", test_scrub_shortest_spacing())
 `CF_TB_TEST("test_counter_events", test_counter_events())
 `CF_TB_TEST("test_counter_power_down", test_counter_power_down())
 `CF_TB_TEST("test_counter_ecc_per_line", test_counter_ecc_per_line())

@@ -7,6 +7,7 @@ localparam int unsigned IrqDelayMin = 2;  // acknowledge synchronizer
 localparam int unsigned IrqDelayMax = 10;
 localparam int unsigned ScrubStarveSlack = 8;
 localparam int unsigned ScrubRows = TbSets * RegionSlots;
+localparam int unsigned ScrubSpacing = 6;  // cycles between scrub grants on an idle slice
 localparam logic [11:0] RegErrAddrHi = 12'h084;
 localparam logic [11:0] RegPowerBusyStatus = 12'h00C;
 
@@ -1148,6 +1149,61 @@ task automatic test_ecc_invalidation_burst();
          ));
   end
   clear_error_log();
+  flush_and_compare();
+endtask
+
+// A clean writes a dirty line back with its data as decoded and leaves it clean with the bad
+// sub-block. The two flipped bits are check bits, so the decoded data is the written line and
+// memory stays comparable. The scrubber then finds a clean owner and has the line dropped.
+task automatic test_scrub_double_error_cleaned();
+  addr_t address;
+  logic [31:0] misses;
+  address = line_at(9, 7);
+  write_line(address, make_line(3));
+  wait_idle();
+  flip_stored_bit(address, 0, 130);
+  flip_stored_bit(address, 0, 133, flip_actor);
+  set_mode(key_of(address), ModeSlvErr);
+  read_line(address, 1);
+  wait_idle();
+  clean_line(address);
+  wait_idle();
+  expect_reg(0, RegCntEccUncorr, 2, "CNT_ECC_UNCORR after the read and the clean");
+  scrub_watch(address, 0);
+  scrub_start(2);
+  scrub_wait_sweep();
+  scrub_wait_sweep();
+  scrub_stop();
+  if (scrub_row_passes < 2) begin
+    fail($sformatf("%0d scrub passes over the bad row, expected two or more", scrub_row_passes));
+  end
+  expect_reg(0, RegCntEccUncorr, 3, "CNT_ECC_UNCORR after two sweeps");
+  set_mode(key_of(address), ModeOkay);
+  reg_read(0, RegCntReadMiss, misses);
+  read_line(address, 2);
+  wait_idle();
+  expect_reg(0, RegCntReadMiss, misses + 1, "CNT_READ_MISS after the scrub dropped the line");
+  clear_error_log();
+  flush_and_compare();
+endtask
+
+// On an idle slice one scrub pass is in flight at a time, so the passes are granted every
+// ScrubSpacing cycles even with an interval of one.
+task automatic test_scrub_shortest_spacing();
+  int unsigned start_passes;
+  int unsigned passes;
+  install_lines(2, 30, 8, 2);
+  scrub_start(1);
+  clocks(100);
+  start_passes = scrub_passes;
+  clocks(ScrubSpacing * 100);
+  passes = scrub_passes - start_passes;
+  scrub_stop();
+  $display("%0d scrub passes in %0d cycles", passes, ScrubSpacing * 100);
+  if (passes < 99 || passes > 101) begin
+    fail($sformatf("%0d scrub passes in %0d cycles, expected one every %0d cycles", passes,
+                   ScrubSpacing * 100, ScrubSpacing));
+  end
   flush_and_compare();
 endtask
 
