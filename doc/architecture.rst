@@ -219,10 +219,11 @@ decision stage (T3) depends on the kind.
    * - ECC invalidation
      - ``cf_maint``
      - Drop a clean line after an uncorrectable error, if it is still clean
-       and owns the same slots.
+       and still owns every slot that the request names.
    * - scrub
      - ``cf_maint``
-     - Check and correct one slot row (slot k of all four regions of a set).
+     - Check and correct one slot row (slot k of all four regions of a set),
+       and name the owner of each slot.
    * - initialization
      - ``cf_tagpipe``
      - Clear the tags, back pointers and LRU bits of one set after reset.
@@ -245,6 +246,9 @@ T0
    Arbitration and array read addresses. The order is installs, then
    maintenance and ECC invalidation, then ingress, then scrub. A scrub pass
    that has waited ``Cfg.ScrubStarveLimit`` cycles (64) wins over ingress.
+   While ``cf_maint`` offers an operation, T0 grants no ingress or scrub pass,
+   even when the offer itself must wait (an ECC invalidation whose line is
+   still in the pipeline). This bounds the ECC request queue (see SECDED).
 T1
    Array read of super-tags, back pointers and LRU bits.
 T2
@@ -570,10 +574,12 @@ Data path
 ``cf_data`` executes data commands strictly in order, one per cycle, taking
 them from the command queue described under T3 outputs. The commands are read
 regions to a sink, write regions from a compressor entry, copy a compressor
-entry's original line to the write-back buffer, and scrub one slot row. The
-victim reads of a pass are executed before its own command and after every
-command of the passes that left T3 before it, so a slot is never overwritten
-before an earlier read of it.
+entry's original line to the write-back buffer, and scrub one slot row. A scrub
+command also carries, for each region, the tag and line index of the slot's
+owner and whether that line is valid and clean, taken at T3 from the
+back-pointer and tag rows. The victim reads of a pass are executed before its
+own command and after every command of the passes that left T3 before it, so a
+slot is never overwritten before an earlier read of it.
 
 Read data leaves ``cf_data`` on three valid-only outputs with no backpressure,
 because every sink is reserved before its command is issued:
@@ -600,11 +606,17 @@ Each stored sub-block is protected by a (137,128) Hsiao code with 9 check bits
 * An uncorrectable error (a double error or a malformed stream) is counted,
   logged and raises the error interrupt. A read answers SLVERR on every beat.
 * For a clean line, ``cf_data`` requests an ECC invalidation pass through
-  ``cf_maint``. The pass first checks that the line is still clean and owns the
-  same slots, and then drops it, so the next access refetches it from memory.
-  This holds whatever the sink of the failing read.
+  ``cf_maint``. The request names the line and the slots that were read. The
+  pass first checks that the line is still present, clean and owns every named
+  slot, and then drops it, so the next access refetches it from memory. This
+  holds whatever the sink of the failing read, and for a slot that the scrubber
+  finds bad (see Scrub).
+* Requests wait in a queue in ``cf_data`` that is never full when a request
+  arrives, so no request is dropped. The queue takes up to five requests in one
+  cycle (a scrub row with four bad slots of different owners, and a
+  decompressed read) and is sized below.
 * A dirty line keeps its bad sub-block. Every read of it answers SLVERR until a
-  full write replaces it.
+  full write replaces it or a clean writes it back (see Scrub).
 * A dirty victim or a cleaned line with an uncorrectable error is still written
   back, with the data as decoded. The error is counted and logged again.
 
@@ -625,6 +637,29 @@ merge:
 A poisoned line that cannot be installed (fewer than four allocatable regions,
 or its partition at quota with no own victim) is written back with its merged
 data like any dirty line that is not installed.
+
+The ECC request queue is sized to the requests that can be outstanding at
+once. The head of the queue is offered to T0 from the cycle after the first
+request enters, and from then until the queue is empty T0 grants only installs
+and maintenance passes, neither of which reads a clean line. Only commands
+already in flight can therefore add requests:
+
+* up to 4 passes granted and not yet out of T3 (``MaxPasses``)
+* up to 4 entries in the data command queue (``CommandDepth``), one per pass
+* up to 6 commands in ``cf_data`` between the command handshake and the
+  decompressor output, where the last request of a compressed read is made.
+
+Only the own command of a pass (a read for a return slot or an MSHR, or a scrub)
+can ask for an invalidation. The reads of dirty victims and of lines that a
+clean writes back go to the write-back buffer, which never asks, and an
+assertion checks that they are of dirty lines. Each of these 14 therefore makes
+at most one request, except the one scrub command that can be outstanding, which
+makes up to four. This gives 17 entries (``EccQueueDepth``). An assertion checks
+that no request finds the queue full. If the command queue or the pass count
+grows, ``EccQueueDepth`` grows with them, because it is computed from the same
+constants. The queue is not a source of backpressure on purpose: a data path
+that waited for room would stop the command queue, T3 and with it the T0 grant
+of the very pass that empties the queue.
 
 Allocation and replacement
 --------------------------
@@ -694,8 +729,10 @@ entry. These rules are checked one cycle ahead, against the state that the
 next cycle will have (see `Ingress offer register`_). A pass that is in T3 in
 the checking cycle is in the cycle after T3 in the offer cycle, which is why
 the check names T3 and leaves the cycle after T3 out. A same-line pair is
-therefore granted five cycles apart on an idle pipeline. At most one operation per line is therefore in the tagpipe, and the tracker
-state seen at T3 is exact.
+therefore granted five cycles apart on an idle pipeline. At most one operation
+per line is therefore in the tagpipe, and the tracker state seen at T3 is exact.
+An ECC invalidation comes from ``cf_maint`` and not through ingress. T0 grants
+it only while no other pass of its line is in the pipeline.
 
 The MSHR match that T3 acts on is looked up in the last cycle of the pass in
 T2 and registered with the pass, so the 32 line compares stay off the decision.
@@ -985,9 +1022,34 @@ T1 and gives ``cf_data`` one scrub command, which reads slot k of every powered
 region of the set, checks it and writes a corrected sub-block back before
 ``cf_data`` takes its next command. A correction can therefore never land after
 a younger write to the same slot. Only owned slots are checked and counted,
-because unowned slots hold whatever the RAM held after reset. An uncorrectable
-error found by the scrubber is counted and logged, and a clean owner gets an ECC
-invalidation pass.
+because unowned slots hold whatever the RAM held after reset.
+
+At T3 the scrub pass names the owner of each owned slot. The back pointer of the
+slot gives the super-tag and line index, the tag row gives the tag and the
+line's state, and the command carries the tag, the line index and a clean flag
+per region. An uncorrectable error in a slot whose owner was clean requests the
+ECC invalidation of that line, naming the set, the slot and every failing
+region of the same owner, as a failing read would. The pass checks the line
+against the tag state of its own T3, so a line that was written (and is now
+dirty) or replaced in the meantime is left alone. Once the line is dropped the
+slot is unowned, later scrub passes skip it and the error is counted once. A
+dirty owner keeps its bad sub-block, and every scrub pass over it counts the
+error again until a full write replaces the line or a clean writes it back.
+
+Every scrub pass issues its command, also for a row with no owned slot (the
+command then enables no region), and ``cf_maint`` sends the next pass only
+after ``cf_data`` has checked the row of the previous one. At most one scrub
+command is therefore outstanding, which the ECC queue bound needs. On an idle
+slice the check comes five cycles after the grant and the next grant one cycle
+later, so scrub passes are at least six cycles apart, whatever
+``SCRUB_INTERVAL`` holds.
+
+A clean of a dirty line with a bad sub-block writes the data as decoded back to
+memory and leaves the line clean, bad sub-block included. From then on the line
+is treated as a clean line: the next read answers SLVERR and asks for its
+invalidation, or the scrubber does, and the access after that reads the
+decoded data from memory with OKAY. The error log and the interrupt are the only
+record, as for a poisoned line that is written back.
 
 Power-down
 ----------
@@ -1146,11 +1208,14 @@ Data path:
   reads reach the decompressor at most every other cycle.
 * A scrub pass reads, checks and writes back its slot row before the next
   command is taken. An uncorrectable error found by the scrubber is counted and
-  logged with the set in the address.
+  logged with the set in the address, once per scrub command.
 * An uncorrectable error or a malformed stream on a clean line read for a return
-  slot or an MSHR asks for one invalidation pass. Requests that find the
-  two-entry request queue full are dropped, and a later read of the line asks
-  again.
+  slot or an MSHR asks for one invalidation pass, and so does each clean owner
+  of a failing slot in a scrub row. A raw read and a decompressed read can
+  both ask in the same cycle, and both requests are queued.
+* The ECC invalidation pass compares the named slots with the line's own slots
+  as a subset. A request from a read names all of the line's slots, and a
+  request from the scrubber names slot k in its failing regions.
 * The compressor takes seven cycles from its input handshake to the install
   header. The decompressor gives words 0 to 7 three cycles after its input
   handshake and words 8 to 15 one cycle later.
