@@ -27,7 +27,15 @@ VERILATOR_FLAGS ?= --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
                    -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 VERILATOR_BUILD  = $(VERILATOR) $(VERILATOR_FLAGS) -F $(1) --top-module $(2) \
                    -Mdir $(4)/obj --prefix Vtb
-VERILATOR_RUN    = cd $(4) && $(6)/obj/Vtb +verilator+seed+$(3) +verilator+rand+reset+2 +seed=$(3) +test=$(5) +cf_root=$(CF_ROOT)
+# Verilator stops at the first error by default. The raised limit lets a test log every
+# failing check, as the simulator does. Below the limit an assertion of the RTL no longer ends
+# the run or sets the exit status, so the run fails on any %Error line of its log.
+VERILATOR_ERRORS ?= 1000
+VERILATOR_RUN    = cd $(4) && $(6)/obj/Vtb +verilator+seed+$(3) +verilator+rand+reset+2 \
+                   +verilator+error+limit+$(VERILATOR_ERRORS) +seed=$(3) +test=$(5) \
+                   +cf_root=$(CF_ROOT) > verilator_run.log 2>&1; status=$$?; \
+                   cat verilator_run.log; \
+                   if grep -q '%Error' verilator_run.log; then exit 1; fi; exit $$status
 
 # LINT
 # $(1) file list, $(2) top module (empty for a library list), $(3) more options or files.
