@@ -10,11 +10,12 @@ localparam logic [11:0] RegOccupancy0 = 12'h030;
 localparam logic [31:0] MaintDoneIrqBit = 32'h8;
 localparam logic [63:0] LargestRangeEnd = 64'hFFFF_FFFF_FFFF_FFC0;
 
-// The completion bound of a range walk, taken as one walk pass every RangePassCycles cycles over
-// sets x 16 passes. The drain allowance covers the wait for MSHR and compressor entries at
-// the start and the last write-backs through 16 buffer entries at the memory model's latency.
-localparam int unsigned RangePassCycles = 4;
-localparam int unsigned RangeDrainAllowance = 2000;
+// Completion bound of an operation on an idle slice: 2 x (passes + write-backs) + 64 cycles
+// from the access phase of the GO write, with AWREADY and WREADY high and every B within 16
+// cycles of its last W beat.
+localparam int unsigned BoundCyclesPerStep = 2;
+localparam int unsigned BoundFixedCycles = 64;
+localparam int unsigned BoundBDelay = 16;
 
 // TRACKED LINES
 typedef struct {
@@ -579,23 +580,69 @@ task automatic test_maint_range(input maint_op_e op);
   flush_and_compare();
 endtask
 
-// Ranges holding more lines than a whole-slice walk has passes must finish within sets x 16
-// walk passes and the drain allowance. The tag pipeline sees no other traffic while the bound
-// is measured, so every pass counted belongs to the operation.
+// A range holding more lines than a whole-slice walk has passes goes by walk, so it takes
+// sets x 16 passes. DONE is timed from the MAINT_DONE interrupt, which rises in the cycle
+// after the status bit, and the write-backs are the downstream AW handshakes meanwhile.
 task automatic range_within_bound(input string what, input maint_op_e op, input logic [63:0] last);
-  int unsigned limit;
-  limit = WalkPasses * RangePassCycles + RangeDrainAllowance;
+  logic [31:0] status;
+  int unsigned go_cycle;
+  int unsigned done_cycle;
+  int unsigned start_passes;
+  int unsigned start_writes;
+  int unsigned write_backs;
+  int unsigned bound;
+  bit done_seen;
+
+  // idle slice and a memory inside the bound's conditions
   wait_idle(100);
-  run_maint(0, op, ScopeRange, '0, last, 0, limit);
-  $display("%s: done in %0d cycles and %0d passes (bound %0d cycles, %0d passes)", what,
-           maint_cycles, maint_passes, limit, WalkPasses);
-  if (maint_cycles > limit) begin
-    fail($sformatf("%s took %0d cycles, bound %0d", what, maint_cycles, limit));
+  mem_aw_stall_pct[0] = 0;
+  mem_w_stall_pct[0] = 0;
+  mem_fixed_stalls[0] = 1'b0;
+  mem_b_delay[0] = 4;
+  if (mem_b_delay[0] + 1 > BoundBDelay) begin
+    fail($sformatf("%s: memory B delay %0d is outside the bound's conditions", what,
+                   mem_b_delay[0]));
+  end
+  maint_setup(0, '0, last);
+  reg_write(0, RegIrqEnable, MaintDoneIrqBit);
+
+  start_passes = tagpipe_passes[0];
+  start_writes = cf_tb_cover_pkg::events[0][cf_tb_cover_pkg::EvDownWrite];
+  done_seen = 1'b0;
+  reg_write(0, RegMaintCmd, MaintGo | (32'(ScopeRange) << MaintScopeShift) | 32'(op));
+  go_cycle = cycle;
+  while (!done_seen && cycle - go_cycle < MaintTimeout) begin
+    @(posedge clk);
+    if (irq[0] === 1'b1) begin
+      done_seen  = 1'b1;
+      done_cycle = cycle - 1;
+    end
+  end
+  write_backs = cf_tb_cover_pkg::events[0][cf_tb_cover_pkg::EvDownWrite] - start_writes;
+  maint_cycles = done_seen ? done_cycle - go_cycle : cycle - go_cycle;
+  maint_passes = tagpipe_passes[0] - start_passes;
+  bound = BoundCyclesPerStep * (WalkPasses + write_backs) + BoundFixedCycles;
+  $display("%s: DONE %0d cycles after GO, %0d passes, %0d write-backs (bound %0d cycles)", what,
+           maint_cycles, maint_passes, write_backs, bound);
+  if (!done_seen) begin
+    fail($sformatf("%s: no MAINT_DONE interrupt %0d cycles after GO", what, MaintTimeout));
+    summary();
+  end
+  if (maint_cycles > bound) begin
+    fail($sformatf("%s: DONE %0d cycles after GO, bound %0d", what, maint_cycles, bound));
   end
   if (maint_passes > WalkPasses) begin
     fail($sformatf("%s took %0d passes, a whole-slice walk has %0d", what, maint_passes, WalkPasses
          ));
   end
+
+  reg_read(0, RegMaintStatus, status);
+  if (status[1:0] !== 2'b10) begin
+    fail($sformatf("%s: MAINT_STATUS %h after the interrupt", what, status));
+  end
+  reg_write(0, RegMaintStatus, 32'h2);
+  reg_write(0, RegIrqStatus, MaintDoneIrqBit);
+  reg_write(0, RegIrqEnable, 32'h0);
   check_maint_outcome(what, op, 1'b0);
 endtask
 
@@ -617,17 +664,13 @@ task automatic test_maint_range_largest();
   end
   range_within_bound("largest range", MaintCleanInvalidate, LargestRangeEnd);
 
-  // the same under traffic, which may add passes but not time beyond the bound
+  // The bound holds only on an idle slice, so under traffic the operation need only complete.
   for (int unsigned index = 0; index < 32; index++) begin
     track_line(line_at(index % TbSets, 40, index / TbSets), 1, 1'b1, 1'b1);
   end
   wait_idle();
   side_traffic(80, 41, 1, 4'hF);
-  run_maint(0, MaintClean, ScopeRange, '0, LargestRangeEnd, 0,
-            WalkPasses * RangePassCycles + RangeDrainAllowance);
-  if (maint_cycles > WalkPasses * RangePassCycles + RangeDrainAllowance) begin
-    fail($sformatf("largest range under traffic took %0d cycles", maint_cycles));
-  end
+  run_maint(0, MaintClean, ScopeRange, '0, LargestRangeEnd, 0);
   wait_idle();
   check_maint_outcome("largest range under traffic", MaintClean, 1'b0);
   flush_and_compare();

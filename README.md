@@ -146,11 +146,8 @@ and seed 1 gives 92% after it, so the margin is small.
     eviction, forward, merge and ECC counters with the reference model.
   - Write-back errors are planted only on lines that are cleaned and invalidated, so a
     failed write-back of a line that stays cached is not exercised.
-  - `test_maint_range_largest` asserts its own completion allowance (sets x 16 passes at 4
-    cycles each plus 2,000 cycles), not the bound in `doc/interface.rst`.
   - The `cf_bptr` testbench does not drive super-block victims or a rewrite in place. Both
     are exercised at the top level only.
   - Counter wrap at 32 bits and a counter clear meeting an event in the same cycle are not
     tested.
-  - Verilator stops at the first `$error`, so its log shows one failure. The simulator's
-    two-state start is marked as a trial by the simulator.
+  - The simulator's two-state start is marked as a trial by the simulator.
