@@ -256,6 +256,8 @@ module cf_tb_axi_memory
         data = {high.data, low.data};
         strb = {high.strb, low.strb};
         on_memory_write(write.key, data, strb);
+        mem_line_writes[write.key] =
+            mem_line_writes.exists(write.key) ? mem_line_writes[write.key] + 1 : 1;
         response.id = write.id;
         response.key = write.key;
         response.ready_cycle = cycle + mem_b_delay[Slice];
@@ -276,7 +278,8 @@ module cf_tb_axi_memory
         response = responses.pop_front();
         outstanding[response.key]--;
         last_progress = cycle;
-        if (response.resp != RespOkay) begin
+        // A line that stays cached keeps its data, so only a dropped line restarts from memory.
+        if (response.resp != RespOkay && !mem_error_kept.exists(response.key)) begin
           forget_line(response.key);
         end
       end

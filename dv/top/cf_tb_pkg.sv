@@ -97,6 +97,8 @@ package cf_tb_pkg;
   bit mem_hold_b[Slices] = '{0, 0, 0, 0};  // no B while set
   int unsigned mem_read_errors[key_t];  // error on the next n reads of a line
   int unsigned mem_write_errors[key_t];  // error on the next n writes of a line
+  bit mem_error_kept[key_t];  // the line stays cached across its failed write-back
+  int unsigned mem_line_writes[key_t];  // downstream writes per line, failed ones included
   int unsigned power_ack_extra_ns = 0;  // added to every acknowledge delay
 
   // Downstream activity

@@ -1320,6 +1320,7 @@ end
 `CF_TB_TEST("test_counter_ecc_per_line", test_counter_ecc_per_line())
 `CF_TB_TEST("test_counter_error_log", test_counter_error_log())
 `CF_TB_TEST("test_counter_irq_clear_meets_event", test_counter_irq_clear_meets_event())
+`CF_TB_TEST("test_writeback_error_line_stays_cached", test_writeback_error_line_stays_cached())
 
 // partition tests
 `CF_TB_TEST("test_part_quota_own_lines", test_part_quota_own_lines())

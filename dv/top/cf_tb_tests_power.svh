@@ -1491,6 +1491,123 @@ task automatic test_counter_error_log();
   flush_and_compare();
 endtask
 
+// Requests on slice 0 that keep away from one set, so that they can never evict its lines.
+task automatic traffic_beside_set(input int unsigned count, input int unsigned avoid_set);
+  for (int unsigned index = 0; index < count; index++) begin
+    addr_t address;
+    int unsigned set;
+    do begin
+      set = $urandom_range(TbSets - 1);
+    end while (set == avoid_set);
+    address = line_at(set, 50 + $urandom_range(20), $urandom_range(SuperLines - 1));
+    case ($urandom_range(3))
+      0: read_line(address, 8 + $urandom_range(7));
+      1: write_line(address, make_line($urandom_range(RawSize)), 8 + $urandom_range(7));
+      2: poke_bytes(address, 8 + $urandom_range(7));
+      default: u_master.read(8 + $urandom_range(7), address | 40'h20, 0, BurstIncr);
+    endcase
+    if ($urandom_range(3) == 0) begin
+      clocks($urandom_range(4));
+    end
+  end
+endtask
+
+task automatic expect_line_writes(input addr_t address, input int unsigned expected,
+                                  input string what);
+  int unsigned seen;
+  seen = mem_line_writes.exists(key_of(address)) ? mem_line_writes[key_of(address)] : 0;
+  if (seen != expected) begin
+    fail($sformatf("%s: %0d downstream writes of %h, expected %0d", what, seen, key_of(address),
+                   expected));
+  end
+endtask
+
+// A clean whose write-back is answered SLVERR leaves the line cached and clean with its
+// data. The error is counted, logged with the line address and raises WB_ERROR, and the
+// first error stays in the log. The line is written back again only once it is dirty.
+task automatic test_writeback_error_line_stays_cached();
+  addr_t line;
+  addr_t other;
+  line_t old_memory;
+  int unsigned errors_base;
+  logic [31:0] status;
+  line  = line_at(9, 3, 1);
+  other = line_at(4, 3, 2);
+  old_memory = memory_line(key_of(line));
+  clear_error_log(1);
+  reg_write(0, RegIrqStatus, 32'h1F);
+  reg_write(0, RegIrqEnable, 32'(IrqWbError));
+  read_counter(0, RegCntDownWriteError, errors_base);
+
+  // dirty line, cleaned with a failing write-back while traffic runs beside its set
+  write_line(line, make_line(2), 1);
+  write_line(other, make_line(3), 2);
+  wait_idle();
+  mem_write_errors[key_of(line)] = 1;
+  mem_error_kept[key_of(line)] = 1'b1;
+  fork
+    traffic_beside_set(150, 9);
+    begin
+      clocks(40);
+      clean_line(line);
+    end
+  join
+  wait_idle();
+  expect_line_writes(line, 1, "failed clean");
+  if (memory_line(key_of(line)) != old_memory) begin
+    fail("memory changed by a write answered SLVERR");
+  end
+  expect_reg(0, RegCntDownWriteError, errors_base + 1, "CNT_DOWN_WRITE_ERROR");
+  expect_error_log(line, ErrWriteBack);
+  reg_read(0, RegIrqStatus, status);
+  if (status[2:0] !== IrqWbError[2:0]) begin
+    fail($sformatf("IRQ_STATUS reads %h after the failed write-back, expected WB_ERROR alone",
+                   status & 32'h7));
+  end
+  if (irq[0] !== 1'b1) begin
+    fail("irq_o low with WB_ERROR set and enabled");
+  end
+
+  // the cached data answers the read, and the clean line is not written back again
+  read_line(line, 3);
+  wait_idle();
+  clean_line(line);
+  wait_idle();
+  expect_line_writes(line, 1, "clean of the line kept clean");
+  if (memory_line(key_of(line)) != old_memory) begin
+    fail("a clean line was written back after its failed write-back");
+  end
+
+  // a second failure while the log is valid is counted but not logged
+  mem_write_errors[key_of(other)] = 1;
+  mem_error_kept[key_of(other)] = 1'b1;
+  clean_line(other);
+  wait_idle();
+  expect_reg(0, RegCntDownWriteError, errors_base + 2, "CNT_DOWN_WRITE_ERROR");
+  expect_error_log(line, ErrWriteBack);
+
+  // once written again, each line reaches memory whole
+  poke_bytes(line, 4);
+  write_line(other, make_line(1), 5);
+  wait_idle();
+  clean_line(line);
+  clean_line(other);
+  wait_idle();
+  expect_line_writes(line, 2, "clean after a new write");
+  if (memory_line(key_of(line)) != current_line(key_of(line))) begin
+    fail($sformatf("line %h not in memory after its clean", key_of(line)));
+  end
+  reg_write(0, RegIrqStatus, 32'(IrqWbError));
+  clocks(2);
+  if (irq[0] !== 1'b0) begin
+    fail("irq_o high after WB_ERROR was cleared");
+  end
+  reg_write(0, RegIrqEnable, 32'h0);
+  clear_error_log(1);
+  mem_error_kept.delete();
+  flush_and_compare();
+endtask
+
 // When the request of the region rises, memory must already hold the given dirty lines.
 task automatic power_expect_written(input int unsigned region, input addr_t first,
                                     input int unsigned count);
