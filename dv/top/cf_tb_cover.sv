@@ -29,6 +29,8 @@ package cf_tb_cover_pkg;
     EvResetBusy,       // resets with traffic open
     EvZeroInstall,     // installs of zero lines
     EvScrub,           // scrub commands
+    EvRead,            // legal upstream reads
+    EvWrite,           // legal upstream writes
     EvCount
   } event_e;
 
@@ -424,6 +426,66 @@ module cf_tb_cover
     install_cover.sample();
   endfunction
 
+  // A line read counts once, by its worst sub-block. A scrub pass checks only owned slots
+  // and writes single-bit corrections back.
+  function automatic void predict_ecc(dcmd_t command);
+    int unsigned worst;
+    int unsigned set;
+    set = int'(command.set);
+    worst = 0;
+    case (command.kind)
+      DcRead: begin
+        for (int unsigned region = 0; region < Regions; region++) begin
+          if (command.mask[region]) begin
+            int unsigned level;
+            level = damage_at(Slice, region, set * RegionSlots + int'(command.slots[region]));
+            worst = level > worst ? level : worst;
+          end
+        end
+        count_ecc(Slice, worst);
+      end
+      DcScrub: begin
+        for (int unsigned region = 0; region < Regions; region++) begin
+          int unsigned word;
+          word = set * RegionSlots + int'(command.slots[region]);
+          if (bptr_shadow[Slice][set][region*RegionSlots+int'(command.slots[region])].valid === 1'b1)
+          begin
+            int unsigned level;
+            level = damage_at(Slice, region, word);
+            worst = level > worst ? level : worst;
+          end
+        end
+        count_ecc(Slice, worst);
+        if (worst == 1) begin
+          for (int unsigned region = 0; region < Regions; region++) begin
+            int unsigned word;
+            word = set * RegionSlots + int'(command.slots[region]);
+            if (bptr_shadow[Slice][set][region*RegionSlots+int'(command.slots[region])].valid ===
+                1'b1 && damage_at(Slice, region, word) == 1) begin
+              damage[Slice].delete(damage_key(region, word));
+            end
+          end
+        end
+      end
+      DcWrite: begin
+        // a poisoned line is stored with two check bits inverted
+        for (int unsigned region = 0; region < Regions; region++) begin
+          if (command.mask[region]) begin
+            int unsigned word;
+            word = set * RegionSlots + int'(command.slots[region]);
+            if (command.poison) begin
+              damage[Slice][damage_key(region, word)] = 2;
+            end else begin
+              damage[Slice].delete(damage_key(region, word));
+            end
+          end
+        end
+      end
+      default: begin
+      end
+    endcase
+  endfunction
+
   function automatic void note_unissued(key_t key);
     unissued[key] = 1'b1;
     if (unissued.num() > wb_peak[Slice]) begin
@@ -456,6 +518,7 @@ module cf_tb_cover
     if (sample_open) begin
       events[Slice][EvSameLine]++;
     end
+    events[Slice][write ? EvWrite : EvRead]++;
     open_lines[key] = open_lines.exists(key) ? open_lines[key] + 1 : 1;
     sample_write = write;
     sample_form = request_form(len, burst);
@@ -532,6 +595,7 @@ module cf_tb_cover
       if (dcmd_valid_i === 1'b1 && dcmd_ready_i === 1'b1) begin
         key_t key;
         key = key_of_laddr(Slice, tb_laddr_t'(dcmd_i.laddr));
+        predict_ecc(dcmd_i);
         case (dcmd_i.kind)
           DcWrite: begin
             on_install(key, int'(dcmd_i.set), int'(dcmd_i.size), dcmd_i.mask, dcmd_i.slots,

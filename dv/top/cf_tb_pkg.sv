@@ -826,6 +826,17 @@ package cf_tb_pkg;
     pass_kinds[slice] = '{0, 0, 0, 0};
   endfunction
 
+  function automatic int unsigned shadow_rows(int unsigned slice);
+    int unsigned found;
+    found = 0;
+    foreach (probe_slice[index]) begin
+      if (probe_slice[index] == slice && (is_tag_row(index) || is_bptr_row(index))) begin
+        found++;
+      end
+    end
+    return found;
+  endfunction
+
   // SRAM activity against the commands and passes seen on the slice wiring.
   function automatic void check_activity(int unsigned slice);
     int unsigned region_reads;
@@ -862,6 +873,10 @@ package cf_tb_pkg;
     if (arrays_found < 2) begin
       fail($sformatf("slice %0d has %0d set-indexed arrays in the tagpipe", slice, arrays_found));
     end
+    if (shadow_rows(slice) != 3) begin
+      fail($sformatf("slice %0d has %0d tag and back-pointer arrays for the shadow, 3 expected",
+                     slice, shadow_rows(slice)));
+    end
     if (scrub_commands[slice] == 0) begin
       if (region_reads != expected_region_reads[slice]) begin
         fail($sformatf(
@@ -887,6 +902,200 @@ package cf_tb_pkg;
         "activity slice %0d: passes %0d region reads %0d (commands %0d) writes %0d (commands %0d)",
         slice, tagpipe_passes[slice], region_reads, expected_region_reads[slice], region_writes,
         expected_region_writes[slice]);
+  endfunction
+
+  // ARRAY SHADOW
+  // Tag and back-pointer rows as the array write ports write them. A tag array holds eight
+  // super-tags per row, super-tag 0 lowest, each with its line states (line 0 lowest) below
+  // the tag. The decode is checked through the ownership invariant, so a wrong layout fails
+  // loudly instead of miscounting.
+  localparam int unsigned TagBits = TbLineAddrWidth - LineIndexWidth - TbSetWidth;
+  localparam int unsigned LineStateBits = 7;
+  localparam int unsigned TagEntryBits = TagBits + SuperLines * LineStateBits;
+  localparam int unsigned HalfTags = SuperTags / 2;
+  localparam int unsigned TagRowBits = HalfTags * TagEntryBits;
+  localparam int unsigned BptrRowBits = SetSlots * (1 + WayWidth + LineIndexWidth);
+  localparam int unsigned ArrayRowBits = 1024;
+  localparam int unsigned OwnershipReportLimit = 20;
+
+  typedef struct {
+    logic [TagBits-1:0] tag;
+    cf_tagpipe_pkg::line_state_t state[SuperLines];
+  } tag_entry_t;
+
+  tag_entry_t tag_shadow[Slices][TbSets][SuperTags];
+  cf_tagpipe_pkg::bptr_row_t bptr_shadow[Slices][TbSets];
+  int unsigned shadow_written[Slices][int unsigned];  // set, edge of its last row write
+  int unsigned array_removals[Slices];  // valid lines that left the tags
+  int unsigned ownership_checks;
+  int unsigned ownership_errors;
+
+  function automatic int probe_digit(string path, string part);
+    for (int unsigned position = 0; position + part.len() < path.len(); position++) begin
+      if (path.substr(position, position + part.len() - 1) == part) begin
+        return int'(path.getc(position + part.len())) - int'("0");
+      end
+    end
+    return -1;
+  endfunction
+
+  function automatic bit is_tag_row(int unsigned index);
+    return probe_dual[index] && probe_depth[index] == TbSets &&
+        probe_width[index] == TagRowBits && probe_digit(probe_path[index], "g_tags[") >= 0;
+  endfunction
+
+  function automatic bit is_bptr_row(int unsigned index);
+    return probe_dual[index] && probe_depth[index] == TbSets &&
+        probe_width[index] == BptrRowBits && path_has(probe_path[index], "u_bptr");
+  endfunction
+
+  // A line has left the tags when it was valid and its super-tag now holds another tag or
+  // its valid bit is clear.
+  function automatic void on_array_write(int unsigned index, int unsigned set,
+                                         logic [ArrayRowBits-1:0] data);
+    int unsigned slice;
+    slice = probe_slice[index];
+    if (slice >= Slices || set >= TbSets) begin
+      return;
+    end
+    if (is_tag_row(index)) begin
+      int unsigned half;
+      half = int'(probe_digit(probe_path[index], "g_tags["));
+      for (int unsigned entry = 0; entry < HalfTags; entry++) begin
+        logic [TagEntryBits-1:0] bits;
+        tag_entry_t old_entry;
+        tag_entry_t new_entry;
+        int unsigned way;
+        way = half * HalfTags + entry;
+        bits = data[entry*TagEntryBits+:TagEntryBits];
+        new_entry.tag = bits[SuperLines*LineStateBits+:TagBits];
+        for (int unsigned line = 0; line < SuperLines; line++) begin
+          new_entry.state[line] = bits[line*LineStateBits+:LineStateBits];
+        end
+        old_entry = tag_shadow[slice][set][way];
+        for (int unsigned line = 0; line < SuperLines; line++) begin
+          if (old_entry.state[line].valid === 1'b1 && !(new_entry.state[line].valid === 1'b1 &&
+                                                         new_entry.tag === old_entry.tag)) begin
+            array_removals[slice]++;
+          end
+        end
+        tag_shadow[slice][set][way] = new_entry;
+      end
+      shadow_written[slice][set] = cycle;
+    end else if (is_bptr_row(index)) begin
+      bptr_shadow[slice][set] = data[BptrRowBits-1:0];
+      shadow_written[slice][set] = cycle;
+    end
+  endfunction
+
+  // Every valid line owns exactly its size in slots, in distinct regions, and no slot is
+  // owned by a line that the tags do not hold.
+  function automatic void check_ownership(int unsigned slice, int unsigned set);
+    int unsigned owned[SuperTags][SuperLines];
+    region_mask_t regions[SuperTags][SuperLines];
+    string problem;
+    problem = "";
+    ownership_checks++;
+    for (int unsigned way = 0; way < SuperTags; way++) begin
+      for (int unsigned line = 0; line < SuperLines; line++) begin
+        owned[way][line] = 0;
+        regions[way][line] = '0;
+      end
+    end
+    for (int unsigned slot = 0; slot < SetSlots; slot++) begin
+      cf_tagpipe_pkg::bptr_t entry;
+      entry = bptr_shadow[slice][set][slot];
+      if (entry.valid === 1'b1) begin
+        if (regions[entry.way][entry.line][slot/RegionSlots]) begin
+          problem = $sformatf("line %0d.%0d owns two slots of region %0d", entry.way,
+                              entry.line, slot / RegionSlots);
+        end
+        regions[entry.way][entry.line][slot/RegionSlots] = 1'b1;
+        owned[entry.way][entry.line]++;
+      end
+    end
+    for (int unsigned way = 0; way < SuperTags; way++) begin
+      for (int unsigned line = 0; line < SuperLines; line++) begin
+        cf_tagpipe_pkg::line_state_t state;
+        state = tag_shadow[slice][set][way].state[line];
+        if (state.valid === 1'b1 && owned[way][line] != int'(state.size)) begin
+          problem = $sformatf("line %0d.%0d has size %0d and owns %0d slots", way, line,
+                              state.size, owned[way][line]);
+        end else if (state.valid !== 1'b1 && owned[way][line] != 0) begin
+          problem = $sformatf("invalid line %0d.%0d owns %0d slots", way, line,
+                              owned[way][line]);
+        end
+      end
+    end
+    if (problem != "") begin
+      ownership_errors++;
+      if (ownership_errors <= OwnershipReportLimit) begin
+        fail($sformatf("slice %0d set %0d ownership: %s", slice, set, problem));
+      end else begin
+        errors++;
+      end
+    end
+  endfunction
+
+  // Sets whose rows were written at an earlier edge, so that every array of the pass is in.
+  function automatic void check_written_sets(int unsigned slice);
+    int unsigned set;
+    int unsigned done[$];
+    if (shadow_written[slice].first(set) != 0) begin
+      do begin
+        if (shadow_written[slice][set] < cycle) begin
+          check_ownership(slice, set);
+          done.push_back(set);
+        end
+      end while (shadow_written[slice].next(set) != 0);
+    end
+    foreach (done[index]) begin
+      shadow_written[slice].delete(done[index]);
+    end
+  endfunction
+
+  // STORED BIT ERRORS
+  // Flipped bits per data RAM word, cleared when the word is written, so that the ECC
+  // counters can be predicted from the data commands.
+  int unsigned damage[Slices][int unsigned];  // region x depth + word, bits flipped
+  int unsigned ecc_expected[Slices][2];  // line reads and scrub passes: corrected, uncorrectable
+
+  function automatic int unsigned damage_key(int unsigned region, int unsigned word);
+    return region * DataRegionDepth + word;
+  endfunction
+
+  function automatic int unsigned damage_at(int unsigned slice, int unsigned region,
+                                            int unsigned word);
+    return damage[slice].exists(damage_key(region, word)) ? damage[slice][damage_key(region, word)] :
+        0;
+  endfunction
+
+  function automatic int probe_region(int unsigned index);
+    for (int unsigned region = 0; region < Regions; region++) begin
+      if (probe_regions[index] == region_mask_t'(1 << region)) begin
+        return int'(region);
+      end
+    end
+    return probe_digit(probe_path[index], "g_region[");
+  endfunction
+
+  function automatic void note_flip(int unsigned index, int unsigned word);
+    int region;
+    region = probe_region(index);
+    if (region < 0) begin
+      fail($sformatf("bit flipped in %s, whose region is unknown", probe_path[index]));
+      return;
+    end
+    damage[probe_slice[index]][damage_key(region, word)] = damage_at(
+        probe_slice[index], region, word) + 1;
+  endfunction
+
+  function automatic void count_ecc(int unsigned slice, int unsigned worst);
+    if (worst >= 2) begin
+      ecc_expected[slice][1]++;
+    end else if (worst == 1) begin
+      ecc_expected[slice][0]++;
+    end
   endfunction
 
 endpackage

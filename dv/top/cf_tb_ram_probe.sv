@@ -51,6 +51,7 @@ module cf_tb_ram_probe #(
       flip_valid = 1'b0;
       flip_done = 1'b1;
       flip_actor = int'(index);
+      note_flip(index, flip_address);
     end
   end
 

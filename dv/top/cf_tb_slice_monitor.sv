@@ -148,6 +148,7 @@ module cf_tb_slice_monitor
       init_done_q <= 1'b0;
     end else begin
       init_done_q <= init_done_i;
+      check_written_sets(Slice);
       if (init_done_i === 1'b1 && init_done_q !== 1'b1) begin
         restart_activity(Slice);
       end

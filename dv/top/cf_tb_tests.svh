@@ -17,6 +17,7 @@ task automatic clocks(input int unsigned count);
 endtask
 
 task automatic summary();
+  $display("ownership invariant checked on %0d set writes", ownership_checks);
   $display("TEST %s %s: %0d errors, %0d cycles, %0d reads, %0d writes",
            errors == 0 ? "PASSED" : "FAILED", test_name, errors, cycle, up_reads_done,
            up_writes_done);

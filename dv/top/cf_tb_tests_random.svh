@@ -38,6 +38,9 @@ typedef enum int {
 // PROFILE STATE
 longint unsigned counter_totals[CounterCount];
 int unsigned counter_base[Slices][EvCount];
+int unsigned removal_base[Slices];
+int unsigned ecc_base[Slices][2];
+bit evictions_exact;  // no maintenance, power, ECC or quota removal in the window
 int unsigned stream_next;
 int unsigned fresh_next;
 int unsigned power_mask;
@@ -70,47 +73,99 @@ function automatic addr_t address_of_key(key_t key);
 endfunction
 
 // COUNTERS
-// Counts that the testbench sees on the ports are compared with the counters, but only over
-// a window that no reset has cut and after a flush has left the downstream port quiet.
+// The counters are compared over a window that no reset has cut, after a flush has left the
+// downstream port quiet. Port events are exact. Hits, misses and merges are exact as a sum,
+// because every legal request makes one of them at T3, and bounded per kind, because the
+// choice depends on victims and timing. Evictions are the valid lines that left the tags,
+// counted from the array writes, exactly while nothing else removes lines and as an upper
+// bound otherwise. ECC counts follow the planted bit flips through the data commands.
 task automatic mark_counter_base();
   for (int unsigned slice = 0; slice < Slices; slice++) begin
     for (int unsigned kind = 0; kind < EvCount; kind++) begin
       counter_base[slice][kind] = events[slice][kind];
     end
+    removal_base[slice] = array_removals[slice];
+    ecc_base[slice] = ecc_expected[slice];
   end
 endtask
 
+function automatic int unsigned window_events(int unsigned slice, event_e kind);
+  return events[slice][kind] - counter_base[slice][kind];
+endfunction
+
+task automatic expect_count(input int unsigned slice, input int unsigned index,
+                            input int unsigned value, input int unsigned expected,
+                            input string source);
+  if (value != expected) begin
+    fail($sformatf("slice %0d %s reads %0d, %s gives %0d", slice, counter_name(index), value,
+                   source, expected));
+  end
+endtask
+
+task automatic compare_counters(input int unsigned slice, input int unsigned values[CounterCount]);
+  int unsigned reads;
+  int unsigned writes;
+  int unsigned removals;
+  reads = window_events(slice, EvRead);
+  writes = window_events(slice, EvWrite);
+  removals = array_removals[slice] - removal_base[slice];
+
+  // port events
+  expect_count(slice, 4, values[4], window_events(slice, EvDownRead), "the downstream port");
+  expect_count(slice, 6, values[6], window_events(slice, EvDownWrite), "the downstream port");
+  expect_count(slice, 11, values[11], window_events(slice, EvDownReadError),
+               "the downstream port");
+  expect_count(slice, 12, values[12], window_events(slice, EvDownWriteError),
+               "the downstream port");
+  expect_count(slice, 13, values[13], window_events(slice, EvIllegal), "the upstream port");
+
+  // requests at T3
+  if (values[0] + values[1] + values[2] + values[3] + values[8] != reads + writes) begin
+    fail($sformatf(
+         "slice %0d hits %0d + %0d, misses %0d + %0d and merges %0d do not add up to %0d requests",
+         slice, values[0], values[2], values[1], values[3], values[8], reads + writes));
+  end
+  if (values[0] + values[1] > reads) begin
+    fail($sformatf("slice %0d counts %0d read hits and misses for %0d reads", slice,
+                   values[0] + values[1], reads));
+  end
+  if (values[2] + values[3] > writes) begin
+    fail($sformatf("slice %0d counts %0d write hits and misses for %0d writes", slice,
+                   values[2] + values[3], writes));
+  end
+
+  // evictions from the array writes
+  if (evictions_exact) begin
+    expect_count(slice, 5, values[5], removals, "the tag array writes");
+  end else if (values[5] > removals) begin
+    fail($sformatf("slice %0d CNT_EVICTION reads %0d, only %0d lines left the tags", slice,
+                   values[5], removals));
+  end
+
+  // ECC from the planted flips
+  expect_count(slice, 9, values[9], ecc_expected[slice][0] - ecc_base[slice][0],
+               "the stored bit flips");
+  expect_count(slice, 10, values[10], ecc_expected[slice][1] - ecc_base[slice][1],
+               "the stored bit flips");
+  $display("slice %0d: %0d reads, %0d writes, %0d lines left the tags (%s), ECC %0d and %0d",
+           slice, reads, writes, removals, evictions_exact ? "exact" : "bound", values[9],
+           values[10]);
+endtask
+
 task automatic gather_counters(input bit compare);
-  logic [31:0] value;
+  int unsigned values[CounterCount];
   for (int unsigned slice = 0; slice < Slices; slice++) begin
     if (!active[slice]) begin
       continue;
     end
     for (int unsigned index = 0; index < CounterCount; index++) begin
+      logic [31:0] value;
       reg_read(slice, RegCntReadHit + 12'(4 * index), value);
+      values[index] = int'(value);
       counter_totals[index] += value;
-      if (compare) begin
-        event_e kind;
-        bit known;
-        known = 1'b1;
-        case (index)
-          4: kind = EvDownRead;
-          6: kind = EvDownWrite;
-          11: kind = EvDownReadError;
-          12: kind = EvDownWriteError;
-          13: kind = EvIllegal;
-          default: known = 1'b0;
-        endcase
-        if (known && value != events[slice][kind] - counter_base[slice][kind]) begin
-          fail($sformatf(
-               "slice %0d %s reads %0d, the ports showed %0d",
-               slice,
-               counter_name(index),
-               value,
-               events[slice][kind] - counter_base[slice][kind]
-               ));
-        end
-      end
+    end
+    if (compare) begin
+      compare_counters(slice, values);
     end
   end
 endtask
@@ -603,6 +658,7 @@ endtask
 // PROFILES
 task automatic test_rand_capacity();
   profile_start();
+  evictions_exact = 1'b1;
   capacity_traffic(5000, $urandom_range(TbSets - 1));
   profile_drain();
   expect_event(EvLineVictim, "line victim");
@@ -618,6 +674,7 @@ endtask
 
 task automatic test_rand_hot_lines();
   profile_start();
+  evictions_exact = 1'b1;
   set_memory(60);
   set_stalls(20, 20, 20, 20, 40);
   start_stall_toggle(300);
@@ -631,6 +688,7 @@ endtask
 
 task automatic test_rand_streaming();
   profile_start();
+  evictions_exact = 1'b1;
   for (int unsigned slice = 0; slice < Slices; slice++) begin
     reg_write(slice, RegWbHigh, $urandom_range(1) == 0 ? 32'd8 : 32'd12);
     reg_write(slice, RegWbLow, 32'd4);
@@ -651,6 +709,7 @@ endtask
 task automatic test_rand_everything();
   episode_e order[$];
   profile_start();
+  evictions_exact = 1'b0;
   start_stall_toggle(500);
   for (int unsigned episode = 0; episode < EpisodeCount; episode++) begin
     order.push_back(episode_e'(episode));

@@ -498,8 +498,11 @@ module tb_cf_top;
       .Depth(Depth),
       .Width(Width)
   ) u_tb_probe (
-      .clk_i(clk_i),
-      .re_i (re_i)
+      .clk_i  (clk_i),
+      .re_i   (re_i),
+      .we_i   (we_i),
+      .waddr_i(waddr_i),
+      .wdata_i(wdata_i)
   );
 
   // WATCHDOG
