@@ -17,20 +17,23 @@ module tb_cf_bptr;
   // Context of one pass at T2 and T3. The group is always the super-tag of the line, which the
   // allocator takes as the owner of the slots that it frees.
   typedef struct {
-    int unsigned  set;
-    way_t         way;
-    line_idx_t    line;
-    logic         hit;
-    way_t         group_way;
-    cold_group_t  cold_group;
-    slot_t        scrub_slot;
-    line_mask_t   line_valid;
-    part_map_t    line_part;
-    part_t        part;          // partition charged for the line
-    logic         place;
-    size_t        size;
+    int unsigned set;
+    way_t way;
+    line_idx_t line;
+    logic hit;
+    way_t group_way;
+    cold_group_t cold_group;
+    slot_t scrub_slot;
+    line_mask_t line_valid;
+    part_map_t line_part;
+    part_t part;  // partition charged for the line
+    logic place;
+    size_t size;
     region_mask_t region_alloc;
-    logic         at_quota;
+    logic at_quota;
+    logic block;  // the lines of the group super-tag are the super-block victim
+    logic [SuperLines-1:0] super_victim;
+    logic keep;  // rewrite in place, which commits the row without allocating
   } pass_t;
 
   // Outcome of one pass as the reference sees it.
@@ -55,6 +58,8 @@ module tb_cf_bptr;
   int unsigned quota_victim_passes;  // placements at quota that evicted a line
   int unsigned unplaced_passes;  // placements that the reference refuses
   int unsigned held_passes;  // passes taken out of a holding entry
+  int unsigned block_passes;  // placements that took a super-block victim
+  int unsigned rewrite_passes;  // lines rewritten in place
 
   bptr_row_t rows[int unsigned];
   line_mask_t zero_lines[int unsigned];
@@ -256,6 +261,13 @@ module tb_cf_bptr;
       return result;
     end
     free_row = pass.hit ? drop_line(row, pass.way, pass.line) : row;
+    if (pass.block) begin
+      for (int unsigned member = 0; member < SuperLines; member++) begin
+        if (pass.super_victim[member]) begin
+          free_row = drop_line(free_row, pass.group_way, line_idx_t'(member));
+        end
+      end
+    end
     if (count_regions(pass.region_alloc) < pass.size) begin
       return result;
     end
@@ -457,9 +469,16 @@ module tb_cf_bptr;
     if (pass.place && !expected.placed) begin
       unplaced_passes++;
     end
+    if (pass.keep) begin
+      rewrite_passes++;
+    end
     if (pass.place && expected.placed) begin
-      lines = zero_lines_of(pass.set);
+      lines  = zero_lines_of(pass.set);
       owners = parts_of(pass.set);
+      if (pass.block) begin
+        lines[pass.group_way] = lines[pass.group_way] & ~pass.super_victim;
+        block_passes++;
+      end
       lines[pass.way][pass.line] = pass.size == 0;
       owners[pass.way][pass.line] = pass.part;
       zero_lines[pass.set] = lines;
@@ -497,13 +516,16 @@ module tb_cf_bptr;
     place = pass.place;
     size = pass.size;
     region_alloc = pass.region_alloc;
-    own_free = pass.hit;
+    own_free = pass.hit && !pass.keep;
     restrict_alloc = pass.at_quota;
+    // A super-block victim names its lines on both group inputs, and block_i stays low.
+    super_victim = pass.block ? pass.super_victim : '0;
+    evict_group = pass.block ? pass.super_victim : '0;
     owner_way = pass.way;
     owner_line = pass.line;
     #1;
     compare(pass, row, expected);
-    commit = pass.place && expected.placed;
+    commit = (pass.place && expected.placed) || pass.keep;
     write = commit;
     commit_set = SetWidth'(pass.set);
   endtask
@@ -544,7 +566,7 @@ module tb_cf_bptr;
     stage = '0;
     drive_t3(pass, row, expected);
     @(negedge clk);
-    {commit, write, place, restrict_alloc} = '0;
+    {commit, write, place, restrict_alloc, super_victim, evict_group} = '0;
     apply(pass, expected);
   endtask
 
@@ -591,7 +613,7 @@ module tb_cf_bptr;
     end
     drive_t3(first, first_row, first_expected);
     @(negedge clk);
-    {commit, write, place, restrict_alloc} = '0;
+    {commit, write, place, restrict_alloc, super_victim, evict_group} = '0;
     if (linger != 0) begin
       repeat (linger - 1) @(negedge clk);
       stage = stage_of(1'b0, 1'b1, 1'b1, 1'b1, '0);
@@ -605,7 +627,7 @@ module tb_cf_bptr;
     stage = '0;
     drive_t3(second, second_row, second_expected);
     @(negedge clk);
-    {commit, write, place, restrict_alloc} = '0;
+    {commit, write, place, restrict_alloc, super_victim, evict_group} = '0;
   endtask
 
   // Three passes fill T2 and both holding entries. The queue shifts as each held pass enters
@@ -648,7 +670,7 @@ module tb_cf_bptr;
     drive_t2(pass[1]);
     drive_t3(pass[0], row[0], expected[0]);
     @(negedge clk);
-    {commit, write, place, restrict_alloc} = '0;
+    {commit, write, place, restrict_alloc, super_victim, evict_group} = '0;
     stage = stage_of(1'b1, 1'b1, 1'b1, 1'b1, '0);
 
     // SECOND AT T3
@@ -657,7 +679,7 @@ module tb_cf_bptr;
     drive_t2(pass[2]);
     drive_t3(pass[1], row[1], expected[1]);
     @(negedge clk);
-    {commit, write, place, restrict_alloc} = '0;
+    {commit, write, place, restrict_alloc, super_victim, evict_group} = '0;
     stage = stage_of(1'b1, 1'b0, 1'b0, 1'b0, '0);
 
     // THIRD AT T3
@@ -665,7 +687,7 @@ module tb_cf_bptr;
     stage = '0;
     drive_t3(pass[2], row[2], expected[2]);
     @(negedge clk);
-    {commit, write, place, restrict_alloc} = '0;
+    {commit, write, place, restrict_alloc, super_victim, evict_group} = '0;
   endtask
 
   function automatic pass_t place_pass(int unsigned set, way_t way, line_idx_t line_index,
@@ -685,6 +707,23 @@ module tb_cf_bptr;
     pass.size = line_size;
     pass.region_alloc = '1;
     pass.at_quota = 1'b0;
+    pass.block = 1'b0;
+    pass.super_victim = '0;
+    pass.keep = 1'b0;
+    return with_line_state(pass);
+  endfunction
+
+  // The new line takes the super-tag of the victim, so every valid line of it goes.
+  function automatic pass_t block_pass(int unsigned set, way_t way, line_idx_t line_index,
+                                       size_t line_size);
+    pass_t pass;
+    line_mask_t lines;
+    lines = valid_lines(set);
+    pass = place_pass(set, way, line_index, line_size);
+    pass.hit = 1'b0;
+    pass.block = 1'b1;
+    pass.super_victim = lines[way];
+    pass.cold_group = cold_group_t'(way / 4);
     return with_line_state(pass);
   endfunction
 
@@ -707,14 +746,97 @@ module tb_cf_bptr;
     end
   endtask
 
+  function automatic void expect_location(string what, location_t seen, location_t expected);
+    if (held(seen) !== held(expected)) begin
+      errors++;
+      $error("%s: line holds %b/%h, expected %b/%h", what, seen.regions, held(seen).slots,
+             expected.regions, held(expected).slots);
+    end
+  endfunction
+
+  task automatic fill_set(int unsigned set, size_t line_size, int unsigned lines);
+    for (int unsigned index = 0; index < lines; index++) begin
+      run_pass(place_pass(
+               set, way_t'(index / SuperLines), line_idx_t'(index % SuperLines), line_size));
+    end
+  endtask
+
+  // Every super-tag of the set is in use, so a new super-block takes a victim. The victim's
+  // lines sit in one region, so a line of three sub-blocks also needs per-region victims.
+  task automatic super_block_victims(int unsigned set);
+    pass_t pass;
+    fill_set(set, 1, SetSlots);
+    pass = block_pass(set, 5, 2, 3);
+    run_pass(pass);
+    for (int unsigned member = 0; member < SuperLines; member++) begin
+      if (member != 2 && location_in(rows[set], 5, line_idx_t'(member)).regions != '0) begin
+        errors++;
+        $error("line 5.%0d of the victim super-block still owns slots", member);
+      end
+    end
+    run_pass(block_pass(set, 9, 0, 0));
+    run_pass(block_pass(set, 12, 3, RawSize));
+  endtask
+
+  // A line of unchanged size keeps its slots while its regions take allocations, and moves
+  // out of a region that no longer does.
+  task automatic rewrite_in_place(int unsigned set);
+    pass_t pass;
+    location_t before_rewrite;
+    fill_set(set, 2, 12);
+    run_pass(place_pass(set, 0, 0, 0));
+    before_rewrite = location_in(rows[set], 1, 1);
+    pass = place_pass(set, 1, 1, 2);
+    pass.place = 1'b0;
+    pass.keep = 1'b1;
+    run_pass(pass);
+    expect_location("rewrite in place", location_in(rows[set], 1, 1), before_rewrite);
+    pass = place_pass(set, 1, 1, 2);
+    pass.region_alloc = ~before_rewrite.regions | region_mask_t'(1);
+    run_pass(pass);
+    if ((location_in(rows[set], 1, 1).regions & ~pass.region_alloc) != '0) begin
+      errors++;
+      $error("rewrite kept a slot in a region that takes no allocations");
+    end
+  endtask
+
+  // Lines of partition 1 at quota take their own slots and victims only, never a free slot.
+  task automatic placements_at_quota(int unsigned set);
+    pass_t pass;
+    for (int unsigned index = 0; index < 40; index++) begin
+      pass = place_pass(set, way_t'(index / SuperLines), line_idx_t'(index % SuperLines), 1);
+      pass.part = part_t'(index % 2);
+      run_pass(pass);
+    end
+    pass = place_pass(set, 12, 0, 2);
+    pass.part = 1;
+    pass.at_quota = 1'b1;
+    run_pass(pass);
+    pass = place_pass(set, 1, 1, 3);
+    pass.at_quota = 1'b1;
+    run_pass(pass);
+  endtask
+
+  // With regions switched off a line uses the lowest allocatable regions, and one that needs
+  // more regions than are left is not placed.
+  task automatic regions_powered_down(int unsigned set);
+    pass_t pass;
+    fill_set(set, 1, 24);
+    for (int unsigned mask = 1; mask < 16; mask += 2) begin
+      pass = place_pass(set, way_t'(8 + mask / 4), line_idx_t'(mask % 4), size_t'(1 + mask % 4));
+      pass.region_alloc = region_mask_t'(mask);
+      run_pass(pass);
+    end
+  endtask
+
   // RANDOM
-  // A line keeps its size only through a rewrite in place, which the tag pipeline decides
-  // without the allocator, so every placement here changes the size. Partitions are drawn from
-  // two values so that a partition at quota often finds victims of its own.
+  // A rewrite in place and a super-block victim each come up in one pass in ten. Partitions
+  // are drawn from two values so that a partition at quota often finds victims of its own.
   function automatic pass_t random_pass_in(int unsigned set);
     pass_t pass;
     bptr_row_t row;
     line_mask_t lines;
+    region_mask_t own_regions;
     pass.set = set;
     row = row_of(set);
     lines = valid_lines(set);
@@ -728,10 +850,30 @@ module tb_cf_bptr;
     pass.part = part_t'($urandom_range(1));
     pass.place = $urandom_range(9) != 0;
     pass.size = size_t'($urandom_range(RawSize));
-    if (count_regions(location_in(row, pass.way, pass.line).regions) == pass.size) begin
+    pass.block = 1'b0;
+    pass.super_victim = '0;
+    pass.keep = 1'b0;
+    pass.region_alloc = $urandom_range(5) != 0 ? '1 : region_mask_t'({$urandom_range(7), 1'b1});
+
+    // The tag pipeline rewrites a line of unchanged size in place while its regions take
+    // allocations, and gives the allocator only the other cases.
+    own_regions = location_in(row, pass.way, pass.line).regions;
+    if ($urandom_range(9) == 0 && pass.hit && lines[pass.way][pass.line]) begin
+      pass.size = size_t'(count_regions(own_regions));
+    end else if (count_regions(own_regions) == pass.size) begin
       pass.size = size_t'((pass.size + 1 + $urandom_range(RawSize - 1)) % (RawSize + 1));
     end
-    pass.region_alloc = $urandom_range(5) != 0 ? '1 : region_mask_t'({$urandom_range(7), 1'b1});
+    if (pass.hit && lines[pass.way][pass.line] && count_regions(
+            own_regions
+        ) == pass.size && (own_regions & ~pass.region_alloc) == '0) begin
+      pass.keep  = pass.place;
+      pass.place = 1'b0;
+    end
+    if ($urandom_range(9) == 0 && lines[pass.way] != '0 && pass.place && !pass.at_quota) begin
+      pass.hit = 1'b0;
+      pass.block = 1'b1;
+      pass.super_victim = lines[pass.way];
+    end
     pass = with_line_state(pass);
 
     // An owner whose tag is invalid must never be chosen as a victim.
@@ -791,15 +933,20 @@ module tb_cf_bptr;
     for (int unsigned cold = 0; cold < 4; cold++) begin
       grow_one_to_four(DirectedSet + cold, cold_group_t'(cold));
     end
+    super_block_victims(RandomSets);
+    rewrite_in_place(RandomSets + 1);
+    placements_at_quota(RandomSets + 2);
+    regions_powered_down(RandomSets + 3);
     for (int unsigned index = 0; index < RandomPasses && errors < MaxErrors; index++) begin
       random_step();
     end
 
     $display("%0d passes, %0d with victims, %0d with three or more, %0d at quota, %0d not placed",
              passes, victim_passes, multi_victim_passes, quota_victim_passes, unplaced_passes);
-    $display("%0d passes held", held_passes);
+    $display("%0d passes held, %0d super-block victims, %0d rewrites in place", held_passes,
+             block_passes, rewrite_passes);
     if (multi_victim_passes == 0 || quota_victim_passes == 0 || unplaced_passes == 0 ||
-        held_passes == 0) begin
+        held_passes == 0 || block_passes == 0 || rewrite_passes == 0) begin
       errors++;
       $error("a kind of placement never happened");
     end
