@@ -394,6 +394,55 @@ task automatic test_size_change(input int unsigned from_size, input int unsigned
   flush_and_compare();
 endtask
 
+// A write that keeps a line's size rewrites its slots in place, even when lower slots of the
+// same regions have been freed in the meantime.
+task automatic expect_same_placement(input addr_t address, input placement_t old_place,
+                                     input string what);
+  placement_t after;
+  after = placements[0][key_of(address)];
+  if (after.mask != old_place.mask || after.set != old_place.set || after.size != old_place.size) begin
+    fail($sformatf("%s: line moved from regions %b to %b", what, old_place.mask, after.mask));
+  end
+  for (int unsigned region = 0; region < Regions; region++) begin
+    if (old_place.mask[region] && after.slots[region] != old_place.slots[region]) begin
+      fail($sformatf("%s: region %0d slot %0d became %0d", what, region, old_place.slots[region],
+                     after.slots[region]));
+    end
+  end
+endtask
+
+task automatic test_rewrite_in_place();
+  addr_t address;
+  placement_t old_place;
+  int unsigned writes_before;
+  address = line_at(7, 3, 1);
+  install_lines(7, 1, 4, 2);
+  write_line(address, make_line(2));
+  wait_idle();
+  for (int unsigned line = 0; line < 2; line++) begin
+    maint_start(0, MaintCleanInvalidate, ScopeAddress, line_at(7, 1, line), line_at(7, 1, line));
+    wait_maint_done(0);
+  end
+  old_place = placements[0][key_of(address)];
+
+  // full write of the same size
+  writes_before = installs_checked[0];
+  write_line(address, make_line(2), 2);
+  wait_idle();
+  expect_same_placement(address, old_place, "full write of the same size");
+
+  // partial write that leaves the line as it was
+  write_bytes(address, current_line(key_of(address)), random_strobes(), 3);
+  wait_idle();
+  expect_same_placement(address, old_place, "partial write of the same size");
+  read_line(address);
+  wait_idle();
+  if (installs_checked[0] == writes_before) begin
+    fail("no install was checked for the rewrites");
+  end
+  flush_and_compare();
+endtask
+
 // Partial writes that change the size in both directions.
 task automatic test_size_change_partial();
   addr_t address;
@@ -1269,6 +1318,7 @@ end
 `CF_TB_TEST("test_size_grow", test_size_change(1, 3))
 `CF_TB_TEST("test_size_shrink", test_size_change(RawSize, 1))
 `CF_TB_TEST("test_size_change_partial", test_size_change_partial())
+`CF_TB_TEST("test_rewrite_in_place", test_rewrite_in_place())
 `CF_TB_TEST("test_grow_one_to_four_full_set", test_grow_one_to_four_full_set())
 `CF_TB_TEST("test_victims_at_high_watermark", test_victims_at_high_watermark())
 `CF_TB_TEST("test_ecc_single_compressed", test_ecc_single_compressed())
