@@ -148,7 +148,13 @@ module cf_tb_slice_monitor
       init_done_q <= 1'b0;
     end else begin
       init_done_q <= init_done_i;
-      check_written_sets(Slice);
+
+      // The reset walk rewrites every set, so rows written before it ends are not checked.
+      if (init_done_i === 1'b1) begin
+        check_written_sets(Slice);
+      end else begin
+        shadow_written[Slice].delete();
+      end
       if (init_done_i === 1'b1 && init_done_q !== 1'b1) begin
         restart_activity(Slice);
       end
