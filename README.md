@@ -65,7 +65,8 @@ placed side by side, interleaved by address.
   (`include/cf_slice_regs.h`).
 
 The specification is in `doc/`: `architecture.rst`, `compression.rst`, `interface.rst`
-(ports, request rules and registers) and `design_review.rst`.
+(ports, request rules and registers) and `design_review.rst`. `testbench.rst` describes the
+top-level testbench and how it checks the event counters.
 
 ## Running the checks
 
@@ -141,13 +142,17 @@ and seed 1 gives 92% after it, so the margin is small.
   the first fill beat. The RTL now sets the closing bit one cycle later and walks three
   cycles after it, and the model has not been updated to that timing.
 - Test weaknesses:
-  - The random profiles count some events by inference (super-block victims as a lower
-    bound, same-line holds as overlapping requests) and do not compare the hit, miss,
-    eviction, forward, merge and ECC counters with the reference model.
-  - Write-back errors are planted only on lines that are cleaned and invalidated, so a
-    failed write-back of a line that stays cached is not exercised.
-  - The `cf_bptr` testbench does not drive super-block victims or a rewrite in place. Both
-    are exercised at the top level only.
+  - The random profiles compare hits, misses and merges only as a sum with per-kind bounds,
+    evictions only as an upper bound in `test_rand_everything`, and do not compare
+    `CNT_FORWARD` (`doc/testbench.rst`).
+  - A failed write-back is tested on a cleaned line that stays cached, not on a line
+    installed again from its entry by forwarding.
+  - The `cf_bptr` testbench names a super-block victim on both `evict_group_i` and
+    `super_victim_i` and never raises `block_i`, because the unit's port contract is not
+    written down. A rewrite in place commits the row without an allocation there, and the
+    kept slots are checked at the top level (`test_rewrite_in_place`).
+  - `test_maint_range_largest` holds the completion bound on an idle slice only. Under
+    traffic, where the interface note gives no bound, it checks completion.
   - Counter wrap at 32 bits and a counter clear meeting an event in the same cycle are not
     tested.
   - The simulator's two-state start is marked as a trial by the simulator.
