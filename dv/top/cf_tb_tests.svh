@@ -1372,6 +1372,7 @@ end
 `CF_TB_TEST("test_counter_error_log", test_counter_error_log())
 `CF_TB_TEST("test_counter_irq_clear_meets_event", test_counter_irq_clear_meets_event())
 `CF_TB_TEST("test_writeback_error_line_stays_cached", test_writeback_error_line_stays_cached())
+`CF_TB_TEST("test_writeback_error_forwarded_line", test_writeback_error_forwarded_line())
 
 // partition tests
 `CF_TB_TEST("test_part_quota_own_lines", test_part_quota_own_lines())

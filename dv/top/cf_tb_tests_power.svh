@@ -1608,6 +1608,65 @@ task automatic test_writeback_error_line_stays_cached();
   flush_and_compare();
 endtask
 
+// A dirty line is evicted while downstream writes are held, read back by forwarding from its
+// queued entry, and then its write-back fails. The line installed from the entry keeps its
+// data, and as a clean line it is not written back again.
+task automatic test_writeback_error_forwarded_line();
+  addr_t line;
+  line_t old_memory;
+  int unsigned forwards;
+  int unsigned errors_base;
+  line = line_at(11, 1, 2);
+  old_memory = memory_line(key_of(line));
+  read_counter(0, RegCntDownWriteError, errors_base);
+  write_line(line, make_line(2), 1);
+  wait_idle();
+
+  // zero lines of fifteen other super-blocks fill the super-tags, and the sixteenth takes
+  // the one super-block that frees sub-blocks
+  mem_aw_stall_pct[0] = 100;
+  for (int unsigned tag = 2; tag <= SuperTags + 1; tag++) begin
+    write_line(line_at(11, tag, 0), make_line(0), 2 + tag % 6);
+  end
+  wait_idle();
+  expect_line_writes(line, 0, "eviction with downstream writes held");
+  read_line(line, 3);
+  wait_idle();
+  read_counter(0, RegCntForward, forwards);
+  if (forwards != 1) begin
+    fail($sformatf("CNT_FORWARD reads %0d after a read of a queued line, expected 1", forwards));
+  end
+
+  // the held write-back now fails
+  mem_write_errors[key_of(line)] = 1;
+  mem_error_kept[key_of(line)] = 1'b1;
+  mem_aw_stall_pct[0] = 0;
+  traffic_beside_set(100, 11);
+  wait_idle();
+  expect_line_writes(line, 1, "failed write-back");
+  expect_reg(0, RegCntDownWriteError, errors_base + 1, "CNT_DOWN_WRITE_ERROR");
+  if (memory_line(key_of(line)) != old_memory) begin
+    fail("memory changed by a write answered SLVERR");
+  end
+  read_line(line, 4);
+  wait_idle();
+  clean_line(line);
+  wait_idle();
+  expect_line_writes(line, 1, "clean of the forwarded line");
+
+  // a new write makes it dirty, and the clean then reaches memory
+  poke_bytes(line, 5);
+  wait_idle();
+  clean_line(line);
+  wait_idle();
+  expect_line_writes(line, 2, "clean after a new write");
+  if (memory_line(key_of(line)) != current_line(key_of(line))) begin
+    fail($sformatf("line %h not in memory after its clean", key_of(line)));
+  end
+  mem_error_kept.delete();
+  flush_and_compare();
+endtask
+
 // When the request of the region rises, memory must already hold the given dirty lines.
 task automatic power_expect_written(input int unsigned region, input addr_t first,
                                     input int unsigned count);

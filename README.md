@@ -145,8 +145,6 @@ and seed 1 gives 92% after it, so the margin is small.
   - The random profiles compare hits, misses and merges only as a sum with per-kind bounds,
     evictions only as an upper bound in `test_rand_everything`, and do not compare
     `CNT_FORWARD` (`doc/testbench.rst`).
-  - A failed write-back is tested on a cleaned line that stays cached, not on a line
-    installed again from its entry by forwarding.
   - The `cf_bptr` testbench names a super-block victim on both `evict_group_i` and
     `super_victim_i` and never raises `block_i`, because the unit's port contract is not
     written down. A rewrite in place commits the row without an allocation there, and the
