@@ -917,6 +917,7 @@ package cf_tb_pkg;
   localparam int unsigned BptrRowBits = SetSlots * (1 + WayWidth + LineIndexWidth);
   localparam int unsigned ArrayRowBits = 1024;
   localparam int unsigned OwnershipReportLimit = 20;
+  localparam int BptrKind = 2;
 
   typedef struct {
     logic [TagBits-1:0] tag;
@@ -924,6 +925,7 @@ package cf_tb_pkg;
   } tag_entry_t;
 
   tag_entry_t tag_shadow[Slices][TbSets][SuperTags];
+  int shadow_kind[int unsigned];  // per probe: tag array half, BptrKind, or -1
   cf_tagpipe_pkg::bptr_row_t bptr_shadow[Slices][TbSets];
   int unsigned shadow_written[Slices][int unsigned];  // set, edge of its last row write
   int unsigned array_removals[Slices];  // valid lines that left the tags
@@ -954,13 +956,17 @@ package cf_tb_pkg;
   function automatic void on_array_write(int unsigned index, int unsigned set,
                                          logic [ArrayRowBits-1:0] data);
     int unsigned slice;
+    if (!shadow_kind.exists(index)) begin
+      shadow_kind[index] = is_tag_row(index) ? probe_digit(probe_path[index], "g_tags[") :
+          is_bptr_row(index) ? BptrKind : -1;
+    end
     slice = probe_slice[index];
-    if (slice >= Slices || set >= TbSets) begin
+    if (slice >= Slices || set >= TbSets || shadow_kind[index] < 0) begin
       return;
     end
-    if (is_tag_row(index)) begin
+    if (shadow_kind[index] != BptrKind) begin
       int unsigned half;
-      half = int'(probe_digit(probe_path[index], "g_tags["));
+      half = int'(shadow_kind[index]);
       for (int unsigned entry = 0; entry < HalfTags; entry++) begin
         logic [TagEntryBits-1:0] bits;
         tag_entry_t old_entry;
@@ -982,7 +988,7 @@ package cf_tb_pkg;
         tag_shadow[slice][set][way] = new_entry;
       end
       shadow_written[slice][set] = cycle;
-    end else if (is_bptr_row(index)) begin
+    end else begin
       bptr_shadow[slice][set] = data[BptrRowBits-1:0];
       shadow_written[slice][set] = cycle;
     end
