@@ -256,8 +256,8 @@ module cf_tb_axi_memory
         data = {high.data, low.data};
         strb = {high.strb, low.strb};
         on_memory_write(write.key, data, strb);
-        mem_line_writes[write.key] =
-            mem_line_writes.exists(write.key) ? mem_line_writes[write.key] + 1 : 1;
+        mem_line_writes[write.key] = mem_line_writes.exists(write.key) ?
+            mem_line_writes[write.key] + 1 : 1;
         response.id = write.id;
         response.key = write.key;
         response.ready_cycle = cycle + mem_b_delay[Slice];

@@ -431,7 +431,7 @@ module cf_tb_cover
   function automatic void predict_ecc(dcmd_t command);
     int unsigned worst;
     int unsigned set;
-    set = int'(command.set);
+    set   = int'(command.set);
     worst = 0;
     case (command.kind)
       DcRead: begin
@@ -461,7 +461,9 @@ module cf_tb_cover
             int unsigned word;
             word = set * RegionSlots + int'(command.slots[region]);
             if (bptr_shadow[Slice][set][region*RegionSlots+int'(command.slots[region])].valid ===
-                1'b1 && damage_at(Slice, region, word) == 1) begin
+                1'b1 && damage_at(
+                    Slice, region, word
+                ) == 1) begin
               damage[Slice].delete(damage_key(region, word));
             end
           end
@@ -518,7 +520,7 @@ module cf_tb_cover
     if (sample_open) begin
       events[Slice][EvSameLine]++;
     end
-    events[Slice][write ? EvWrite : EvRead]++;
+    events[Slice][write?EvWrite : EvRead]++;
     open_lines[key] = open_lines.exists(key) ? open_lines[key] + 1 : 1;
     sample_write = write;
     sample_form = request_form(len, burst);

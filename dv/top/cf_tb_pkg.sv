@@ -874,8 +874,13 @@ package cf_tb_pkg;
       fail($sformatf("slice %0d has %0d set-indexed arrays in the tagpipe", slice, arrays_found));
     end
     if (shadow_rows(slice) != 3) begin
-      fail($sformatf("slice %0d has %0d tag and back-pointer arrays for the shadow, 3 expected",
-                     slice, shadow_rows(slice)));
+      fail($sformatf(
+           "slice %0d has %0d tag and back-pointer arrays for the shadow, 3 expected",
+           slice,
+           shadow_rows(
+               slice
+           )
+           ));
     end
     if (scrub_commands[slice] == 0) begin
       if (region_reads != expected_region_reads[slice]) begin
@@ -1004,7 +1009,7 @@ package cf_tb_pkg;
     ownership_checks++;
     for (int unsigned way = 0; way < SuperTags; way++) begin
       for (int unsigned line = 0; line < SuperLines; line++) begin
-        owned[way][line] = 0;
+        owned[way][line]   = 0;
         regions[way][line] = '0;
       end
     end
@@ -1013,8 +1018,8 @@ package cf_tb_pkg;
       entry = bptr_shadow[slice][set][slot];
       if (entry.valid === 1'b1) begin
         if (regions[entry.way][entry.line][slot/RegionSlots]) begin
-          problem = $sformatf("line %0d.%0d owns two slots of region %0d", entry.way,
-                              entry.line, slot / RegionSlots);
+          problem = $sformatf("line %0d.%0d owns two slots of region %0d", entry.way, entry.line,
+                              slot / RegionSlots);
         end
         regions[entry.way][entry.line][slot/RegionSlots] = 1'b1;
         owned[entry.way][entry.line]++;
@@ -1025,11 +1030,15 @@ package cf_tb_pkg;
         cf_tagpipe_pkg::line_state_t state;
         state = tag_shadow[slice][set][way].state[line];
         if (state.valid === 1'b1 && owned[way][line] != int'(state.size)) begin
-          problem = $sformatf("line %0d.%0d has size %0d and owns %0d slots", way, line,
-                              state.size, owned[way][line]);
+          problem = $sformatf(
+              "line %0d.%0d has size %0d and owns %0d slots",
+              way,
+              line,
+              state.size,
+              owned[way][line]
+          );
         end else if (state.valid !== 1'b1 && owned[way][line] != 0) begin
-          problem = $sformatf("invalid line %0d.%0d owns %0d slots", way, line,
-                              owned[way][line]);
+          problem = $sformatf("invalid line %0d.%0d owns %0d slots", way, line, owned[way][line]);
         end
       end
     end
@@ -1053,7 +1062,9 @@ package cf_tb_pkg;
           check_ownership(slice, set);
           done.push_back(set);
         end
-      end while (shadow_written[slice].next(set) != 0);
+      end while (shadow_written[slice].next(
+          set
+      ) != 0);
     end
     foreach (done[index]) begin
       shadow_written[slice].delete(done[index]);
@@ -1072,8 +1083,8 @@ package cf_tb_pkg;
 
   function automatic int unsigned damage_at(int unsigned slice, int unsigned region,
                                             int unsigned word);
-    return damage[slice].exists(damage_key(region, word)) ? damage[slice][damage_key(region, word)] :
-        0;
+    return damage[slice].exists(damage_key(region, word)) ?
+        damage[slice][damage_key(region, word)] : 0;
   endfunction
 
   function automatic int probe_region(int unsigned index);
@@ -1092,8 +1103,8 @@ package cf_tb_pkg;
       fail($sformatf("bit flipped in %s, whose region is unknown", probe_path[index]));
       return;
     end
-    damage[probe_slice[index]][damage_key(region, word)] = damage_at(
-        probe_slice[index], region, word) + 1;
+    damage[probe_slice[index]][damage_key(region, word)] =
+        damage_at(probe_slice[index], region, word) + 1;
   endfunction
 
   function automatic void count_ecc(int unsigned slice, int unsigned worst);

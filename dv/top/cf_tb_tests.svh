@@ -405,8 +405,13 @@ task automatic expect_same_placement(input addr_t address, input placement_t old
   end
   for (int unsigned region = 0; region < Regions; region++) begin
     if (old_place.mask[region] && after.slots[region] != old_place.slots[region]) begin
-      fail($sformatf("%s: region %0d slot %0d became %0d", what, region, old_place.slots[region],
-                     after.slots[region]));
+      fail($sformatf(
+           "%s: region %0d slot %0d became %0d",
+           what,
+           region,
+           old_place.slots[region],
+           after.slots[region]
+           ));
     end
   end
 endtask

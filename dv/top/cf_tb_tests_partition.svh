@@ -600,8 +600,8 @@ task automatic range_within_bound(input string what, input maint_op_e op, input 
   mem_fixed_stalls[0] = 1'b0;
   mem_b_delay[0] = 4;
   if (mem_b_delay[0] + 1 > BoundBDelay) begin
-    fail($sformatf("%s: memory B delay %0d is outside the bound's conditions", what,
-                   mem_b_delay[0]));
+    fail($sformatf("%s: memory B delay %0d is outside the bound's conditions", what, mem_b_delay[0]
+         ));
   end
   maint_setup(0, '0, last);
   reg_write(0, RegIrqEnable, MaintDoneIrqBit);

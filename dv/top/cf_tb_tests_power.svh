@@ -1500,7 +1500,9 @@ task automatic traffic_beside_set(input int unsigned count, input int unsigned a
       set = $urandom_range(TbSets - 1);
     end while (set == avoid_set);
     address = line_at(set, 50 + $urandom_range(20), $urandom_range(SuperLines - 1));
-    case ($urandom_range(3))
+    case ($urandom_range(
+        3
+    ))
       0: read_line(address, 8 + $urandom_range(7));
       1: write_line(address, make_line($urandom_range(RawSize)), 8 + $urandom_range(7));
       2: poke_bytes(address, 8 + $urandom_range(7));
@@ -1517,8 +1519,8 @@ task automatic expect_line_writes(input addr_t address, input int unsigned expec
   int unsigned seen;
   seen = mem_line_writes.exists(key_of(address)) ? mem_line_writes[key_of(address)] : 0;
   if (seen != expected) begin
-    fail($sformatf("%s: %0d downstream writes of %h, expected %0d", what, seen, key_of(address),
-                   expected));
+    fail($sformatf(
+         "%s: %0d downstream writes of %h, expected %0d", what, seen, key_of(address), expected));
   end
 endtask
 
@@ -1531,7 +1533,7 @@ task automatic test_writeback_error_line_stays_cached();
   line_t old_memory;
   int unsigned errors_base;
   logic [31:0] status;
-  line  = line_at(9, 3, 1);
+  line = line_at(9, 3, 1);
   other = line_at(4, 3, 2);
   old_memory = memory_line(key_of(line));
   clear_error_log(1);
@@ -1544,7 +1546,7 @@ task automatic test_writeback_error_line_stays_cached();
   write_line(other, make_line(3), 2);
   wait_idle();
   mem_write_errors[key_of(line)] = 1;
-  mem_error_kept[key_of(line)] = 1'b1;
+  mem_error_kept[key_of(line)]   = 1'b1;
   fork
     traffic_beside_set(150, 9);
     begin
@@ -1561,8 +1563,9 @@ task automatic test_writeback_error_line_stays_cached();
   expect_error_log(line, ErrWriteBack);
   reg_read(0, RegIrqStatus, status);
   if (status[2:0] !== IrqWbError[2:0]) begin
-    fail($sformatf("IRQ_STATUS reads %h after the failed write-back, expected WB_ERROR alone",
-                   status & 32'h7));
+    fail($sformatf(
+         "IRQ_STATUS reads %h after the failed write-back, expected WB_ERROR alone", status & 32'h7
+         ));
   end
   if (irq[0] !== 1'b1) begin
     fail("irq_o low with WB_ERROR set and enabled");
@@ -1580,7 +1583,7 @@ task automatic test_writeback_error_line_stays_cached();
 
   // a second failure while the log is valid is counted but not logged
   mem_write_errors[key_of(other)] = 1;
-  mem_error_kept[key_of(other)] = 1'b1;
+  mem_error_kept[key_of(other)]   = 1'b1;
   clean_line(other);
   wait_idle();
   expect_reg(0, RegCntDownWriteError, errors_base + 2, "CNT_DOWN_WRITE_ERROR");
