@@ -76,5 +76,5 @@ window since the last reset.
        line, which depends on downstream timing. ``test_rand_hot_lines``
        requires at least one.
 
-The directed counter tests (``test_counter_*``) compare every counter exactly
-on sequences whose outcome the interface note fixes.
+``test_counter_events`` compares all fourteen counters exactly after each step
+of a directed sequence, where the interface note fixes every outcome.
