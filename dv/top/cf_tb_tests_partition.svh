@@ -16,6 +16,7 @@ localparam logic [63:0] LargestRangeEnd = 64'hFFFF_FFFF_FFFF_FFC0;
 localparam int unsigned BoundCyclesPerStep = 2;
 localparam int unsigned BoundFixedCycles = 64;
 localparam int unsigned BoundBDelay = 16;
+localparam int unsigned BoundTimeout = 20000;
 
 // TRACKED LINES
 typedef struct {
@@ -611,7 +612,7 @@ task automatic range_within_bound(input string what, input maint_op_e op, input 
   done_seen = 1'b0;
   reg_write(0, RegMaintCmd, MaintGo | (32'(ScopeRange) << MaintScopeShift) | 32'(op));
   go_cycle = cycle;
-  while (!done_seen && cycle - go_cycle < MaintTimeout) begin
+  while (!done_seen && cycle - go_cycle < BoundTimeout) begin
     @(posedge clk);
     if (irq[0] === 1'b1) begin
       done_seen  = 1'b1;
@@ -625,7 +626,7 @@ task automatic range_within_bound(input string what, input maint_op_e op, input 
   $display("%s: DONE %0d cycles after GO, %0d passes, %0d write-backs (bound %0d cycles)", what,
            maint_cycles, maint_passes, write_backs, bound);
   if (!done_seen) begin
-    fail($sformatf("%s: no MAINT_DONE interrupt %0d cycles after GO", what, MaintTimeout));
+    fail($sformatf("%s: no MAINT_DONE interrupt %0d cycles after GO", what, BoundTimeout));
     summary();
   end
   if (maint_cycles > bound) begin
