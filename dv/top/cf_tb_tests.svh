@@ -17,6 +17,7 @@ task automatic clocks(input int unsigned count);
 endtask
 
 task automatic summary();
+  $display("ownership invariant checked on %0d set writes", ownership_checks);
   $display("TEST %s %s: %0d errors, %0d cycles, %0d reads, %0d writes",
            errors == 0 ? "PASSED" : "FAILED", test_name, errors, cycle, up_reads_done,
            up_writes_done);
@@ -390,6 +391,60 @@ task automatic test_size_change(input int unsigned from_size, input int unsigned
   write_line(address, make_line(to_size));
   read_line(address);
   wait_idle();
+  flush_and_compare();
+endtask
+
+// A write that keeps a line's size rewrites its slots in place, even when lower slots of the
+// same regions have been freed in the meantime.
+task automatic expect_same_placement(input addr_t address, input placement_t old_place,
+                                     input string what);
+  placement_t after;
+  after = placements[0][key_of(address)];
+  if (after.mask != old_place.mask || after.set != old_place.set || after.size != old_place.size) begin
+    fail($sformatf("%s: line moved from regions %b to %b", what, old_place.mask, after.mask));
+  end
+  for (int unsigned region = 0; region < Regions; region++) begin
+    if (old_place.mask[region] && after.slots[region] != old_place.slots[region]) begin
+      fail($sformatf(
+           "%s: region %0d slot %0d became %0d",
+           what,
+           region,
+           old_place.slots[region],
+           after.slots[region]
+           ));
+    end
+  end
+endtask
+
+task automatic test_rewrite_in_place();
+  addr_t address;
+  placement_t old_place;
+  int unsigned writes_before;
+  address = line_at(7, 3, 1);
+  install_lines(7, 1, 4, 2);
+  write_line(address, make_line(2));
+  wait_idle();
+  for (int unsigned line = 0; line < 2; line++) begin
+    maint_start(0, MaintCleanInvalidate, ScopeAddress, line_at(7, 1, line), line_at(7, 1, line));
+    wait_maint_done(0);
+  end
+  old_place = placements[0][key_of(address)];
+
+  // full write of the same size
+  writes_before = installs_checked[0];
+  write_line(address, make_line(2), 2);
+  wait_idle();
+  expect_same_placement(address, old_place, "full write of the same size");
+
+  // partial write that leaves the line as it was
+  write_bytes(address, current_line(key_of(address)), random_strobes(), 3);
+  wait_idle();
+  expect_same_placement(address, old_place, "partial write of the same size");
+  read_line(address);
+  wait_idle();
+  if (installs_checked[0] == writes_before) begin
+    fail("no install was checked for the rewrites");
+  end
   flush_and_compare();
 endtask
 
@@ -1268,6 +1323,7 @@ end
 `CF_TB_TEST("test_size_grow", test_size_change(1, 3))
 `CF_TB_TEST("test_size_shrink", test_size_change(RawSize, 1))
 `CF_TB_TEST("test_size_change_partial", test_size_change_partial())
+`CF_TB_TEST("test_rewrite_in_place", test_rewrite_in_place())
 `CF_TB_TEST("test_grow_one_to_four_full_set", test_grow_one_to_four_full_set())
 `CF_TB_TEST("test_victims_at_high_watermark", test_victims_at_high_watermark())
 `CF_TB_TEST("test_ecc_single_compressed", test_ecc_single_compressed())
@@ -1329,6 +1385,8 @@ end
 `CF_TB_TEST("test_counter_ecc_per_line", test_counter_ecc_per_line())
 `CF_TB_TEST("test_counter_error_log", test_counter_error_log())
 `CF_TB_TEST("test_counter_irq_clear_meets_event", test_counter_irq_clear_meets_event())
+`CF_TB_TEST("test_writeback_error_line_stays_cached", test_writeback_error_line_stays_cached())
+`CF_TB_TEST("test_writeback_error_forwarded_line", test_writeback_error_forwarded_line())
 
 // partition tests
 `CF_TB_TEST("test_part_quota_own_lines", test_part_quota_own_lines())
