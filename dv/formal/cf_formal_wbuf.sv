@@ -1,0 +1,311 @@
+// Write-back buffer line uniqueness under the tag pipeline's lookup and allocation rules.
+module cf_formal_wbuf
+  import cf_pkg::*;
+#(
+    parameter cf_cfg_t Cfg = '{
+        Sets: 2,
+        AddrWidth: 10,
+        UpIdWidth: 2,
+        DnIdWidth: 2,
+        SliceLsb: 8,
+        SliceWidth: 0,
+        ReturnSlots: 2,
+        WriteSlots: 2,
+        Mshrs: 2,
+        MshrTargets: 2,
+        WbufEntries: 4,
+        ReadQueue: 2,
+        CompEntries: 2,
+        ScrubStarveLimit: 4
+    },
+    localparam int unsigned LineAddrWidth = line_addr_width(Cfg),
+    localparam int unsigned WbufWidth = index_width(Cfg.WbufEntries),
+    localparam int unsigned MshrWidth = index_width(Cfg.Mshrs)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // tag pipeline
+    input logic                     lookup_valid_i,
+    input logic [LineAddrWidth-1:0] lookup_laddr_i,
+    input logic                     alloc_valid_i,
+    input part_t                    alloc_part_i,
+    input logic                     tp_waiting_i,
+    input logic [LineAddrWidth-1:0] fwd_laddr_i,
+    input logic                     fwd_req_valid_i,
+    input logic [    MshrWidth-1:0] fwd_req_mshr_i,
+    input logic                     hold_start_i,
+    input logic                     hold_end_i,
+    input logic [LineAddrWidth-1:0] hold_laddr_i,
+
+    // data path, MSHR and downstream
+    input logic                     data_valid_i,
+    input logic [    WbufWidth-1:0] data_wbuf_i,
+    input logic                     fwd_ready_i,
+    input logic                     mshr_lookup_valid_i,
+    input logic [LineAddrWidth-1:0] mshr_lookup_laddr_i,
+    input logic                     part_valid_i,
+    input logic [LineAddrWidth-1:0] part_laddr_i,
+    input logic [   LineBytes-1:0] part_strb_i,
+    input logic                     wr_ready_i,
+    input logic                     rsp_valid_i,
+    input logic [    WbufWidth-1:0] rsp_wbuf_i,
+    input logic                     rsp_error_i,
+
+    // drain controls
+    input logic [WbufMarkWidth-1:0] high_mark_i,
+    input logic [WbufMarkWidth-1:0] low_mark_i,
+    input logic [     AgeWidth-1:0] age_limit_i,
+    input logic                     drain_all_i,
+    input logic                     read_queue_empty_i
+);
+
+  `include "cf_typedef.svh"
+  `CF_TYPEDEF_ALL(Cfg)
+
+  localparam int unsigned Entries = Cfg.WbufEntries;
+
+  // DEVICE UNDER PROOF
+  logic fwd_hit;
+  wbuf_idx_t fwd_idx;
+  logic alloc_ok;
+  logic alloc_wait;
+  logic alloc_overwrite;
+  wbuf_idx_t alloc_idx;
+  wb_alloc_t alloc;
+  fwd_req_t fwd_req;
+  logic fwd_valid;
+  mshr_data_t fwd;
+  wbuf_data_t data;
+  logic part_ready;
+  wb_part_t part;
+  logic wr_valid;
+  wb_req_t wr;
+  wb_rsp_t rsp;
+
+  cf_wbuf #(
+      .Cfg        (Cfg),
+      .wb_alloc_t (wb_alloc_t),
+      .fwd_req_t  (fwd_req_t),
+      .wbuf_data_t(wbuf_data_t),
+      .mshr_data_t(mshr_data_t),
+      .wb_part_t  (wb_part_t),
+      .wb_req_t   (wb_req_t),
+      .wb_rsp_t   (wb_rsp_t),
+      .err_log_t  (err_log_t)
+  ) u_wbuf (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .fwd_laddr_i        (fwd_laddr_i),
+      .fwd_hit_o          (fwd_hit),
+      .fwd_idx_o          (fwd_idx),
+      .lookup_valid_i     (lookup_valid_i),
+      .alloc_laddr_i      (lookup_laddr_i),
+      .alloc_ok_o         (alloc_ok),
+      .alloc_wait_o       (alloc_wait),
+      .alloc_overwrite_o  (alloc_overwrite),
+      .alloc_idx_o        (alloc_idx),
+      .tp_waiting_i       (tp_waiting_i),
+      .alloc_valid_i      (alloc_valid_i),
+      .alloc_i            (alloc),
+      .fwd_req_valid_i    (fwd_req_valid_i),
+      .fwd_req_i          (fwd_req),
+      .fwd_valid_o        (fwd_valid),
+      .fwd_ready_i        (fwd_ready_i),
+      .fwd_o              (fwd),
+      .data_valid_i       (data_valid_i),
+      .data_i             (data),
+      .mshr_lookup_valid_i(mshr_lookup_valid_i),
+      .mshr_lookup_laddr_i(mshr_lookup_laddr_i),
+      .mshr_lookup_hit_o  (),
+      .part_valid_i       (part_valid_i),
+      .part_ready_o       (part_ready),
+      .part_i             (part),
+      .wr_valid_o         (wr_valid),
+      .wr_ready_i         (wr_ready_i),
+      .wr_o               (wr),
+      .rsp_valid_i        (rsp_valid_i),
+      .rsp_i              (rsp),
+      .high_mark_i        (high_mark_i),
+      .low_mark_i         (low_mark_i),
+      .age_limit_i        (age_limit_i),
+      .drain_all_i        (drain_all_i),
+      .read_queue_empty_i (read_queue_empty_i),
+      .busy_o             (),
+      .busy_laddr_o       (),
+      .busy_part_o        (),
+      .err_valid_o        (),
+      .err_o              (),
+      .events_o           ()
+  );
+
+  // RESET
+  logic started_q = 1'b0;
+
+  always_ff @(posedge clk_i) started_q <= 1'b1;
+
+  always_comb begin
+    if (!started_q) assume (!rst_ni);
+    else assume (rst_ni);
+  end
+
+  // TAG PIPELINE RULES
+  // The pipeline shows a line, reads the answer in the next cycle and allocates only as
+  // that answer says. A forward request follows a forward hit of the same cycle, and at
+  // most one forward is pinned at a time.
+  logic lookup_valid_q;
+  laddr_t lookup_laddr_q;
+  logic pinned_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lookup_valid_q <= 1'b0;
+      lookup_laddr_q <= '0;
+      pinned_q       <= 1'b0;
+    end else begin
+      lookup_valid_q <= lookup_valid_i;
+      lookup_laddr_q <= lookup_laddr_i;
+      if (fwd_req_valid_i) pinned_q <= 1'b1;
+      else if (fwd_valid && fwd_ready_i) pinned_q <= 1'b0;
+    end
+  end
+
+  assign alloc = '{idx: alloc_idx, overwrite: alloc_overwrite, laddr: lookup_laddr_q,
+                   part: alloc_part_i};
+  assign fwd_req = '{wbuf: fwd_idx, mshr: fwd_req_mshr_i};
+
+  always_comb begin
+    if (alloc_valid_i) assume (lookup_valid_q && alloc_ok);
+    if (fwd_req_valid_i) assume (fwd_hit && !pinned_q);
+  end
+
+  // VICTIM DATA
+  // Data comes once for each allocation, at least a cycle after it.
+  logic [Entries-1:0] awaiting_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      awaiting_q <= '0;
+    end else begin
+      if (data_valid_i) awaiting_q[data_wbuf_i] <= 1'b0;
+      if (alloc_valid_i) awaiting_q[alloc_idx] <= 1'b1;
+    end
+  end
+
+  assign data = '{wbuf: data_wbuf_i, line: '0, error: 1'b0};
+
+  always_comb begin
+    if (data_valid_i) assume (awaiting_q[data_wbuf_i]);
+  end
+
+  // LINE IN AN MSHR
+  // A line held by an MSHR never gains a write-back entry, and only such a line can come
+  // back as a partial line. One held line is modelled.
+  logic held_q;
+  laddr_t held_laddr_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q       <= 1'b0;
+      held_laddr_q <= '0;
+    end else if (!held_q && hold_start_i) begin
+      held_q       <= 1'b1;
+      held_laddr_q <= hold_laddr_i;
+    end else if (held_q && hold_end_i && !part_valid_i) begin
+      held_q <= 1'b0;
+    end
+  end
+
+  always_comb begin
+    if (!held_q && hold_start_i) begin
+      assume (!(lookup_valid_q && lookup_laddr_q == hold_laddr_i));
+    end
+    if (held_q) begin
+      assume (!(lookup_valid_i && lookup_laddr_i == held_laddr_q));
+      assume (!(lookup_valid_q && lookup_laddr_q == held_laddr_q));
+    end
+    if (part_valid_i) assume (held_q && part_laddr_i == held_laddr_q);
+  end
+
+  // PARTIAL LINES
+  // An offer is held until it is taken.
+  logic part_wait_q;
+  laddr_t part_laddr_q;
+  logic [LineBytes-1:0] part_strb_q;
+
+  assign part = '{laddr: part_laddr_i, part: '0, line: '0, strb: part_strb_i};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      part_wait_q <= 1'b0;
+    end else begin
+      part_wait_q <= part_valid_i && !part_ready;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    part_laddr_q <= part_laddr_i;
+    part_strb_q  <= part_strb_i;
+  end
+
+  always_comb begin
+    if (part_wait_q) assume (part_valid_i && part_laddr_i == part_laddr_q && part_strb_i == part_strb_q);
+  end
+
+  // DOWNSTREAM WRITES
+  // A response names a write that was sent and not yet answered.
+  logic [Entries-1:0] open_q;
+  laddr_t [Entries-1:0] open_laddr_q;
+  logic wr_take;
+
+  assign wr_take = wr_valid && wr_ready_i;
+  assign rsp = '{wbuf: rsp_wbuf_i, error: rsp_error_i};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_q       <= '0;
+      open_laddr_q <= '0;
+    end else begin
+      if (rsp_valid_i) open_q[rsp_wbuf_i] <= 1'b0;
+      if (wr_take) begin
+        open_q[wr.wbuf]       <= 1'b1;
+        open_laddr_q[wr.wbuf] <= wr.laddr;
+      end
+    end
+  end
+
+  always_comb begin
+    if (rsp_valid_i) assume (open_q[rsp_wbuf_i]);
+  end
+
+  // PROPERTIES
+  logic unissued_unique;
+  logic write_unique;
+
+  always_comb begin
+    unissued_unique = 1'b1;
+    for (int unsigned first = 0; first < Entries; first++) begin
+      for (int unsigned second = first + 1; second < Entries; second++) begin
+        if (u_wbuf.unissued[first] && u_wbuf.unissued[second] &&
+            u_wbuf.laddr_q[first] == u_wbuf.laddr_q[second]) begin
+          unissued_unique = 1'b0;
+        end
+      end
+    end
+    write_unique = 1'b1;
+    for (int unsigned entry = 0; entry < Entries; entry++) begin
+      if (wr_take && open_q[entry] && !(rsp_valid_i && rsp_wbuf_i == wbuf_idx_t'(entry)) &&
+          open_laddr_q[entry] == wr.laddr) begin
+        write_unique = 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      one_unissued_per_line_a : assert (unissued_unique);
+      one_write_per_line_a : assert (write_unique);
+    end
+  end
+
+endmodule
