@@ -11,4 +11,10 @@ ${CF_ROOT}/dv/top/cf_tb_apb_master.sv
 ${CF_ROOT}/dv/top/cf_tb_power_ack.sv
 ${CF_ROOT}/dv/top/cf_tb_slice_monitor.sv
 ${CF_ROOT}/dv/top/cf_tb_cover.sv
+${CF_ROOT}/dv/formal/cf_sva_ownership.sv
+${CF_ROOT}/dv/formal/cf_sva_mshr.sv
+${CF_ROOT}/dv/formal/cf_sva_wbuf.sv
+${CF_ROOT}/dv/formal/cf_sva_order.sv
+${CF_ROOT}/dv/formal/cf_sva_counters.sv
+${CF_ROOT}/dv/formal/cf_formal_binds.sv
 ${CF_ROOT}/dv/top/tb_cf_top.sv

@@ -1,0 +1,73 @@
+// Simulation copies of the formal properties, bound into the units of the slice.
+bind cf_tagpipe cf_sva_ownership #(
+    .Cfg(Cfg)
+) u_sva_ownership (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .leave_i        (leave),
+    .bptr_write_i   (bptr_write),
+    .tags_write_i   (tags_write),
+    .install_i      (t3_op.kind == cf_pkg::TpInstall),
+    .placed_i       (placed),
+    .target_way_i   (target_way),
+    .line_i         (t3_op.laddr[cf_pkg::LineIndexWidth-1:0]),
+    .alloc_regions_i(alloc_regions),
+    .old_bptr_i     (u_bptr.t3_row_q),
+    .new_bptr_i     (new_bptr),
+    .old_tags_i     (u_decide.t3_tags_q),
+    .new_tags_i     (new_tags)
+);
+
+bind cf_mshr cf_sva_mshr #(
+    .Entries      (Entries),
+    .LineAddrWidth(LineAddrWidth)
+) u_sva_mshr (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .valid_i    (lines_valid_o),
+    .laddr_i    (lines_laddr_o),
+    .req_valid_i(req_valid_i),
+    .req_alloc_i(req_i.alloc),
+    .req_laddr_i(req_i.laddr)
+);
+
+bind cf_wbuf cf_sva_wbuf #(
+    .Entries      (Entries),
+    .LineAddrWidth(LineAddrWidth)
+) u_sva_wbuf (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .unissued_i (unissued),
+    .laddr_i    (laddr_q),
+    .wr_take_i  (wr_valid_o && wr_ready_i),
+    .wr_idx_i   (wr_o.wbuf),
+    .wr_laddr_i (wr_o.laddr),
+    .rsp_valid_i(rsp_valid_i),
+    .rsp_idx_i  (rsp_i.wbuf)
+);
+
+bind cf_ingress_order cf_sva_order #(
+    .Slots  (Slots),
+    .IdWidth(IdWidth),
+    .Retires(Retires)
+) u_sva_order (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .alloc_valid_i (alloc_valid_i),
+    .alloc_slot_i  (alloc_slot_i),
+    .alloc_id_i    (alloc_id_i),
+    .retire_valid_i(retire_valid_i),
+    .retire_slot_i (retire_slot_i),
+    .head_i        (head_o)
+);
+
+bind cf_csr cf_sva_counters #(
+    .Counters    (Counters),
+    .EventSources(EventSources)
+) u_sva_counters (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .clear_i  (counter_clear),
+    .events_i (events_i),
+    .counter_i(counter_q)
+);
