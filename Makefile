@@ -23,7 +23,7 @@ CF_ROOT := $(CURDIR)
 
 export CF_ROOT MAKE JOBS TEST_TIMEOUT MUTANT_TIMEOUT
 
-.PHONY: help ci lint test elab model synth mutants clean run-build run-sim
+.PHONY: help ci lint test elab model synth mutants formal clean run-build run-sim
 
 help:
 	@echo "make ci        lint, test, elab and mutants, as run by CI"
@@ -33,6 +33,7 @@ help:
 	@echo "make model     the Murphi models of dv/protocol (not part of CI)"
 	@echo "make synth     full-size synthesis of $(SYNTH_TOP) against $(SYNTH_SDC)"
 	@echo "make mutants   every row of dv/mutants/table.tsv against its test"
+	@echo "make formal    the proofs of dv/formal, each property with its result and depth"
 	@echo "make clean     remove the build products of these targets"
 	@echo "Products go to $(BUILD_DIR)/. JOBS=$(JOBS) runs in parallel."
 
@@ -99,5 +100,11 @@ synth:
 mutants:
 	@dv/mutants/run.sh dv/mutants/table.tsv dv/mutants/waivers.tsv $(BUILD_DIR)/mutants
 
+# FORMAL
+# Proofs of dv/formal/jobs.tsv with SymbiYosys. Outside CI, because the ownership proof takes
+# over ten minutes on a shared eight-core machine.
+formal:
+	@dv/formal/run.sh $(BUILD_DIR)/formal
+
 clean:
-	rm -rf $(addprefix $(BUILD_DIR)/,lint test elab model synth mutants)
+	rm -rf $(addprefix $(BUILD_DIR)/,lint test elab model synth mutants formal)

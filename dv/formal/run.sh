@@ -28,6 +28,7 @@ while IFS=$'\t' read -r job sby_file task properties depth; do
   work=$out_dir/$job
   rm -rf "$work"
   start=$(date +%s)
+  [[ $task == - ]] && task=
   (cd "$here" && timeout "$time_limit" sby -f "$sby_file" -d "$work" $task > /dev/null 2>&1)
   status=$?
   seconds=$(($(date +%s) - start))
@@ -40,6 +41,8 @@ while IFS=$'\t' read -r job sby_file task properties depth; do
     result=PASS
   elif grep -q 'DONE (FAIL' "$log" 2> /dev/null; then
     result=FAIL
+  elif grep -q 'DONE (UNKNOWN' "$log" 2> /dev/null; then
+    result=UNDECIDED
   fi
   for property in ${properties//,/ }; do
     shown=$result

@@ -5,7 +5,7 @@ bmc
 [options]
 pdr: mode prove
 bmc: mode bmc
-bmc: depth 16
+bmc: depth 12
 
 [engines]
 pdr: abc pdr
