@@ -1,8 +1,8 @@
-# Usage: gatesyn tools/synth.tcl TOP FILELIST SDC OUTDIR
+# Usage: gatesyn tools/synth.tcl TOP FILELIST SDC OUTDIR [keep]
 # Liberty files come from SYNTH_LIBS (standard cells first, because the first file sets the
 # time unit) and SYNTH_MACRO_LIBS, cells to avoid from SYNTH_DONT_USE.
 
-lassign $argv top file_list sdc_file out_dir
+lassign $argv top file_list sdc_file out_dir purpose
 if {$out_dir eq ""} {
   puts stderr "usage: gatesyn tools/synth.tcl TOP FILELIST SDC OUTDIR"
   exit 2
@@ -98,7 +98,9 @@ report_design_area
 report_wns -max
 report_wns -min
 
-if {[worst_slack -max] < 0} {
+# Under keep a negative slack is reported only, for a netlist that is signed off after
+# routing, where the port and reset buffers that this estimate lacks are in place.
+if {[worst_slack -max] < 0 && $purpose ne "keep"} {
   puts "synth: setup slack is negative, see $out_dir/setup.rpt"
   exit 1
 }

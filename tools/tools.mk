@@ -12,6 +12,12 @@ SIM_RUN          = cd $(4) && poppy sim $(SIM_FLAGS) -F $(1) --top $(2) --seed $
 SIM2_BUILD       = $(SIM_BUILD)
 SIM2_RUN         = $(SIM_RUN) --two-state=random:$(3) --two-state-module $(7)
 
+# GATE LEVEL
+# A netlist runs in four states on the kit's cell models with their specify blocks off.
+# $(1) file list, $(2) top, $(3) seed, $(4) run folder, $(5) test, $(6) netlist.
+GATE_SIM_RUN     = cd $(4) && CF_NETLIST=$(abspath $(6)) poppy sim $(SIM_FLAGS) -nospecify \
+                   -F $(abspath $(1)) --top $(2) --seed $(3) +seed=$(3) +test=$(5) +cf_root=$(CF_ROOT)
+
 # VERILATOR
 # One build serves every test of a top. The C++ is split into many files compiled in
 # parallel, at -O1, which g++ compiles about five times faster than -Os on the large test
@@ -58,9 +64,33 @@ SYNTH_LIBS       = $(foreach group,AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nl
                      SIMPLE_RVT_SS_nldm_211120.lib.gz,$(ASAP7_LIB_DIR)/asap7sc7p5t_$(group))
 SYNTH_MACRO_LIBS = $(wildcard $(ASAP7_LIB_DIR)/fakeram7_*.lib $(ASAP7_LIB_DIR)/fakeregfile_*.lib)
 SYNTH_DONT_USE   = *x1p*_ASAP7* *xp*_ASAP7* SDF*
-SYNTH            = SYNTH_LIBS="$(SYNTH_LIBS)" SYNTH_MACRO_LIBS="$(SYNTH_MACRO_LIBS)" \
-                   SYNTH_DONT_USE="$(SYNTH_DONT_USE)" gatesyn tools/synth.tcl $(1) $(2) $(3) $(4)
+SYNTH_ENV        = SYNTH_LIBS="$(SYNTH_LIBS)" SYNTH_MACRO_LIBS="$(SYNTH_MACRO_LIBS)" \
+                   SYNTH_DONT_USE="$(SYNTH_DONT_USE)"
+SYNTH            = $(SYNTH_ENV) gatesyn tools/synth.tcl $(1) $(2) $(3) $(4)
 SYNTH_VERSION    = gatesyn --version
+
+# The same synthesis for the layout and the equivalence check keeps its netlist whatever the
+# slack, because the routed design is what is signed off.
+SYNTH_KEEP       = $(SYNTH_ENV) gatesyn tools/synth.tcl $(1) $(2) $(3) $(4) keep
+
+# LAYOUT
+# $(1) flow config, $(2) flow work folder, $(3) netlist. The stock flow runs every stage on
+# laypnr.
+LAYOUT_CORES    ?= 4
+LAYOUT_TOOL      = laypnr
+LAYOUT           = command -v $(LAYOUT_TOOL) > /dev/null \
+                   || { echo "pnr: $(LAYOUT_TOOL) is not on PATH"; exit 1; }; \
+                   $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+                   DESIGN_CONFIG=$(abspath $(1)) WORK_HOME=$(abspath $(2)) \
+                   SYNTH_NETLIST_FILES=$(abspath $(3)) \
+                   OPENROAD_EXE=$$(command -v $(LAYOUT_TOOL)) NUM_CORES=$(LAYOUT_CORES)
+
+# EQUIVALENCE
+# $(1) top, $(2) RTL file list, $(3) netlist, $(4) stages folder of its synthesis, $(5) run
+# folder. tools/eqcheck.sh writes the reference and the job and passes on exit 0 only.
+EQCHECK_WALL    ?= 3600
+EQCHECK          = EQCHECK_LIBS="$(SYNTH_LIBS) $(SYNTH_MACRO_LIBS)" EQCHECK_WALL=$(EQCHECK_WALL) \
+                   tools/eqcheck.sh $(1) $(2) $(3) $(4) $(5)
 
 # MODEL CHECKING
 RUMUR           ?= rumur
