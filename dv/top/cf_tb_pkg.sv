@@ -8,15 +8,36 @@ package cf_tb_pkg;
   import cf_ref_comp_pkg::*;
 
   // GEOMETRY
+  // The gate-level build (CF_NETLIST) runs the 64-set layout netlist in every slice.
+`ifdef CF_NETLIST
+  localparam cf_cfg_t TbCfg = '{
+      Sets: 64,
+      AddrWidth: CfTestCfg.AddrWidth,
+      UpIdWidth: CfTestCfg.UpIdWidth,
+      DnIdWidth: CfTestCfg.DnIdWidth,
+      SliceLsb: CfTestCfg.SliceLsb,
+      SliceWidth: CfTestCfg.SliceWidth,
+      ReturnSlots: CfTestCfg.ReturnSlots,
+      WriteSlots: CfTestCfg.WriteSlots,
+      Mshrs: CfTestCfg.Mshrs,
+      MshrTargets: CfTestCfg.MshrTargets,
+      WbufEntries: CfTestCfg.WbufEntries,
+      ReadQueue: CfTestCfg.ReadQueue,
+      CompEntries: CfTestCfg.CompEntries,
+      ScrubStarveLimit: CfTestCfg.ScrubStarveLimit
+  };
+  localparam int unsigned TbSetWidth = 6;
+`else
   localparam cf_cfg_t TbCfg = CfTestCfg;
+  localparam int unsigned TbSetWidth = 4;
+`endif
   localparam int unsigned Slices = 4;
   localparam int unsigned SliceBits = 2;
-  localparam int unsigned TbSetWidth = 4;
   localparam int unsigned TbAddrWidth = 40;
   localparam int unsigned KeyWidth = TbAddrWidth - LineOffsetWidth;
   localparam int unsigned TbLineAddrWidth = TbAddrWidth - LineOffsetWidth - SliceBits;
-  localparam int unsigned DataRegionDepth = 16 * RegionSlots;  // TbCfg.Sets sets
-  localparam int unsigned TbSets = 16;
+  localparam int unsigned TbSets = 2 ** TbSetWidth;
+  localparam int unsigned DataRegionDepth = TbSets * RegionSlots;
   localparam int unsigned UpIds = 256;
 
   typedef logic [KeyWidth-1:0] key_t;  // system line address, bits [39:6]
@@ -125,8 +146,8 @@ package cf_tb_pkg;
     address = '0;
     address[7:6] = line[1:0];
     address[9:8] = slice[1:0];
-    address[13:10] = set[3:0];
-    address[39:14] = tag[25:0];
+    address[10+:TbSetWidth] = set[TbSetWidth-1:0];
+    address[TbAddrWidth-1:10+TbSetWidth] = tag[TbAddrWidth-11-TbSetWidth:0];
     return address;
   endfunction
 
@@ -830,6 +851,12 @@ package cf_tb_pkg;
     int unsigned region_writes;
     int unsigned regions_found;
     int unsigned arrays_found;
+`ifdef CF_NETLIST
+    // A netlist has no RAM wrappers or slice wiring to probe, so the SRAM activity is not
+    // checked there.
+    $display("activity slice %0d: not checked on a netlist", slice);
+    return;
+`endif
     region_reads  = 0;
     region_writes = 0;
     regions_found = 0;
