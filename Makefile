@@ -17,13 +17,27 @@ ELAB_LIST      ?= rtl/cf_slice.f
 SYNTH_TOP      ?= cf_slice
 SYNTH_LIST     ?= rtl/cf_slice.f
 SYNTH_SDC      ?= syn/cf_slice.sdc
+# The layout and its gate-level runs take the slice at 64 sets through syn/cf_slice_layout.sv.
+PNR_TOP        ?= cf_slice_layout
+PNR_LIST       ?= syn/cf_slice_layout.f
+PNR_CONFIG     ?= syn/config.mk
+PNR_DIR         = $(BUILD_DIR)/pnr
+PNR_REPORTS     = $(PNR_DIR)/flow/reports/asap7/$(PNR_TOP)/base
+PNR_NETLIST     = $(PNR_DIR)/flow/results/asap7/$(PNR_TOP)/base/6_final.v
+EQCHECK_DIR     = $(BUILD_DIR)/eqcheck
+# Gate-level runs: top-level tests on the routed netlist as TEST:SEED, and the reset check
+# from unknown state on the synthesized one.
+GATE_TESTS     ?= test_read_hit_raw:1 test_read_miss_fill:1 test_full_write_hit:1 \
+                  test_partial_write_miss:1 test_size_grow:1 test_random:1
+GATE_DIR        = $(BUILD_DIR)/gate
 
 # File lists name their files from CF_ROOT. A mutant run sets it to its own copy.
 CF_ROOT := $(CURDIR)
 
 export CF_ROOT MAKE JOBS TEST_TIMEOUT MUTANT_TIMEOUT
 
-.PHONY: help ci lint test elab model synth mutants clean run-build run-sim
+.PHONY: help ci lint test elab model synth pnr pnr-layout eqcheck eqcheck-full eqcheck-layout gate gate-reset \
+        gate-tests mutants clean run-build run-sim
 
 help:
 	@echo "make ci        lint, test, elab and mutants, as run by CI"
@@ -32,6 +46,9 @@ help:
 	@echo "make elab      chip-rule elaboration of $(ELAB_TOP) (no latch, loop or bad net)"
 	@echo "make model     the Murphi models of dv/protocol (not part of CI)"
 	@echo "make synth     full-size synthesis of $(SYNTH_TOP) against $(SYNTH_SDC)"
+	@echo "make pnr       layout of $(PNR_TOP) (64 sets) to GDS, with its sign-off figures (not in CI)"
+	@echo "make eqcheck   equivalence of the full-size and the routed 64-set netlists with the RTL (not in CI)"
+	@echo "make gate      top-level tests on the routed netlist and its reset from X (not in CI)"
 	@echo "make mutants   every row of dv/mutants/table.tsv against its test"
 	@echo "make clean     remove the build products of these targets"
 	@echo "Products go to $(BUILD_DIR)/. JOBS=$(JOBS) runs in parallel."
@@ -95,9 +112,84 @@ synth:
 	@$(call SYNTH,$(SYNTH_TOP),$(SYNTH_LIST),$(SYNTH_SDC),$(BUILD_DIR)/synth) \
 	  2>&1 | tee $(BUILD_DIR)/synth/$(SYNTH_TOP).log
 
+# LAYOUT
+# Synthesis, then the stock flow from floorplan to GDS, then the sign-off figures. Every run
+# starts from an empty folder.
+pnr:
+	@test -f $(PNR_LIST) || { echo "pnr: $(PNR_LIST) is missing"; exit 1; }
+	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set, so the flow cannot be found"; exit 1; }
+	@rm -rf $(PNR_DIR)
+	@mkdir -p $(PNR_DIR)
+	@date +%s > $(PNR_DIR)/start
+	@echo "pnr: synthesis of $(PNR_TOP), log in $(PNR_DIR)/synth.log"
+	@$(call SYNTH_KEEP,$(PNR_TOP),$(PNR_LIST),$(SYNTH_SDC),$(PNR_DIR)/synth) > $(PNR_DIR)/synth.log 2>&1 \
+	  || { tail -n 20 $(PNR_DIR)/synth.log; echo "pnr: synthesis failed"; exit 1; }
+	@$(MAKE) --no-print-directory pnr-layout
+	@echo "pnr: $$(( ($$(date +%s) - $$(cat $(PNR_DIR)/start)) / 60 )) minutes from synthesis to the report"
+
+# The layout alone, from the netlist of the last synthesis.
+pnr-layout:
+	@test -f $(PNR_DIR)/synth/$(PNR_TOP).v || { echo "pnr: $(PNR_DIR)/synth/$(PNR_TOP).v is missing"; exit 1; }
+	@rm -rf $(PNR_DIR)/flow
+	@echo "pnr: layout, log in $(PNR_DIR)/flow.log"
+	@( $(call LAYOUT,$(PNR_CONFIG),$(PNR_DIR)/flow,$(PNR_DIR)/synth/$(PNR_TOP).v) ) > $(PNR_DIR)/flow.log 2>&1 \
+	  || { tail -n 30 $(PNR_DIR)/flow.log; echo "pnr: the layout flow failed"; exit 1; }
+	@syn/layout_report.py $(PNR_REPORTS) | tee $(PNR_DIR)/signoff.txt
+
+# EQUIVALENCE
+# The full-size netlist and the routed 64-set netlist against their RTL. Both run, and the
+# target fails if either is not proved. The second needs a finished make pnr.
+eqcheck:
+	@$(MAKE) --no-print-directory -k eqcheck-full eqcheck-layout
+
+eqcheck-full:
+	@test -n "$(FLOW_HOME)" || { echo "eqcheck: FLOW_HOME is not set, so the PDK libraries cannot be found"; exit 1; }
+	@mkdir -p $(EQCHECK_DIR)
+	@echo "eqcheck: synthesis of $(SYNTH_TOP) at full size"
+	@$(call SYNTH_KEEP,$(SYNTH_TOP),$(SYNTH_LIST),$(SYNTH_SDC),$(EQCHECK_DIR)/full_synth) \
+	  > $(EQCHECK_DIR)/full_synth.log 2>&1 \
+	  || { tail -n 20 $(EQCHECK_DIR)/full_synth.log; echo "eqcheck: synthesis failed"; exit 1; }
+	@echo "eqcheck: $(SYNTH_TOP) at full size"
+	@$(call EQCHECK,$(SYNTH_TOP),$(SYNTH_LIST),$(EQCHECK_DIR)/full_synth/$(SYNTH_TOP).v,$(EQCHECK_DIR)/full_synth/stages,$(EQCHECK_DIR)/full)
+
+eqcheck-layout:
+	@test -f $(PNR_NETLIST) || { echo "eqcheck: $(PNR_NETLIST) is missing, run make pnr first"; exit 1; }
+	@echo "eqcheck: routed $(PNR_TOP)"
+	@$(call EQCHECK,$(PNR_TOP),$(PNR_LIST),$(PNR_NETLIST),$(PNR_DIR)/synth/stages,$(EQCHECK_DIR)/layout)
+
+# GATE LEVEL
+# Each test runs in all four slices of tb_cf_top on the routed netlist. Both parts run, and
+# the target fails if any run fails. Both need a finished make pnr.
+gate:
+	@$(MAKE) --no-print-directory -k gate-tests gate-reset
+
+gate-tests:
+	@test -f $(PNR_NETLIST) || { echo "gate: $(PNR_NETLIST) is missing, run make pnr first"; exit 1; }
+	@mkdir -p $(GATE_DIR)
+	@failed=0; \
+	for run in $(GATE_TESTS); do \
+	  test_name=$${run%%:*}; seed=$${run##*:}; \
+	  mkdir -p $(GATE_DIR)/$$test_name; \
+	  if ( $(call GATE_SIM_RUN,dv/gate/tb_cf_top_gate.f,tb_cf_top,$$seed,$(GATE_DIR)/$$test_name,$$test_name,$(PNR_NETLIST)) ) \
+	       > $(GATE_DIR)/$$test_name/run.log 2>&1 && grep -q "^TEST PASSED" $(GATE_DIR)/$$test_name/run.log; then \
+	    echo "gate: PASS $$test_name seed $$seed"; \
+	  else \
+	    echo "gate: FAIL $$test_name seed $$seed, log in $(GATE_DIR)/$$test_name/run.log"; failed=1; \
+	  fi; \
+	done; \
+	exit $$failed
+
+gate-reset:
+	@test -f $(PNR_DIR)/synth/$(PNR_TOP).v || { echo "gate: $(PNR_DIR)/synth/$(PNR_TOP).v is missing, run make pnr first"; exit 1; }
+	@mkdir -p $(GATE_DIR)/reset
+	@( $(call GATE_SIM_RUN,dv/gate/tb_cf_gate_reset.f,tb_cf_gate_reset,1,$(GATE_DIR)/reset,reset,$(PNR_DIR)/synth/$(PNR_TOP).v) ) \
+	  > $(GATE_DIR)/reset/run.log 2>&1 && grep -q "^TEST PASSED" $(GATE_DIR)/reset/run.log \
+	  && echo "gate: PASS reset from X on the synthesized netlist" \
+	  || { tail -n 20 $(GATE_DIR)/reset/run.log; echo "gate: FAIL reset from X"; exit 1; }
+
 # MUTANTS
 mutants:
 	@dv/mutants/run.sh dv/mutants/table.tsv dv/mutants/waivers.tsv $(BUILD_DIR)/mutants
 
 clean:
-	rm -rf $(addprefix $(BUILD_DIR)/,lint test elab model synth mutants)
+	rm -rf $(addprefix $(BUILD_DIR)/,lint test elab model synth pnr eqcheck gate mutants)

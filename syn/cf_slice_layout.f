@@ -1,0 +1,2 @@
+-f ${CF_ROOT}/rtl/cf_slice.f
+${CF_ROOT}/syn/cf_slice_layout.sv

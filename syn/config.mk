@@ -1,0 +1,28 @@
+export DESIGN_NAME     = cf_slice_layout
+export DESIGN_NICKNAME = cf_slice_layout
+export PLATFORM        = asap7
+
+export SDC_FILE        = $(dir $(DESIGN_CONFIG))cf_slice_layout.sdc
+export PRE_CTS_TCL     = $(dir $(DESIGN_CONFIG))cts_reset.tcl
+
+# MACROS
+# Every shape that the RAM wrappers can choose. The region SRAMs are one-port fakeram7
+# macros, and the tag, back-pointer and buffer arrays 1R1W fakeregfile macros.
+export ADDITIONAL_LEFS = $(sort $(wildcard $(PLATFORM_DIR)/lef/fakeram7_*.lef) \
+                           $(wildcard $(PLATFORM_DIR)/lef/fakeregfile_*.lef))
+export ADDITIONAL_LIBS = $(sort $(wildcard $(PLATFORM_DIR)/lib/NLDM/fakeram7_*.lib) \
+                           $(wildcard $(PLATFORM_DIR)/lib/NLDM/fakeregfile_*.lib))
+export GDS_ALLOW_EMPTY = fake.*
+
+# CORNERS
+# Setup is timed at the slow corner (WC) and hold at the fast one (BC).
+export CORNER          = WC
+export CORNERS         = WC BC
+export WC_LIB_FILES    = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES    = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# FLOORPLAN
+export CORE_UTILIZATION = 50
+export PLACE_DENSITY    = 0.60
+export MACRO_PLACE_HALO = 2 2
+export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))signoff_report.tcl

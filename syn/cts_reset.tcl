@@ -1,0 +1,2 @@
+# The reset tree is buffered by now, so recovery and removal are timed from the clock tree on.
+unset_path_exceptions -to [get_pins -hierarchical {*/RESETN */SETN}]

@@ -1,0 +1,185 @@
+#!/usr/bin/env python3
+"""Prints the sign-off figures of a finished layout and fails on any miss.
+
+Usage: syn/layout_report.py REPORTS_DIR
+
+REPORTS_DIR is the flow's report folder of the design. The figures come from
+6_signoff.rpt (written by syn/signoff_report.tcl at the end of the flow),
+5_route_drc.rpt and drt_antennas.log. A report or section that is missing or
+cannot be read is a failure, as is a negative slack or a violation left.
+"""
+
+import re
+import sys
+from pathlib import Path
+
+SLACK_LINE = re.compile(r"^\s*(-?\d+(?:\.\d+)?)\s+slack \((MET|VIOLATED)\)")
+END_LINE = re.compile(r"^\S+.*\s(-?\d+(?:\.\d+)?)\s+(-?\d+(?:\.\d+)?)\s+(-?\d+(?:\.\d+)?)(?:\s+\((MET|VIOLATED)\))?\s*$")
+
+
+class ReportError(Exception):
+    pass
+
+
+def read(path):
+    if not path.is_file():
+        raise ReportError(f"{path} is missing")
+    return path.read_text(errors="replace")
+
+
+def sections(text):
+    found = {}
+    name = None
+    for line in text.splitlines():
+        if line.startswith("== "):
+            name = line[3:].strip()
+            found[name] = []
+        elif name is not None:
+            found[name].append(line)
+    return found
+
+
+def section(found, name):
+    if name not in found:
+        raise ReportError(f"section {name} is missing from 6_signoff.rpt")
+    return found[name]
+
+
+def worst_slack(lines, name):
+    slacks = [float(match.group(1)) for match in map(SLACK_LINE.match, lines) if match]
+    if not slacks:
+        raise ReportError(f"no path slack in section {name}")
+    return min(slacks)
+
+
+def total_negative_slack(lines, name):
+    body = [line for line in lines if line.strip()]
+    if any(line.strip() == "No paths found." for line in body):
+        return 0.0, 0
+    total = 0.0
+    count = 0
+    in_table = False
+    for line in body:
+        if line.startswith("Endpoint"):
+            in_table = True
+            continue
+        if not in_table or line.startswith("---") or line.strip() in ("Time", "Time       Time"):
+            continue
+        if re.match(r"^\s+Time(\s+Time)?\s*$", line) or re.match(r"^\s*(clk|asynchronous|\S+)\s*$", line):
+            continue
+        match = END_LINE.match(line)
+        if not match:
+            raise ReportError(f"cannot read line in section {name}: {line.strip()}")
+        slack = float(match.group(3))
+        if slack < 0:
+            total += slack
+            count += 1
+    if not in_table:
+        raise ReportError(f"no endpoint table in section {name}")
+    return total, count
+
+
+def single_number(lines, key, name):
+    for line in lines:
+        words = line.split()
+        if len(words) == 2 and words[0] == key:
+            try:
+                return float(words[1])
+            except ValueError:
+                break
+    raise ReportError(f"no {key} figure in section {name}")
+
+
+def utilization(lines):
+    for line in lines:
+        match = re.match(r"^Design area\s+([\d.]+)\s+um\^2\s+([\d.]+)% utilization", line.strip())
+        if match:
+            return float(match.group(1)), float(match.group(2))
+    raise ReportError("no design area line in section area")
+
+
+def cell_count(lines):
+    total = None
+    physical = 0
+    for line in lines:
+        match = re.match(r"^\s*(.+?)\s{2,}(\d+)\s+([\d.]+)\s*$", line)
+        if not match:
+            continue
+        kind = match.group(1).strip().lower()
+        if kind == "total":
+            total = int(match.group(2))
+        elif kind.startswith(("tap cell", "fill cell", "endcap", "well tie", "antenna")):
+            physical += int(match.group(2))
+    if total is None:
+        raise ReportError("no total in section cells")
+    return total, total - physical
+
+
+def drc_count(reports):
+    path = reports / "5_route_drc.rpt"
+    text = read(path)
+    return len(re.findall(r"^\s*violation type:", text, re.MULTILINE))
+
+
+def antenna_count(reports):
+    text = read(reports / "drt_antennas.log")
+    nets = re.search(r"Found (\d+) net violations", text)
+    pins = re.search(r"Found (\d+) pin violations", text)
+    if not nets or not pins:
+        raise ReportError("drt_antennas.log holds no violation count")
+    return int(nets.group(1)), int(pins.group(1))
+
+
+def main():
+    if len(sys.argv) != 2:
+        print(__doc__.strip().splitlines()[2], file=sys.stderr)
+        return 2
+    reports = Path(sys.argv[1])
+    failures = []
+    try:
+        found = sections(read(reports / "6_signoff.rpt"))
+        setup_wns = worst_slack(section(found, "setup_wc"), "setup_wc")
+        setup_tns, setup_failing = total_negative_slack(section(found, "setup_wc_failing"), "setup_wc_failing")
+        hold_wns = worst_slack(section(found, "hold_bc"), "hold_bc")
+        hold_tns, hold_failing = total_negative_slack(section(found, "hold_bc_failing"), "hold_bc_failing")
+        worst_slack(section(found, "reset_release"), "reset_release")
+        core_area = single_number(section(found, "core"), "core_area_um2", "core")
+        macros = int(single_number(section(found, "core"), "macros", "core"))
+        design_area, used = utilization(section(found, "area"))
+        cells, logic_cells = cell_count(section(found, "cells"))
+        drc = drc_count(reports)
+        antenna_nets, antenna_pins = antenna_count(reports)
+    except ReportError as error:
+        print(f"layout report: {error}")
+        return 1
+
+    rows = [
+        ("Setup WNS, WC", f"{setup_wns:.1f} ps"),
+        ("Setup TNS, WC", f"{setup_tns:.1f} ps ({setup_failing} endpoints)"),
+        ("Hold WNS, BC", f"{hold_wns:.1f} ps"),
+        ("Hold TNS, BC", f"{hold_tns:.1f} ps ({hold_failing} endpoints)"),
+        ("Router DRC violations", str(drc)),
+        ("Antenna violations", f"{antenna_nets} nets, {antenna_pins} pins"),
+        ("Core area", f"{core_area:.0f} um2"),
+        ("Utilization", f"{used:.1f}% ({design_area:.0f} um2 of cells and macros)"),
+        ("Macros", str(macros)),
+        ("Cells", f"{cells} ({logic_cells} without tap and fill cells)"),
+    ]
+    for name, value in rows:
+        print(f"{name:24s} {value}")
+
+    if setup_wns < 0:
+        failures.append("negative setup slack at WC")
+    if hold_wns < 0:
+        failures.append("negative hold slack at BC")
+    if drc:
+        failures.append(f"{drc} router DRC violations")
+    if antenna_nets or antenna_pins:
+        failures.append("antenna violations")
+    for failure in failures:
+        print(f"layout report: {failure}")
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,53 @@
+# Slack by corner, area and cell usage of the routed design, for syn/layout_report.py.
+set signoff_file $::env(REPORTS_DIR)/6_signoff.rpt
+set signoff [open $signoff_file w]
+puts $signoff "== core"
+set block [ord::get_db_block]
+set core [$block getCoreArea]
+set dbu [$block getDbUnitsPerMicron]
+puts $signoff [format "core_area_um2 %.3f" [expr {double([$core dx]) * [$core dy] / $dbu / $dbu}]]
+set macros 0
+foreach inst [$block getInsts] {
+  if {[[$inst getMaster] isBlock]} {
+    incr macros
+  }
+}
+puts $signoff "macros $macros"
+close $signoff
+
+# Setup at the slow corner, hold at the fast one. The failing lists give the total negative
+# slack, one line for each endpoint.
+set sections {
+  {setup_wc max WC full}
+  {setup_wc_failing max WC end}
+  {hold_bc min BC full}
+  {hold_bc_failing min BC end}
+}
+foreach section $sections {
+  lassign $section name delay scene format
+  set signoff [open $signoff_file a]
+  puts $signoff "== $name"
+  close $signoff
+  if {$format eq "full"} {
+    report_checks -path_delay $delay -scenes $scene -group_path_count 1 \
+      -fields {slew cap fanout} -digits 1 >> $signoff_file
+  } else {
+    report_checks -path_delay $delay -scenes $scene -format end -slack_max 0 \
+      -group_path_count 1000000 -digits 1 >> $signoff_file
+  }
+}
+
+# Reset release after the clock tree
+set signoff [open $signoff_file a]
+puts $signoff "== reset_release"
+close $signoff
+report_checks -path_delay min_max -to [get_pins -hierarchical */RESETN] -digits 1 >> $signoff_file
+
+set signoff [open $signoff_file a]
+puts $signoff "== area"
+close $signoff
+report_design_area >> $signoff_file
+set signoff [open $signoff_file a]
+puts $signoff "== cells"
+close $signoff
+report_cell_usage >> $signoff_file
