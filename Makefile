@@ -23,12 +23,13 @@ CF_ROOT := $(CURDIR)
 
 export CF_ROOT MAKE JOBS TEST_TIMEOUT MUTANT_TIMEOUT
 
-.PHONY: help ci lint test elab model synth mutants clean run-build run-sim
+.PHONY: help ci lint test coverage elab model synth mutants clean run-build run-sim
 
 help:
-	@echo "make ci        lint, test, elab and mutants, as run by CI"
+	@echo "make ci        lint, test, coverage, elab and mutants, as run by CI"
 	@echo "make lint      Verilator and slang on the shipped builds, simulation and synthesis views"
 	@echo "make test      every test of $(TEST_LIST) in the simulator and in Verilator"
+	@echo "make coverage  line and branch coverage of $(COVERAGE_LIST) from the runs of make test"
 	@echo "make elab      chip-rule elaboration of $(ELAB_TOP) (no latch, loop or bad net)"
 	@echo "make model     the Murphi models of dv/protocol (not part of CI)"
 	@echo "make synth     full-size synthesis of $(SYNTH_TOP) against $(SYNTH_SDC)"
@@ -38,7 +39,7 @@ help:
 
 # Every check runs even when an earlier one fails, and the target fails if any did.
 ci:
-	@$(MAKE) --no-print-directory -k lint test elab mutants
+	@$(MAKE) --no-print-directory -k lint test coverage elab mutants
 
 # LINT
 # A list named after a module is linted with that module as top. Others are libraries.
@@ -74,6 +75,20 @@ run-build:
 run-sim:
 	@$(call $(SIMULATOR)_RUN,$(abspath $(LIST)),$(TOP),$(SEED),$(abspath $(RUN_DIR)),$(TEST),$(abspath $(or $(BUILT_DIR),$(RUN_DIR))),$(DUT))
 
+# COVERAGE
+# Taken from the Verilator runs that make test left in $(BUILD_DIR)/test, with no build of
+# its own.
+COVERAGE_LIST          ?= rtl/cf_slice.f
+COVERAGE_EXCLUSIONS    ?= dv/coverage/exclusions.tsv
+COVERAGE_LINE_TARGET   ?= 90
+COVERAGE_BRANCH_TARGET ?= 90
+
+coverage:
+	@python3 dv/coverage/report.py --tests $(BUILD_DIR)/test --out $(BUILD_DIR)/coverage \
+	  --list $(COVERAGE_LIST) --exclusions $(COVERAGE_EXCLUSIONS) \
+	  --line-target $(COVERAGE_LINE_TARGET) --branch-target $(COVERAGE_BRANCH_TARGET) \
+	  --tool $(VERILATOR_COVERAGE)
+
 # ELABORATION
 elab:
 	@test -f $(ELAB_LIST) || { echo "elab: $(ELAB_LIST) is missing, so $(ELAB_TOP) cannot be elaborated"; exit 1; }
@@ -100,4 +115,4 @@ mutants:
 	@dv/mutants/run.sh dv/mutants/table.tsv dv/mutants/waivers.tsv $(BUILD_DIR)/mutants
 
 clean:
-	rm -rf $(addprefix $(BUILD_DIR)/,lint test elab model synth mutants)
+	rm -rf $(addprefix $(BUILD_DIR)/,lint test coverage elab model synth mutants)

@@ -78,6 +78,8 @@ while read -r name list top seed reason; do
     simulators+=(VERILATOR)
   fi
   for simulator in "${simulators[@]}"; do
+    # SIMULATORS="VERILATOR" limits a run to the listed simulators
+    [[ -n ${SIMULATORS:-} && " $SIMULATORS " != *" $simulator "* ]] && continue
     family=${simulator/SIM2/SIM}
     build=build.${family,,}.${build_name[$list $top]}
     build_tests[$family $list $top $build]=$((${build_tests[$family $list $top $build]:-0} + 1))
