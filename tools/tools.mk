@@ -65,3 +65,11 @@ SYNTH_VERSION    = gatesyn --version
 # MODEL CHECKING
 RUMUR           ?= rumur
 MODEL_CC        ?= gcc -O2 -mcx16
+
+# COVERAGE
+# Every Verilator build counts line and branch coverage of the RTL and the covergroups of
+# the testbench, and every run leaves coverage.dat in its run folder. The testbench's own
+# lines and branches are turned off in the build to keep it small.
+VERILATOR_COVERAGE_FLAGS = --coverage-line --coverage-user $(CF_ROOT)/dv/coverage/testbench.vlt
+VERILATOR_BUILD         += $(VERILATOR_COVERAGE_FLAGS)
+VERILATOR_COVERAGE      ?= verilator_coverage
