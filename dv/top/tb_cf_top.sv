@@ -516,5 +516,6 @@ module tb_cf_top;
   `include "cf_tb_tests_stall.svh"
   `include "cf_tb_tests_mutant.svh"
   `include "cf_tb_tests.svh"
+  `include "cf_tb_tests_coverage.svh"
 
 endmodule
