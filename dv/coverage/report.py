@@ -24,7 +24,8 @@ def percent(hit, total):
 
 
 # RUNS
-# A run that passed must have left data. Runs that failed are listed and not merged.
+# A run that passed must have left data. Runs that failed are listed and not merged, and
+# any but a known failure fails the target, because the figure would leave out its run.
 def collect_runs(test_dir):
     jobs = test_dir / "jobs.txt"
     if not jobs.is_file():
@@ -34,7 +35,7 @@ def collect_runs(test_dir):
         fields = line.split("\t")
         if len(fields) != 7:
             fail(f"{jobs}:{number} is not a job line: {line!r}")
-        name, simulator = fields[0], fields[1]
+        name, simulator, known = fields[0], fields[1], fields[6]
         if simulator != "VERILATOR":
             continue
         run_dir = test_dir / f"{name}.verilator"
@@ -42,7 +43,7 @@ def collect_runs(test_dir):
         result = result_file.read_text().strip() if result_file.is_file() else "CRASH"
         data = run_dir / "coverage.dat"
         if result != "PASS":
-            skipped.append((name, result))
+            skipped.append((name, result, known))
             continue
         if not data.is_file():
             fail(f"{name} passed in Verilator but left no {data}")
@@ -221,8 +222,8 @@ def main():
             fail(f"{kind} points {totals[kind]} disagree with {args.tool} {tool[kind]}")
 
     say(f"Runs merged: {len(runs)} Verilator runs that passed")
-    for name, result in skipped:
-        say(f"Not merged: {name} ({result})")
+    for name, result, known in skipped:
+        say(f"Not merged: {name} ({result}{', known failure' if known else ''})")
     say()
     say(f"{'File':34} {'Lines':>16} {'Branches':>16}")
     for source, figures in per_file.items():
@@ -259,6 +260,10 @@ def main():
         say(f"Unhit bin: {page.split('/')[-1]} {hierarchy}")
 
     (args.out / "summary.txt").write_text("\n".join(report) + "\n")
+    unexpected = [name for name, _, known in skipped if not known]
+    if unexpected:
+        print(f"coverage: {len(unexpected)} Verilator runs failed that are not known failures")
+        return 1
     passed = (line_total and line_hit * 100 >= args.line_target * line_total and
               branch_total and branch_hit * 100 >= args.branch_target * branch_total)
     verdict = "met" if passed else "missed"
