@@ -21,7 +21,8 @@ one cycle ahead and the per-array read selects of the tag pipeline, while their
 RTL was written. One reviewer who had no part in it got the requirements, the
 architecture and interface notes and the changed plan, worked cases through
 them by reading only, and ran nothing. The tests named in its row were run in
-the simulator, the offer tests also from a random two-state start, and
+the simulator, the offer tests also from a random two-state start and in
+Verilator, and
 ``make synth`` was run on the result.
 
 Every test named below is a top-level test of ``dv/tests/tests.list``. ``make test`` runs
