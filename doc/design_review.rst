@@ -22,8 +22,7 @@ RTL was written. One reviewer who had no part in it got the requirements, the
 architecture and interface notes and the changed plan, worked cases through
 them by reading only, and ran nothing. The tests named in its row were run in
 the simulator, the offer tests also from a random two-state start and in
-Verilator, and
-``make synth`` was run on the result.
+Verilator, and ``make synth`` was run on the result.
 
 Every test named below is a top-level test of ``dv/tests/tests.list``. ``make test`` runs
 it in the simulator from unknown values and from a random two-state start, and in
