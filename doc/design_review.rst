@@ -16,27 +16,20 @@ range maintenance by set walk, before their RTL was written. It was done the
 same way, by one reviewer who got only the requirements and the changed plan,
 and nothing was run.
 
-A fourth review (UR1) covered the ingress offer register, the hold check made
-one cycle ahead and the per-array read selects of the tag pipeline, while their
-RTL was written. One reviewer who had no part in it got the requirements, the
-architecture and interface notes and the changed plan, worked cases through
-them by reading only, and ran nothing. The tests named in its row were run in
-the simulator, and ``make synth`` was run on the result.
-A fourth review (UR3 to UR6) covered the registered pick of the read return
-buffer, the registered pick of the MSHR memory reads and the MSHR match
-registered at T2, in the same way and before their RTL was final. The RTL
-already kept a ready bit per half and gave the straight path only to a first
-half, so UR3 to UR5 were fixed in the plan text and each got an assertion and a
-directed test.
-A fourth review (UR7 to UR13) covered the change that queues a pass's victim
-reads in its own command queue entry and takes all its write-back buffer entries
-when it leaves T3, again by one reviewer with the requirements and the changed
-plan, reading only. Where a finding changed the fix of an earlier row, that row
-now gives the current fix.
-A later review (UR13 to UR15) covered the scrubber naming the owners of its
-slots and the ECC request queue that never drops a request. It was done the same
-way, by one reviewer who got only the requirements and the changed plan, and
-nothing was run.
+A fourth review (UR1 to UR15) covered four changes while their RTL was
+written: the ingress offer register with its hold check made one cycle ahead
+and the per-array read selects of the tag pipeline (UR1), the registered picks
+of the read return buffer and of the MSHR memory reads (UR3 to UR6), victim
+reads queued in their pass's command queue entry with every write-back buffer
+entry of a pass taken when it leaves T3 (UR7 to UR13), and the scrubber naming
+the owners of its slots with an ECC request queue that never drops a request
+(UR13 to UR15). It was done the same way, by one reviewer who had no part in
+the changes and got only the requirements, the architecture and interface
+notes and the changed plan. The reviewer worked cases through them by reading
+only and ran nothing. Where a finding changed the fix of an earlier row, that
+row now gives the current fix. The tests named in its rows were run in the
+simulator, the offer tests also from a random two-state start and in
+Verilator, and ``make synth`` was run on the merged design.
 
 Every test named below is a top-level test of ``dv/tests/tests.list``. ``make test`` runs
 it in the simulator from unknown values and from a random two-state start, and in
@@ -387,14 +380,6 @@ known issues of the README. Checks marked "not run" have not been done.
        streams are measured and listed as a known failure.
      - test_dr11_streaming_dirty_utilization (known failure)
    * - UR13
-     - The ECC request bound counts commands in the command queue, and one
-       entry now holds up to nine commands.
-     - low
-     - Victim reads read dirty lines only and never ask for an invalidation,
-       which the plan states and an assertion checks.
-     - victim_read_dirty_a in every test with victims (test_stall_victim_reads,
-       test_victims_queue_full_depth)
-   * - UR13
      - The ECC queue bound counted four commands in the data command queue.
        Once a queue entry holds a pass's victim reads and its own command, the
        queue holds up to 36 commands, and the bound holds only because victim
@@ -405,7 +390,8 @@ known issues of the README. Checks marked "not run" have not been done.
        read for the write-back buffer is of a dirty line, and the request logic
        ignores that sink.
      - victim_read_dirty_a and the queue's never_full_a in every top-level
-       test, test_ecc_invalidation_burst
+       test, test_stall_victim_reads, test_victims_queue_full_depth,
+       test_ecc_invalidation_burst
    * - UR14
      - The plan gave seven cycles from a scrub grant to its check. The idle
        pipeline gives five, and the next grant follows one cycle later, so a
