@@ -99,26 +99,31 @@ The figures below come from `make test` (the simulator run of the named test) an
 | Idle read hit, raw or zero line, AR handshake to first R beat | 8 cycles or less | 7 | `test_dr9_idle_hit_latency` |
 | Idle read hit, compressed line, lower half first | 11 cycles or less | 10 | `test_dr9_idle_hit_latency` |
 | Idle read hit, compressed line, upper half first | 11 cycles or less | 11 | `test_dr9_idle_hit_latency` |
-| Upstream R beats on random two-beat hits from 16 IDs, over 4,000 cycles | 90% | 92% | `test_dr12_line_read_utilization` |
+| Upstream R beats on random two-beat hits from 16 IDs, over 4,000 cycles | 90% | 91% | `test_dr12_line_read_utilization` |
 | Downstream R beats on streaming misses, 60-cycle memory with backpressure | 85% | 87% | `test_dr11_streaming_miss_utilization` |
-| Effective capacity at steady state, 16 sets, sizes of one and two sub-blocks | 2.2x | 2.85x (45.6 valid lines per set) | `test_capacity_dense_super_blocks` |
+| Effective capacity at steady state, 16 sets, sizes of one and two sub-blocks | 2.2x | 2.87x (45.9 valid lines per set) | `test_capacity_dense_super_blocks` |
 | Compressor and decompressor rate | one line per two cycles | one line per two cycles | `comp_roundtrip` |
-| Worst setup slack, full size, slow corner, 3,125 ps | 0 ps or more | -419.7 ps (total -145,492 ps) | `make synth` |
-| Cells and area of `cf_slice`, full size | | 275,516 cells, 989,866 um2 | `make synth` |
+| Worst setup slack, full size, slow corner, 3,125 ps | 0 ps or more | -525.0 ps (total -159,273 ps, 390 endpoints) | `make synth` |
+| Cells and area of `cf_slice`, full size | | 281,720 cells, 990,421 um2 | `make synth` |
 
 One-beat hit reads of compressed lines reach 45% of the R beats (`test_dr12_line_read_utilization`),
 as the decompressor takes two cycles a line. This is reported, not held to the target. Seeds 1
 to 6 of the two-beat stream gave 90% to 91% before the tag pipeline's flow-control change,
-and seed 1 gives 92% after it, so the margin is small.
+and seed 1 gives 91% (3,678 beats) with the registered return-buffer pick, so the margin is
+small.
 
 ## Known issues
 
-- `make synth` at full size misses the clock: worst setup slack -419.7 ps (total negative
-  slack -145,492 ps). The worst path runs from the ingress request queue through its hold comparisons and T0 into the read
-  enables of the tag, back-pointer and LRU arrays. Next come the MSHR lookup register fed
-  from T3 (-180 ps) and the 64-entry pick arbiter of the read return buffer (-56 ps). The
-  tag pipeline's flow-control redesign and the registered MSHR, downstream master and
-  ingress paths took the slack from -1,033 ps to this figure.
+- `make synth` at full size misses the clock: worst setup slack -525.0 ps (total negative
+  slack -159,273 ps, 390 failing endpoints). Every failing path starts at a line address
+  that the ingress request queue compares for its hold rules (its own entries or the MSHR
+  lines) and runs through those compares, the queue's pick and T0 into the read enables of
+  the tag, back-pointer and LRU arrays, or into the read address of the write data buffer.
+  While the other paths were mended, this path gave -384 ps in one run with the ripple
+  round-robin and -394 ps to -546 ps in three runs with the log-depth one. The
+  registered return-buffer pick, the registered MSHR read pick, the log-depth round-robin
+  and the T2 back-pointer changes took the return-buffer arbiter, the MSHR read path and
+  the T2 group and victim registers off the failing list.
 - `make pnr`, `make coverage` and `make formal` do not exist yet.
 - `test_scrub_double_error_clean` fails. An uncorrectable error that the scrubber finds on
   a clean line does not request the ECC invalidation pass, because a scrub command carries
