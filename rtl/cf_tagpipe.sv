@@ -18,7 +18,8 @@ module cf_tagpipe
     localparam int unsigned WbufWidth = index_width(Cfg.WbufEntries),
     localparam int unsigned FreeWidth = $clog2(Cfg.WbufEntries + 1),
     localparam int unsigned Items = 2 * SuperLines,  // write-backs of one pass
-    localparam int unsigned AllocPorts = Items + 1
+    localparam int unsigned AllocPorts = Items + 1,
+    localparam int unsigned BoundWidth = $clog2(Items + 2)
 ) (
     input  logic clk_i,
     input  logic rst_ni,
@@ -443,6 +444,8 @@ module cf_tagpipe
   logic final_wbuf;
   dcmd_t final_cmd;
   logic may_writeback;
+  logic committed;
+  logic [BoundWidth-1:0] writeback_bound;
 
   cf_tagpipe_decide #(
       .Cfg           (Cfg),
@@ -466,6 +469,7 @@ module cf_tagpipe
       .t3_valid_i          (t3_valid),
       .t3_op_i             (t3_op),
       .leave_i             (leave),
+      .committed_i         (committed),
       .own_i               (own),
       .group_i             (group),
       .victim_i            (victim),
@@ -490,6 +494,7 @@ module cf_tagpipe
       .new_tags_o          (new_tags),
       .new_lru_o           (new_lru),
       .may_writeback_o     (may_writeback),
+      .bound_o             (writeback_bound),
       .tags_write_o        (tags_write),
       .lru_write_o         (lru_write),
       .region_alloc_i      (region_alloc_i),
@@ -528,14 +533,17 @@ module cf_tagpipe
   ) u_seq (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
+      .t3_load_i       (stage.t2_move),
       .t3_valid_i      (t3_valid),
       .may_writeback_i (may_writeback),
+      .bound_i         (writeback_bound),
       .item_need_i     (item_need),
       .item_cmd_i      (item_cmd),
       .final_valid_i   (final_valid),
       .final_wbuf_i    (final_wbuf),
       .final_cmd_i     (final_cmd),
       .leave_o         (leave),
+      .committed_o     (committed),
       .free_count_i    (wbuf_free_count_i),
       .free_list_i     (wbuf_free_list_i),
       .wbuf_waiting_o  (wbuf_waiting_o),

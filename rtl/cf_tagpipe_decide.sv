@@ -16,7 +16,8 @@ module cf_tagpipe_decide
     localparam int unsigned MshrWidth = index_width(Cfg.Mshrs),
     localparam int unsigned WbufWidth = index_width(Cfg.WbufEntries),
     localparam int unsigned WslotWidth = index_width(Cfg.WriteSlots),
-    localparam int unsigned Items = 2 * SuperLines
+    localparam int unsigned Items = 2 * SuperLines,
+    localparam int unsigned BoundWidth = $clog2(Items + 2)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -32,6 +33,7 @@ module cf_tagpipe_decide
     input logic t3_valid_i,
     input op_t  t3_op_i,
     input logic leave_i,
+    input logic committed_i, // the pass stays in T3 past its first cycle
 
     // BACK POINTERS
     input  location_t                     own_i,
@@ -59,11 +61,12 @@ module cf_tagpipe_decide
     output dcmd_t             final_cmd_o,
 
     // NEW ROWS
-    output tag_row_t new_tags_o,
-    output lru_t     new_lru_o,
-    output logic     may_writeback_o,
-    output logic     tags_write_o,
-    output logic     lru_write_o,
+    output tag_row_t                  new_tags_o,
+    output lru_t                      new_lru_o,
+    output logic                      may_writeback_o,
+    output logic     [BoundWidth-1:0] bound_o,          // write-backs at most, from registers alone
+    output logic                      tags_write_o,
+    output logic                      lru_write_o,
 
     input  region_mask_t                                  region_alloc_i,
     output logic         [Partitions-1:0][QuotaWidth-1:0] occupancy_o,
@@ -122,13 +125,32 @@ module cf_tagpipe_decide
   assign look = t3_look_q;
   assign may_writeback_o = look.may_writeback;
 
-  // A waiting pass has shown nothing yet, so it takes the allocatable regions and the free
-  // MSHR of the cycle in which it leaves.
+  // HELD INPUTS
+  // A pass that waits in T3 keeps the allocatable regions and the free MSHR of its first
+  // cycle, so that its write-back count stays the one registered then.
+  logic committed_q;
+  region_mask_t alloc_regions_q;
+  mshr_idx_t free_idx_q;
   region_mask_t alloc_regions;
   mshr_idx_t free_idx;
 
-  assign alloc_regions = region_alloc_i;
-  assign free_idx = mshr_free_idx_i;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      committed_q <= 1'b0;
+    end else begin
+      committed_q <= (committed_q || committed_i) && !leave_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!committed_q) begin
+      alloc_regions_q <= region_alloc_i;
+      free_idx_q      <= mshr_free_idx_i;
+    end
+  end
+
+  assign alloc_regions = committed_q ? alloc_regions_q : region_alloc_i;
+  assign free_idx = committed_q ? free_idx_q : mshr_free_idx_i;
   assign alloc_regions_o = alloc_regions;
 
   // KINDS
@@ -275,6 +297,35 @@ module cf_tagpipe_decide
     end
     if (!t3_valid_i) begin
       item_need_o = '0;
+    end
+  end
+
+  // WRITE-BACK BOUND
+  // The group lines that the pass may write back, the dirty victim candidates of the
+  // regions counted once per line, and the install's own line. None of it waits for the
+  // allocator, so the leave can use it in the first cycle.
+  always_comb begin
+    bound_o = '0;
+    for (int unsigned line = 0; line < SuperLines; line++) begin
+      if (group_tag.lines[line].dirty && (writeback_kind || super_needed)) begin
+        bound_o = bound_o + 1'b1;
+      end
+    end
+    for (int unsigned region = 0; region < Regions; region++) begin
+      logic repeated;
+      repeated = 1'b0;
+      for (int unsigned lower = 0; lower < region; lower++) begin
+        if (victim_i[lower].valid && victim_i[lower].way == victim_i[region].way &&
+            victim_i[lower].line == victim_i[region].line) begin
+          repeated = 1'b1;
+        end
+      end
+      if (is_install && victim_i[region].valid && victim_state[region].dirty && !repeated) begin
+        bound_o = bound_o + 1'b1;
+      end
+    end
+    if (is_install && (op.dirty || look.line.dirty)) begin
+      bound_o = bound_o + 1'b1;
     end
   end
 
@@ -515,7 +566,7 @@ module cf_tagpipe_decide
 `ifndef SYNTHESIS
   mshr_free_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      mshr_req_valid_o && mshr_req_o.alloc |-> mshr_free_valid_i);
+      mshr_req_valid_o && mshr_req_o.alloc |-> mshr_free_valid_i || committed_q);
 
   full_write_joins_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -523,7 +574,7 @@ module cf_tagpipe_decide
 
   allocation_allowed_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      t3_valid_i && placed_i |-> (alloc_i.regions & ~region_alloc_i) == '0);
+      t3_valid_i && placed_i && !committed_q |-> (alloc_i.regions & ~region_alloc_i) == '0);
 
   victim_not_own_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

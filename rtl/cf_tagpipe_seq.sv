@@ -9,20 +9,24 @@ module cf_tagpipe_seq
     localparam int unsigned WbufWidth = index_width(Cfg.WbufEntries),
     localparam int unsigned FreeWidth = $clog2(Cfg.WbufEntries + 1),
     localparam int unsigned Items = 2 * SuperLines,
-    localparam int unsigned AllocPorts = Items + 1
+    localparam int unsigned AllocPorts = Items + 1,
+    localparam int unsigned RankWidth = $clog2(AllocPorts + 1)
 ) (
     input logic clk_i,
     input logic rst_ni,
 
-    input logic              t3_valid_i,
-    input logic              may_writeback_i,  // registered at T2
-    input logic  [Items-1:0] item_need_i,
-    input dcmd_t [Items-1:0] item_cmd_i,
-    input logic              final_valid_i,
-    input logic              final_wbuf_i,
-    input dcmd_t             final_cmd_i,
+    input logic                  t3_load_i,        // a pass enters T3
+    input logic                  t3_valid_i,
+    input logic                  may_writeback_i,  // registered at T2
+    input logic  [RankWidth-1:0] bound_i,          // write-backs at most, without the allocator
+    input logic  [    Items-1:0] item_need_i,
+    input dcmd_t [    Items-1:0] item_cmd_i,
+    input logic                  final_valid_i,
+    input logic                  final_wbuf_i,
+    input dcmd_t                 final_cmd_i,
 
     output logic leave_o,
+    output logic committed_o,
 
     // WRITE-BACK BUFFER, REGISTERED STATE
     input  logic      [ FreeWidth-1:0]                free_count_i,
@@ -36,7 +40,6 @@ module cf_tagpipe_seq
     output pass_t cmd_o
 );
 
-  localparam int unsigned RankWidth = $clog2(AllocPorts + 1);
   localparam int unsigned ListWidth = $clog2(Items);
 
   typedef logic [RankWidth-1:0] rank_t;
@@ -59,7 +62,25 @@ module cf_tagpipe_seq
     end
   end
 
-  assign wbuf_room = !may_writeback_i || 32'(needed) <= 32'(free_count_i);
+  // A pass whose bound fits leaves in its first cycle. Any other pass registers its exact
+  // count in the first cycle and compares it from the second, with the inputs of its
+  // decision held, so the allocator never reaches the leave.
+  logic  first_q;
+  rank_t needed_q;
+
+  assign wbuf_room = !may_writeback_i || 32'(bound_i) <= 32'(free_count_i) ||
+      (!first_q && 32'(needed_q) <= 32'(free_count_i));
+  assign committed_o = t3_valid_i && first_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      first_q  <= 1'b0;
+      needed_q <= '0;
+    end else begin
+      first_q  <= t3_load_i;
+      needed_q <= needed;
+    end
+  end
 
   // LEAVE
   logic has_cmd;
@@ -125,6 +146,14 @@ module cf_tagpipe_seq
 
   push_with_room_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) cmd_push_o |-> cmd_room_i);
+
+  bound_holds_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      t3_valid_i && may_writeback_i |-> 32'(needed) <= 32'(bound_i));
+
+  count_held_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      t3_valid_i && !first_q |-> needed == needed_q);
 
   entries_left_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -219,6 +219,36 @@ module cf_wbuf
   assign issue_go = oldest != '0 && !fwd_go && !issue_inflight_q && (!wr_valid_q || wr_ready_i);
   assign issue_pick = issue_go ? oldest : '0;
 
+  // ALLOCATION REGISTER
+  // The tagpipe's allocations take effect one cycle after its leave, which keeps its
+  // decision off the entry updates. Meanwhile their entries count as taken. No victim data,
+  // response or lookup of their lines can arrive in that cycle.
+  logic [AllocPorts-1:0] alloc_valid_q;
+  wb_alloc_t [AllocPorts-1:0] alloc_q;
+  entry_mask_t pending;
+  entry_mask_t taken;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alloc_valid_q <= '0;
+    end else begin
+      alloc_valid_q <= alloc_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    alloc_q <= alloc_i;
+  end
+
+  always_comb begin
+    pending = '0;
+    for (int unsigned port = 0; port < AllocPorts; port++) begin
+      if (alloc_valid_q[port]) pending[alloc_q[port].idx] = 1'b1;
+    end
+  end
+
+  assign taken = valid | pending;
+
   // FREE ENTRIES FOR THE TAGPIPE
   // The tagpipe takes the lowest free entries and leaves at least one free. A partial line
   // takes the highest free entry and only while two are free, so the two never meet.
@@ -227,7 +257,7 @@ module cf_wbuf
   logic [CountWidth-1:0] free_count;
   logic [CountWidth-1:0] free_rank;
 
-  assign free_high = highest(~valid);
+  assign free_high = highest(~taken);
 
   always_comb begin
     free_count  = '0;
@@ -235,11 +265,11 @@ module cf_wbuf
     for (int unsigned entry = 0; entry < Entries; entry++) begin
       free_rank = free_count;
       for (int unsigned rank = 0; rank < Writebacks; rank++) begin
-        if (!valid[entry] && 32'(free_rank) == rank) begin
+        if (!taken[entry] && 32'(free_rank) == rank) begin
           free_list_o[rank] |= idx_t'(entry);
         end
       end
-      free_count += CountWidth'(!valid[entry]);
+      free_count += CountWidth'(!taken[entry]);
     end
   end
 
@@ -386,18 +416,18 @@ module cf_wbuf
     drop_by    = '0;
     for (int unsigned port = 0; port < AllocPorts; port++) begin
       port_new[port] = '0;
-      if (alloc_valid_i[port]) begin
-        port_new[port][alloc_i[port].idx] = 1'b1;
+      if (alloc_valid_q[port]) begin
+        port_new[port][alloc_q[port].idx] = 1'b1;
       end
       for (int unsigned entry = 0; entry < Entries; entry++) begin
-        port_line[port][entry] = valid[entry] && laddr_q[entry] == alloc_i[port].laddr;
+        port_line[port][entry] = valid[entry] && laddr_q[entry] == alloc_q[port].laddr;
       end
       alloc_new |= port_new[port];
-      if (alloc_valid_i[port]) begin
+      if (alloc_valid_q[port]) begin
         alloc_drop |= port_line[port] & unissued & ~issue_pick;
         for (int unsigned entry = 0; entry < Entries; entry++) begin
           if (port_line[port][entry] && unissued[entry]) begin
-            drop_by[entry] = alloc_i[port].idx;
+            drop_by[entry] = alloc_q[port].idx;
           end
         end
       end
@@ -545,8 +575,8 @@ module cf_wbuf
           full_q[entry]  <= 1'b0;
           for (int unsigned port = 0; port < AllocPorts; port++) begin
             if (port_new[port][entry]) begin
-              laddr_q[entry] <= alloc_i[port].laddr;
-              part_q[entry]  <= alloc_i[port].part;
+              laddr_q[entry] <= alloc_q[port].laddr;
+              part_q[entry]  <= alloc_q[port].part;
             end
           end
         end else if (cleared[entry]) begin
@@ -643,7 +673,7 @@ module cf_wbuf
   for (genvar port = 0; port < AllocPorts; port++) begin : g_ports
     new_alloc_on_free :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      alloc_valid_i[port] |-> !valid[alloc_i[port].idx]);
+      alloc_valid_i[port] |-> !taken[alloc_i[port].idx]);
 
     for (genvar other = port + 1; other < AllocPorts; other++) begin : g_other
       alloc_distinct :
