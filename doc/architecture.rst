@@ -345,9 +345,8 @@ T3 outputs
 
 No ready signal from another unit reaches the decision of T3 in the same cycle.
 A pass leaves T3 in its first cycle unless the command queue or the write-back
-buffer lacks room. It then waits in T3 and decides again in every cycle. A pass
-shows nothing to another unit before the cycle in which it leaves, so a waiting
-pass can change its decision without harm.
+buffer lacks room. A pass shows nothing to another unit before the cycle in
+which it leaves.
 
 * Data commands enter a four-entry command queue in front of ``cf_data``. One
   entry holds all that a pass gives the data path: the reads of its dirty
@@ -373,22 +372,26 @@ pass can change its decision without harm.
   entry has been taken. Together with an idle ``cf_data`` this tells the power
   sequence that no read of a region is still waiting.
 * The write-back buffer offers T3 a count of free entries and its free entries
-  in index order, both from registered state. A pass with k write-backs leaves
-  only when k is no more than the count offered. It takes the k lowest free
-  entries, one per write-back in item order, in the cycle it leaves, so no
-  lookup and no extra cycle is spent per write-back. While a partial line of
-  ``cf_mshr`` waits, one entry fewer is offered (see `Write-back buffer`_). A
-  pass that waits for entries makes the buffer drain.
-* The leave of T3 depends only on the registers of T3, the registered queue
-  room and the registered state of the write-back buffer. The count k comes
-  from the decision of T3 itself, after the free-map merge and the choice of
-  victim regions, but before the slot priority pass, which it does not need.
-  T2 marks the passes that may write back (a pass that can clean lines, or an
-  install, in a set that holds a dirty line, and every dirty install), and
-  only marked passes wait for the buffer. A bound taken from the T2 candidates
-  would be cheaper, but in a set full of dirty lines it counts the victim line
-  of every region for every install, and such a stream would wait for four
-  entries or more per line.
+  in index order, both from registered state. A pass with k write-backs takes
+  the k lowest free entries, one per write-back in item order, in the cycle it
+  leaves, so no lookup and no extra cycle is spent per write-back. The
+  allocations take effect in the buffer one cycle later, and their entries
+  count as taken in between. While a partial line of ``cf_mshr`` waits, one
+  entry fewer is offered (see `Write-back buffer`_). A pass that waits for
+  entries makes the buffer drain.
+* T2 marks the passes that may write back (a pass that can clean lines, or an
+  install, in a set that holds a dirty line, and every dirty install), and only
+  marked passes wait for the buffer. A marked pass leaves in its first cycle
+  when a bound on k, taken from the T3 registers without the allocator, is no
+  more than the count offered. The bound counts the dirty lines of the pass's
+  group that it may write back, the dirty victim candidates of the regions once
+  per line, and an install's own dirty line. Otherwise the pass registers its
+  exact k in the first cycle, holds the allocatable regions and the free MSHR
+  that its decision reads, and leaves from its second cycle once k is no more
+  than the count offered.
+* The leave of T3 therefore depends only on registered state: the T3 registers
+  through the bound, the registered k, the registered queue room and the
+  registered state of the write-back buffer. The allocator never reaches it.
 * Victim reads read dirty lines only, so they never ask for an ECC
   invalidation. Only the pass's own command can read a clean line.
 * MSHR requests, forward requests, write acknowledgements and install done

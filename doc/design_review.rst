@@ -269,11 +269,13 @@ known issues of the README. Checks marked "not run" have not been done.
        the T3 decision (own and victim slot removal, free-map merge, victim
        choice), and the leave drives many load enables.
      - medium
-     - No change of method. The count needs only the region-level victim
-       choice, not the slot priority pass. A bound from the T2 candidates would
-       make every install in a set full of dirty lines wait for four or more
-       entries. Full-size synthesis is the check.
-     - make synth (worst path through the leave in the README)
+     - A bound on the write-backs from the T3 registers alone (dirty group
+       lines, dirty victim candidates once per line, the install's own line)
+       lets a pass leave in its first cycle. Otherwise the exact count is
+       registered and used from the second cycle, with the decision's inputs
+       held. Allocations take effect in the buffer one cycle after the leave.
+     - make synth (worst path through the leave in the README),
+       test_dr11_streaming_dirty_utilization (bound_holds_a and count_held_a)
    * - UR8
      - Step 5 of the allocation asked for more free entries than T3 outputs
        (k + 1 against k), so the model and the RTL could differ by one entry.
