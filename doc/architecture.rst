@@ -472,7 +472,8 @@ When every evicted line is dirty, each fill causes one write-back, and the
 budget per line is as follows.
 
 * The tagpipe takes one read pass and one install pass, two T3 cycles whatever
-  the number of victims, which allows 0.5 lines per cycle.
+  the number of victims while the buffer offers as many entries as the install's
+  bound, which allows 0.5 lines per cycle.
 * The data path takes one write and one victim read per line, which allows 0.5
   lines per cycle when the victims are raw. A raw fill that replaces a raw
   dirty victim reads and writes each region once.
@@ -719,7 +720,9 @@ the line cannot be a victim or a maintenance target in between.
 T3 allocates without a lookup. The buffer offers T3 a count of free entries and
 the free entries in index order, from registered state. A leaving pass takes the
 lowest k of them for its k write-backs, and k is no more than the count offered.
-The partial-line port of ``cf_mshr`` is ready only from the second cycle of a
+The new entries are written in the next cycle and count as taken until then.
+Nothing can look up their lines in that cycle, because a pass of the same set
+reaches T3 two cycles after the leave at the earliest. The partial-line port of ``cf_mshr`` is ready only from the second cycle of a
 request, and then takes the highest free entry. From that cycle the count
 offered to T3 is one less than the free entries, so the two never take the same
 entry. An entry counts as issued from the cycle in which its data is read out
