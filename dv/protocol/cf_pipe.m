@@ -10,15 +10,22 @@ const
   AgeStale: 4;
   AgeBad: 5;
 
+  -- PARTS
+  -- The whole model does not finish in five minutes, so each run leaves out one part.
+  FastPath: true;           -- fills with read targets alone may take the fast path
+  VictimDelay: true;        -- victim data reaches its write-back entry after T3
+
   -- RULE SWITCHES
   -- Each switch removes one rule of the design. All are false in the checked
   -- model. Setting one must produce a counterexample.
   NoMshrFirst: false;       -- DR1
   NoClosingWait: false;     -- DR2
   NoFastPathCheck: false;   -- SR1
-  NoBeatHold: false;        -- fast path against a same-cycle dispatch
+  NoClosingDelay: false;    -- closing check in the cycle of the first beat
   NoBubble: false;          -- back-to-back writes of the set
   NoForwarding: false;      -- T2 takes the T1 array read
+  NoDropOlder: false;       -- a new write-back leaves the line's unissued entry in place
+  NoForwardWait: false;     -- a miss forwards from an entry still waiting for victim data
 
 type
   Line: scalarset(LineCount);
@@ -49,7 +56,9 @@ type
     occupied: boolean;    -- T2 result: the way holds another line
   end;
 
-  MshrState: enum { MsRead, MsLocal, MsFast, MsClosing };
+  -- MsBeat: first beat in, last beat to come. MsComplete: line buffer full, waiting for
+  -- its walk.
+  MshrState: enum { MsRead, MsLocal, MsBeat, MsComplete };
   TargetKind: enum { TgRead, TgPartial };
   Target: record
     kind: TargetKind;
@@ -63,6 +72,8 @@ type
     data: Age;
     count: 0..TargetCount;
     target: array [0..TargetCount-1] of Target;
+    lineClear: boolean;   -- registered: closing and not in T0..T3 in the last cycle
+    committed: boolean;   -- registered: picked for its walk
   end;
 
   CompEntry: record
@@ -70,7 +81,6 @@ type
     data: Age;
     dirty: boolean;
     source: Source;
-    streaming: boolean;   -- fast-path fill still arriving
     ready: boolean;
     issued: boolean;
   end;
@@ -78,7 +88,9 @@ type
   WbEntry: record
     valid: boolean;
     line: Line;
-    data: Age;
+    data: Age;            -- the victim data, known at T3 because cf_data runs in order
+    waiting: boolean;     -- the victim read has not returned yet
+    dropped: boolean;     -- replaced by a newer write-back, freed when its data arrives
   end;
 
   CacheSet: record
@@ -89,7 +101,8 @@ type
   end;
 
   -- one event from outside the tagpipe per cycle
-  Event: enum { EvNone, EvFillOk, EvLastBeat, EvLocal, EvHandOff, EvWbDone, EvCompDone };
+  Event: enum { EvNone, EvFillOk, EvLastBeat, EvLocal, EvHandOff, EvWbDone, EvVictimData,
+                EvCompDone };
   Arrival: enum { AccNone, AccRead, AccPartial };
 
 var
@@ -195,7 +208,7 @@ end;
 
 function Closing(m: MshrIdx): boolean;
 begin
-  return mshr[m].state = MsFast | mshr[m].state = MsClosing;
+  return mshr[m].state = MsBeat | mshr[m].state = MsComplete;
 end;
 
 function HasWriteTarget(m: MshrIdx): boolean;
@@ -217,46 +230,54 @@ begin
   return n;
 end;
 
+-- Any entry of the line, a dropped one included, blocks a memory read of it.
 function WbOf(l: Line): boolean;
 begin
   return exists e: WbIdx do wb[e].valid & wb[e].line = l endexists;
 end;
 
-function CanWriteBack(l: Line): boolean;
+-- At most one entry of a line is not dropped. A miss forwards from it once its victim
+-- data is in.
+function ForwardFrom(l: Line): boolean;
 begin
-  return WbOf(l) | exists e: WbIdx do !wb[e].valid endexists;
+  return exists e: WbIdx do
+           wb[e].valid & wb[e].line = l & !wb[e].dropped & (NoForwardWait | !wb[e].waiting)
+         endexists;
 end;
 
--- Is the first beat of a fill of l arriving this cycle?
-function BeatOn(l: Line; event: Event; m: MshrIdx): boolean;
+function FreeEntries(): 0..WbufCount;
+var n: 0..WbufCount;
 begin
-  return event = EvFillOk & mshr[m].valid & mshr[m].line = l;
+  n := 0;
+  for e: WbIdx do
+    if !wb[e].valid then n := n + 1; endif;
+  endfor;
+  return n;
 end;
 
 -- DR5 is prevented by the first condition, DR2 and SR1 by the closing hold.
 -- Writes bring their beats with them here, so DR5 itself is only seen in the
--- message model.
---
--- The hold also covers a first beat of the line arriving in this cycle,
--- because the fast-path decision and this dispatch are taken in the same
--- cycle. A registered closing flag would let a read in under the fast path.
-function Held(i: 0..IngressDepth-1; event: Event; m: MshrIdx): boolean;
+-- message model. The closing bit is registered, so a request can still be
+-- dispatched in the cycle of the first beat.
+function Held(i: 0..IngressDepth-1): boolean;
 var l: Line;
 begin
   l := ingress[i].line;
   if i > 0 & ingress[0].line = l then return true; endif;
   if InStages(l) | InComp(l) then return true; endif;
-  if !NoBeatHold & BeatOn(l, event, m) then return true; endif;
   return exists n: MshrIdx do
            mshr[n].valid & mshr[n].line = l & (Closing(n) | mshr[n].count = TargetCount)
          endexists;
 end;
 
+-- A pass with k write-backs leaves when the buffer reports k free entries from
+-- registered state. The set holds one line, so k is 0 or 1. The RTL keeps one more
+-- entry for the partial lines of cf_mshr, which this model leaves out.
 function T3Ready(): boolean;
 begin
   if !stage[3].valid | stage[3].kind != OpInstall then return true; endif;
   if stage[3].hit | !set.valid | !set.dirty then return true; endif;
-  return CanWriteBack(set.line);
+  return FreeEntries() > 0;
 end;
 
 -- ACTIONS
@@ -299,14 +320,13 @@ begin
   undefine comp[compCount];
 end;
 
-procedure PushComp(l: Line; data: Age; dirty: boolean; source: Source; streaming: boolean);
+procedure PushComp(l: Line; data: Age; dirty: boolean; source: Source);
 begin
   undefine comp[compCount];
   comp[compCount].line := l;
   comp[compCount].data := data;
   comp[compCount].dirty := dirty;
   comp[compCount].source := source;
-  comp[compCount].streaming := streaming;
   comp[compCount].ready := false;
   comp[compCount].issued := false;
   compCount := compCount + 1;
@@ -327,31 +347,46 @@ begin
         mshr[m].source := SrcCache;
         mshr[m].state := MsLocal;
         mshr[m].data := set.data;
-      elsif WbOf(l) then
+      elsif ForwardFrom(l) then
         mshr[m].source := SrcWbuf;
         mshr[m].state := MsLocal;
         for e: WbIdx do
-          if wb[e].valid & wb[e].line = l then mshr[m].data := wb[e].data; endif;
+          if wb[e].valid & wb[e].line = l & !wb[e].dropped then
+            mshr[m].data := wb[e].waiting ? AgeBad : wb[e].data;
+          endif;
         endfor;
       else
         mshr[m].source := SrcMemory;
         mshr[m].state := MsRead;
       endif;
+      mshr[m].lineClear := false;
+      mshr[m].committed := false;
       AddTarget(m, kind, age);
     endif;
   endfor;
   assert found "no free MSHR at the decision stage";
 end;
 
--- The line's entry is overwritten, or a free one taken.
+procedure FreeEntry(e: WbIdx);
+begin
+  undefine wb[e];
+  wb[e].valid := false;
+end;
+
+-- A new write-back takes a free entry and drops the line's unissued one, which is freed
+-- at once if it holds its data and otherwise when the data arrives. The victim read is
+-- queued behind the pass, so the new entry waits for its data.
 procedure WriteBack(l: Line; data: Age);
 var done: boolean;
 begin
   done := false;
   for e: WbIdx do
-    if !done & wb[e].valid & wb[e].line = l then
-      done := true;
-      wb[e].data := data;
+    if !NoDropOlder & wb[e].valid & wb[e].line = l & !wb[e].dropped then
+      if wb[e].waiting then
+        wb[e].dropped := true;
+      else
+        FreeEntry(e);
+      endif;
     endif;
   endfor;
   for e: WbIdx do
@@ -360,6 +395,8 @@ begin
       wb[e].valid := true;
       wb[e].line := l;
       wb[e].data := data;
+      wb[e].waiting := VictimDelay;
+      wb[e].dropped := false;
     endif;
   endfor;
   assert done "no write-back entry at the decision stage";
@@ -435,57 +472,53 @@ begin
       endif;
     endif;
   endfor;
-  PushComp(mshr[m].line, data, dirty, mshr[m].source, false);
+  PushComp(mshr[m].line, data, dirty, mshr[m].source);
   FreeMshr(m);
 end;
 
 -- Events that arrive from outside the tagpipe. The busy test is on the
 -- stages as they were at the start of the cycle.
 procedure Deliver(event: Event; m: MshrIdx; e: WbIdx; var busyLine: array [Line] of boolean);
-var found: boolean;
 begin
   switch event
   case EvFillOk:
-    -- SR1 is prevented by taking the fast path only when no operation on
-    -- the line is in T0..T3 at the first beat.
+    -- The closing bit is visible from the next cycle. Without that delay the
+    -- check for the walk could pass in this cycle while ingress still dispatches.
     mshr[m].data := memory[mshr[m].line];
-    if !HasWriteTarget(m) & (NoFastPathCheck | !busyLine[mshr[m].line]) & compCount < CompCount then
-      mshr[m].state := MsFast;
-      PushComp(mshr[m].line, mshr[m].data, false, SrcMemory, true);
-    else
-      mshr[m].state := MsClosing;
-    endif;
+    mshr[m].state := MsBeat;
+    if NoClosingDelay & !busyLine[mshr[m].line] then mshr[m].lineClear := true; endif;
   case EvLastBeat:
-    found := false;
-    for i: 0..CompCount-1 do
-      if !found & i < compCount & comp[i].line = mshr[m].line & comp[i].streaming then
-        found := true;
-        comp[i].streaming := false;
-        comp[i].ready := true;
-      endif;
-    endfor;
-    assert found "fast-path fill has no cf_comp entry";
-    -- write targets can only be here without the SR1 rule, and are dropped
-    for t: 0..TargetCount-1 do
-      if t < mshr[m].count & mshr[m].target[t].kind = TgRead then
-        CheckRead(mshr[m].data, mshr[m].target[t].age);
-        busy := busy - 1;
-      endif;
-    endfor;
-    FreeMshr(m);
+    -- SR1 is prevented by taking the fast path only when no operation on the
+    -- line is in T0..T3 at the last beat, a cycle or more after the first,
+    -- when ingress already sees the closing bit.
+    if FastPath & !HasWriteTarget(m) & (NoFastPathCheck | !busyLine[mshr[m].line])
+       & compCount < CompCount then
+      PushComp(mshr[m].line, mshr[m].data, false, SrcMemory);
+      comp[compCount - 1].ready := true;
+      for t: 0..TargetCount-1 do
+        if t < mshr[m].count & mshr[m].target[t].kind = TgRead then
+          CheckRead(mshr[m].data, mshr[m].target[t].age);
+          busy := busy - 1;
+        endif;
+      endfor;
+      FreeMshr(m);
+    else
+      mshr[m].state := MsComplete;
+    endif;
   case EvLocal:
-    mshr[m].state := MsClosing;
+    mshr[m].state := MsComplete;
   case EvHandOff:
     HandOff(m);
-  case EvWbDone:
-    memory[wb[e].line] := wb[e].data;
-    undefine wb[e];
-    wb[e].valid := false;
+  case EvVictimData:
+    if wb[e].dropped then
+      FreeEntry(e);
+    else
+      wb[e].waiting := false;
+    endif;
   case EvCompDone:
-    found := false;
     for i: 0..CompCount-1 do
-      if !found & i < compCount & !comp[i].ready & !comp[i].streaming then
-        found := true;
+      if i < compCount & !comp[i].ready
+         & !exists j: 0..CompCount-1 do j < i & !comp[j].ready endexists then
         comp[i].ready := true;
       endif;
     endfor;
@@ -493,21 +526,21 @@ begin
   endswitch;
 end;
 
--- MSHR hand-off waits for its line to leave T0..T3 (DR2). It is taken when
--- cf_comp accepts the line, at any cycle after that.
+-- The walk of an entry starts two cycles after a cycle in which its line was
+-- closing and out of T0..T3 (DR2): the check is registered, then the pick. The
+-- hand-off to cf_comp follows at any later cycle.
 function HandOffValid(m: MshrIdx): boolean;
 begin
-  return mshr[m].valid & mshr[m].state = MsClosing
-         & (NoClosingWait | !InStages(mshr[m].line)) & compCount < CompCount;
+  return mshr[m].valid & mshr[m].state = MsComplete & mshr[m].committed & compCount < CompCount;
 end;
 
 function MshrEventValid(event: Event; m: MshrIdx): boolean;
 begin
   switch event
   case EvFillOk:
-    return mshr[m].valid & mshr[m].state = MsRead;
+    return mshr[m].valid & mshr[m].state = MsRead & !WbOf(mshr[m].line);
   case EvLastBeat:
-    return mshr[m].valid & mshr[m].state = MsFast;
+    return mshr[m].valid & mshr[m].state = MsBeat;
   case EvLocal:
     return mshr[m].valid & mshr[m].state = MsLocal;
   case EvHandOff:
@@ -519,7 +552,7 @@ end;
 
 function CompDoneValid(): boolean;
 begin
-  return exists i: 0..CompCount-1 do i < compCount & !comp[i].ready & !comp[i].streaming endexists;
+  return exists i: 0..CompCount-1 do i < compCount & !comp[i].ready endexists;
 end;
 
 function ArrivalValid(arrival: Arrival): boolean;
@@ -582,10 +615,28 @@ procedure Cycle(arrival: Arrival; l: Line; event: Event; m: MshrIdx; e: WbIdx);
   var stall: boolean;
   var entering: Op;
   var request: Request;
+  var tracked: array [MshrIdx] of boolean;
+  var clearNext: array [MshrIdx] of boolean;
+  var commitNext: array [MshrIdx] of boolean;
   begin
     -- STATE AT THE START OF THE CYCLE
     for k: Line do busyLine[k] := InStages(k); endfor;
     startSet := set;
+    for n: MshrIdx do
+      tracked[n] := mshr[n].valid;
+      clearNext[n] := false;
+      commitNext[n] := false;
+      if mshr[n].valid then
+        clearNext[n] := Closing(n) & (NoClosingWait | !busyLine[mshr[n].line]);
+        commitNext[n] := mshr[n].committed | (mshr[n].lineClear & mshr[n].state = MsComplete);
+      endif;
+    endfor;
+
+    -- a write-back issued in this cycle is written before T3 can drop it
+    if event = EvWbDone then
+      memory[wb[e].line] := wb[e].data;
+      FreeEntry(e);
+    endif;
 
     -- T0 arbitration: installs, then ingress. One bubble follows a set write.
     bubble := !NoBubble & stage[0].valid & stage[0].kind = OpInstall;
@@ -595,7 +646,7 @@ procedure Cycle(arrival: Arrival; l: Line; event: Event; m: MshrIdx; e: WbIdx);
     endfor;
     dispatch := false;
     for i: 0..IngressDepth-1 do
-      if !dispatch & i < ingressCount & !Held(i, event, m) & credit > 0 then
+      if !dispatch & i < ingressCount & !Held(i) & credit > 0 then
         dispatch := true;
         pick := i;
       endif;
@@ -666,6 +717,14 @@ procedure Cycle(arrival: Arrival; l: Line; event: Event; m: MshrIdx; e: WbIdx);
       stage[0] := entering;
     endif;
 
+    -- walk registers of the entries still present
+    for n: MshrIdx do
+      if mshr[n].valid & tracked[n] then
+        mshr[n].lineClear := clearNext[n] | mshr[n].lineClear & NoClosingDelay & mshr[n].state = MsBeat;
+        mshr[n].committed := commitNext[n];
+      endif;
+    endfor;
+
     -- AR or AW accepted this cycle
     switch arrival
     case AccRead:
@@ -708,11 +767,19 @@ ruleset arrival: Arrival; l: Line do
 
   ruleset e: WbIdx do
     rule "cycle, write-back done"
-      ArrivalValid(arrival) & wb[e].valid
+      ArrivalValid(arrival) & wb[e].valid & !wb[e].waiting & !wb[e].dropped
     ==>
     var none: MshrIdx;
     begin
       Cycle(arrival, l, EvWbDone, none, e);
+    end;
+
+    rule "cycle, victim data"
+      ArrivalValid(arrival) & wb[e].valid & wb[e].waiting
+    ==>
+    var none: MshrIdx;
+    begin
+      Cycle(arrival, l, EvVictimData, none, e);
     end;
   endruleset;
 endruleset;
@@ -772,7 +839,7 @@ function Visible(l: Line): Age;
 begin
   if Present(l) then return set.data; endif;
   for e: WbIdx do
-    if wb[e].valid & wb[e].line = l then return wb[e].data; endif;
+    if wb[e].valid & wb[e].line = l & !wb[e].dropped then return wb[e].data; endif;
   endfor;
   return memory[l];
 end;

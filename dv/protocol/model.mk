@@ -12,7 +12,7 @@ MODEL_MEMORY  ?= 8388608
 # Each run is a copy of a model with some constants changed. Together the
 # message runs cover every feature, one run alone would not finish in time.
 MODEL_MSG_RUNS  := msg_requests msg_errors msg_clean msg_flush
-MODEL_PIPE_RUNS := pipe
+MODEL_PIPE_RUNS := pipe_fill pipe_victims
 
 MODEL_SET_msg_requests := FillErrors=false MaintByAddress=false MaintWalk=false
 MODEL_SET_msg_errors   := NotPlaced=false SameCyclePairs=false MaintByAddress=false MaintWalk=false
@@ -21,7 +21,8 @@ MODEL_SET_msg_clean    := RequestCount=1 FullWrites=false SameCyclePairs=false F
                           WritesInMaint=false
 MODEL_SET_msg_flush    := RequestCount=1 FullWrites=false SameCyclePairs=false FillErrors=false \
                           NotPlaced=false FastPath=false MaintByAddress=false WritesInMaint=false
-MODEL_SET_pipe         :=
+MODEL_SET_pipe_fill    := VictimDelay=false
+MODEL_SET_pipe_victims := FastPath=false InFlightLimit=2
 
 # Rule switches, as configuration-Switch. Each run must end in a
 # counterexample, which shows the model can see the fault the rule prevents.
@@ -30,8 +31,9 @@ MODEL_MSG_SWITCHES := msg_requests-NoMshrFirst msg_requests-NoClosingWait \
                       msg_errors-NoForcedIssue msg_clean-NoMaintHold msg_flush-NoWalkDrain \
                       msg_requests-NoFastPathCheck msg_requests-NoVictimWait \
                       msg_flush-OwnWritebacksOnly msg_clean-NoMaintMshrHold
-MODEL_PIPE_SWITCHES := pipe-NoMshrFirst pipe-NoClosingWait pipe-NoFastPathCheck \
-                       pipe-NoBeatHold pipe-NoBubble pipe-NoForwarding
+MODEL_PIPE_SWITCHES := pipe_fill-NoMshrFirst pipe_fill-NoClosingWait pipe_fill-NoFastPathCheck \
+                       pipe_fill-NoClosingDelay pipe_fill-NoBubble pipe_fill-NoForwarding \
+                       pipe_victims-NoDropOlder pipe_victims-NoForwardWait
 
 MODEL_RUNS := $(MODEL_MSG_RUNS) $(MODEL_PIPE_RUNS)
 MODEL_PASS := $(addprefix $(MODEL_BUILD)/,$(addsuffix .pass,$(MODEL_RUNS)))

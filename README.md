@@ -120,10 +120,6 @@ and seed 1 gives 92% after it, so the margin is small.
   tag pipeline's flow-control redesign and the registered MSHR, downstream master and
   ingress paths took the slack from -1,033 ps to this figure.
 - `make pnr`, `make coverage` and `make formal` do not exist yet.
-- `test_scrub_double_error_clean` fails. An uncorrectable error that the scrubber finds on
-  a clean line does not request the ECC invalidation pass, because a scrub command carries
-  no line address. The line answers SLVERR on every read until a full write replaces it,
-  and `CNT_ECC_UNCORR` counts every scrub pass over it.
 - The reset pins are false paths in `syn/cf_slice.sdc`, so recovery and removal of the
   synchronized reset are not timed yet.
 - A pass with k dirty victims holds T3 for k + 1 cycles. A stream whose every evicted
@@ -132,14 +128,11 @@ and seed 1 gives 92% after it, so the margin is small.
   and the dirty stream is not measured.
 - A poisoned dirty line that is later written back, cleaned or not installed reaches memory
   with its corrupted bytes, because AXI4 has no poison signal. Only the error log and the
-  interrupt record it.
-- An invalidation request after an uncorrectable error on a clean line is dropped when its
-  two-entry queue is full. The line is invalidated after a later failing read instead.
+  interrupt record it. A cleaned line stays cached clean with its bad sub-block, so it is
+  invalidated at its next read or scrub pass, and later reads return the corrupted bytes
+  from memory with OKAY.
 - The compressor's eight entries sustain one line per two cycles only while each install
   reaches the head of the data command queue within a few cycles of its header.
-- The tag-pipeline Murphi model (`doc/protocol_models.rst`) checks closing in the cycle of
-  the first fill beat. The RTL now sets the closing bit one cycle later and walks three
-  cycles after it, and the model has not been updated to that timing.
 - Test weaknesses:
   - The random profiles count some events by inference (super-block victims as a lower
     bound, same-line holds as overlapping requests) and do not compare the hit, miss,
