@@ -7,7 +7,8 @@ cf_mshr and cf_wbuf are written. Both run at the smallest size at which
 requests collide: one set that holds one line, two lines, two upstream IDs,
 two MSHRs with two targets each, two write-back entries and two cf_comp
 entries. Because the set holds one line, installing either line evicts the
-other.
+other. The pipeline model follows the registered closing check of ``cf_mshr``
+and the victim reads that are queued behind their pass.
 
 The message model (``dv/protocol/cf_msg.m``) treats each unit as a state
 machine that exchanges messages with the others in any order. The pipeline
@@ -99,16 +100,47 @@ start of the cycle:
   older operation when there is one (same-set forwarding). T3 decides on the
   T2 result and the exact tracker tables.
 - The ingress hold covers an earlier request to the line still in ingress,
-  the line in T0 to T3 or cf_comp, a closing MSHR, a full target list and a
-  first beat of the line arriving in the same cycle.
+  the line in T0 to T3 or cf_comp, a closing MSHR and a full target list.
+  The closing bit is registered. An entry is closing from the cycle after its
+  first R beat, so a request can still be dispatched in the cycle of the beat.
+- The walk of an entry follows the registered check of ``cf_mshr``. In every
+  cycle in which the entry is closing, its line is compared with T0 to T3 and
+  the result is registered. In the next cycle an entry whose line was clear
+  and whose line buffer is full is picked, and its walk and hand-off come in
+  any later cycle. A fill from memory whose first beat comes in cycle c is
+  closing from cycle c + 1, and its walk starts in cycle c + 3 at the earliest,
+  as in the RTL.
+- The fast path is decided at the last R beat, which comes at least one cycle
+  after the first. It needs no write target and no operation on the line in T0
+  to T3 in that cycle.
+- A dirty victim takes a write-back entry when its pass leaves T3, and its data
+  arrives later, because the victim read waits in the data command queue
+  behind the pass. The pass leaves T3 only while the buffer reports a free
+  entry. A new write-back of a line drops the line's unissued entry, which is
+  freed at once if it holds its data and otherwise when the data arrives,
+  which is then discarded. A miss forwards only from an entry whose data has
+  arrived. Otherwise it reads memory once no entry of the line is left.
 - Outside events come at most one per cycle: first or last R beat, local data
-  for an MSHR, MSHR hand-off to cf_comp, a write-back completed, or cf_comp
-  done with a line.
+  for an MSHR, MSHR hand-off to cf_comp, victim data for a write-back entry, a
+  write-back completed, or cf_comp done with a line.
 
 Up to three requests and unmerged acknowledged writes are in flight, so a
 target list can fill and hold ingress. T3 acts on the T2 result as the RTL does. A
 stale set state therefore shows up as a read of another line's slots or an
 install over a line it did not evict.
+
+We had to decide three points that the RTL does not force on a model:
+
+- The victim data is the line as T3 saw it. ``cf_data`` executes in queue
+  order and the victim read is queued before the write of the install, so the
+  read returns exactly that, and only its arrival is left open.
+- The RTL keeps one write-back entry for the partial lines of ``cf_mshr`` and
+  lets T3 take only entries beyond it. The pipeline model has no partial
+  lines, so T3 may take every free entry.
+- A write-back is issued and completed in one step. One that completes in the
+  cycle in which T3 writes the same line back again is taken first, which
+  stands for the rule that an entry picked for issue in that cycle is kept and
+  the new entry waits for its B.
 
 Properties
 ----------
@@ -165,7 +197,48 @@ verifiers already built and 4.5 minutes when it built them.
      - 518,050
      - 61
 
-Every run reported no error. ``make model`` fails on an error, an invariant,
+Every run reported no error.
+
+The pipeline model was then brought to the registered closing check and to the
+victim reads queued behind their pass (see Pipeline model). The whole of it no
+longer finishes in five minutes: a run was stopped after 15 minutes of wall
+time with 1,220,000 states explored and 52,894 still queued. It is therefore
+run in two parts, which together cover every rule:
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - contents
+   * - pipe_fill
+     - victim data reaches its entry at T3, everything else as above
+   * - pipe_victims
+     - victim data arrives later, no fast path, one request or unmerged
+       write in flight at a time
+
+The two runs gave the following, with the build machine loaded far beyond its
+eight cores by other jobs (a load average of 60 to 80), so the times are wall
+times of a process that got a small share of one core:
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - states
+     - time (s)
+   * - pipe_fill
+     - 664,032
+     - 438
+   * - pipe_victims
+     - 154,399
+     - 53
+
+Both reported no error. The pipe_fill figure comes from the checker run by hand
+before a last change that touches only the NoClosingDelay switch. With two
+requests in flight, pipe_victims was stopped after 25 minutes at 820,000 states,
+which is why it now runs one at a time. At this load pipe_fill does not finish
+inside the 300 s bound of ``make model``, so the target fails on time there,
+and the message runs were not repeated. ``make model`` fails on an error, an invariant,
 a deadlock, a liveness failure, a run over 300 s, a run over 1,500,000 states
 or a missing result line.
 
@@ -230,15 +303,43 @@ fewer than 15,000 states.
 
 The pipeline model also removes its own rules. Without the bubble or without
 forwarding, T3 acts on a stale set state, and an install overwrites a line it
-did not evict or a read hits on the slots of another line.
+did not evict or a read hits on the slots of another line. Its other switches
+are these:
+
+.. list-table::
+   :header-rows: 1
+
+   * - rule
+     - constant
+     - counterexample
+   * - the walk's check is taken only once the closing bit is visible to
+       ingress
+     - NoClosingDelay
+     - a read dispatched in the cycle in which a forwarded line arrives is
+       not seen by the walk, and later returns data without the write it
+       should see (20,956 states)
+   * - a new write-back drops the line's unissued entry
+     - NoDropOlder
+     - the older of two write-backs reaches memory last (116,137 states)
+   * - a miss forwards only from an entry whose victim data has arrived
+     - NoForwardWait
+     - a read returns a line forwarded before its victim data arrived
+       (16,560 states)
+
+Each switch of the pipeline model gave its counterexample within 30 seconds.
+NoDropOlder and NoForwardWait were run on a pipe_victims build with three
+requests in flight, before that run was cut to one.
 
 What the models found
 ---------------------
 
 Two counterexamples appeared with the design's rules as the architecture
 states them. Both are fixed by the first and third rules below, which the
-models contain (constants NoBeatHold and NoMaintMshrHold remove them again),
-and each must become a directed test.
+models then contained, and each became a directed test. The first rule (a
+hold in the cycle of the first beat) has since been replaced in the RTL and in
+the pipeline model by the registered closing bit and a fast-path decision at
+the last beat, which prevents the same case. The constant NoMaintMshrHold
+still removes the third.
 
 .. list-table::
    :header-rows: 1
@@ -260,14 +361,18 @@ Both tests drive these sequences at the top level, and they fail if X is
 fetched from memory twice or is still cached after the clean-and-invalidate
 completes.
 
+The pipeline model with the registered closing check and the queued victim
+reads found no counterexample, so no new directed test came from it.
+
 Rules settled by the models
 ---------------------------
 
 The architecture left these points open. The models use them and the
 specification must state them:
 
-- The MSHR lookup port reports a line as closing in the cycle its first R
-  beat arrives, so ingress dispatches no operation on that line in that cycle.
+- An MSHR entry is closing from the cycle after its first R beat. A request
+  dispatched in the cycle of the beat is in T0 to T3 when the walk's check and
+  the fast-path decision are taken, so both see it.
 - The operation in T3 counts as in T0 to T3 during its decision cycle, for
   the ingress hold, the closing wait and the fast-path test.
 - Maintenance by address is also held while its line has any MSHR entry, and
@@ -311,3 +416,14 @@ Left out
 - The pipeline model also leaves out full writes, maintenance, fill errors,
   late W beats and liveness. A write-back entry is written to memory and freed in one
   step, so the pipeline model does not see DR4, DR6 or SR2.
+- The message model keeps the write-back rules from before the victim reads
+  were queued: a new write-back overwrites the line's unissued entry, and T3
+  holds while that entry waits for victim data. It was not brought to the drop
+  rule. The pipeline model has the drop rule but no full writes, and there a
+  miss on a line waits until the line's entry that waits for data is gone. An
+  entry that is dropped while it still waits for its data is therefore reached
+  by neither model.
+- The ECC invalidation pass, the ingress wait behind it and the ECC request
+  queue are in neither model.
+- Each pipeline run leaves out one part: pipe_fill takes victim data at T3, and
+  pipe_victims has no fast path and one fewer request in flight.

@@ -482,11 +482,9 @@ procedure Deliver(event: Event; m: MshrIdx; e: WbIdx; var busyLine: array [Line]
 begin
   switch event
   case EvFillOk:
-    -- The closing bit is visible from the next cycle. Without that delay the
-    -- check for the walk could pass in this cycle while ingress still dispatches.
+    -- The closing bit is visible from the next cycle.
     mshr[m].data := memory[mshr[m].line];
     mshr[m].state := MsBeat;
-    if NoClosingDelay & !busyLine[mshr[m].line] then mshr[m].lineClear := true; endif;
   case EvLastBeat:
     -- SR1 is prevented by taking the fast path only when no operation on the
     -- line is in T0..T3 at the last beat, a cycle or more after the first,
@@ -717,10 +715,16 @@ procedure Cycle(arrival: Arrival; l: Line; event: Event; m: MshrIdx; e: WbIdx);
       stage[0] := entering;
     endif;
 
+    -- Without the delay the check would also count in the cycle in which the
+    -- entry becomes closing, while ingress can still dispatch to its line.
+    if NoClosingDelay & (event = EvFillOk | event = EvLocal) & tracked[m] & mshr[m].valid then
+      clearNext[m] := !busyLine[mshr[m].line];
+    endif;
+
     -- walk registers of the entries still present
     for n: MshrIdx do
       if mshr[n].valid & tracked[n] then
-        mshr[n].lineClear := clearNext[n] | mshr[n].lineClear & NoClosingDelay & mshr[n].state = MsBeat;
+        mshr[n].lineClear := clearNext[n];
         mshr[n].committed := commitNext[n];
       endif;
     endfor;

@@ -22,7 +22,7 @@ MODEL_SET_msg_clean    := RequestCount=1 FullWrites=false SameCyclePairs=false F
 MODEL_SET_msg_flush    := RequestCount=1 FullWrites=false SameCyclePairs=false FillErrors=false \
                           NotPlaced=false FastPath=false MaintByAddress=false WritesInMaint=false
 MODEL_SET_pipe_fill    := VictimDelay=false
-MODEL_SET_pipe_victims := FastPath=false InFlightLimit=2
+MODEL_SET_pipe_victims := FastPath=false RequestCount=1 InFlightLimit=1
 
 # Rule switches, as configuration-Switch. Each run must end in a
 # counterexample, which shows the model can see the fault the rule prevents.
