@@ -170,40 +170,10 @@ Properties
 Results
 -------
 
-``make model`` on two cores of the shared build machine gave the following.
-The machine was loaded by other jobs, and the same runs took up to 2.5 times
-as long earlier in the day. The whole target took 2.5 minutes with the
-verifiers already built and 4.5 minutes when it built them.
-
-.. list-table::
-   :header-rows: 1
-
-   * - run
-     - states
-     - time (s)
-   * - msg_requests
-     - 451,532
-     - 34
-   * - msg_errors
-     - 525,530
-     - 36
-   * - msg_clean
-     - 340,316
-     - 26
-   * - msg_flush
-     - 135,840
-     - 8
-   * - pipe
-     - 518,050
-     - 61
-
-Every run reported no error.
-
-The pipeline model was then brought to the registered closing check and to the
-victim reads queued behind their pass (see Pipeline model). The whole of it no
-longer finishes in five minutes: a run was stopped after 15 minutes of wall
-time with 1,220,000 states explored and 52,894 still queued. It is therefore
-run in two parts, which together cover every rule:
+The pipeline model as a whole no longer finishes in five minutes. A run was
+stopped after 15 minutes of wall time on the loaded build machine, with
+1,220,000 states explored and 52,894 still queued. It therefore runs in two
+parts, which together cover every rule:
 
 .. list-table::
    :header-rows: 1
@@ -216,9 +186,13 @@ run in two parts, which together cover every rule:
      - victim data arrives later, no fast path, one request or unmerged
        write in flight at a time
 
-The two runs gave the following, with the build machine loaded far beyond its
-eight cores by other jobs (a load average of 60 to 80), so the times are wall
-times of a process that got a small share of one core:
+With two requests in flight, pipe_victims was stopped after 25 minutes at
+820,000 states, which is why it runs one at a time.
+
+``make model`` on two cores of the shared build machine gave the following,
+with the verifiers built in the same call. The machine was loaded by other
+jobs, and pipe_fill took 438 s in a run by hand earlier, when the load was
+heavier.
 
 .. list-table::
    :header-rows: 1
@@ -226,19 +200,26 @@ times of a process that got a small share of one core:
    * - run
      - states
      - time (s)
+   * - msg_requests
+     - 451,532
+     - 48
+   * - msg_errors
+     - 525,530
+     - 47
+   * - msg_clean
+     - 340,316
+     - 31
+   * - msg_flush
+     - 135,840
+     - 11
    * - pipe_fill
      - 664,032
-     - 438
+     - 123
    * - pipe_victims
      - 154,399
-     - 53
+     - 20
 
-Both reported no error. The pipe_fill figure comes from the checker run by hand
-before a last change that touches only the NoClosingDelay switch. With two
-requests in flight, pipe_victims was stopped after 25 minutes at 820,000 states,
-which is why it now runs one at a time. At this load pipe_fill does not finish
-inside the 300 s bound of ``make model``, so the target fails on time there,
-and the message runs were not repeated. ``make model`` fails on an error, an invariant,
+Every run reported no error. ``make model`` fails on an error, an invariant,
 a deadlock, a liveness failure, a run over 300 s, a run over 1,500,000 states
 or a missing result line.
 
