@@ -886,6 +886,12 @@ Every counter is 32 bits, wraps and is read-only. A write of 1 to
 ``CNT_CLEAR[0]`` clears them all, and the clear wins over an event in the same
 cycle. Illegal requests count only in ``CNT_ILLEGAL``.
 
+An event reaches its counter one cycle after its pulse, so a read returns the
+events of every cycle up to two cycles before the read. The clear also drops
+the events of the cycle before the clearing write: they are not in the value
+read before the clear, and the counters read 0 in the cycle after it. Counting
+starts again with the events of that cycle.
+
 .. list-table::
    :header-rows: 1
    :widths: 10 28 62

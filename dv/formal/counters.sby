@@ -1,6 +1,6 @@
 [options]
 mode prove
-depth 6
+depth 5
 
 [engines]
 smtbmc bitwuzla

@@ -80,6 +80,7 @@ elaboration check and the mutants. `make help` lists every target. Build product
 | `make elab` | elaboration of `cf_slice` with no latch, loop or badly driven net |
 | `make mutants` | every row of `dv/mutants/table.tsv` against its test |
 | `make model` | the Murphi models of the protocol (not part of CI) |
+| `make formal` | the SymbiYosys proofs of `dv/formal` (not part of CI), see [dv/formal/README.rst](dv/formal/README.rst) |
 | `make synth` | full-size synthesis and timing of `cf_slice` |
 
 `make ci` takes about 12 minutes on eight cores. The mutant table holds 30 rows across the
@@ -119,7 +120,10 @@ and seed 1 gives 92% after it, so the margin is small.
   from T3 (-180 ps) and the 64-entry pick arbiter of the read return buffer (-56 ps). The
   tag pipeline's flow-control redesign and the registered MSHR, downstream master and
   ingress paths took the slack from -1,033 ps to this figure.
-- `make pnr`, `make coverage` and `make formal` do not exist yet.
+- `make pnr` and `make coverage` do not exist yet.
+- `make formal` stays out of CI because the ownership proof takes more than ten minutes on
+  a loaded machine. The write-back buffer proof is bounded at 12 cycles, because PDR did not
+  converge on it in ten minutes.
 - `test_scrub_double_error_clean` fails. An uncorrectable error that the scrubber finds on
   a clean line does not request the ECC invalidation pass, because a scrub command carries
   no line address. The line answers SLVERR on every read until a full write replaces it,
@@ -150,7 +154,7 @@ and seed 1 gives 92% after it, so the margin is small.
     cycles each plus 2,000 cycles), not the bound in `doc/interface.rst`.
   - The `cf_bptr` testbench does not drive super-block victims or a rewrite in place. Both
     are exercised at the top level only.
-  - Counter wrap at 32 bits and a counter clear meeting an event in the same cycle are not
-    tested.
+  - Counter wrap at 32 bits and a counter clear meeting an event are proved by `make formal`
+    on `cf_csr` and are not simulated.
   - Verilator stops at the first `$error`, so its log shows one failure. The simulator's
     two-state start is marked as a trial by the simulator.
