@@ -74,16 +74,16 @@ module cf_formal_counters
   always_comb begin
     pulses = '0;
     for (int unsigned source = 0; source < EventSources; source++) begin
-      pulses[0]  += count_t'(events_i[source].read_hit);
-      pulses[1]  += count_t'(events_i[source].read_miss);
-      pulses[2]  += count_t'(events_i[source].write_hit);
-      pulses[3]  += count_t'(events_i[source].write_miss);
-      pulses[4]  += count_t'(events_i[source].fill);
-      pulses[5]  += count_t'(events_i[source].eviction_lines);
-      pulses[6]  += count_t'(events_i[source].writeback);
-      pulses[7]  += count_t'(events_i[source].forward);
-      pulses[8]  += count_t'(events_i[source].merge);
-      pulses[9]  += count_t'(events_i[source].ecc_corrected);
+      pulses[0] += count_t'(events_i[source].read_hit);
+      pulses[1] += count_t'(events_i[source].read_miss);
+      pulses[2] += count_t'(events_i[source].write_hit);
+      pulses[3] += count_t'(events_i[source].write_miss);
+      pulses[4] += count_t'(events_i[source].fill);
+      pulses[5] += count_t'(events_i[source].eviction_lines);
+      pulses[6] += count_t'(events_i[source].writeback);
+      pulses[7] += count_t'(events_i[source].forward);
+      pulses[8] += count_t'(events_i[source].merge);
+      pulses[9] += count_t'(events_i[source].ecc_corrected);
       pulses[10] += count_t'(events_i[source].ecc_uncorrectable);
       pulses[11] += count_t'(events_i[source].down_read_error);
       pulses[12] += count_t'(events_i[source].down_write_error);
@@ -111,8 +111,9 @@ module cf_formal_counters
   always_ff @(posedge clk_i) started_q <= 1'b1;
 
   always_comb begin
-    if (!started_q) assume (!rst_ni);
-    else assume (rst_ni);
+    if (!started_q)
+      assume (!rst_ni);
+      else assume (rst_ni);
   end
 
   // READ CHECKS

@@ -26,33 +26,33 @@ module cf_formal_mshr
     input logic rst_ni,
 
     // pipeline choices
-    input logic                     dispatch_i,
-    input logic [LineAddrWidth-1:0] dispatch_laddr_i,
-    input logic [ index_width(Passes)-1:0] pass_i,
-    input logic                     lookup_i,
-    input logic                     leave_i,
-    input logic                     needs_mshr_i,
-    input logic                     write_i,
-    input logic                     full_i,
-    input mshr_src_e                src_i,
+    input logic                                dispatch_i,
+    input logic      [      LineAddrWidth-1:0] dispatch_laddr_i,
+    input logic      [index_width(Passes)-1:0] pass_i,
+    input logic                                lookup_i,
+    input logic                                leave_i,
+    input logic                                needs_mshr_i,
+    input logic                                write_i,
+    input logic                                full_i,
+    input mshr_src_e                           src_i,
 
     // downstream and data ports
-    input logic               rd_req_ready_i,
-    input logic               rd_beat_valid_i,
+    input logic                 rd_req_ready_i,
+    input logic                 rd_beat_valid_i,
     input logic [MshrWidth-1:0] rd_beat_mshr_i,
-    input logic               rd_beat_error_i,
-    input logic               wbuf_lookup_hit_i,
-    input logic               fwd_valid_i,
+    input logic                 rd_beat_error_i,
+    input logic                 wbuf_lookup_hit_i,
+    input logic                 fwd_valid_i,
     input logic [MshrWidth-1:0] fwd_mshr_i,
-    input logic               fwd_error_i,
-    input logic               cache_valid_i,
+    input logic                 fwd_error_i,
+    input logic                 cache_valid_i,
     input logic [MshrWidth-1:0] cache_mshr_i,
-    input logic               cache_error_i,
-    input logic               cache_dirty_i,
-    input logic               comp_ready_i,
-    input logic               fill_ret_ready_i,
-    input logic               wdb_rd_ready_i,
-    input logic               wb_part_ready_i
+    input logic                 cache_error_i,
+    input logic                 cache_dirty_i,
+    input logic                 comp_ready_i,
+    input logic                 fill_ret_ready_i,
+    input logic                 wdb_rd_ready_i,
+    input logic                 wb_part_ready_i
 );
 
   `include "cf_typedef.svh"
@@ -157,8 +157,9 @@ module cf_formal_mshr
   always_ff @(posedge clk_i) started_q <= 1'b1;
 
   always_comb begin
-    if (!started_q) assume (!rst_ni);
-    else assume (rst_ni);
+    if (!started_q)
+      assume (!rst_ni);
+      else assume (rst_ni);
   end
 
   // PIPELINE MODEL
@@ -272,8 +273,12 @@ module cf_formal_mshr
   mshr_idx_t beat_mshr_q;
   logic beat_error_q;
 
-  assign rd_beat = '{mshr: rd_beat_mshr_i, data: '0, error: rd_beat_error_i,
-                     last: first_seen_q[rd_beat_mshr_i]};
+  assign rd_beat = '{
+          mshr: rd_beat_mshr_i,
+          data: '0,
+          error: rd_beat_error_i,
+          last: first_seen_q[rd_beat_mshr_i]
+      };
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -313,7 +318,7 @@ module cf_formal_mshr
   mshr_idx_t fwd_mshr_q;
   logic fwd_error_q;
 
-  assign fwd = '{mshr: fwd_mshr_i, line: '0, error: fwd_error_i};
+  assign fwd   = '{mshr: fwd_mshr_i, line: '0, error: fwd_error_i};
   assign cache = '{mshr: cache_mshr_i, line: '0, error: cache_error_i};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

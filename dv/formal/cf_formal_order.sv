@@ -95,12 +95,14 @@ module cf_formal_order #(
   always_ff @(posedge clk_i) started_q <= 1'b1;
 
   always_comb begin
-    if (!started_q) assume (!rst_ni);
-    else assume (rst_ni);
+    if (!started_q)
+      assume (!rst_ni);
+      else assume (rst_ni);
     assume ((retire_valid_i & (retire_valid_i - 1'b1)) == '0);
     if (alloc_valid_i) assume (!active_q[alloc_slot_i]);
     for (int unsigned source = 0; source < Retires; source++) begin
-      if (retire_valid_i[source]) assume (active_q[retire_slot_i[source]] && head[retire_slot_i[source]]);
+      if (retire_valid_i[source])
+        assume (active_q[retire_slot_i[source]] && head[retire_slot_i[source]]);
     end
   end
 

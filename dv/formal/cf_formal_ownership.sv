@@ -7,21 +7,21 @@ module cf_formal_ownership
     input logic clk_i,
 
     // free set state and request
-    input  logic        [Partitions-1:0][QuotaWidth-1:0] quota_i,
-    input  logic        [Partitions-1:0][QuotaWidth-1:0] occupancy_i,
-    input  lru_t                                         lru_i,
-    input  region_mask_t                                 regions_off_i,
-    input  region_mask_t                                 region_alloc_i,
-    input  logic                                         leave_i,
-    input  logic                                         committed_i,
-    input  logic                                         mshr_lookup_hit_i,
-    input  logic                                         mshr_free_valid_i,
-    input  logic                                         wbuf_fwd_hit_i,
-    input  mshr_idx_t                                    mshr_lookup_idx_i,
-    input  mshr_idx_t                                    mshr_free_idx_i,
-    input  wbuf_idx_t                                    wbuf_fwd_idx_i,
-    input  tag_row_t                                     tags_t2,
-    input  op_t                                          op_t2
+    input logic         [Partitions-1:0][QuotaWidth-1:0] quota_i,
+    input logic         [Partitions-1:0][QuotaWidth-1:0] occupancy_i,
+    input lru_t                                          lru_i,
+    input region_mask_t                                  regions_off_i,
+    input region_mask_t                                  region_alloc_i,
+    input logic                                          leave_i,
+    input logic                                          committed_i,
+    input logic                                          mshr_lookup_hit_i,
+    input logic                                          mshr_free_valid_i,
+    input logic                                          wbuf_fwd_hit_i,
+    input mshr_idx_t                                     mshr_lookup_idx_i,
+    input mshr_idx_t                                     mshr_free_idx_i,
+    input wbuf_idx_t                                     wbuf_fwd_idx_i,
+    input tag_row_t                                      tags_t2,
+    input op_t                                           op_t2
 );
 
   localparam int unsigned LineAddrWidth = line_addr_width(Cfg);
@@ -45,7 +45,7 @@ module cf_formal_ownership
     t3_q <= 1'b1;
     if (!t3_q) begin
       tags <= tags_t2;
-      op   <= op_t2;
+      op <= op_t2;
       regions_off <= regions_off_i;
     end
   end
@@ -70,28 +70,28 @@ module cf_formal_ownership
       .tag_row_t(tag_row_t),
       .lookup_t (lookup_t)
   ) u_lookup (
-      .tags_i       (tags_t2),
-      .lru_i        (lru_i),
-      .tag_i        (op_t2.laddr[LineAddrWidth-1:TagLsb]),
-      .set_i        (op_t2.laddr[SetMsb:SetLsb]),
-      .line_i       (op_t2.laddr[LineIndexWidth-1:0]),
-      .install_i    (op_t2.kind == TpInstall),
+      .tags_i(tags_t2),
+      .lru_i(lru_i),
+      .tag_i(op_t2.laddr[LineAddrWidth-1:TagLsb]),
+      .set_i(op_t2.laddr[SetMsb:SetLsb]),
+      .line_i(op_t2.laddr[LineIndexWidth-1:0]),
+      .install_i(op_t2.kind == TpInstall),
       .writeback_i  (op_t2.kind == TpClean || op_t2.kind == TpCleanInvalidate ||
                      op_t2.kind == TpEvictRegions),
-      .dirty_i      (op_t2.dirty),
-      .walk_i       (op_t2.walk),
-      .walk_way_i   (op_t2.way),
+      .dirty_i(op_t2.dirty),
+      .walk_i(op_t2.walk),
+      .walk_way_i(op_t2.way),
       .range_valid_i(op_t2.range_valid),
       .range_first_i(op_t2.range_first),
-      .range_last_i (op_t2.range_last),
-      .part_i       (op_t2.part),
-      .size_i       (op_t2.size),
-      .occupancy_i  (occupancy_i),
-      .quota_i      (quota_i),
-      .look_o       (look),
-      .tag_hit_o    (tag_hit),
+      .range_last_i(op_t2.range_last),
+      .part_i(op_t2.part),
+      .size_i(op_t2.size),
+      .occupancy_i(occupancy_i),
+      .quota_i(quota_i),
+      .look_o(look),
+      .tag_hit_o(tag_hit),
       .charge_part_o(charge_part),
-      .cold_group_o (cold_group)
+      .cold_group_o(cold_group)
   );
 
   always_comb begin
@@ -278,8 +278,9 @@ module cf_formal_ownership
     ok = 1'b1;
     for (int unsigned line = 0; line < SetLines; line++) begin
       if (tag_row[line/SuperLines].lines[line%SuperLines].valid &&
-          (rows.doubled[line] || 32'(region_count(rows.regions[line])) !=
-           32'(tag_row[line/SuperLines].lines[line%SuperLines].size))) begin
+          (rows.doubled[line] || 32'(region_count(
+              rows.regions[line]
+          )) != 32'(tag_row[line/SuperLines].lines[line%SuperLines].size))) begin
         ok = 1'b0;
       end
     end
@@ -316,8 +317,11 @@ module cf_formal_ownership
     ok = 1'b1;
     for (int unsigned first = 0; first < SuperTags; first++) begin
       for (int unsigned second = first + 1; second < SuperTags; second++) begin
-        if (tag_valid(tag_row[first]) && tag_valid(tag_row[second]) &&
-            tag_row[first].tag == tag_row[second].tag) begin
+        if (tag_valid(
+                tag_row[first]
+            ) && tag_valid(
+                tag_row[second]
+            ) && tag_row[first].tag == tag_row[second].tag) begin
           ok = 1'b0;
         end
       end
@@ -351,7 +355,7 @@ module cf_formal_ownership
   // The set read at T2 is consistent and holds nothing in a region that is off. The
   // allocatable regions exclude those that are off and those requested off.
   bptr_row_t row_t3_q;
-  census_t census_t3;
+  census_t   census_t3;
 
   assign census_t3 = census(u_bptr.row, tags_t2);
 

@@ -22,7 +22,7 @@ package cf_formal_ownership_pkg;
   };
 
   `include "cf_typedef.svh"
-  `CF_TYPEDEF_ALL(Cfg)
+`CF_TYPEDEF_ALL(Cfg)
 
   localparam int unsigned TagWidth = tag_width(Cfg);
 

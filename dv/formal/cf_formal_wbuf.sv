@@ -26,17 +26,17 @@ module cf_formal_wbuf
     input logic rst_ni,
 
     // tag pipeline
-    input logic                     lookup_valid_i,
-    input logic [LineAddrWidth-1:0] lookup_laddr_i,
-    input logic                     alloc_valid_i,
-    input part_t                    alloc_part_i,
-    input logic                     tp_waiting_i,
-    input logic [LineAddrWidth-1:0] fwd_laddr_i,
-    input logic                     fwd_req_valid_i,
-    input logic [    MshrWidth-1:0] fwd_req_mshr_i,
-    input logic                     hold_start_i,
-    input logic                     hold_end_i,
-    input logic [LineAddrWidth-1:0] hold_laddr_i,
+    input logic                      lookup_valid_i,
+    input logic  [LineAddrWidth-1:0] lookup_laddr_i,
+    input logic                      alloc_valid_i,
+    input part_t                     alloc_part_i,
+    input logic                      tp_waiting_i,
+    input logic  [LineAddrWidth-1:0] fwd_laddr_i,
+    input logic                      fwd_req_valid_i,
+    input logic  [    MshrWidth-1:0] fwd_req_mshr_i,
+    input logic                      hold_start_i,
+    input logic                      hold_end_i,
+    input logic  [LineAddrWidth-1:0] hold_laddr_i,
 
     // data path, MSHR and downstream
     input logic                     data_valid_i,
@@ -46,7 +46,7 @@ module cf_formal_wbuf
     input logic [LineAddrWidth-1:0] mshr_lookup_laddr_i,
     input logic                     part_valid_i,
     input logic [LineAddrWidth-1:0] part_laddr_i,
-    input logic [   LineBytes-1:0] part_strb_i,
+    input logic [    LineBytes-1:0] part_strb_i,
     input logic                     wr_ready_i,
     input logic                     rsp_valid_i,
     input logic [    WbufWidth-1:0] rsp_wbuf_i,
@@ -145,17 +145,18 @@ module cf_formal_wbuf
   always_ff @(posedge clk_i) started_q <= 1'b1;
 
   always_comb begin
-    if (!started_q) assume (!rst_ni);
-    else assume (rst_ni);
+    if (!started_q)
+      assume (!rst_ni);
+      else assume (rst_ni);
   end
 
   // TAG PIPELINE RULES
   // The pipeline shows a line, reads the answer in the next cycle and allocates only as
   // that answer says. A forward request follows a forward hit of the same cycle, and at
   // most one forward is pinned at a time.
-  logic lookup_valid_q;
+  logic   lookup_valid_q;
   laddr_t lookup_laddr_q;
-  logic pinned_q;
+  logic   pinned_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -170,8 +171,12 @@ module cf_formal_wbuf
     end
   end
 
-  assign alloc = '{idx: alloc_idx, overwrite: alloc_overwrite, laddr: lookup_laddr_q,
-                   part: alloc_part_i};
+  assign alloc = '{
+          idx: alloc_idx,
+          overwrite: alloc_overwrite,
+          laddr: lookup_laddr_q,
+          part: alloc_part_i
+      };
   assign fwd_req = '{wbuf: fwd_idx, mshr: fwd_req_mshr_i};
 
   always_comb begin
@@ -201,7 +206,7 @@ module cf_formal_wbuf
   // LINE IN AN MSHR
   // A line held by an MSHR never gains a write-back entry, and only such a line can come
   // back as a partial line. One held line is modelled.
-  logic held_q;
+  logic   held_q;
   laddr_t held_laddr_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -249,7 +254,8 @@ module cf_formal_wbuf
   end
 
   always_comb begin
-    if (part_wait_q) assume (part_valid_i && part_laddr_i == part_laddr_q && part_strb_i == part_strb_q);
+    if (part_wait_q)
+      assume (part_valid_i && part_laddr_i == part_laddr_q && part_strb_i == part_strb_q);
   end
 
   // DOWNSTREAM WRITES

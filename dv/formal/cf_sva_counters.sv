@@ -3,11 +3,11 @@ module cf_sva_counters #(
     parameter int unsigned Counters = 14,
     parameter int unsigned EventSources = 1
 ) (
-    input logic                                  clk_i,
-    input logic                                  rst_ni,
-    input logic                                  clear_i,
-    input cf_pkg::cf_events_t [EventSources-1:0] events_i,
-    input logic [Counters-1:0][31:0]             counter_i
+    input logic                                        clk_i,
+    input logic                                        rst_ni,
+    input logic                                        clear_i,
+    input cf_pkg::cf_events_t [EventSources-1:0]       events_i,
+    input logic               [    Counters-1:0][31:0] counter_i
 );
 
   typedef logic [31:0] count_t;
@@ -20,16 +20,16 @@ module cf_sva_counters #(
   always_comb begin
     pulses = '0;
     for (int unsigned source = 0; source < EventSources; source++) begin
-      pulses[0]  += count_t'(events_i[source].read_hit);
-      pulses[1]  += count_t'(events_i[source].read_miss);
-      pulses[2]  += count_t'(events_i[source].write_hit);
-      pulses[3]  += count_t'(events_i[source].write_miss);
-      pulses[4]  += count_t'(events_i[source].fill);
-      pulses[5]  += count_t'(events_i[source].eviction_lines);
-      pulses[6]  += count_t'(events_i[source].writeback);
-      pulses[7]  += count_t'(events_i[source].forward);
-      pulses[8]  += count_t'(events_i[source].merge);
-      pulses[9]  += count_t'(events_i[source].ecc_corrected);
+      pulses[0] += count_t'(events_i[source].read_hit);
+      pulses[1] += count_t'(events_i[source].read_miss);
+      pulses[2] += count_t'(events_i[source].write_hit);
+      pulses[3] += count_t'(events_i[source].write_miss);
+      pulses[4] += count_t'(events_i[source].fill);
+      pulses[5] += count_t'(events_i[source].eviction_lines);
+      pulses[6] += count_t'(events_i[source].writeback);
+      pulses[7] += count_t'(events_i[source].forward);
+      pulses[8] += count_t'(events_i[source].merge);
+      pulses[9] += count_t'(events_i[source].ecc_corrected);
       pulses[10] += count_t'(events_i[source].ecc_uncorrectable);
       pulses[11] += count_t'(events_i[source].down_read_error);
       pulses[12] += count_t'(events_i[source].down_write_error);

@@ -3,13 +3,13 @@ module cf_sva_mshr #(
     parameter int unsigned Entries = 32,
     parameter int unsigned LineAddrWidth = 8
 ) (
-    input logic                                   clk_i,
-    input logic                                   rst_ni,
-    input logic [Entries-1:0]                     valid_i,
-    input logic [Entries-1:0][LineAddrWidth-1:0]  laddr_i,
-    input logic                                   req_valid_i,
-    input logic                                   req_alloc_i,
-    input logic [LineAddrWidth-1:0]               req_laddr_i
+    input logic                                        clk_i,
+    input logic                                        rst_ni,
+    input logic [      Entries-1:0]                    valid_i,
+    input logic [      Entries-1:0][LineAddrWidth-1:0] laddr_i,
+    input logic                                        req_valid_i,
+    input logic                                        req_alloc_i,
+    input logic [LineAddrWidth-1:0]                    req_laddr_i
 );
 
   function automatic logic entries_unique(logic [Entries-1:0] valid,
@@ -35,7 +35,8 @@ module cf_sva_mshr #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) entries_unique(valid_i, laddr_i));
 
   no_second_entry_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      req_valid_i && req_alloc_i |-> !line_open(valid_i, laddr_i, req_laddr_i));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) req_valid_i && req_alloc_i |-> !line_open(
+      valid_i, laddr_i, req_laddr_i
+  ));
 
 endmodule

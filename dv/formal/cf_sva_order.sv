@@ -5,14 +5,14 @@ module cf_sva_order #(
     parameter int unsigned Retires = 1,
     localparam int unsigned SlotWidth = cf_pkg::index_width(Slots)
 ) (
-    input logic                              clk_i,
-    input logic                              rst_ni,
-    input logic                              alloc_valid_i,
-    input logic [SlotWidth-1:0]              alloc_slot_i,
-    input logic [IdWidth-1:0]                alloc_id_i,
-    input logic [Retires-1:0]                retire_valid_i,
-    input logic [Retires-1:0][SlotWidth-1:0] retire_slot_i,
-    input logic [Slots-1:0]                  head_i
+    input logic                                clk_i,
+    input logic                                rst_ni,
+    input logic                                alloc_valid_i,
+    input logic [SlotWidth-1:0]                alloc_slot_i,
+    input logic [  IdWidth-1:0]                alloc_id_i,
+    input logic [  Retires-1:0]                retire_valid_i,
+    input logic [  Retires-1:0][SlotWidth-1:0] retire_slot_i,
+    input logic [    Slots-1:0]                head_i
 );
 
   // older_q[a][b] is set while slots a and b are both outstanding and a came first.

@@ -4,15 +4,15 @@ module cf_sva_wbuf #(
     parameter int unsigned LineAddrWidth = 8,
     localparam int unsigned IdxWidth = cf_pkg::index_width(Entries)
 ) (
-    input logic                                  clk_i,
-    input logic                                  rst_ni,
-    input logic [Entries-1:0]                    unissued_i,
-    input logic [Entries-1:0][LineAddrWidth-1:0] laddr_i,
-    input logic                                  wr_take_i,
-    input logic [IdxWidth-1:0]                   wr_idx_i,
-    input logic [LineAddrWidth-1:0]              wr_laddr_i,
-    input logic                                  rsp_valid_i,
-    input logic [IdxWidth-1:0]                   rsp_idx_i
+    input logic                                        clk_i,
+    input logic                                        rst_ni,
+    input logic [      Entries-1:0]                    unissued_i,
+    input logic [      Entries-1:0][LineAddrWidth-1:0] laddr_i,
+    input logic                                        wr_take_i,
+    input logic [     IdxWidth-1:0]                    wr_idx_i,
+    input logic [LineAddrWidth-1:0]                    wr_laddr_i,
+    input logic                                        rsp_valid_i,
+    input logic [     IdxWidth-1:0]                    rsp_idx_i
 );
 
   // Writes sent downstream and not yet answered.
@@ -55,8 +55,8 @@ module cf_sva_wbuf #(
 
   // A response in the same cycle closes its write first.
   one_write_per_line_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      wr_take_i |-> !write_open(open_q & ~(rsp_valid_i ? Entries'(1) << rsp_idx_i : '0),
-                                open_laddr_q, wr_laddr_i));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wr_take_i |-> !write_open(
+      open_q & ~(rsp_valid_i ? Entries'(1) << rsp_idx_i : '0), open_laddr_q, wr_laddr_i
+  ));
 
 endmodule
