@@ -121,9 +121,11 @@ and seed 1 gives 92% after it, so the margin is small.
   tag pipeline's flow-control redesign and the registered MSHR, downstream master and
   ingress paths took the slack from -1,033 ps to this figure.
 - `make pnr` and `make coverage` do not exist yet.
-- `make formal` stays out of CI because the ownership proof takes more than ten minutes on
-  a loaded machine. The write-back buffer proof is bounded at 12 cycles, because PDR did not
-  converge on it in ten minutes.
+- `make formal` fails: the ownership proof (`dv/formal/README.rst`) is undecided after 35
+  minutes of solving, so its eight properties are not proved. The MSHR, response-order and
+  counter proofs pass by induction, and the write-back buffer proof is bounded at 12 cycles
+  because PDR did not converge on it in ten minutes. The target stays out of CI because the
+  ownership proof alone takes more than ten minutes on a loaded machine.
 - `test_scrub_double_error_clean` fails. An uncorrectable error that the scrubber finds on
   a clean line does not request the ECC invalidation pass, because a scrub command carries
   no line address. The line answers SLVERR on every read until a full write replaces it,
