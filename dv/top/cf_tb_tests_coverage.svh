@@ -112,5 +112,25 @@ task automatic test_register_map();
   check_register_resets("after the sweep");
 endtask
 
+// ONE-BEAT WRITES
+// Single-beat INCR writes to either half of a line, on hits and on misses, with full and
+// partial strobes. The reads and the final flush are checked against the reference model.
+task automatic test_one_beat_writes();
+  addr_t address;
+  for (int unsigned index = 0; index < 8; index++) begin
+    address = line_at(6, 40 + index);
+    if (index % 2 == 1) begin
+      write_line(address, make_line(index % 5));
+      wait_idle();
+    end
+    u_master.write(1, address | (index % 4 >= 2 ? 40'h20 : 40'h0), random_data(),
+                   index < 4 ? AllStrobes : random_strobes(), 0, BurstIncr);
+    read_line(address);
+    wait_idle();
+  end
+  flush_and_compare();
+endtask
+
 // DISPATCH
 `CF_TB_TEST("test_register_map", test_register_map())
+`CF_TB_TEST("test_one_beat_writes", test_one_beat_writes())
