@@ -1,13 +1,5 @@
 #!/usr/bin/env python3
-"""Prints the sign-off figures of a finished layout and fails on any miss.
-
-Usage: syn/layout_report.py REPORTS_DIR
-
-REPORTS_DIR is the flow's report folder of the design. The figures come from
-6_signoff.rpt (written by syn/signoff_report.tcl at the end of the flow),
-5_route_drc.rpt and drt_antennas.log. A report or section that is missing or
-cannot be read is a failure, as is a negative slack or a violation left.
-"""
+"""Usage: syn/layout_report.py REPORTS_DIR (the flow's report folder of the design)"""
 
 import re
 import sys
@@ -132,7 +124,7 @@ def antenna_count(reports):
 
 def main():
     if len(sys.argv) != 2:
-        print(__doc__.strip().splitlines()[2], file=sys.stderr)
+        print(__doc__, file=sys.stderr)
         return 2
     reports = Path(sys.argv[1])
     failures = []

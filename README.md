@@ -81,6 +81,9 @@ elaboration check and the mutants. `make help` lists every target. Build product
 | `make mutants` | every row of `dv/mutants/table.tsv` against its test |
 | `make model` | the Murphi models of the protocol (not part of CI) |
 | `make synth` | full-size synthesis and timing of `cf_slice` |
+| `make pnr` | synthesis and layout of the slice at 64 sets to GDS, and its sign-off figures (not part of CI) |
+| `make eqcheck` | equivalence of the full-size synthesized netlist and of the routed 64-set netlist with the RTL (not part of CI) |
+| `make gate` | top-level tests on the routed 64-set netlist and a reset from unknown state of its synthesized netlist (not part of CI) |
 
 `make ci` takes about 12 minutes on eight cores. The mutant table holds 30 rows across the
 units: 28 are caught by their tests and 2 are waived with their reasons in
@@ -88,6 +91,40 @@ units: 28 are caught by their tests and 2 are waived with their reasons in
 
 The tools, their versions and the step that each one runs are listed in
 [tools/README.rst](tools/README.rst).
+
+## Layout
+
+The layout takes `cf_slice_layout` (`syn/cf_slice_layout.sv`), which is the slice at 64 sets
+with every other size the product's and the two slice-select bits of the four-slice
+testbench, so that the routed netlist also runs in `tb_cf_top`. It synthesizes to 266,011
+cells, 148 of them macros. Each region SRAM is 20 `fakeram7_256x32` macros, and the tags,
+back pointers and the line buffers of the ingress, MSHRs and write-back buffer are 1R1W
+`fakeregfile` macros. The LRU bits (960) and the MSHR targets (3,328) are under the 4,096-bit
+limit at this size and stay flops.
+
+`make pnr` synthesizes this top and runs the stock OpenROAD flow from floorplan to GDS with
+`syn/config.mk` and `syn/cf_slice_layout.sdc`. `syn/layout_report.py` then prints the
+figures and fails on a negative setup slack at WC, a negative hold slack at BC, a router DRC
+or antenna violation left, or a report or section that it cannot read. The constraints are
+the following:
+
+- One 3,125 ps clock, with 60 ps of setup and 20 ps of hold uncertainty.
+- Every port has a maximum delay of 30% of the period and a minimum of 40 ps, against a
+  virtual clock with a source latency of 400 ps that stands for the clock trees of the
+  neighbouring blocks.
+- The reset port and the power acknowledge are false paths. Recovery and removal of the
+  synchronized reset are timed from the clock tree on (`syn/cts_reset.tcl`), once placement
+  has buffered the reset.
+
+`make gate` runs top-level tests in the simulator on the routed netlist, with the PDK's cell
+models and our own macro models (`dv/gate/cf_gate_macros.sv`). The build defines
+`CF_NETLIST`, which gives the testbench 64 sets and puts `dv/gate/cf_slice_netlist.sv` in the
+place of `cf_slice`. A netlist has none of the internal signals that the testbench watches,
+so the SRAM activity checks are skipped and the monitor's data-command checks see no
+traffic in this build. The port checks against the reference model run as usual.
+`make gate` also starts the synthesized netlist from unknown values and checks that every
+control output (valid, ready, `pd_req_o`, `irq_o`, `pready` and `pslverr`) is known from
+the second cycle of reset onward.
 
 ## Measured results
 
@@ -105,6 +142,10 @@ The figures below come from `make test` (the simulator run of the named test) an
 | Compressor and decompressor rate | one line per two cycles | one line per two cycles | `comp_roundtrip` |
 | Worst setup slack, full size, slow corner, 3,125 ps | 0 ps or more | -419.7 ps (total -145,492 ps) | `make synth` |
 | Cells and area of `cf_slice`, full size | | 275,516 cells, 989,866 um2 | `make synth` |
+| Layout at 64 sets, setup WNS at WC, hold WNS at BC, router DRC and antenna violations | 0 ps or more, 0 violations | not measured, see the known issues | `make pnr` |
+| Equivalence of the full-size and the routed 64-set netlists | proved | not proved, see the known issues | `make eqcheck` |
+| Top-level tests on the 64-set netlist: `test_read_hit_raw`, `test_read_miss_fill`, `test_full_write_hit`, `test_partial_write_miss`, `test_size_grow`, `test_random` (seed 1) | pass | pass on the synthesized netlist, routed netlist not run | `make gate` |
+| Synthesized 64-set netlist from unknown values, control outputs known from reset on | known | known | `make gate` |
 
 One-beat hit reads of compressed lines reach 45% of the R beats (`test_dr12_line_read_utilization`),
 as the decompressor takes two cycles a line. This is reported, not held to the target. Seeds 1
@@ -119,13 +160,31 @@ and seed 1 gives 92% after it, so the margin is small.
   from T3 (-180 ps) and the 64-entry pick arbiter of the read return buffer (-56 ps). The
   tag pipeline's flow-control redesign and the registered MSHR, downstream master and
   ingress paths took the slack from -1,033 ps to this figure.
-- `make pnr`, `make coverage` and `make formal` do not exist yet.
+- `make coverage` and `make formal` do not exist yet.
+- `make pnr` has not finished here. On a shared machine with no free memory, the layout
+  reached the clock tree after about 50 minutes, with a setup slack of +83.4 ps at WC and a
+  hold slack of +3.2 ps at BC on placement parasitics (6,483 hold buffers, 327,233
+  instances with 148 macros, 52.8% of the 151,649 um2 core). These are not sign-off
+  figures. An earlier run with the port delays against the ideal clock edge had hold
+  slacks down to -478 ps on the flops behind the inputs, which led to the virtual port
+  clock of the layout SDC. The 400 ps of the port clock is a chosen value, and one fixed
+  latency cannot follow the tree at both WC and BC.
+- `make eqcheck` has not given a verdict here. The runs were stopped by the kernel for lack
+  of memory before their wall budget ran out, which counts as a failure.
+- The gate-level tests ran on the synthesized 64-set netlist, because the routed netlist
+  was not written. In the netlist build the SRAM activity checks are skipped and the data
+  command checks of the monitor see no traffic, as described above.
+- The layout skips the A-to-Y timing groups of `XOR2x1`, `XOR2x2`, `XNOR2x1` and `XNOR2x2`
+  in the PDK's BC library, because the WC cells that the design is linked to have no
+  matching group (warning STA-1122), so those arcs are not timed at BC as that library
+  gives them.
 - `test_scrub_double_error_clean` fails. An uncorrectable error that the scrubber finds on
   a clean line does not request the ECC invalidation pass, because a scrub command carries
   no line address. The line answers SLVERR on every read until a full write replaces it,
   and `CNT_ECC_UNCORR` counts every scrub pass over it.
-- The reset pins are false paths in `syn/cf_slice.sdc`, so recovery and removal of the
-  synchronized reset are not timed yet.
+- The reset pins are false paths in `syn/cf_slice.sdc`, so `make synth` does not time
+  recovery and removal of the synchronized reset. The layout times them after the clock
+  tree.
 - A pass with k dirty victims holds T3 for k + 1 cycles. A stream whose every evicted
   super-block holds a dirty line runs at about 0.40 lines per cycle, below the 0.425 that
   85% of the downstream R beats needs. The target is measured on clean streaming misses,
