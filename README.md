@@ -162,10 +162,11 @@ and seed 1 gives 92% after it, so the margin is small.
   ingress paths took the slack from -1,033 ps to this figure.
 - `make coverage` and `make formal` do not exist yet.
 - `make pnr` has not finished here. On a shared machine with no free memory, the layout
-  reached the clock tree after about 50 minutes, with a setup slack of +83.4 ps at WC and a
-  hold slack of +3.2 ps at BC on placement parasitics (6,483 hold buffers, 327,233
-  instances with 148 macros, 52.8% of the 151,649 um2 core). These are not sign-off
-  figures. An earlier run with the port delays against the ideal clock edge had hold
+  took about 55 minutes to reach the detailed router. After global routing it had a setup
+  slack of +88.1 ps at WC, a hold slack of +0.4 ps at BC, no total negative slack and no
+  antenna violation, on global-route parasitics (5,808 hold buffers, 148 macros, 53.2%
+  of the 151,649 um2 core). These are not sign-off figures, and the router DRC count does
+  not exist yet. An earlier run with the port delays against the ideal clock edge had hold
   slacks down to -478 ps on the flops behind the inputs, which led to the virtual port
   clock of the layout SDC. The 400 ps of the port clock is a chosen value, and one fixed
   latency cannot follow the tree at both WC and BC.
