@@ -1,4 +1,4 @@
-# Slack by corner, area and cell usage of the routed design, for syn/layout_report.py.
+# CORE AND MACROS
 set signoff_file $::env(REPORTS_DIR)/6_signoff.rpt
 set signoff [open $signoff_file w]
 puts $signoff "== core"
@@ -15,6 +15,7 @@ foreach inst [$block getInsts] {
 puts $signoff "macros $macros"
 close $signoff
 
+# SLACK BY CORNER
 # Setup at the slow corner, hold at the fast one. The failing lists give the total negative
 # slack, one line for each endpoint.
 set sections {
@@ -37,7 +38,7 @@ foreach section $sections {
   }
 }
 
-# Reset release after the clock tree
+# RESET RELEASE
 set signoff [open $signoff_file a]
 puts $signoff "== reset_release"
 close $signoff
