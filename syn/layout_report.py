@@ -1,12 +1,14 @@
 #!/usr/bin/env python3
-"""Usage: syn/layout_report.py REPORTS_DIR (the flow's report folder of the design)"""
+"""Usage: syn/layout_report.py REPORTS_DIR LOGS_DIR (the flow's folders of the design)"""
 
+import json
 import re
 import sys
 from pathlib import Path
 
 SLACK_LINE = re.compile(r"^\s*(-?\d+(?:\.\d+)?)\s+slack \((MET|VIOLATED)\)")
-END_LINE = re.compile(r"^\S+.*\s(-?\d+(?:\.\d+)?)\s+(-?\d+(?:\.\d+)?)\s+(-?\d+(?:\.\d+)?)(?:\s+\((MET|VIOLATED)\))?\s*$")
+END_LINE = re.compile(r"^\S.*\s-?\d+(?:\.\d+)?\s+-?\d+(?:\.\d+)?\s+(-?\d+(?:\.\d+)?) \((?:MET|VIOLATED)\)\s*$")
+GROUP_LINE = re.compile(r"^\S+ group \S+\s*$")
 
 
 class ReportError(Exception):
@@ -46,28 +48,21 @@ def worst_slack(lines, name):
 
 def total_negative_slack(lines, name):
     body = [line for line in lines if line.strip()]
-    if any(line.strip() == "No paths found." for line in body):
+    if [line.strip() for line in body] == ["No paths found."]:
         return 0.0, 0
     total = 0.0
     count = 0
-    in_table = False
     for line in body:
-        if line.startswith("Endpoint"):
-            in_table = True
-            continue
-        if not in_table or line.startswith("---") or line.strip() in ("Time", "Time       Time"):
-            continue
-        if re.match(r"^\s+Time(\s+Time)?\s*$", line) or re.match(r"^\s*(clk|asynchronous|\S+)\s*$", line):
+        if (GROUP_LINE.match(line) or line.lstrip().startswith(("Required", "Endpoint"))
+                or set(line.strip()) == {"-"}):
             continue
         match = END_LINE.match(line)
         if not match:
             raise ReportError(f"cannot read line in section {name}: {line.strip()}")
-        slack = float(match.group(3))
+        slack = float(match.group(1))
         if slack < 0:
             total += slack
             count += 1
-    if not in_table:
-        raise ReportError(f"no endpoint table in section {name}")
     return total, count
 
 
@@ -107,26 +102,36 @@ def cell_count(lines):
     return total, total - physical
 
 
-def drc_count(reports):
-    path = reports / "5_route_drc.rpt"
-    text = read(path)
-    return len(re.findall(r"^\s*violation type:", text, re.MULTILINE))
+def drc_count(reports, logs):
+    # The router writes an empty report when nothing is left, so its own metric must agree.
+    text = read(reports / "5_route_drc.rpt")
+    listed = len(re.findall(r"^\s*violation type:", text, re.MULTILINE))
+    metrics = json.loads(read(logs / "5_2_route.json"))
+    if "detailedroute__route__drc_errors" not in metrics:
+        raise ReportError("5_2_route.json holds no router DRC count")
+    counted = int(metrics["detailedroute__route__drc_errors"])
+    if counted != listed:
+        raise ReportError(f"the router counts {counted} DRC violations and lists {listed}")
+    return listed
 
 
-def antenna_count(reports):
-    text = read(reports / "drt_antennas.log")
-    nets = re.search(r"Found (\d+) net violations", text)
-    pins = re.search(r"Found (\d+) pin violations", text)
+def antenna_count(logs):
+    # check_antennas leaves its report file empty when it finds nothing, so the counts are
+    # taken from its last lines in the routing log.
+    text = read(logs / "5_2_route.log")
+    nets = re.findall(r"Found (\d+) net violations", text)
+    pins = re.findall(r"Found (\d+) pin violations", text)
     if not nets or not pins:
-        raise ReportError("drt_antennas.log holds no violation count")
-    return int(nets.group(1)), int(pins.group(1))
+        raise ReportError("5_2_route.log holds no antenna violation count")
+    return int(nets[-1]), int(pins[-1])
 
 
 def main():
-    if len(sys.argv) != 2:
+    if len(sys.argv) != 3:
         print(__doc__, file=sys.stderr)
         return 2
     reports = Path(sys.argv[1])
+    logs = Path(sys.argv[2])
     failures = []
     try:
         found = sections(read(reports / "6_signoff.rpt"))
@@ -139,8 +144,8 @@ def main():
         macros = int(single_number(section(found, "core"), "macros", "core"))
         design_area, used = utilization(section(found, "area"))
         cells, logic_cells = cell_count(section(found, "cells"))
-        drc = drc_count(reports)
-        antenna_nets, antenna_pins = antenna_count(reports)
+        drc = drc_count(reports, logs)
+        antenna_nets, antenna_pins = antenna_count(logs)
     except ReportError as error:
         print(f"layout report: {error}")
         return 1
