@@ -142,9 +142,12 @@ The figures below come from `make test` (the simulator run of the named test) an
 | Compressor and decompressor rate | one line per two cycles | one line per two cycles | `comp_roundtrip` |
 | Worst setup slack, full size, slow corner, 3,125 ps | 0 ps or more | -419.7 ps (total -145,492 ps) | `make synth` |
 | Cells and area of `cf_slice`, full size | | 275,516 cells, 989,866 um2 | `make synth` |
-| Layout at 64 sets, setup WNS at WC, hold WNS at BC, router DRC and antenna violations | 0 ps or more, 0 violations | not measured, see the known issues | `make pnr` |
+| Layout at 64 sets, setup WNS and TNS at WC | 0 ps or more | +53.9 ps, 0 ps | `make pnr` |
+| Layout at 64 sets, hold WNS and TNS at BC | 0 ps or more | -46.8 ps, -4,633 ps (371 output ports) | `make pnr` |
+| Layout at 64 sets, router DRC and antenna violations | 0 | 0 and 0 | `make pnr` |
+| Layout at 64 sets, core area, utilization, macros, cells | | 151,649 um2, 53.0%, 148, 757,618 instances (321,050 without tap and fill cells) | `make pnr` |
 | Equivalence of the full-size and the routed 64-set netlists | proved | not proved, see the known issues | `make eqcheck` |
-| Top-level tests on the 64-set netlist: `test_read_hit_raw`, `test_read_miss_fill`, `test_full_write_hit`, `test_partial_write_miss`, `test_size_grow`, `test_random` (seed 1) | pass | pass on the synthesized netlist, routed netlist not run | `make gate` |
+| Top-level tests on the 64-set netlist: `test_read_hit_raw`, `test_read_miss_fill`, `test_full_write_hit`, `test_partial_write_miss`, `test_size_grow`, `test_random` (seed 1) | pass | pass on the routed netlist | `make gate` |
 | Synthesized 64-set netlist from unknown values, control outputs known from reset on | known | known | `make gate` |
 
 One-beat hit reads of compressed lines reach 45% of the R beats (`test_dr12_line_read_utilization`),
@@ -161,20 +164,22 @@ and seed 1 gives 92% after it, so the margin is small.
   tag pipeline's flow-control redesign and the registered MSHR, downstream master and
   ingress paths took the slack from -1,033 ps to this figure.
 - `make coverage` and `make formal` do not exist yet.
-- `make pnr` has not finished here. On a shared machine with no free memory, the layout
-  took about 55 minutes to reach the detailed router. After global routing it had a setup
-  slack of +88.1 ps at WC, a hold slack of +0.4 ps at BC, no total negative slack and no
-  antenna violation, on global-route parasitics (5,808 hold buffers, 148 macros, 53.2%
-  of the 151,649 um2 core). These are not sign-off figures, and the router DRC count does
-  not exist yet. An earlier run with the port delays against the ideal clock edge had hold
-  slacks down to -478 ps on the flops behind the inputs, which led to the virtual port
-  clock of the layout SDC. The 400 ps of the port clock is a chosen value, and one fixed
-  latency cannot follow the tree at both WC and BC.
+- `make pnr` misses hold at BC by 46.8 ps (total -4,633 ps). All 371 failing endpoints are
+  output ports (`m_axi_wdata_o`, `s_axi_rdata_o`, the downstream addresses and IDs,
+  `apb_prdata_o`), checked against the 400 ps virtual port clock with a 40 ps minimum
+  output delay. After global routing these ends met hold with +0.4 ps, and the flow does
+  no hold repair after detailed routing, so the routed wires and the BC tree latency took
+  the margin. Internal hold meets with +5.3 ps and reset removal with +61.2 ps. The 400 ps
+  is a chosen value, and one fixed latency cannot follow the tree at both WC and BC. An
+  earlier run with the port delays against the ideal clock edge had hold slacks down to
+  -478 ps on the flops behind the inputs, which led to the virtual port clock.
+- `make pnr` took 65 minutes here: 2.5 minutes of synthesis and 62 minutes of layout on
+  four cores of a shared machine with little free memory. The flow's peak memory was
+  5.7 GB.
 - `make eqcheck` has not given a verdict here. The runs were stopped by the kernel for lack
   of memory before their wall budget ran out, which counts as a failure.
-- The gate-level tests ran on the synthesized 64-set netlist, because the routed netlist
-  was not written. In the netlist build the SRAM activity checks are skipped and the data
-  command checks of the monitor see no traffic, as described above.
+- In the gate-level build the SRAM activity checks are skipped and the data command checks
+  of the monitor see no traffic, as described above.
 - The layout skips the A-to-Y timing groups of `XOR2x1`, `XOR2x2`, `XNOR2x1` and `XNOR2x2`
   in the PDK's BC library, because the WC cells that the design is linked to have no
   matching group (warning STA-1122), so those arcs are not timed at BC as that library
