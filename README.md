@@ -105,8 +105,10 @@ limit at this size and stay flops.
 `make pnr` synthesizes this top and runs the stock OpenROAD flow from floorplan to GDS with
 `syn/config.mk` and `syn/cf_slice_layout.sdc`. `syn/layout_report.py` then prints the
 figures and fails on a negative setup slack at WC, a negative hold slack at BC, a router DRC
-or antenna violation left, or a report or section that it cannot read. The constraints are
-the following:
+or antenna violation left, or a report or section that it cannot read. It is not part of
+CI. It took 65 minutes here, 2.5 minutes of synthesis and 62 minutes of layout on four cores
+of a shared machine with little free memory, and the flow's peak memory was 5.7 GB. The
+constraints are the following:
 
 - One 3,125 ps clock, with 60 ps of setup and 20 ps of hold uncertainty.
 - Every port has a maximum delay of 30% of the period and a minimum of 40 ps, against a
@@ -173,11 +175,9 @@ and seed 1 gives 92% after it, so the margin is small.
   is a chosen value, and one fixed latency cannot follow the tree at both WC and BC. An
   earlier run with the port delays against the ideal clock edge had hold slacks down to
   -478 ps on the flops behind the inputs, which led to the virtual port clock.
-- `make pnr` took 65 minutes here: 2.5 minutes of synthesis and 62 minutes of layout on
-  four cores of a shared machine with little free memory. The flow's peak memory was
-  5.7 GB.
-- `make eqcheck` has not given a verdict here. The runs were stopped by the kernel for lack
-  of memory before their wall budget ran out, which counts as a failure.
+- `make eqcheck` has not given a verdict here. Every run was stopped before its wall budget
+  ran out, by the kernel for lack of memory or by hand to free memory for the layout, and
+  a run without a verdict counts as a failure.
 - In the gate-level build the SRAM activity checks are skipped and the data command checks
   of the monitor see no traffic, as described above.
 - The layout skips the A-to-Y timing groups of `XOR2x1`, `XOR2x2`, `XNOR2x1` and `XNOR2x2`
