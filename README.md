@@ -148,7 +148,7 @@ The figures below come from `make test` (the simulator run of the named test) an
 | Layout at 64 sets, hold WNS and TNS at BC | 0 ps or more | -46.8 ps, -4,633 ps (371 output ports) | `make pnr` |
 | Layout at 64 sets, router DRC and antenna violations | 0 | 0 and 0 | `make pnr` |
 | Layout at 64 sets, core area, utilization, macros, cells | | 151,649 um2, 53.0%, 148, 757,618 instances (321,050 without tap and fill cells) | `make pnr` |
-| Equivalence of the full-size and the routed 64-set netlists | proved | not proved, see the known issues | `make eqcheck` |
+| Equivalence of the full-size and the routed 64-set netlists | proved | no verdict, see the known issues | `make eqcheck` |
 | Top-level tests on the 64-set netlist: `test_read_hit_raw`, `test_read_miss_fill`, `test_full_write_hit`, `test_partial_write_miss`, `test_size_grow`, `test_random` (seed 1) | pass | pass on the routed netlist | `make gate` |
 | Synthesized 64-set netlist from unknown values, control outputs known from reset on | known | known | `make gate` |
 
@@ -175,9 +175,12 @@ and seed 1 gives 92% after it, so the margin is small.
   is a chosen value, and one fixed latency cannot follow the tree at both WC and BC. An
   earlier run with the port delays against the ideal clock edge had hold slacks down to
   -478 ps on the flops behind the inputs, which led to the virtual port clock.
-- `make eqcheck` has not given a verdict here. Every run was stopped before its wall budget
-  ran out, by the kernel for lack of memory or by hand to free memory for the layout, and
-  a run without a verdict counts as a failure.
+- `make eqcheck` fails. The routed 64-set netlist ended without a verdict after 23
+  minutes: the equivalence check found no partner in the RTL for the reset synchronizer's
+  output register (`u_reset_sync.second_q`) as the source of the reset tree, and turning
+  its control rule off would leave glitches on clocks and resets unchecked. The full-size
+  runs were stopped before their wall budget ran out, by the kernel for lack of memory or
+  by hand to free memory for the layout. A run without a verdict counts as a failure.
 - In the gate-level build the SRAM activity checks are skipped and the data command checks
   of the monitor see no traffic, as described above.
 - The layout skips the A-to-Y timing groups of `XOR2x1`, `XOR2x2`, `XNOR2x1` and `XNOR2x2`
