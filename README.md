@@ -177,8 +177,8 @@ and seed 1 gives 92% after it, so the margin is small.
   -478 ps on the flops behind the inputs, which led to the virtual port clock.
 - `make eqcheck` fails. The routed 64-set netlist ended without a verdict after 23
   minutes: the equivalence check found no partner in the RTL for the reset synchronizer's
-  output register (`u_reset_sync.second_q`) as the source of the reset tree, and turning
-  its control rule off would leave glitches on clocks and resets unchecked. The full-size
+  output register (`u_reset_sync.second_q`), which drives the reset tree. It would go on
+  only with its glitch checks on clocks and resets turned off, which we did not do. The full-size
   runs were stopped before their wall budget ran out, by the kernel for lack of memory or
   by hand to free memory for the layout. A run without a verdict counts as a failure.
 - In the gate-level build the SRAM activity checks are skipped and the data command checks
