@@ -131,6 +131,36 @@ task automatic test_one_beat_writes();
   flush_and_compare();
 endtask
 
+// MAINTENANCE MEETS A LATER MISS
+// A fill of another line is open when a clean-and-invalidate by address starts, so the walk
+// waits for it, and a read miss of the cleaned line is made during that wait. The reads and
+// the memory are checked against the reference model.
+task automatic test_clean_meets_later_miss();
+  addr_t address;
+  addr_t other;
+  int unsigned waited;
+  set_memory(300);
+  other   = line_at(9, 30);
+  address = line_at(9, 31);
+  read_line(other, 1);
+  waited = 0;
+  while (!down_reads_of.exists(
+      key_of(other)
+  ) && waited < IdleTimeout) begin
+    @(posedge clk);
+    waited++;
+  end
+  maint_start(0, MaintCleanInvalidate, ScopeAddress, address, address);
+  clocks(20);
+  read_line(address, 2);
+  wait_maint_done(0);
+  wait_idle();
+  read_line(address, 3);
+  wait_idle();
+  flush_and_compare();
+endtask
+
 // DISPATCH
 `CF_TB_TEST("test_register_map", test_register_map())
 `CF_TB_TEST("test_one_beat_writes", test_one_beat_writes())
+`CF_TB_TEST("test_clean_meets_later_miss", test_clean_meets_later_miss())
