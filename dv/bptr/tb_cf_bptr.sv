@@ -41,7 +41,7 @@ module tb_cf_bptr;
     location_t    own;
     location_t    group[SuperLines];
     victim_t      victim[Regions];
-    region_mask_t scrub_mask;
+    bptr_t        scrub_owner[Regions];
     logic         placed;
     location_t    alloc;
     region_mask_t victim_evict;
@@ -86,7 +86,7 @@ module tb_cf_bptr;
   location_t own;
   location_t [SuperLines-1:0] group;
   victim_t [Regions-1:0] victim;
-  region_mask_t scrub_mask;
+  bptr_t [Regions-1:0] scrub_owner;
   logic place;
   logic block;
   size_t size;
@@ -127,7 +127,7 @@ module tb_cf_bptr;
       .own_o         (own),
       .group_o       (group),
       .victim_o      (victim),
-      .scrub_mask_o  (scrub_mask),
+      .scrub_owner_o (scrub_owner),
       .place_i       (place),
       .block_i       (block),
       .size_i        (size),
@@ -249,7 +249,7 @@ module tb_cf_bptr;
     end
     for (int unsigned region = 0; region < Regions; region++) begin
       result.victim[region] = region_victim(row, pass, region);
-      result.scrub_mask[region] = row[slot_index(region, pass.scrub_slot)].valid;
+      result.scrub_owner[region] = row[slot_index(region, pass.scrub_slot)];
     end
 
     // OWN SLOTS
@@ -406,7 +406,15 @@ module tb_cf_bptr;
               512'(expected.victim[region].place));
       end
     end
-    check("scrub_mask_o", 512'(scrub_mask), 512'(expected.scrub_mask));
+    for (int unsigned region = 0; region < Regions; region++) begin
+      check($sformatf("scrub_owner_o[%0d].valid", region), 512'(scrub_owner[region].valid),
+            512'(expected.scrub_owner[region].valid));
+      if (expected.scrub_owner[region].valid) begin
+        check($sformatf("scrub_owner_o[%0d] line", region), 512'({
+              scrub_owner[region].way, scrub_owner[region].line}), 512'({
+              expected.scrub_owner[region].way, expected.scrub_owner[region].line}));
+      end
+    end
     if (pass.place) begin
       check("placed_o", 512'(placed), 512'(expected.placed));
       if (expected.placed) begin
