@@ -89,30 +89,26 @@ module cf_bptr
     end
   end
 
-  // The low bits of the group's way are the member of the cold group, which the weighted
-  // victim choice gives last. The group's slots are matched and located for all four
-  // members, and those bits only select among them.
-  localparam int unsigned MemberWidth = $bits(line_idx_t);
-  localparam int unsigned Members = 1 << MemberWidth;
-
-  slot_mask_t [Members-1:0][SuperLines-1:0] member_mask;
-  location_t  [Members-1:0][SuperLines-1:0] member_place;
+  // The group's way ends late, behind the weighted victim choice. The slots of every line
+  // of every super-tag are matched and located from the row alone, and the way only
+  // selects among them.
+  slot_mask_t [SuperTags-1:0][SuperLines-1:0] way_mask;
+  location_t  [SuperTags-1:0][SuperLines-1:0] way_place;
 
   always_comb begin
-    for (int unsigned member = 0; member < Members; member++) begin
+    for (int unsigned way = 0; way < SuperTags; way++) begin
       for (int unsigned line = 0; line < SuperLines; line++) begin
         for (int unsigned slot = 0; slot < SetSlots; slot++) begin
-          member_mask[member][line][slot] = row[slot].valid &&
-              row[slot].way == {group_way_i[WayWidth-1:MemberWidth], line_idx_t'(member)} &&
+          way_mask[way][line][slot] = row[slot].valid && row[slot].way == way_t'(way) &&
               row[slot].line == line_idx_t'(line);
         end
-        member_place[member][line] = location_of(member_mask[member][line]);
+        way_place[way][line] = location_of(way_mask[way][line]);
       end
     end
   end
 
-  assign group_mask  = member_mask[group_way_i[MemberWidth-1:0]];
-  assign group_place = member_place[group_way_i[MemberWidth-1:0]];
+  assign group_mask  = way_mask[group_way_i];
+  assign group_place = way_place[group_way_i];
 
   // T2 VICTIM LINE PER REGION
   // Lines of the cold group come first, then the lowest slot. The line being placed is
@@ -181,13 +177,13 @@ module cf_bptr
 
   always_ff @(posedge clk_i) begin
     if (stage_i.t2_move) begin
-      t3_row_q     <= row;
-      own_mask_q   <= own_mask;
-      own_q        <= location_of(own_mask);
-      group_mask_q <= group_mask;
-      victim_q     <= victim;
+      t3_row_q      <= row;
+      own_mask_q    <= own_mask;
+      own_q         <= location_of(own_mask);
+      group_mask_q  <= group_mask;
+      victim_q      <= victim;
       scrub_owner_q <= scrub_owner;
-      group_q      <= group_place;
+      group_q       <= group_place;
     end
   end
 

@@ -52,14 +52,18 @@ module cf_tagpipe_lookup
   // SET STATE
   // The weighted victim is the member of the cold group that frees the most sub-blocks,
   // the lowest index on a tie. At quota only super-blocks wholly of the install's own
-  // partition may be chosen. Every pair of members is compared on its freed sub-blocks
-  // alone, so the quota check, which ends late, meets only the final choice.
-  logic [SuperLines-1:0][FreedWidth-1:0] freed;
-  logic [SuperLines-1:0] mixed;  // holds a valid line of another partition
-  logic [SuperLines-1:0] eligible;
-  logic [SuperLines-1:0][SuperLines-1:0] beats;  // beats[m][k]: m is chosen over k
-  logic [SuperLines-1:0] wins;
-  logic super_found;
+  // partition may be chosen. The freed sub-blocks of every super-tag and the choice within
+  // every group are made from the tag row alone, and the cold group, which comes through
+  // the late LRU forward, only selects among the finished choices.
+  localparam int unsigned Groups = 1 << ColdGroupWidth;
+
+  logic [SuperTags-1:0][FreedWidth-1:0] freed;
+  logic [SuperTags-1:0] mixed;  // holds a valid line of another partition
+  logic [Groups-1:0][SuperLines-1:0] eligible;
+  logic [Groups-1:0][SuperLines-1:0][SuperLines-1:0] beats;  // m is chosen over k
+  logic [Groups-1:0][SuperLines-1:0] wins;
+  line_idx_t [Groups-1:0] group_member;
+  logic [Groups-1:0] group_found;
   part_t charge_part;  // partition the install is charged to
   logic [QuotaWidth:0] charge;
   logic [QuotaWidth:0] limit;
@@ -93,39 +97,46 @@ module cf_tagpipe_lookup
     new_at_quota = install_i && (QuotaWidth + 1)'(occupancy_i[part_i]) + (QuotaWidth + 1)'(size_i) >
         (QuotaWidth + 1)'(quota_i[part_i]);
 
-    for (int unsigned member = 0; member < SuperLines; member++) begin
-      line_state_t [SuperLines-1:0] lines;
-      lines = tags_i[{cold_group_o, line_idx_t'(member)}].lines;
-      freed[member] = '0;
-      mixed[member] = 1'b0;
+    // Freed sub-blocks per super-tag
+    for (int unsigned way = 0; way < SuperTags; way++) begin
+      freed[way] = '0;
+      mixed[way] = 1'b0;
       for (int unsigned line = 0; line < SuperLines; line++) begin
-        if (lines[line].valid) begin
-          freed[member] += FreedWidth'(lines[line].size);
-          if (lines[line].part != part_i) mixed[member] = 1'b1;
+        if (tags_i[way].lines[line].valid) begin
+          freed[way] += FreedWidth'(tags_i[way].lines[line].size);
+          if (tags_i[way].lines[line].part != part_i) mixed[way] = 1'b1;
         end
       end
     end
-    for (int unsigned member = 0; member < SuperLines; member++) begin
-      for (int unsigned other = 0; other < SuperLines; other++) begin
-        beats[member][other] = member < other ? freed[member] >= freed[other] :
-            freed[member] > freed[other];
+
+    // Choice within each group
+    for (int unsigned group = 0; group < Groups; group++) begin
+      for (int unsigned member = 0; member < SuperLines; member++) begin
+        for (int unsigned other = 0; other < SuperLines; other++) begin
+          beats[group][member][other] = member < other ?
+              freed[group*SuperLines+member] >= freed[group*SuperLines+other] :
+              freed[group*SuperLines+member] > freed[group*SuperLines+other];
+        end
+        eligible[group][member] = !new_at_quota || !mixed[group*SuperLines+member];
       end
+      for (int unsigned member = 0; member < SuperLines; member++) begin
+        wins[group][member] = eligible[group][member];
+        for (int unsigned other = 0; other < SuperLines; other++) begin
+          if (other != member && eligible[group][other] && !beats[group][member][other]) begin
+            wins[group][member] = 1'b0;
+          end
+        end
+      end
+      group_member[group] = '0;
+      for (int unsigned member = 0; member < SuperLines; member++) begin
+        if (wins[group][member]) group_member[group] |= line_idx_t'(member);
+      end
+      group_found[group] = |eligible[group];
     end
 
-    eligible = new_at_quota ? ~mixed : '1;
-    for (int unsigned member = 0; member < SuperLines; member++) begin
-      wins[member] = eligible[member];
-      for (int unsigned other = 0; other < SuperLines; other++) begin
-        if (other != member && eligible[other] && !beats[member][other]) wins[member] = 1'b0;
-      end
-    end
     // Without an eligible member the way is never used, because the pass is blocked.
-    super_found = |eligible;
-    look_o.super_way = {cold_group_o, line_idx_t'(0)};
-    for (int unsigned member = 0; member < SuperLines; member++) begin
-      if (wins[member]) look_o.super_way[LineIndexWidth-1:0] |= line_idx_t'(member);
-    end
-    look_o.super_fail = !super_found;
+    look_o.super_way  = {cold_group_o, group_member[cold_group_o]};
+    look_o.super_fail = !group_found[cold_group_o];
 
     if (walk_i) begin
       look_o.group_way = walk_way_i;
