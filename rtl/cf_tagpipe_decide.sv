@@ -108,17 +108,19 @@ module cf_tagpipe_decide
   lookup_t t3_look_q;
   lookup_t look;
   tag_row_t t3_tags_q;
+  stag_t t3_group_tag_q;  // super-tag of the group way
   lru_t t3_lru_q;
   logic t3_mshr_hit_q;
   mshr_idx_t t3_mshr_idx_q;
 
   always_ff @(posedge clk_i) begin
     if (t2_move_i) begin
-      t3_look_q     <= t2_look_i;
-      t3_tags_q     <= t2_tags_i;
-      t3_lru_q      <= t2_lru_i;
-      t3_mshr_hit_q <= mshr_lookup_hit_i;
-      t3_mshr_idx_q <= mshr_lookup_idx_i;
+      t3_look_q      <= t2_look_i;
+      t3_tags_q      <= t2_tags_i;
+      t3_group_tag_q <= t2_tags_i[t2_look_i.group_way];
+      t3_lru_q       <= t2_lru_i;
+      t3_mshr_hit_q  <= mshr_lookup_hit_i;
+      t3_mshr_idx_q  <= mshr_lookup_idx_i;
     end
   end
 
@@ -197,7 +199,9 @@ module cf_tagpipe_decide
   part_t new_part;
   logic  new_dirty;
 
-  assign group_tag = t3_tags_q[look.group_way];
+  // The group's super-tag is selected at T2, because the select on the registered way
+  // would start the long T3 path from the allocator into the command queue.
+  assign group_tag = t3_group_tag_q;
   assign mshr_join = (is_read || is_write) && t3_mshr_hit_q;
   assign mshr_alloc = (is_read && !t3_mshr_hit_q && !look.present) || (is_write && !t3_mshr_hit_q);
   assign read_hit = is_read && !t3_mshr_hit_q && look.present;
