@@ -254,9 +254,12 @@ T1
 T2
    Tag compare over 16 super-tags and back-pointer match over 64 slots, the
    free map, and everything else that depends only on the set state: the
-   sub-blocks that each super-tag would free, the super-block victim of the
-   cold group with its slot mask, and per region the preferred victim line
-   with its slot mask. The MSHR lookup of the line, registered into T3.
+   sub-blocks that each super-tag would free, the super-block victim of each
+   of the four groups, the slot mask of every line of every super-tag, and per
+   region the preferred victim line with its slot mask. The LRU bits arrive
+   late through the forward from T3, so they only select the cold group's
+   victim, and the group way then selects the group's slot masks and super-tag
+   for T3. The MSHR lookup of the line, registered into T3.
 T3
    Decision. Hit or miss, the write-back buffer lookup,
    removal of the line's own slots and of excluded victims, one merge of the
