@@ -522,7 +522,8 @@ Completion of a maintenance operation (``MAINT_STATUS.DONE``) means the
 following for the lines in its scope:
 
 * After a clean, memory holds every write acknowledged before GO, unless a
-  later write changed the line.
+  later write changed the line or a write-back got an error response. DONE is
+  reported after such an error as well, and ``WB_ERROR`` tells it apart.
 * After an invalidate, every line that was cached before GO has been dropped
   unless a later request brought it back, and its dirty data was discarded.
 * After a clean-and-invalidate, both hold, and dirty data was written back
@@ -557,7 +558,10 @@ is counted in ``CNT_DOWN_READ_ERROR`` once per fill, logged and raises
 ``FILL_ERROR``. An error response on B is counted in ``CNT_DOWN_WRITE_ERROR``,
 logged with the line address and raises ``WB_ERROR``. The entry is freed and the
 data is not retried. A later read that misses gets memory's contents, and a
-line still cached keeps its data.
+line still cached keeps its data. The error does not make a cached line dirty
+again. A line that a clean left cached stays clean, so memory keeps its old
+contents and the data is lost when the line is later evicted or invalidated.
+The counter, the error log and the interrupt are the only record of this.
 
 Region power handshake
 ----------------------
