@@ -12,6 +12,7 @@ int unsigned stall_refused_run;  // cycles in a row that T0 left an offered requ
 int unsigned stall_longest_run;
 int unsigned stall_runs;  // refused runs of at least StallRunMin cycles
 int unsigned stall_full_refused;  // refused cycles with every buffer entry downstream
+int unsigned stall_cmdq_refused;  // refused cycles with T3 waiting for command queue room
 int unsigned stall_dcmd_held;  // data command offered and not taken
 int unsigned stall_wb_allocs;  // lines sent to the write-back buffer
 int unsigned stall_victim_streak;  // victim reads since the last other command
@@ -47,6 +48,7 @@ task automatic stall_watch_clear();
   stall_longest_run = 0;
   stall_runs = 0;
   stall_full_refused = 0;
+  stall_cmdq_refused = 0;
   stall_dcmd_held = 0;
   stall_wb_allocs = 0;
   stall_victim_streak = 0;
@@ -102,6 +104,10 @@ always @(posedge clk or negedge rst_n) begin
       end
       if (stall_writes_out == TbCfg.WbufEntries) begin
         stall_full_refused++;
+      end
+      if (g_slice[0].u_slice.u_tagpipe.t3_valid === 1'b1 &&
+          g_slice[0].u_slice.u_tagpipe.cmd_room === 1'b0) begin
+        stall_cmdq_refused++;
       end
     end else begin
       stall_refused_run = 0;
@@ -304,19 +310,22 @@ task automatic test_stall_data_queue_full();
   flush_and_compare();
 endtask
 
-// A new raw super-block in a set of sixteen super-blocks with four dirty lines of size one
-// evicts a whole super-block and more lines for the other regions, and T3 issues every victim
-// read before the install while same-set reads and same-line requests wait behind it.
+// New raw super-blocks in a set of sixteen super-blocks with four dirty lines of size one
+// each evict a whole super-block and more lines for the other regions. Three such passes
+// back to back queue their compressed victim reads ahead of same-set reads, so the command
+// queue fills, T3 waits for the data path, and same-line requests wait behind it.
 task automatic test_stall_victim_reads();
   addr_t installed;
   install_lines(6, 1, SetSlots, 1);
   stall_watch_clear();
 
   for (int unsigned round = 0; round < 4; round++) begin
-    installed = line_at(6, 20 + round, round % SuperLines);
-    write_line(installed, make_line(RawSize), 9);
+    installed = line_at(6, 20 + round * 3, round % SuperLines);
+    for (int unsigned pass = 0; pass < 3; pass++) begin
+      write_line(line_at(6, 20 + round * 3 + pass, round % SuperLines), make_line(RawSize),
+                 9 + pass);
+    end
     for (int unsigned index = 0; index < 14; index++) begin
-      clocks(1);
       read_line(line_at(6, 1 + (round * 5 + index) % 16, index % SuperLines), 16 + index);
       if (index == 6) begin
         read_line(installed, 40);
@@ -329,6 +338,7 @@ task automatic test_stall_victim_reads();
 
   stall_expect("victim reads before one install", stall_victims_max, 4);
   stall_expect("refused runs", stall_runs, 1);
+  stall_expect("refused cycles with T3 waiting for the command queue", stall_cmdq_refused, 1);
   $display("cycles a data command waited for the data path: %0d", stall_dcmd_held);
   flush_and_compare();
 endtask
