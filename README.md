@@ -83,9 +83,14 @@ elaboration check and the mutants. `make help` lists every target. Build product
 | `make model` | the Murphi models of the protocol (not part of CI) |
 | `make synth` | full-size synthesis and timing of `cf_slice` |
 
-`make ci` takes about 12 minutes on eight cores. The mutant table holds 30 rows across the
-units: 28 are caught by their tests and 2 are waived with their reasons in
-`dv/mutants/waivers.tsv`.
+`make ci` takes about 12 minutes on eight cores. The mutant table holds 35 rows across the
+units. 31 are caught by their tests and 2 are waived with their reasons in
+`dv/mutants/waivers.tsv`. Rows 23 and 31 survive, so `make mutants` fails until they are
+settled. Row 23 sets the write-back flag of every pass, which changes nothing because the
+write-back bound of a pass without the flag is already zero. Row 31 clears the full flag of
+every write, which only selects all-ones merge strobes, and the write data buffer holds
+exactly those strobes for a full write. We found no port at which either fault shows, and
+the two waivers allowed are taken.
 
 The tools, their versions and the step that each one runs are listed in
 [tools/README.rst](tools/README.rst).
