@@ -400,11 +400,10 @@ which it leaves.
   count as taken in between. While a partial line of ``cf_mshr`` waits, one
   entry fewer is offered (see `Write-back buffer`_). A pass that waits for
   entries makes the buffer drain.
-* T2 marks the passes that may write back (a pass that can clean lines, or an
-  install, in a set that holds a dirty line, and every dirty install), and only
-  marked passes wait for the buffer. A marked pass leaves in its first cycle
-  when a bound on k, taken from the T3 registers without the allocator, is no
-  more than the count offered. The bound counts the dirty lines of the pass's
+* A pass leaves in its first cycle when a bound on k, taken from the T3
+  registers without the allocator, is no more than the count offered. The bound
+  of a pass that cannot write back is zero, so such a pass never waits for the
+  buffer. The bound counts the dirty lines of the pass's
   group that it may write back, the dirty victim candidates of the regions once
   per line, and an install's own dirty line. Otherwise the pass registers its
   exact k in the first cycle, holds the allocatable regions and the free MSHR

@@ -173,7 +173,6 @@ module cf_tagpipe
     logic                  at_quota;
     way_t                  group_way;
     logic [SuperLines-1:0] in_range;       // lines of a range walk inside its range
-    logic                  may_writeback;  // T3 may need the write-back buffer
   } lookup_t;
 
   // INITIALIZATION WALK
@@ -366,9 +365,6 @@ module cf_tagpipe
       .set_i(t2_op.laddr[SetMsb:SetLsb]),
       .line_i(t2_line),
       .install_i(t2_op.kind == TpInstall),
-      .writeback_i  (t2_op.kind == TpClean || t2_op.kind == TpCleanInvalidate ||
-                     t2_op.kind == TpEvictRegions),
-      .dirty_i(t2_op.dirty),
       .walk_i(t2_op.walk),
       .walk_way_i(t2_op.way),
       .range_valid_i(t2_op.range_valid),
@@ -459,7 +455,6 @@ module cf_tagpipe
   logic final_valid;
   logic final_wbuf;
   dcmd_t final_cmd;
-  logic may_writeback;
   logic committed;
   logic [BoundWidth-1:0] writeback_bound;
 
@@ -509,7 +504,6 @@ module cf_tagpipe
       .final_cmd_o         (final_cmd),
       .new_tags_o          (new_tags),
       .new_lru_o           (new_lru),
-      .may_writeback_o     (may_writeback),
       .bound_o             (writeback_bound),
       .tags_write_o        (tags_write),
       .lru_write_o         (lru_write),
@@ -551,7 +545,6 @@ module cf_tagpipe
       .rst_ni          (rst_ni),
       .t3_load_i       (stage.t2_move),
       .t3_valid_i      (t3_valid),
-      .may_writeback_i (may_writeback),
       .bound_i         (writeback_bound),
       .item_need_i     (item_need),
       .item_cmd_i      (item_cmd),

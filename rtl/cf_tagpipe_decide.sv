@@ -63,7 +63,6 @@ module cf_tagpipe_decide
     // NEW ROWS
     output tag_row_t                  new_tags_o,
     output lru_t                      new_lru_o,
-    output logic                      may_writeback_o,
     output logic     [BoundWidth-1:0] bound_o,          // write-backs at most, from registers alone
     output logic                      tags_write_o,
     output logic                      lru_write_o,
@@ -125,7 +124,6 @@ module cf_tagpipe_decide
   end
 
   assign look = t3_look_q;
-  assign may_writeback_o = look.may_writeback;
 
   // HELD INPUTS
   // A pass that waits in T3 keeps the allocatable regions and the free MSHR of its first

@@ -16,8 +16,6 @@ module cf_tagpipe_lookup
     input logic      [     SetWidth-1:0]                 set_i,
     input line_idx_t                                     line_i,
     input logic                                          install_i,
-    input logic                                          writeback_i,    // a kind that cleans lines
-    input logic                                          dirty_i,
     input logic                                          walk_i,
     input way_t                                          walk_way_i,
     input logic                                          range_valid_i,
@@ -144,18 +142,6 @@ module cf_tagpipe_lookup
       look_o.group_way = look_o.free_tag ? look_o.free_way : look_o.super_way;
     end else begin
       look_o.group_way = look_o.match_way;
-    end
-
-    // Only a pass that may write a line back, or copy an install that finds no place, has
-    // to wait for the write-back buffer at T3.
-    look_o.may_writeback = 1'b0;
-    for (int unsigned way = 0; way < SuperTags; way++) begin
-      for (int unsigned line = 0; line < SuperLines; line++) begin
-        if (tags_i[way].lines[line].dirty) look_o.may_writeback = install_i || writeback_i;
-      end
-    end
-    if (install_i && dirty_i) begin
-      look_o.may_writeback = 1'b1;
     end
 
     // A range walk acts only on the lines of its super-tag inside the range.

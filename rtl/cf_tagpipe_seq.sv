@@ -17,7 +17,6 @@ module cf_tagpipe_seq
 
     input logic                  t3_load_i,        // a pass enters T3
     input logic                  t3_valid_i,
-    input logic                  may_writeback_i,  // registered at T2
     input logic  [RankWidth-1:0] bound_i,          // write-backs at most, without the allocator
     input logic  [    Items-1:0] item_need_i,
     input dcmd_t [    Items-1:0] item_cmd_i,
@@ -68,7 +67,7 @@ module cf_tagpipe_seq
   logic  first_q;
   rank_t needed_q;
 
-  assign wbuf_room = !may_writeback_i || 32'(bound_i) <= 32'(free_count_i) ||
+  assign wbuf_room = 32'(bound_i) <= 32'(free_count_i) ||
       (!first_q && 32'(needed_q) <= 32'(free_count_i));
   assign committed_o = t3_valid_i && first_q;
 
@@ -136,10 +135,6 @@ module cf_tagpipe_seq
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  unmarked_writes_nothing_back_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      t3_valid_i && !may_writeback_i |-> need == '0);
-
   copy_alone_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       t3_valid_i && final_valid_i && final_wbuf_i |-> item_need_i == '0);
@@ -149,7 +144,7 @@ module cf_tagpipe_seq
 
   bound_holds_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      t3_valid_i && may_writeback_i |-> 32'(needed) <= 32'(bound_i));
+      t3_valid_i |-> 32'(needed) <= 32'(bound_i));
 
   count_held_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

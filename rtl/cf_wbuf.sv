@@ -250,8 +250,9 @@ module cf_wbuf
   assign taken = valid | pending;
 
   // FREE ENTRIES FOR THE TAGPIPE
-  // The tagpipe takes the lowest free entries and leaves at least one free. A partial line
-  // takes the highest free entry and only while two are free, so the two never meet.
+  // The tagpipe takes the lowest free entries. A partial line takes the highest free entry,
+  // only from the second cycle of its request and only while two are free, and the tagpipe
+  // is offered one entry fewer in those cycles, so the two never take the same entry.
   entry_mask_t free_high;
   entry_mask_t fwd_youngest;
   logic [CountWidth-1:0] free_count;
@@ -273,7 +274,7 @@ module cf_wbuf
     end
   end
 
-  assign free_count_o = free_count;
+  assign free_count_o = part_waiting_q && free_count != '0 ? free_count - 1'b1 : free_count;
 
   assign fwd_youngest = (fwd_match & unissued) != '0 ? fwd_match & unissued : fwd_match & issued;
   assign fwd_hit_o = (fwd_youngest & full_q & ~awaiting) != '0;
@@ -292,7 +293,8 @@ module cf_wbuf
 
   assign part_blocker = part_match & unissued;
   assign part_after = part_match & (issued | issue_pick);
-  assign part_ready_o = !data_valid_q && free_count >= CountWidth'(2) && part_blocker == '0;
+  assign part_ready_o = part_waiting_q && !data_valid_q && free_count >= CountWidth'(2) &&
+      part_blocker == '0;
   assign part_take = part_valid_i && part_ready_o;
 
   // VICTIM DATA

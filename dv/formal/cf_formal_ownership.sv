@@ -76,9 +76,6 @@ module cf_formal_ownership
       .set_i(op_t2.laddr[SetMsb:SetLsb]),
       .line_i(op_t2.laddr[LineIndexWidth-1:0]),
       .install_i(op_t2.kind == TpInstall),
-      .writeback_i  (op_t2.kind == TpClean || op_t2.kind == TpCleanInvalidate ||
-                     op_t2.kind == TpEvictRegions),
-      .dirty_i(op_t2.dirty),
       .walk_i(op_t2.walk),
       .walk_way_i(op_t2.way),
       .range_valid_i(op_t2.range_valid),
@@ -212,7 +209,6 @@ module cf_formal_ownership
       .final_cmd_o         (),
       .new_tags_o          (new_tags),
       .new_lru_o           (),
-      .may_writeback_o     (),
       .tags_write_o        (tags_write),
       .lru_write_o         (),
       .region_alloc_i      (region_alloc_i),

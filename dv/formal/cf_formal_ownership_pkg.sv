@@ -76,7 +76,6 @@ package cf_formal_ownership_pkg;
     logic                  at_quota;
     way_t                  group_way;
     logic [SuperLines-1:0] in_range;
-    logic                  may_writeback;
   } lookup_t;
 
 endpackage
