@@ -288,7 +288,6 @@ module cf_ingress_queue
         fields.part = part_q[entry];
         fields.rslot = rslot_q[entry];
         fields.wslot = wslot_q[entry];
-        fields.full = kind_q[entry] == EntryWrite && full_q[entry];
         fields.credit = kind_q[entry] != EntryMaint;
         case (kind_q[entry])
           EntryRead: fields.kind = TpRead;

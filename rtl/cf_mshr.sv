@@ -98,7 +98,6 @@ module cf_mshr
 
   typedef struct packed {
     logic write;
-    logic full;  // write covers the whole line
     logic [RslotWidth-1:0] rslot;
     logic [WslotWidth-1:0] wslot;
   } target_t;
@@ -205,7 +204,6 @@ module cf_mshr
   target_t      target_rdata;
 
   assign new_target.write = req_i.write;
-  assign new_target.full  = req_i.full;
   assign new_target.rslot = req_i.rslot;
   assign new_target.wslot = req_i.wslot;
 
@@ -444,7 +442,6 @@ module cf_mshr
   line_t                        line_q;
   strb_t                        strb_q;
   logic                         pending_q;  // write data merges this cycle
-  logic                         pending_full_q;
   logic        [WslotWidth-1:0] pending_wslot_q;
   logic                         handed_q;
   logic                         prefer_normal_q;
@@ -573,7 +570,7 @@ module cf_mshr
   strb_t merge_strb;
   line_t merged_line;
 
-  assign merge_strb = pending_full_q ? '1 : wdb_rd_data_i.strb;
+  assign merge_strb = wdb_rd_data_i.strb;
 
   always_comb begin
     merged_line = line_q;
@@ -601,13 +598,11 @@ module cf_mshr
       walk_dirty_q     <= 1'b0;
       exec_ptr_q       <= '0;
       pending_q        <= 1'b0;
-      pending_full_q   <= 1'b0;
       pending_wslot_q  <= '0;
       handed_q         <= 1'b0;
       prefer_normal_q  <= 1'b0;
     end else begin
       pending_q       <= wdb_rd_valid_o && wdb_rd_ready_i;
-      pending_full_q  <= target_rdata.full;
       pending_wslot_q <= target_rdata.wslot;
       if (normal_start || fast_load) begin
         walk_state_q     <= WalkRun;

@@ -141,7 +141,6 @@ module cf_tagpipe
     part_t         part;
     rslot_t        rslot;
     wslot_t        wslot;
-    logic          full;
     logic          credit;
     size_t         size;
     logic          dirty;

@@ -127,7 +127,6 @@ module cf_tagpipe_arb
     ingress_op.part = req_i.part;
     ingress_op.rslot = req_i.rslot;
     ingress_op.wslot = req_i.wslot;
-    ingress_op.full = req_i.full;
     ingress_op.credit = req_i.credit;
 
     scrub_op = '0;

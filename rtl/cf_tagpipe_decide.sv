@@ -539,7 +539,6 @@ module cf_tagpipe_decide
     mshr_req_o.write = is_write;
     mshr_req_o.rslot = op.rslot;
     mshr_req_o.wslot = op.wslot;
-    mshr_req_o.full  = op.full;
   end
 
   assign mshr_req_valid_o = leave_i && (mshr_join || mshr_alloc);
@@ -587,10 +586,6 @@ module cf_tagpipe_decide
   mshr_free_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       mshr_req_valid_o && mshr_req_o.alloc |-> mshr_free_valid_i || committed_q);
-
-  full_write_joins_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      leave_i && is_write && op.full |-> t3_mshr_hit_q);
 
   allocation_allowed_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -24,7 +24,6 @@
     cf_pkg::part_t part; \
     rslot_t rslot; \
     wslot_t wslot; \
-    logic full; \
     logic credit; \
   } tp_req_t; \
   \
@@ -133,7 +132,6 @@
     logic write; \
     rslot_t rslot; \
     wslot_t wslot; \
-    logic full; \
   } mshr_req_t; \
   \
   typedef struct packed { \

@@ -33,7 +33,6 @@ module cf_formal_mshr
     input logic                                leave_i,
     input logic                                needs_mshr_i,
     input logic                                write_i,
-    input logic                                full_i,
     input mshr_src_e                           src_i,
 
     // downstream and data ports
@@ -256,7 +255,6 @@ module cf_formal_mshr
     req.laddr = pass_laddr_q[pass_i];
     req.src = src_i;
     req.write = write_i;
-    req.full = full_i;
   end
 
   assign req_valid = do_leave && needs_mshr_i;

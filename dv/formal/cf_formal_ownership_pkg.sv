@@ -45,7 +45,6 @@ package cf_formal_ownership_pkg;
     part_t         part;
     rslot_t        rslot;
     wslot_t        wslot;
-    logic          full;
     logic          credit;
     size_t         size;
     logic          dirty;

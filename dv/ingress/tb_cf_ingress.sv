@@ -945,11 +945,6 @@ module tb_cf_ingress;
       if (!ops[seq].data_done) begin
         fail(CheckDispatchOrder, $sformatf("write seq %0d dispatched before its last W beat", seq));
       end
-      if (tp_req.full != ops[seq].full) begin
-        fail(CheckDispatchField, $sformatf(
-             "write seq %0d dispatched with full=%0d, expected %0d", seq, tp_req.full, ops[seq].full
-             ));
-      end
       if (ops[seq].full && !mshr[2]) begin
         fail(CheckDispatchField, $sformatf(
              "full write seq %0d sent to the tagpipe while its line has no MSHR entry", seq));
@@ -963,7 +958,7 @@ module tb_cf_ingress;
              ));
       end
       wslot_owner[tp_req.wslot] = seq;
-      if (tp_req.full) full_merges++;
+      if (ops[seq].full) full_merges++;
     end
 
     item.seq = seq;
@@ -971,7 +966,7 @@ module tb_cf_ingress;
     item.kind = tp_req.kind;
     item.handshake = cycle;
     item.slot = (kind == OpRead) ? tp_req.rslot : tp_req.wslot;
-    item.full = tp_req.full;
+    item.full = ops[seq].full;
     pipe.push_back(item);
   endtask
 
