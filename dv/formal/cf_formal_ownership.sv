@@ -3,7 +3,10 @@ module cf_formal_ownership
   import cf_pkg::*;
   import cf_tagpipe_pkg::*;
   import cf_formal_ownership_pkg::*;
-(
+#(
+    parameter int unsigned Check = 0,  // the one property asserted, 0 for all
+    parameter bit [2:0] Census = 3'b111  // census rules assumed at T2 (see ASSUMPTIONS)
+) (
     input logic clk_i,
 
     // free set state and request
@@ -107,7 +110,7 @@ module cf_formal_ownership
   location_t own;
   location_t [SuperLines-1:0] group;
   victim_t [Regions-1:0] victim;
-  region_mask_t scrub_mask;
+  bptr_t [Regions-1:0] scrub_owner;
   logic place;
   logic block;
   logic restrict_victims;
@@ -149,7 +152,7 @@ module cf_formal_ownership
       .own_o         (own),
       .group_o       (group),
       .victim_o      (victim),
-      .scrub_mask_o  (scrub_mask),
+      .scrub_owner_o (scrub_owner),
       .place_i       (place),
       .block_i       (block),
       .size_i        (op.size),
@@ -192,7 +195,7 @@ module cf_formal_ownership
       .own_i               (own),
       .group_i             (group),
       .victim_i            (victim),
-      .scrub_mask_i        (scrub_mask),
+      .scrub_owner_i       (scrub_owner),
       .placed_i            (placed),
       .alloc_i             (alloc),
       .victim_evict_i      (victim_evict),
@@ -213,6 +216,7 @@ module cf_formal_ownership
       .new_tags_o          (new_tags),
       .new_lru_o           (),
       .may_writeback_o     (),
+      .bound_o             (),
       .tags_write_o        (tags_write),
       .lru_write_o         (),
       .region_alloc_i      (region_alloc_i),
@@ -240,12 +244,10 @@ module cf_formal_ownership
   // region. Counting through region masks keeps the adders small.
   localparam int unsigned SetLines = SuperTags * SuperLines;
 
-  typedef logic [$clog2(SetSlots+1)-1:0] slot_count_t;
   typedef struct packed {
     region_mask_t [SetLines-1:0] regions;
     logic [SetLines-1:0] doubled;
-    slot_count_t free;
-    slot_count_t owned;  // slots of a valid line
+    logic stale;  // a slot points to a line that is not valid
   } census_t;
 
   function automatic census_t census(bptr_row_t row, tag_row_t tag_row);
@@ -253,8 +255,9 @@ module cf_formal_ownership
     logic [RegionSlots-1:0] mask;
     result = '0;
     for (int unsigned slot = 0; slot < SetSlots; slot++) begin
-      if (!row[slot].valid) result.free++;
-      else if (tag_row[row[slot].way].lines[row[slot].line].valid) result.owned++;
+      if (row[slot].valid && !tag_row[row[slot].way].lines[row[slot].line].valid) begin
+        result.stale = 1'b1;
+      end
     end
     for (int unsigned line = 0; line < SetLines; line++) begin
       for (int unsigned region = 0; region < Regions; region++) begin
@@ -269,8 +272,10 @@ module cf_formal_ownership
     return result;
   endfunction
 
+  // Every slot is free, owned by a valid line or stale, so owned plus free slots make 64
+  // exactly when no slot is stale. The flag spares the solver two 64-input counts.
   function automatic logic slots_add_up(census_t rows);
-    return 32'(rows.owned) + 32'(rows.free) == SetSlots;
+    return !rows.stale;
   endfunction
 
   function automatic logic sizes_match(census_t rows, tag_row_t tag_row);
@@ -365,9 +370,11 @@ module cf_formal_ownership
 
   always_comb begin
     if (!t3_q) begin
-      assume (slots_add_up(census_t3));
-      assume (sizes_match(census_t3, tags_t2));
-      assume (regions_distinct(census_t3));
+      if (Census[0]) assume (slots_add_up(census_t3));
+      if (Census[1]) assume (sizes_match(census_t3, tags_t2));
+      if (Census[2]) assume (regions_distinct(census_t3));
+    end
+    if (!t3_q) begin
       assume (tags_unique(tags_t2));
       assume (sizes_legal(tags_t2));
       assume (none_in(u_bptr.row, regions_off_i));
@@ -437,17 +444,20 @@ module cf_formal_ownership
   end
 
   // PROPERTIES
+  // Each job asserts one of them, so that every solver run carries a single goal.
   always_comb begin
     if (written) begin
-      slots_add_up_a : assert (slots_add_up(census_after));
-      line_size_a : assert (sizes_match(census_after, tags_after));
-      distinct_regions_a : assert (regions_distinct(census_after));
-      zero_line_empty_a : assert (zero_lines_empty(census_after, tags_after));
-      tags_unique_a : assert (tags_unique(tags_after));
-      powered_regions_a : assert (none_in(bptr_after, regions_off) && placed_in_allowed);
-      no_move_a : assert (moved_only_evicted);
+      if (Check inside {0, 1}) slots_add_up_a : assert (slots_add_up(census_after));
+      if (Check inside {0, 2}) line_size_a : assert (sizes_match(census_after, tags_after));
+      if (Check inside {0, 3}) distinct_regions_a : assert (regions_distinct(census_after));
+      if (Check inside {0, 4})
+        zero_line_empty_a : assert (zero_lines_empty(census_after, tags_after));
+      if (Check inside {0, 5}) tags_unique_a : assert (tags_unique(tags_after));
+      if (Check inside {0, 6})
+        powered_regions_a : assert (none_in(bptr_after, regions_off) && placed_in_allowed);
+      if (Check inside {0, 7}) no_move_a : assert (moved_only_evicted);
     end
-    if (t3_q && place && !block && !restrict_victims && enough_free) begin
+    if (Check inside {0, 8} && t3_q && place && !block && !restrict_victims && enough_free) begin
       free_slots_found_a : assert (placed && victim_evict == '0);
     end
   end

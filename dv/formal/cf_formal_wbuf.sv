@@ -2,6 +2,7 @@
 module cf_formal_wbuf
   import cf_pkg::*;
 #(
+    parameter int unsigned Check = 0,  // the one property asserted, 0 for both
     parameter cf_cfg_t Cfg = '{
         Sets: 2,
         AddrWidth: 10,
@@ -20,17 +21,19 @@ module cf_formal_wbuf
     },
     localparam int unsigned LineAddrWidth = line_addr_width(Cfg),
     localparam int unsigned WbufWidth = index_width(Cfg.WbufEntries),
-    localparam int unsigned MshrWidth = index_width(Cfg.Mshrs)
+    localparam int unsigned MshrWidth = index_width(Cfg.Mshrs),
+    localparam int unsigned FreeWidth = $clog2(Cfg.WbufEntries + 1),
+    localparam int unsigned Writebacks = 2 * SuperLines,
+    localparam int unsigned AllocPorts = Writebacks + 1
 ) (
     input logic clk_i,
     input logic rst_ni,
 
     // tag pipeline
-    input logic                      lookup_valid_i,
-    input logic  [LineAddrWidth-1:0] lookup_laddr_i,
-    input logic                      alloc_valid_i,
-    input part_t                     alloc_part_i,
-    input logic                      tp_waiting_i,
+    input logic  [   AllocPorts-1:0]                    alloc_valid_i,
+    input logic  [   AllocPorts-1:0][LineAddrWidth-1:0] alloc_laddr_i,
+    input part_t [   AllocPorts-1:0]                    alloc_part_i,
+    input logic                                         tp_waiting_i,
     input logic  [LineAddrWidth-1:0] fwd_laddr_i,
     input logic                      fwd_req_valid_i,
     input logic  [    MshrWidth-1:0] fwd_req_mshr_i,
@@ -68,11 +71,9 @@ module cf_formal_wbuf
   // DEVICE UNDER PROOF
   logic fwd_hit;
   wbuf_idx_t fwd_idx;
-  logic alloc_ok;
-  logic alloc_wait;
-  logic alloc_overwrite;
-  wbuf_idx_t alloc_idx;
-  wb_alloc_t alloc;
+  logic [FreeWidth-1:0] free_count;
+  wbuf_idx_t [Writebacks-1:0] free_list;
+  wb_alloc_t [AllocPorts-1:0] alloc;
   fwd_req_t fwd_req;
   logic fwd_valid;
   mshr_data_t fwd;
@@ -99,12 +100,8 @@ module cf_formal_wbuf
       .fwd_laddr_i        (fwd_laddr_i),
       .fwd_hit_o          (fwd_hit),
       .fwd_idx_o          (fwd_idx),
-      .lookup_valid_i     (lookup_valid_i),
-      .alloc_laddr_i      (lookup_laddr_i),
-      .alloc_ok_o         (alloc_ok),
-      .alloc_wait_o       (alloc_wait),
-      .alloc_overwrite_o  (alloc_overwrite),
-      .alloc_idx_o        (alloc_idx),
+      .free_count_o       (free_count),
+      .free_list_o        (free_list),
       .tp_waiting_i       (tp_waiting_i),
       .alloc_valid_i      (alloc_valid_i),
       .alloc_i            (alloc),
@@ -151,41 +148,72 @@ module cf_formal_wbuf
   end
 
   // TAG PIPELINE RULES
-  // The pipeline shows a line, reads the answer in the next cycle and allocates only as
-  // that answer says. A forward request follows a forward hit of the same cycle, and at
+  // A leaving pass takes the lowest free entries offered, one per write-back in port order,
+  // and never more than the count offered. The copy of a line that is not installed (the
+  // last port) takes the lowest free entry and never comes with victims. The lines of one
+  // pass are distinct. A forward request follows a forward hit of the same cycle, and at
   // most one forward is pinned at a time.
-  logic   lookup_valid_q;
-  laddr_t lookup_laddr_q;
-  logic   pinned_q;
+  logic pinned_q;
+  logic [AllocPorts-1:0][FreeWidth-1:0] rank;
+  logic [FreeWidth:0] alloc_count;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      lookup_valid_q <= 1'b0;
-      lookup_laddr_q <= '0;
-      pinned_q       <= 1'b0;
+      pinned_q <= 1'b0;
     end else begin
-      lookup_valid_q <= lookup_valid_i;
-      lookup_laddr_q <= lookup_laddr_i;
       if (fwd_req_valid_i) pinned_q <= 1'b1;
       else if (fwd_valid && fwd_ready_i) pinned_q <= 1'b0;
     end
   end
 
-  assign alloc = '{
-          idx: alloc_idx,
-          overwrite: alloc_overwrite,
-          laddr: lookup_laddr_q,
-          part: alloc_part_i
+  always_comb begin
+    alloc_count = '0;
+    for (int unsigned port = 0; port < Writebacks; port++) begin
+      rank[port] = alloc_count[FreeWidth-1:0];
+      alloc_count += (FreeWidth + 1)'(alloc_valid_i[port]);
+    end
+    rank[Writebacks] = '0;
+    alloc_count += (FreeWidth + 1)'(alloc_valid_i[Writebacks]);
+    for (int unsigned port = 0; port < AllocPorts; port++) begin
+      alloc[port] = '{
+          idx: free_list[rank[port]],
+          laddr: alloc_laddr_i[port],
+          part: alloc_part_i[port]
       };
+    end
+  end
+
   assign fwd_req = '{wbuf: fwd_idx, mshr: fwd_req_mshr_i};
 
   always_comb begin
-    if (alloc_valid_i) assume (lookup_valid_q && alloc_ok);
+    assume (32'(alloc_count) <= 32'(free_count));
+    if (alloc_valid_i[Writebacks]) assume (alloc_valid_i[Writebacks-1:0] == '0);
+    for (int unsigned port = 0; port < AllocPorts; port++) begin
+      for (int unsigned other = port + 1; other < AllocPorts; other++) begin
+        if (alloc_valid_i[port] && alloc_valid_i[other])
+          assume (alloc_laddr_i[port] != alloc_laddr_i[other]);
+      end
+    end
     if (fwd_req_valid_i) assume (fwd_hit && !pinned_q);
   end
 
+  // ALLOCATIONS IN FLIGHT
+  // They reach the buffer one cycle after the leave.
+  logic [AllocPorts-1:0] alloc_valid_q;
+  wb_alloc_t [AllocPorts-1:0] alloc_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alloc_valid_q <= '0;
+      alloc_q       <= '0;
+    end else begin
+      alloc_valid_q <= alloc_valid_i;
+      alloc_q       <= alloc;
+    end
+  end
+
   // VICTIM DATA
-  // Data comes once for each allocation, at least a cycle after it.
+  // Data comes once for each allocation, at least a cycle after it reaches the buffer.
   logic [Entries-1:0] awaiting_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -193,7 +221,9 @@ module cf_formal_wbuf
       awaiting_q <= '0;
     end else begin
       if (data_valid_i) awaiting_q[data_wbuf_i] <= 1'b0;
-      if (alloc_valid_i) awaiting_q[alloc_idx] <= 1'b1;
+      for (int unsigned port = 0; port < AllocPorts; port++) begin
+        if (alloc_valid_q[port]) awaiting_q[alloc_q[port].idx] <= 1'b1;
+      end
     end
   end
 
@@ -222,12 +252,13 @@ module cf_formal_wbuf
   end
 
   always_comb begin
-    if (!held_q && hold_start_i) begin
-      assume (!(lookup_valid_q && lookup_laddr_q == hold_laddr_i));
-    end
-    if (held_q) begin
-      assume (!(lookup_valid_i && lookup_laddr_i == held_laddr_q));
-      assume (!(lookup_valid_q && lookup_laddr_q == held_laddr_q));
+    for (int unsigned port = 0; port < AllocPorts; port++) begin
+      if (!held_q && hold_start_i) begin
+        assume (!(alloc_valid_i[port] && alloc_laddr_i[port] == hold_laddr_i));
+      end
+      if (held_q) begin
+        assume (!(alloc_valid_i[port] && alloc_laddr_i[port] == held_laddr_q));
+      end
     end
     if (part_valid_i) assume (held_q && part_laddr_i == held_laddr_q);
   end
@@ -309,8 +340,8 @@ module cf_formal_wbuf
 
   always_comb begin
     if (rst_ni) begin
-      one_unissued_per_line_a : assert (unissued_unique);
-      one_write_per_line_a : assert (write_unique);
+      if (Check inside {0, 1}) one_unissued_per_line_a : assert (unissued_unique);
+      if (Check inside {0, 2}) one_write_per_line_a : assert (write_unique);
     end
   end
 

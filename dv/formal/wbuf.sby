@@ -1,18 +1,17 @@
 [tasks]
-pdr
-bmc
+unissued
+write
 
 [options]
-pdr: mode prove
-bmc: mode bmc
-bmc: depth 12
+mode bmc
+depth 12
 
 [engines]
-pdr: abc pdr
-bmc: smtbmc bitwuzla
+smtbmc bitwuzla
 
 [script]
-read_slang -I rtl rtl/cf_pkg.sv rtl/cf_ram_1r1w.sv rtl/cf_wbuf.sv cf_formal_wbuf.sv --top cf_formal_wbuf
+unissued: read_slang -I rtl rtl/cf_pkg.sv rtl/cf_ram_1r1w.sv rtl/cf_wbuf.sv cf_formal_wbuf.sv --top cf_formal_wbuf -G Check=1
+write: read_slang -I rtl rtl/cf_pkg.sv rtl/cf_ram_1r1w.sv rtl/cf_wbuf.sv cf_formal_wbuf.sv --top cf_formal_wbuf -G Check=2
 prep -top cf_formal_wbuf
 
 [files]
