@@ -358,7 +358,9 @@ module cf_formal_ownership
 
   // ASSUMPTIONS
   // The set read at T2 is consistent and holds nothing in a region that is off. The
-  // allocatable regions exclude those that are off and those requested off.
+  // allocatable regions exclude those that are off and those requested off. A job may leave
+  // out census rules (bit 0 no stale slot, bit 1 sizes, bit 2 distinct regions) that its
+  // property does not need, which only widens the states checked.
   bptr_row_t row_t3_q;
   census_t   census_t3;
 
