@@ -208,8 +208,8 @@ mutants:
 	@dv/mutants/run.sh dv/mutants/table.tsv dv/mutants/waivers.tsv $(BUILD_DIR)/mutants
 
 # FORMAL
-# Proofs of dv/formal/jobs.tsv with SymbiYosys. Outside CI, because the ownership proof takes
-# over ten minutes on a shared eight-core machine.
+# Proofs of dv/formal/jobs.tsv with SymbiYosys. Outside CI, because the jobs take over ten
+# minutes one after another on a shared eight-core machine.
 formal:
 	@dv/formal/run.sh $(BUILD_DIR)/formal
 
