@@ -770,8 +770,9 @@ Ingress offer register
 Ingress offers at most one request per cycle, to T0 or, for a full write
 without an MSHR entry, to its compressor stage. The offer comes from a register
 that holds the valid bit, the queue entry, line address, kind, partition,
-return and write slots, the full flag, the route and a mask of the MSHR entries
-that hold the line.
+return and write slots, the route and a mask of the MSHR entries that hold the
+line. A full write that joins an MSHR entry needs no flag of its own, because
+its slot in the write data buffer holds every strobe set.
 
 In every cycle ingress computes the eligibility of each queue entry for the
 next cycle, picks one eligible entry round-robin and loads it into the offer

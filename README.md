@@ -16,7 +16,7 @@ placed side by side, interleaved by address.
         |  cf_ingress  |                                   +------v------+
         | return buf,  |<--- maintenance by address -------|   cf_maint  |
         | write buf,   |--- full writes ---+               | walks, scrub|
-        | order, hold  |                   |               | power seq.  |
+        | order, offer |                   |               | power seq.  |
         |              |                   |               +------+------+
         +--+--------^--+            +------v-------+              | walks, scrub
    reads,  |        | R and B data  |   cf_comp    |              |
@@ -29,8 +29,8 @@ placed side by side, interleaved by address.
         |  + cf_bptr    |
         +--+-------+----+------------------+
  command   |       | MSHR alloc and join   | write-back allocation
- queue     |       |                       | (registered lookup)
-        +--v-----+ |  +-----------+    +---v------+
+ queue     |       |                       | (free entries taken
+        +--v-----+ |  +-----------+    +---v------+  at the leave of T3)
         | cf_data| +->|  cf_mshr  |<---| cf_wbuf  |
         | 4 region    | 32 entries|    | 16 lines |
         | SRAMs,      +-----+-----+    +----+-----+
@@ -55,49 +55,55 @@ placed side by side, interleaved by address.
   write that changes a line's size never moves another line.
 - 32 MSHRs with ordered target lists, secondary-miss merge, fetch-and-merge of partial
   writes and a fill fast path. A 16-entry write-back buffer with forwarding and watermark
-  drain.
+  drain. A pass takes all its write-back entries when it leaves T3, and its victim reads
+  wait with it in the data command queue.
+- Requests reach the tag pipeline from a registered ingress offer, whose hold check is made
+  one cycle ahead, so no array pin waits on a compare across the request queue.
 - Per-ID ordering of R and B, same-line ordering of every request, and SLVERR for illegal
   requests, uncorrectable errors and failed fills.
 - Clean, invalidate and clean-and-invalidate by address, range, partition and whole slice.
   A range larger than a whole-slice walk is walked set by set with the range as a filter, so
-  every operation ends within one walk. Background scrub, region power-down under traffic,
-  partition quotas, event counters and an interrupt sit behind APB registers
-  (`include/cf_slice_regs.h`).
+  every operation ends within one walk. Background scrub that names the owners of a bad
+  slot and invalidates clean ones, an ECC invalidation queue that never drops a request,
+  region power-down under traffic, partition quotas, event counters and an interrupt sit
+  behind APB registers (`include/cf_slice_regs.h`).
 
 The specification is in `doc/`: `architecture.rst`, `compression.rst`, `interface.rst`
-(ports, request rules and registers) and `design_review.rst`.
+(ports, request rules and registers), `design_review.rst`, `protocol_models.rst` and
+`testbench.rst` (what the top-level testbench checks, and which counters it compares
+exactly). The formal proofs are described in `dv/formal/README.rst`.
 
 ## Running the checks
 
-The test command is `make ci`, which runs lint, the unit and top-level tests, the
-elaboration check and the mutants. `make help` lists every target. Build products go to
-`build/`.
+The test command is `make ci`, which runs lint, the unit and top-level tests with line and
+branch coverage taken from their Verilator runs, the coverage check, the elaboration check
+and the mutants. `make help` lists every target. Build products go to `build/`.
 
 | Target | What it does |
 | --- | --- |
 | `make lint` | Verilator and slang on the shipped builds (`rtl/cf_common.f`, `rtl/cf_slice.f`) |
 | `make test` | every test of `dv/tests/tests.list` in Verilator and in the simulator, there both from unknown values and with `cf_slice` started from random two-state values |
+| `make coverage` | line and branch coverage of the RTL of `cf_slice`, merged over the Verilator runs of `make test`, and the covergroup bins, against 90% (exclusions with reasons in `dv/coverage/exclusions.tsv`) |
 | `make elab` | elaboration of `cf_slice` with no latch, loop or badly driven net |
 | `make mutants` | every row of `dv/mutants/table.tsv` against its test |
+| `make formal` | the proofs of `dv/formal` (not part of CI, see the known issues) |
 | `make model` | the Murphi models of the protocol (not part of CI) |
 | `make synth` | full-size synthesis and timing of `cf_slice` |
 | `make pnr` | synthesis and layout of the slice at 64 sets to GDS, and its sign-off figures (not part of CI) |
 | `make eqcheck` | equivalence of the full-size synthesized netlist and of the routed 64-set netlist with the RTL (not part of CI) |
 | `make gate` | top-level tests on the routed 64-set netlist and a reset from unknown state of its synthesized netlist (not part of CI) |
 
-`make ci` takes about 12 minutes on eight cores. The mutant table holds 35 rows across the
-units. 31 are caught by their tests and 2 are waived with their reasons in
-`dv/mutants/waivers.tsv`. Rows 23 and 31 survive, so `make mutants` fails until they are
-settled. Row 23 sets the write-back flag of every pass, which changes nothing because the
-write-back bound of a pass without the flag is already zero. Row 31 clears the full flag of
-every write, which only selects all-ones merge strobes, and the write data buffer holds
-exactly those strobes for a full write. We found no port at which either fault shows, and
-the two waivers allowed are taken.
+@CITIME@ The mutant table holds @MROWS@ rows across the units: @MKILLED@ are caught by their
+tests and 2 are waived with their reasons in `dv/mutants/waivers.tsv`.
 
 The tools, their versions and the step that each one runs are listed in
 [tools/README.rst](tools/README.rst).
 
 ## Layout
+
+The layout figures below were measured on the RTL as it stood before the ingress offer
+register, the registered picks, the queued victim reads and the scrub invalidation were
+merged. `make pnr` has not been run on the current RTL.
 
 The layout takes `cf_slice_layout` (`syn/cf_slice_layout.sv`), which is the slice at 64 sets
 with every other size the product's and the two slice-select bits of the four-slice
@@ -135,8 +141,9 @@ the second cycle of reset onward.
 
 ## Measured results
 
-The figures below come from `make test` (the simulator run of the named test) and from
-`make synth`.
+The figures below come from `make test` (the simulator run of the named test), `make
+coverage`, `make mutants`, `make formal` and `make synth`, run on the current RTL, and from
+`make pnr`, `make eqcheck` and `make gate` on the earlier RTL named under Layout.
 
 | Target | Required | Measured | Source |
 | --- | --- | --- | --- |
@@ -145,10 +152,17 @@ The figures below come from `make test` (the simulator run of the named test) an
 | Idle read hit, compressed line, upper half first | 11 cycles or less | 11 | `test_dr9_idle_hit_latency` |
 | Upstream R beats on random two-beat hits from 16 IDs, over 4,000 cycles | 90% | 92% | `test_dr12_line_read_utilization` |
 | Downstream R beats on streaming misses, 60-cycle memory with backpressure | 85% | 87% | `test_dr11_streaming_miss_utilization` |
-| Effective capacity at steady state, 16 sets, sizes of one and two sub-blocks | 2.2x | 2.85x (45.6 valid lines per set) | `test_capacity_dense_super_blocks` |
+| Downstream R beats on streaming misses whose every fill evicts dirty data, compressed lines of one sub-block | 85% | 52% (missed) | `test_dr11_streaming_dirty_utilization` |
+| The same with raw lines | 85% | 74% (missed) | `test_dr11_streaming_dirty_utilization` |
+| Effective capacity at steady state, 16 sets, sizes of one and two sub-blocks | 2.2x | 2.84x (45.4 valid lines per set) | `test_capacity_dense_super_blocks` |
+| SRAM activity: tag and back-pointer arrays read once per pass, region reads and writes as the data commands name them | exact | checked from the RAM probes at the end of every top-level test that does not scrub | `make test` |
 | Compressor and decompressor rate | one line per two cycles | one line per two cycles | `comp_roundtrip` |
-| Worst setup slack, full size, slow corner, 3,125 ps | 0 ps or more | -419.7 ps (total -145,492 ps) | `make synth` |
-| Cells and area of `cf_slice`, full size | | 275,516 cells, 989,866 um2 | `make synth` |
+| Round trip through the compressor and decompressor | 100,000 generated lines | 100,000 lines, no mismatch | `comp_roundtrip` |
+| Line and branch coverage of the RTL of `cf_slice` | 90% and 90% | @COV@ | `make coverage` |
+| Mutants caught | 30 rows, at most 2 waived | @MUT@ | `make mutants` |
+| Formal proofs | decided, depth stated | 13 of 14 properties pass: 7 ownership properties by one-step induction, MSHR, response order and counters by induction, the write-back buffer bounded at 12 cycles. `line_size_a` is undecided | `make formal` |
+| Worst setup slack, full size, slow corner, 3,125 ps | 0 ps or more | -164.4 ps (total -13,608 ps, 271 endpoints) | `make synth` |
+| Cells and area of `cf_slice`, full size | | 315,442 cells, 994,577 um2 | `make synth` |
 | Layout at 64 sets, setup WNS and TNS at WC | 0 ps or more | +53.9 ps, 0 ps | `make pnr` |
 | Layout at 64 sets, hold WNS and TNS at BC | 0 ps or more | -46.8 ps, -4,633 ps (371 output ports) | `make pnr` |
 | Layout at 64 sets, router DRC and antenna violations | 0 | 0 and 0 | `make pnr` |
@@ -157,73 +171,85 @@ The figures below come from `make test` (the simulator run of the named test) an
 | Top-level tests on the 64-set netlist: `test_read_hit_raw`, `test_read_miss_fill`, `test_full_write_hit`, `test_partial_write_miss`, `test_size_grow`, `test_random` (seed 1) | pass | pass on the routed netlist | `make gate` |
 | Synthesized 64-set netlist from unknown values, control outputs known from reset on | known | known | `make gate` |
 
-One-beat hit reads of compressed lines reach 45% of the R beats (`test_dr12_line_read_utilization`),
-as the decompressor takes two cycles a line. This is reported, not held to the target. Seeds 1
-to 6 of the two-beat stream gave 90% to 91% before the tag pipeline's flow-control change,
-and seed 1 gives 92% after it, so the margin is small.
+One-beat hit reads of compressed lines reach 46% of the R beats (`test_dr12_line_read_utilization`),
+as the decompressor takes two cycles a line. This is reported, not held to the target.
+Seeds 1 to 4 of the two-beat stream gave 91% to 92%, so the margin is small.
 
 ## Known issues
 
-- `make synth` at full size misses the clock: worst setup slack -419.7 ps (total negative
-  slack -145,492 ps). The worst path runs from the ingress request queue through its hold comparisons and T0 into the read
-  enables of the tag, back-pointer and LRU arrays. Next come the MSHR lookup register fed
-  from T3 (-180 ps) and the 64-entry pick arbiter of the read return buffer (-56 ps). The
-  tag pipeline's flow-control redesign and the registered MSHR, downstream master and
-  ingress paths took the slack from -1,033 ps to this figure.
-- `make coverage` and `make formal` do not exist yet.
-- `make pnr` misses hold at BC by 46.8 ps (total -4,633 ps). All 371 failing endpoints are
-  output ports (`m_axi_wdata_o`, `s_axi_rdata_o`, the downstream addresses and IDs,
-  `apb_prdata_o`), checked against the 400 ps virtual port clock with a 40 ps minimum
-  output delay. After global routing these ends met hold with +0.4 ps, and the flow does
-  no hold repair after detailed routing, so the routed wires and the BC tree latency took
-  the margin. Internal hold meets with +5.3 ps and reset removal with +61.2 ps. The 400 ps
-  is a chosen value, and one fixed latency cannot follow the tree at both WC and BC. An
-  earlier run with the port delays against the ideal clock edge had hold slacks down to
-  -478 ps on the flops behind the inputs, which led to the virtual port clock.
-- `make eqcheck` fails. The routed 64-set netlist ended without a verdict after 23
-  minutes: the equivalence check found no partner in the RTL for the reset synchronizer's
-  output register (`u_reset_sync.second_q`), which drives the reset tree. It would go on
-  only with its glitch checks on clocks and resets turned off, which we did not do. The full-size
-  runs were stopped before their wall budget ran out, by the kernel for lack of memory or
-  by hand to free memory for the layout. A run without a verdict counts as a failure.
+- `make synth` at full size misses the clock: worst setup slack -164.4 ps (total negative slack
+  -13,608 ps, 271 failing endpoints). Most failing
+  endpoints start at the write-back buffer's registered allocations (`u_wbuf.alloc_q`) and
+  run through its free count and the T3 leave into the MSHR entries and the back-pointer
+  group register. Two attempts were made on the current design. Offering ingress requests
+  to T0 from a register, with per-array read selects, and registering the return-buffer
+  and MSHR read picks took the slack from -419.7 ps to -192.9 ps. Computing every
+  super-tag's freed sub-blocks and slots before the late cold-group select, and selecting
+  the group super-tag at T2, took it to -121.7 ps. Keeping a write-back buffer entry back for a
+  partial line, a fix found by the formal proof, then put a select on the same leave path
+  and gave the present figure. The leave path had positive slack before the victim reads
+  were queued with their pass, and registering the buffer's free count a cycle earlier is
+  the next step.
+- `test_dr11_streaming_dirty_utilization` fails. Streaming misses whose every fill evicts
+  dirty data reach 52% of the downstream R beats with compressed lines of one
+  sub-block and 74% with raw lines, against 85%. T3 no longer holds a cycle per dirty
+  victim. The compressed stream is bound by the data path, which executes in order and
+  feeds the decompressor at most every other cycle, so four victim reads and four installs
+  take 11 cycles. The raw stream is bound by the 16 write-back buffer entries against the
+  20-cycle write response of the memory model. Clean streaming misses meet the target.
+- `make formal` fails and is not part of CI. The property `line_size_a` of the ownership
+  proof is undecided (stopped after 700 s with bitwuzla and 510 s with yices), and the
+  decided jobs take about ten minutes together. The other seven ownership properties, the
+  MSHR, response-order and counter proofs pass, and the write-back buffer proofs are
+  bounded at 12 cycles (`dv/formal/README.rst`).
+- `make pnr`, `make eqcheck` and `make gate` were last run on the RTL before the changes
+  named under Layout, and not on the current RTL. There the layout missed hold at BC by
+  46.8 ps (total -4,633 ps) on 371 output ports (`m_axi_wdata_o`, `s_axi_rdata_o`, the
+  downstream addresses and IDs, `apb_prdata_o`), checked against the 400 ps virtual port
+  clock with a 40 ps minimum output delay. These ends met hold with +0.4 ps after global
+  routing, and the flow does no hold repair after detailed routing. The 400 ps is a chosen
+  value, and one fixed latency cannot follow the clock tree at both WC and BC.
+- `make eqcheck` has given no verdict. The routed 64-set netlist ended after 23 minutes
+  without one, because the check found no partner in the RTL for the reset synchronizer's
+  output register, which drives the reset tree. The full-size runs were stopped for lack of
+  memory. A run without a verdict counts as a failure.
 - In the gate-level build the SRAM activity checks are skipped and the data command checks
-  of the monitor see no traffic, as described above.
+  of the monitor see no traffic, because a netlist has none of the signals they watch.
 - The layout skips the A-to-Y timing groups of `XOR2x1`, `XOR2x2`, `XNOR2x1` and `XNOR2x2`
   in the PDK's BC library, because the WC cells that the design is linked to have no
-  matching group (warning STA-1122), so those arcs are not timed at BC as that library
-  gives them.
-- `test_scrub_double_error_clean` fails. An uncorrectable error that the scrubber finds on
-  a clean line does not request the ECC invalidation pass, because a scrub command carries
-  no line address. The line answers SLVERR on every read until a full write replaces it,
-  and `CNT_ECC_UNCORR` counts every scrub pass over it.
+  matching group, so those arcs are not timed at BC as that library gives them.
 - The reset pins are false paths in `syn/cf_slice.sdc`, so `make synth` does not time
   recovery and removal of the synchronized reset. The layout times them after the clock
   tree.
-- A pass with k dirty victims holds T3 for k + 1 cycles. A stream whose every evicted
-  super-block holds a dirty line runs at about 0.40 lines per cycle, below the 0.425 that
-  85% of the downstream R beats needs. The target is measured on clean streaming misses,
-  and the dirty stream is not measured.
 - A poisoned dirty line that is later written back, cleaned or not installed reaches memory
   with its corrupted bytes, because AXI4 has no poison signal. Only the error log and the
-  interrupt record it.
-- An invalidation request after an uncorrectable error on a clean line is dropped when its
-  two-entry queue is full. The line is invalidated after a later failing read instead.
+  interrupt record it. A cleaned line stays cached clean with its bad sub-block, so it is
+  invalidated at its next read or scrub pass, and later reads return the corrupted bytes
+  from memory with OKAY.
+- A full write that joins the open MSHR entry of a poisoned line replaces every byte, but
+  the line is still installed poisoned, so its reads answer SLVERR until a later full write
+  replaces it. This was found by reading `cf_mshr` and is not tested.
+- A write-back that gets an error response leaves a cleaned line cached clean, so its data
+  is lost when the line is later evicted (`doc/interface.rst`, downstream master).
 - The compressor's eight entries sustain one line per two cycles only while each install
   reaches the head of the data command queue within a few cycles of its header.
-- The tag-pipeline Murphi model (`doc/protocol_models.rst`) checks closing in the cycle of
-  the first fill beat. The RTL now sets the closing bit one cycle later and walks three
-  cycles after it, and the model has not been updated to that timing.
+- The message model of `doc/protocol_models.rst` keeps the write-back rules from before the
+  victim reads were queued, and neither model holds the ECC invalidation pass or its queue.
 - Test weaknesses:
-  - The random profiles count some events by inference (super-block victims as a lower
-    bound, same-line holds as overlapping requests) and do not compare the hit, miss,
-    eviction, forward, merge and ECC counters with the reference model.
-  - Write-back errors are planted only on lines that are cleaned and invalidated, so a
-    failed write-back of a line that stays cached is not exercised.
-  - `test_maint_range_largest` asserts its own completion allowance (sets x 16 passes at 4
-    cycles each plus 2,000 cycles), not the bound in `doc/interface.rst`.
-  - The `cf_bptr` testbench does not drive super-block victims or a rewrite in place. Both
-    are exercised at the top level only.
-  - Counter wrap at 32 bits and a counter clear meeting an event in the same cycle are not
-    tested.
-  - Verilator stops at the first `$error`, so its log shows one failure. The simulator's
-    two-state start is marked as a trial by the simulator.
+  - The random profiles compare hits, misses and merges only as a sum with per-kind bounds,
+    evictions only as an upper bound in `test_rand_everything`, and do not compare
+    `CNT_FORWARD` (`doc/testbench.rst`).
+  - SRAM activity is checked against the data commands and the tag-pipeline passes seen on
+    the slice wiring, not against line sizes taken from the reference model, and not in
+    tests that scrub.
+  - The `cf_bptr` testbench names a super-block victim on both `evict_group_i` and
+    `super_victim_i` and never raises `block_i`, because the unit's port contract is not
+    written down. A rewrite in place commits the row without an allocation there, and the
+    kept slots are checked at the top level (`test_rewrite_in_place`).
+  - `test_maint_range_largest` holds the completion bound on an idle slice only. Under
+    traffic, where the interface note gives no bound, it checks completion.
+  - The ECC request queue's depth rests on an argument and a simulation assertion. The
+    burst test reached 4 queued requests and the unit test fills all 17 entries.
+  - The coverage holes left under 100% are listed by `make coverage`. Verilator 5.052 does
+    not count case arms that hold only a `return`.
+  - The simulator's two-state start is marked as a trial by the simulator.
