@@ -93,8 +93,10 @@ and the mutants. `make help` lists every target. Build products go to `build/`.
 | `make eqcheck` | equivalence of the full-size synthesized netlist and of the routed 64-set netlist with the RTL (not part of CI) |
 | `make gate` | top-level tests on the routed 64-set netlist and a reset from unknown state of its synthesized netlist (not part of CI) |
 
-@CITIME@ The mutant table holds @MROWS@ rows across the units: @MKILLED@ are caught by their
-tests and 2 are waived with their reasons in `dv/mutants/waivers.tsv`.
+`make ci` took 16 minutes on eight cores here. The mutant table holds 32 rows across the
+units: 30 are caught by their tests and 2 are waived with their reasons in
+`dv/mutants/waivers.tsv`. Rows 20, 22, 23 and 31 left the table when the lines they named
+were removed from the RTL.
 
 The tools, their versions and the step that each one runs are listed in
 [tools/README.rst](tools/README.rst).
@@ -158,8 +160,8 @@ coverage`, `make mutants`, `make formal` and `make synth`, run on the current RT
 | SRAM activity: tag and back-pointer arrays read once per pass, region reads and writes as the data commands name them | exact | checked from the RAM probes at the end of every top-level test that does not scrub | `make test` |
 | Compressor and decompressor rate | one line per two cycles | one line per two cycles | `comp_roundtrip` |
 | Round trip through the compressor and decompressor | 100,000 generated lines | 100,000 lines, no mismatch | `comp_roundtrip` |
-| Line and branch coverage of the RTL of `cf_slice` | 90% and 90% | @COV@ | `make coverage` |
-| Mutants caught | 30 rows, at most 2 waived | @MUT@ | `make mutants` |
+| Line and branch coverage of the RTL of `cf_slice` | 90% and 90% | 97.7% line, 99.4% branch, 105 of 105 covergroup bins | `make coverage` |
+| Mutants caught | 30 rows, at most 2 waived | 30 of 32 caught, 2 waived | `make mutants` |
 | Formal proofs | decided, depth stated | 13 of 14 properties pass: 7 ownership properties by one-step induction, MSHR, response order and counters by induction, the write-back buffer bounded at 12 cycles. `line_size_a` is undecided | `make formal` |
 | Worst setup slack, full size, slow corner, 3,125 ps | 0 ps or more | -164.4 ps (total -13,608 ps, 271 endpoints) | `make synth` |
 | Cells and area of `cf_slice`, full size | | 315,442 cells, 994,577 um2 | `make synth` |
