@@ -413,3 +413,14 @@ known issues of the README. Checks marked "not run" have not been done.
        once the clean has written it back. Both notes state that a clean ends
        the SLVERR period and what memory receives.
      - test_scrub_double_error_cleaned
+   * - UR25
+     - A partial write hit on a dirty line with a bad sub-block opens an MSHR
+       entry, and a full write joins it before the old line arrives. The full
+       write replaces every byte, but the line was installed poisoned, so its
+       reads answered SLVERR until a later full write. This was found by
+       reading ``cf_mshr``.
+     - medium
+     - A merged write with every strobe set clears the entry's poison, as a
+       full write hit does. Partial writes keep it, whatever their strobes
+       cover together.
+     - test_poison_full_write_merge, test_poison_partial_write_merge
