@@ -572,6 +572,12 @@ module cf_mshr
 
   assign merge_strb = wdb_rd_data_i.strb;
 
+  // A full write over a poisoned line leaves no bad byte, so it is installed clean and the
+  // reads behind it answer OKAY, as after a full write hit.
+  logic full_merge;
+
+  assign full_merge = walk_poison_q && merge_strb == '1;
+
   always_comb begin
     merged_line = line_q;
     for (int unsigned byte_index = 0; byte_index < LineBytes; byte_index++) begin
@@ -625,6 +631,10 @@ module cf_mshr
         exec_ptr_q   <= exec_ptr_next;
         if (handoff_take) begin
           handed_q <= 1'b1;
+        end
+        if (pending_q && full_merge) begin
+          walk_error_q  <= 1'b0;
+          walk_poison_q <= 1'b0;
         end
       end
       if (normal_start) begin
