@@ -861,6 +861,11 @@ the dirty flag set if any write merged. The entry is freed in the cycle that
 ``cf_comp`` accepts the line, and ``cf_comp`` reports the line to the tracker
 from the next cycle, so the line is never outside the tracker in between.
 
+The RTL of ``cf_mshr`` holds the entry table, the target list, the lookups and
+the memory read picks. ``cf_mshr_walker`` takes the fill beats, the fast path,
+the walks with their merges and the hand-offs, and ``cf_mshr_lines`` holds the
+line buffers.
+
 Fast path
 ~~~~~~~~~
 

@@ -102,11 +102,6 @@ module cf_mshr
     logic [WslotWidth-1:0] wslot;
   } target_t;
 
-  typedef enum logic {
-    WalkIdle,
-    WalkRun
-  } walk_state_e;
-
   function automatic idx_t encode(entry_mask_t mask);
     idx_t index;
     index = '0;
@@ -377,286 +372,79 @@ module cf_mshr
 
   assign hold_refetch = hold_valid && hold_error && !dirty_q[hold_idx];
 
-  // FILL BEATS
-  // The fast path judges the tagpipe a cycle or more after the first beat, once the closing
-  // hold is visible to ingress, so no target can join after the choice. The line of the
-  // first beat is registered so that the live busy lines meet one compare and no entry
-  // multiplexer. A pass that started in the cycle of the first beat shows up only now, so
-  // the registered per-entry bits cannot be used here.
-  idx_t   beat_idx;
-  logic   low_valid_q;  // lower half of the latest first beat
-  idx_t   low_idx_q;
-  laddr_t low_laddr_q;
-  logic   low_clean_q;  // memory source, no write target and no error so far
-  beat_t  low_q;
-  logic   low_line_busy;
-  logic   fast_ok;
-  logic   walker_free;
-  logic   normal_start;
-  logic   fast_load;
-  logic   beat_error;
+  // WALKER
+  logic        beat_error;
+  idx_t        beat_idx;
+  entry_mask_t walk_chosen;
+  logic        walk_busy;
+  idx_t        walk_idx;
+  logic        walk_done;
 
   assign beat_idx = rd_beat_i.mshr;
-  assign beat_upper = first_beat_q[beat_idx];
-  assign beat_error = rd_beat_i.error || error_q[beat_idx];
-  assign low_line_busy = line_in_tagpipe(low_laddr_q, tp_busy_valid_i, tp_busy_laddr_i);
-  assign fast_ok = low_valid_q && low_idx_q == beat_idx && low_clean_q && !rd_beat_i.error &&
-      !low_line_busy;
-  assign beat_fast = fast_ok;
-  assign rd_beat_ready_o = fast_ok ? walker_free && !normal_start : !hold_valid && !fwd_valid_i;
-  assign beat_take = rd_beat_valid_i && rd_beat_ready_o;
-  assign fast_load = beat_take && fast_ok;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      low_valid_q <= 1'b0;
-      low_idx_q   <= '0;
-      low_clean_q <= 1'b0;
-    end else if (beat_take && !beat_upper) begin
-      low_valid_q <= 1'b1;
-      low_idx_q <= beat_idx;
-      low_clean_q <= src_q[beat_idx] == SrcMemory && write_end_q[beat_idx] == '0 && !beat_error &&
-          !(req_valid_i && req_i.write && req_i.idx == beat_idx);
-    end else begin
-      if (beat_take && low_idx_q == beat_idx) begin
-        low_valid_q <= 1'b0;
-      end
-      if (req_valid_i && req_i.write && req_i.idx == low_idx_q) begin
-        low_clean_q <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (beat_take && !beat_upper) begin
-      low_q       <= rd_beat_i.data;
-      low_laddr_q <= laddr_q[beat_idx];
-    end
-  end
-
-  // WALKER
-  walk_state_e                  walk_state_q;
-  idx_t                         walk_idx_q;
-  logic                         walk_first_q;  // line buffer data arrives this cycle
-  count_t                       exec_ptr_q;
-  line_t                        line_q;
-  strb_t                        strb_q;
-  logic                         pending_q;  // write data merges this cycle
-  logic        [WslotWidth-1:0] pending_wslot_q;
-  logic                         handed_q;
-  logic                         prefer_normal_q;
-
-  idx_t                         walk_start_idx;
-  count_t                       walk_count_q;  // entry state is final once its walk starts
-  laddr_t                       walk_laddr_q;
-  part_t                        walk_part_q;
-  count_t                       walk_write_end_q;
-  logic                         walk_error_q;
-  logic                         walk_poison_q;
-  logic                         walk_dirty_q;
-  logic                         walk_fill_error;
-  logic                         run;
-  logic                         targets_left;
-  logic                         target_write;
-  logic                         target_read;
-  logic                         line_settling;
-  logic                         advance;
-  count_t                       exec_ptr_next;
-  logic                         writes_done;
-  logic                         need_handoff;
-  logic                         handoff_valid;
-  logic                         handoff_take;
-  logic                         walk_done;
-
-  assign run = walk_state_q == WalkRun;
-  assign walk_fill_error = walk_error_q && !walk_poison_q;
-
-  assign targets_left = exec_ptr_q != walk_count_q;
-  assign target_write = run && targets_left && target_rdata.write;
-  assign target_read = run && targets_left && !target_rdata.write;
-  assign line_settling = walk_first_q || pending_q;
-
-  // Writes issue back to back, and a read waits one cycle for the merge before it.
-  assign wdb_rd_valid_o = target_write;
-  assign wdb_rd_wslot_o = target_rdata.wslot;
-  assign fill_ret_valid_o = target_read && !line_settling;
-  assign fill_ret_o.rslot = target_rdata.rslot;
-  assign fill_ret_o.line = line_q;
-  assign fill_ret_o.error = walk_error_q;
-
-  assign advance = (wdb_rd_valid_o && wdb_rd_ready_i) || (fill_ret_valid_o && fill_ret_ready_i);
-  assign exec_ptr_next = exec_ptr_q + count_t'(advance);
-
-  // The line is final once the last write has merged, so the hand-off runs beside the reads
-  // that follow it.
-  assign writes_done = exec_ptr_q >= walk_write_end_q;
-  assign need_handoff = !walk_fill_error || walk_write_end_q != '0;
-  assign handoff_valid = run && !handed_q && need_handoff && writes_done && !line_settling;
-  assign comp_valid_o = handoff_valid && !walk_fill_error;
-  assign wb_part_valid_o = handoff_valid && walk_fill_error;
-  assign handoff_take = (comp_valid_o && comp_ready_i) || (wb_part_valid_o && wb_part_ready_i);
-
-  assign comp_o.laddr = walk_laddr_q;
-  assign comp_o.part = walk_part_q;
-  assign comp_o.line = line_q;
-  assign comp_o.dirty = walk_write_end_q != '0 || walk_dirty_q || walk_poison_q;
-  assign comp_o.poison = walk_poison_q;
-  assign comp_o.ack = 1'b0;
-  assign comp_o.wslot = '0;
-
-  assign wb_part_o.laddr = walk_laddr_q;
-  assign wb_part_o.part = walk_part_q;
-  assign wb_part_o.line = line_q;
-  assign wb_part_o.strb = strb_q;
-
-  assign walk_done = run && exec_ptr_next == walk_count_q && (handed_q || !need_handoff ||
-      handoff_take);
-
-  // A fast fill waits for an idle walker instead of a walk that ends in the same cycle, so
-  // the ready signals of the compressor and the return port stay off the beat ready.
-  assign walker_free = !run;
-
-  // NEXT WALK
-  // The choice is registered before it addresses the target list and line buffers.
-  entry_mask_t walk_grant;
-  logic        next_valid_q;
-  idx_t        next_idx_q;
-  logic        next_load;
-
-  cf_rr_arbiter #(
-      .N(Entries)
-  ) u_walk_arbiter (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .req_i   (complete_q & line_clear_q),
-      .gnt_o   (walk_grant),
-      .accept_i(next_load)
+  cf_mshr_walker #(
+      .Cfg        (Cfg),
+      .fill_beat_t(fill_beat_t),
+      .comp_in_t  (comp_in_t),
+      .fill_ret_t (fill_ret_t),
+      .wdata_t    (wdata_t),
+      .wb_part_t  (wb_part_t)
+  ) u_walker (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .entry_laddr_i        (laddr_q),
+      .entry_part_i         (part_q),
+      .entry_src_i          (src_q),
+      .entry_dirty_i        (dirty_q),
+      .entry_first_beat_i   (first_beat_q),
+      .entry_error_i        (error_q),
+      .entry_poison_i       (poison_q),
+      .entry_count_i        (count_q),
+      .entry_write_end_i    (write_end_q),
+      .walk_ready_i         (complete_q & line_clear_q),
+      .req_valid_i          (req_valid_i),
+      .req_write_i          (req_i.write),
+      .req_idx_i            (req_i.idx),
+      .tp_busy_valid_i      (tp_busy_valid_i),
+      .tp_busy_laddr_i      (tp_busy_laddr_i),
+      .rd_beat_valid_i      (rd_beat_valid_i),
+      .rd_beat_ready_o      (rd_beat_ready_o),
+      .rd_beat_i            (rd_beat_i),
+      .beat_take_o          (beat_take),
+      .beat_upper_o         (beat_upper),
+      .beat_fast_o          (beat_fast),
+      .beat_error_o         (beat_error),
+      .walk_chosen_o        (walk_chosen),
+      .walk_busy_o          (walk_busy),
+      .walk_idx_o           (walk_idx),
+      .walk_done_o          (walk_done),
+      .hold_valid_i         (hold_valid),
+      .fwd_valid_i          (fwd_valid_i),
+      .target_read_o        (target_re),
+      .target_addr_o        (target_raddr),
+      .target_write_i       (target_rdata.write),
+      .target_rslot_i       (target_rdata.rslot),
+      .target_wslot_i       (target_rdata.wslot),
+      .buffer_read_o        (buffer_re),
+      .buffer_idx_o         (buffer_raddr),
+      .buffer_line_i        (buffer_line),
+      .comp_valid_o         (comp_valid_o),
+      .comp_ready_i         (comp_ready_i),
+      .comp_o               (comp_o),
+      .fill_ret_valid_o     (fill_ret_valid_o),
+      .fill_ret_ready_i     (fill_ret_ready_i),
+      .fill_ret_o           (fill_ret_o),
+      .wdb_rd_valid_o       (wdb_rd_valid_o),
+      .wdb_rd_ready_i       (wdb_rd_ready_i),
+      .wdb_rd_wslot_o       (wdb_rd_wslot_o),
+      .wdb_rd_data_valid_i  (wdb_rd_data_valid_i),
+      .wdb_rd_data_i        (wdb_rd_data_i),
+      .wslot_release_valid_o(wslot_release_valid_o),
+      .wslot_release_o      (wslot_release_o),
+      .wb_part_valid_o      (wb_part_valid_o),
+      .wb_part_ready_i      (wb_part_ready_i),
+      .wb_part_o            (wb_part_o)
   );
-
-  assign next_load = !next_valid_q && walk_grant != '0;
-  assign normal_start = !run && next_valid_q && (prefer_normal_q || !(rd_beat_valid_i && fast_ok));
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      next_valid_q <= 1'b0;
-      next_idx_q   <= '0;
-    end else if (next_load) begin
-      next_valid_q <= 1'b1;
-      next_idx_q   <= encode(walk_grant);
-    end else if (normal_start) begin
-      next_valid_q <= 1'b0;
-    end
-  end
-
-  assign walk_start_idx = normal_start ? next_idx_q : low_idx_q;
-  assign buffer_re = normal_start;
-  assign buffer_raddr = next_idx_q;
-
-  always_comb begin
-    target_re = 1'b0;
-    target_raddr = target_addr(walk_idx_q, exec_ptr_next);
-    if (normal_start) begin
-      target_re = 1'b1;
-      target_raddr = target_addr(next_idx_q, '0);
-    end else if (fast_load) begin
-      target_re = 1'b1;
-      target_raddr = target_addr(low_idx_q, '0);
-    end else if (run && exec_ptr_next != walk_count_q) begin
-      target_re = 1'b1;
-    end
-  end
-
-  // Merge of one write's strobed bytes
-  strb_t merge_strb;
-  line_t merged_line;
-
-  assign merge_strb = wdb_rd_data_i.strb;
-
-  // A full write over a poisoned line leaves no bad byte, so it is installed clean and the
-  // reads behind it answer OKAY, as after a full write hit.
-  logic full_merge;
-
-  assign full_merge = walk_poison_q && merge_strb == '1;
-
-  always_comb begin
-    merged_line = line_q;
-    for (int unsigned byte_index = 0; byte_index < LineBytes; byte_index++) begin
-      if (merge_strb[byte_index]) begin
-        merged_line[byte_index*8+:8] = wdb_rd_data_i.line[byte_index*8+:8];
-      end
-    end
-  end
-
-  assign wslot_release_valid_o = pending_q;
-  assign wslot_release_o = pending_wslot_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      walk_state_q     <= WalkIdle;
-      walk_idx_q       <= '0;
-      walk_laddr_q     <= '0;
-      walk_part_q      <= '0;
-      walk_first_q     <= 1'b0;
-      walk_count_q     <= '0;
-      walk_write_end_q <= '0;
-      walk_error_q     <= 1'b0;
-      walk_poison_q    <= 1'b0;
-      walk_dirty_q     <= 1'b0;
-      exec_ptr_q       <= '0;
-      pending_q        <= 1'b0;
-      pending_wslot_q  <= '0;
-      handed_q         <= 1'b0;
-      prefer_normal_q  <= 1'b0;
-    end else begin
-      pending_q       <= wdb_rd_valid_o && wdb_rd_ready_i;
-      pending_wslot_q <= target_rdata.wslot;
-      if (normal_start || fast_load) begin
-        walk_state_q     <= WalkRun;
-        walk_idx_q       <= walk_start_idx;
-        walk_laddr_q     <= laddr_q[walk_start_idx];
-        walk_part_q      <= part_q[walk_start_idx];
-        walk_count_q     <= count_q[walk_start_idx];
-        walk_write_end_q <= write_end_q[walk_start_idx];
-        walk_error_q     <= error_q[walk_start_idx];
-        walk_poison_q    <= poison_q[walk_start_idx];
-        walk_dirty_q     <= src_q[walk_start_idx] == SrcCache && dirty_q[walk_start_idx];
-        walk_first_q     <= normal_start;
-        exec_ptr_q       <= '0;
-        handed_q         <= 1'b0;
-      end else if (walk_done) begin
-        walk_state_q <= WalkIdle;
-        walk_first_q <= 1'b0;
-      end else if (run) begin
-        walk_first_q <= 1'b0;
-        exec_ptr_q   <= exec_ptr_next;
-        if (handoff_take) begin
-          handed_q <= 1'b1;
-        end
-        if (pending_q && full_merge) begin
-          walk_error_q  <= 1'b0;
-          walk_poison_q <= 1'b0;
-        end
-      end
-      if (normal_start) begin
-        prefer_normal_q <= 1'b0;
-      end else if (fast_load && next_valid_q) begin
-        prefer_normal_q <= 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (fast_load) begin
-      line_q <= {rd_beat_i.data, low_q};
-      strb_q <= '0;
-    end else if (walk_first_q) begin
-      line_q <= buffer_line;
-      strb_q <= '0;
-    end else if (pending_q) begin
-      line_q <= merged_line;
-      strb_q <= strb_q | merge_strb;
-    end
-  end
 
   // ENTRY UPDATES
   entry_mask_t freed;
@@ -666,7 +454,7 @@ module cf_mshr
     freed = '0;
     allocated = '0;
     if (walk_done) begin
-      freed[walk_idx_q] = 1'b1;
+      freed[walk_idx] = 1'b1;
     end
     if (req_valid_i && req_i.alloc) begin
       allocated[req_i.idx] = 1'b1;
@@ -753,7 +541,7 @@ module cf_mshr
             end
           end
 
-          if (next_load && walk_grant[entry]) begin
+          if (walk_chosen[entry]) begin
             complete_q[entry] <= 1'b0;
           end
         end
@@ -834,7 +622,7 @@ module cf_mshr
 
   join_open_entry :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    req_valid_i && !req_i.alloc |-> valid_q[req_i.idx] && !(run && walk_idx_q == req_i.idx) &&
+    req_valid_i && !req_i.alloc |-> valid_q[req_i.idx] && !(walk_busy && walk_idx == req_i.idx) &&
         laddr_q[req_i.idx] == req_i.laddr);
 
   list_never_overflows :
@@ -842,7 +630,7 @@ module cf_mshr
     req_valid_i && !req_i.alloc |-> count_q[req_i.idx] < count_t'(Targets));
 
   credits_within_entries :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) walk_done |-> valid_q[walk_idx_q]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) walk_done |-> valid_q[walk_idx]);
 
   beat_for_open_read :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -858,9 +646,6 @@ module cf_mshr
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     fwd_valid_i |-> valid_q[fwd_i.mshr] && src_q[fwd_i.mshr] == SrcWbuf &&
         !complete_q[fwd_i.mshr]);
-
-  write_data_follows_read :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) wdb_rd_data_valid_i == pending_q);
 
   read_stages_apart :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
