@@ -727,6 +727,150 @@ An install that evicts at most one super-block and four lines can cause eight
 write-backs, which need eight entries. The buffer has 16 entries, so T3 can
 always be satisfied once the buffer drains.
 
+Back-pointer unit ports
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``cf_bptr`` holds the back-pointer array and does the slot work of every pass:
+the match of the line and its group at T2, the victim line of each region, and
+at T3 the free map, the allocation and the new row. It knows the tags only
+through its T2 inputs, so ``cf_tagpipe`` names each case on the ports below and
+on no other. T2 inputs are taken in the cycle in which the pass moves to T3
+(``stage_i.t2_move``). T3 inputs may change in any cycle of the pass in T3, and
+the outputs follow them in the same cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 34 14 34
+
+   * - port
+     - meaning
+     - when valid
+     - caller guarantees
+   * - ``read_i``, ``read_set_i``
+     - array read of the pass's set
+     - T0
+     - one read per pass
+   * - ``stage_i``
+     - T2 load and move, holding queue load and shift
+     - every cycle
+     - the same controls as the tag arrays get
+   * - ``clear_i``, ``clear_set_i``
+     - clear the row of one set
+     - reset walk
+     - no pass is in T1 to T3
+   * - ``commit_i``, ``commit_set_i``
+     - a pass leaves T3 and writes its set
+     - leave cycle
+     - raised for every pass that writes any array of the set, so that
+       forwarding sees it
+   * - ``write_i``
+     - ``new_row_o`` is written
+     - with ``commit_i``
+     - raised when ``placed_o`` is set, ``own_free_i`` is set or
+       ``evict_group_i`` is not zero, and only then
+   * - ``line_i``, ``tag_hit_i``
+     - line index of the pass, and the super-tag of its super-block
+     - T2
+     - at most one bit of ``tag_hit_i`` set, none when the super-block has no
+       super-tag
+   * - ``group_way_i``
+     - the group super-tag: the walk's super-tag, the free super-tag or the
+       super-block victim of an install whose super-block has none, and
+       otherwise the line's own super-tag
+     - T2
+     - the super-block victim is a member of ``cold_group_i``
+   * - ``line_valid_i``, ``line_part_i``
+     - valid bit and partition of every line of the set
+     - T2
+     - taken from the same forwarded tag rows as the rest of the pass
+   * - ``at_quota_i``, ``charge_part_i``
+     - the install's partition is at quota, and that partition
+     - T2
+     - ``at_quota_i`` is set only for installs
+   * - ``cold_group_i``, ``scrub_slot_i``
+     - cold group of the LRU tree, and the slot row of a scrub pass
+     - T2
+     -
+   * - ``place_i``
+     - the pass is an install that takes new slots
+     - T3
+     - low for a rewrite in place and for every other kind, and never set
+       together with ``evict_group_i``
+   * - ``block_i``
+     - the install needs a super-block victim and the cold group has none that
+       it may take, so the line is not placed
+     - with ``place_i``
+     - set only together with ``restrict_i``, and ``super_victim_i`` is then
+       ignored
+   * - ``size_i``
+     - sub-blocks of the new encoding, 0 to 4
+     - with ``place_i``
+     -
+   * - ``region_alloc_i``
+     - allocatable regions
+     - T3
+     - held while the pass waits in T3
+   * - ``restrict_i``
+     - no free slot may be taken, only the line's own slots, those of the
+       super-block victim and those of region victims of its partition
+     - with ``place_i``
+     - equal to ``at_quota_i`` of the same pass
+   * - ``own_free_i``
+     - the line's old slots count as free, and they are cleared whether or not
+       the line is placed
+     - with ``place_i``
+     - set only when the line is present
+   * - ``evict_group_i``
+     - lines of the group super-tag that a maintenance pass removes, whose
+       slots are cleared
+     - T3
+     - zero while ``place_i`` is set
+   * - ``super_victim_i``
+     - the valid lines of the group super-tag, which is the super-block
+       victim. Their slots count as free and are cleared when the line is
+       placed.
+     - with ``place_i``
+     - named only here and never on ``evict_group_i``. ``tag_hit_i`` was zero.
+   * - ``owner_way_i``, ``owner_line_i``
+     - super-tag and line index written into the allocated slots
+     - with ``place_i``
+     - the line's own super-tag, or the one that it takes
+
+The outputs are the following.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 60 22
+
+   * - port
+     - meaning
+     - when valid
+   * - ``own_o``, ``group_o``
+     - slots of the line, and of each line of the group super-tag
+     - T3
+   * - ``victim_o``
+     - per region, the victim line with its slots, valid clear when the region
+       has no candidate
+     - T3
+   * - ``scrub_owner_o``
+     - per region, the back pointer of the scrub row's slot
+     - T3
+   * - ``placed_o``
+     - the line got ``size_i`` slots in distinct allocatable regions. It is low
+       without ``place_i`` and with ``block_i``.
+     - T3
+   * - ``alloc_o``
+     - regions and slots taken
+     - with ``placed_o``
+   * - ``victim_evict_o``
+     - regions whose victim line is evicted, each line named once, and zero
+       unless ``placed_o`` is set
+     - T3
+   * - ``new_row_o``
+     - the new row of the set, without the slots of the lines removed and with
+       the allocated slots
+     - when ``write_i`` is due
+
 Tracker and hold rules
 ----------------------
 

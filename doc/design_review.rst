@@ -424,3 +424,16 @@ known issues of the README. Checks marked "not run" have not been done.
        full write hit does. Partial writes keep it, whatever their strobes
        cover together.
      - test_poison_full_write_merge, test_poison_partial_write_merge
+   * - UR26
+     - The port contract of ``cf_bptr`` was not written down, and its
+       testbench named a super-block victim on ``evict_group_i`` as well as on
+       ``super_victim_i`` and never raised ``block_i``. A copy of the RTL that
+       ignored ``block_i``, and one that left the lines of ``evict_group_i`` in
+       the new row, both passed it.
+     - low
+     - The architecture note gives the contract of every port. The testbench
+       drives each legal combination (placements with and without a
+       super-block victim, refused installs, present lines that are not
+       placed, maintenance evictions) and checks the new row whenever the
+       row is written. Both faulty copies fail it.
+     - bptr, bptr_s2

@@ -31,8 +31,10 @@ module tb_cf_bptr;
     size_t size;
     region_mask_t region_alloc;
     logic at_quota;
-    logic block;  // the lines of the group super-tag are the super-block victim
+    logic super_block;  // the lines of the group super-tag are the super-block victim
+    logic refused;  // a super-block victim is needed and none may be taken (block_i)
     logic [SuperLines-1:0] super_victim;
+    logic [SuperLines-1:0] evict;  // group lines that a maintenance pass removes
     logic keep;  // rewrite in place, which commits the row without allocating
   } pass_t;
 
@@ -46,6 +48,7 @@ module tb_cf_bptr;
     location_t    alloc;
     region_mask_t victim_evict;
     bptr_row_t    new_row;
+    logic         written;               // the row changes, so the pass writes it
   } result_t;
 
   logic clk;
@@ -59,6 +62,9 @@ module tb_cf_bptr;
   int unsigned unplaced_passes;  // placements that the reference refuses
   int unsigned held_passes;  // passes taken out of a holding entry
   int unsigned block_passes;  // placements that took a super-block victim
+  int unsigned refused_passes;  // placements refused with block_i
+  int unsigned dropped_passes;  // present lines not placed, whose old slots are cleared
+  int unsigned evict_passes;  // maintenance passes that removed group lines
   int unsigned rewrite_passes;  // lines rewritten in place
 
   bptr_row_t rows[int unsigned];
@@ -252,16 +258,31 @@ module tb_cf_bptr;
       result.scrub_owner[region] = row[slot_index(region, pass.scrub_slot)];
     end
 
-    // OWN SLOTS
+    // MAINTENANCE
     result.placed = 1'b0;
     result.alloc = '0;
     result.victim_evict = '0;
     result.new_row = row;
+    result.written = 1'b0;
     if (!pass.place) begin
+      for (int unsigned member = 0; member < SuperLines; member++) begin
+        if (pass.evict[member]) begin
+          result.new_row = drop_line(result.new_row, pass.group_way, line_idx_t'(member));
+          result.written = 1'b1;
+        end
+      end
       return result;
     end
+
+    // OWN SLOTS
+    // A present line that is not placed loses its old copy in the same pass.
     free_row = pass.hit ? drop_line(row, pass.way, pass.line) : row;
-    if (pass.block) begin
+    result.new_row = free_row;
+    result.written = pass.hit;
+    if (pass.refused) begin
+      return result;
+    end
+    if (pass.super_block) begin
       for (int unsigned member = 0; member < SuperLines; member++) begin
         if (pass.super_victim[member]) begin
           free_row = drop_line(free_row, pass.group_way, line_idx_t'(member));
@@ -334,6 +355,7 @@ module tb_cf_bptr;
     end
     result.placed = 1'b1;
     result.victim_evict = evict_regions;
+    result.written = 1'b1;
     return result;
   endfunction
 
@@ -415,16 +437,17 @@ module tb_cf_bptr;
               expected.scrub_owner[region].way, expected.scrub_owner[region].line}));
       end
     end
-    if (pass.place) begin
-      check("placed_o", 512'(placed), 512'(expected.placed));
-      if (expected.placed) begin
-        check("alloc_o", 512'(held(alloc)), 512'(expected.alloc));
-        check("lines named by victim_evict_o", 512'(evicted_lines(victim_evict, victim)),
-              512'(evicted_lines(expected.victim_evict, victim)));
-        for (int unsigned slot = 0; slot < SetSlots; slot++) begin
-          check($sformatf("new_row_o[%0d]", slot), 512'(new_row[slot]),
-                512'(expected.new_row[slot]));
-        end
+    check("placed_o", 512'(placed), 512'(expected.placed));
+    if (expected.placed) begin
+      check("alloc_o", 512'(held(alloc)), 512'(expected.alloc));
+      check("lines named by victim_evict_o", 512'(evicted_lines(victim_evict, victim)),
+            512'(evicted_lines(expected.victim_evict, victim)));
+    end else begin
+      check("victim_evict_o", 512'(victim_evict), '0);
+    end
+    if (expected.written) begin
+      for (int unsigned slot = 0; slot < SetSlots; slot++) begin
+        check($sformatf("new_row_o[%0d]", slot), 512'(new_row[slot]), 512'(expected.new_row[slot]));
       end
     end
     if (errors != errors_before && errors_before < MaxErrors) begin
@@ -477,13 +500,30 @@ module tb_cf_bptr;
     if (pass.place && !expected.placed) begin
       unplaced_passes++;
     end
+    if (pass.refused) begin
+      refused_passes++;
+    end
+    if (pass.place && !expected.placed && pass.hit) begin
+      lines = zero_lines_of(pass.set);
+      lines[pass.way][pass.line] = 1'b0;
+      zero_lines[pass.set] = lines;
+      rows[pass.set] = expected.new_row;
+      dropped_passes++;
+    end
+    if (!pass.place && pass.evict != '0) begin
+      lines = zero_lines_of(pass.set);
+      lines[pass.group_way] = lines[pass.group_way] & ~pass.evict;
+      zero_lines[pass.set] = lines;
+      rows[pass.set] = expected.new_row;
+      evict_passes++;
+    end
     if (pass.keep) begin
       rewrite_passes++;
     end
     if (pass.place && expected.placed) begin
       lines  = zero_lines_of(pass.set);
       owners = parts_of(pass.set);
-      if (pass.block) begin
+      if (pass.super_block) begin
         lines[pass.group_way] = lines[pass.group_way] & ~pass.super_victim;
         block_passes++;
       end
@@ -518,23 +558,23 @@ module tb_cf_bptr;
     scrub_slot = pass.scrub_slot;
   endtask
 
-  // Only a pass that places its line commits, since a commit tells the array that the pass
-  // wrote its set.
+  // A pass commits when its row changes or its line is rewritten in place, since a commit tells
+  // the array that the pass wrote its set.
   task automatic drive_t3(pass_t pass, bptr_row_t row, result_t expected);
     place = pass.place;
     size = pass.size;
     region_alloc = pass.region_alloc;
-    own_free = pass.hit && !pass.keep;
+    block = pass.refused;
+    own_free = pass.place && pass.hit;
     restrict_alloc = pass.at_quota;
-    // A super-block victim names its lines on both group inputs, and block_i stays low.
-    super_victim = pass.block ? pass.super_victim : '0;
-    evict_group = pass.block ? pass.super_victim : '0;
+    super_victim = pass.super_victim;
+    evict_group = pass.evict;
     owner_way = pass.way;
     owner_line = pass.line;
     #1;
     compare(pass, row, expected);
-    commit = (pass.place && expected.placed) || pass.keep;
-    write = commit;
+    commit = expected.written || pass.keep;
+    write = expected.written;
     commit_set = SetWidth'(pass.set);
   endtask
 
@@ -574,7 +614,7 @@ module tb_cf_bptr;
     stage = '0;
     drive_t3(pass, row, expected);
     @(negedge clk);
-    {commit, write, place, restrict_alloc, super_victim, evict_group} = '0;
+    {commit, write, place, block, own_free, restrict_alloc, super_victim, evict_group} = '0;
     apply(pass, expected);
   endtask
 
@@ -621,7 +661,7 @@ module tb_cf_bptr;
     end
     drive_t3(first, first_row, first_expected);
     @(negedge clk);
-    {commit, write, place, restrict_alloc, super_victim, evict_group} = '0;
+    {commit, write, place, block, own_free, restrict_alloc, super_victim, evict_group} = '0;
     if (linger != 0) begin
       repeat (linger - 1) @(negedge clk);
       stage = stage_of(1'b0, 1'b1, 1'b1, 1'b1, '0);
@@ -635,7 +675,7 @@ module tb_cf_bptr;
     stage = '0;
     drive_t3(second, second_row, second_expected);
     @(negedge clk);
-    {commit, write, place, restrict_alloc, super_victim, evict_group} = '0;
+    {commit, write, place, block, own_free, restrict_alloc, super_victim, evict_group} = '0;
   endtask
 
   // Three passes fill T2 and both holding entries. The queue shifts as each held pass enters
@@ -678,7 +718,7 @@ module tb_cf_bptr;
     drive_t2(pass[1]);
     drive_t3(pass[0], row[0], expected[0]);
     @(negedge clk);
-    {commit, write, place, restrict_alloc, super_victim, evict_group} = '0;
+    {commit, write, place, block, own_free, restrict_alloc, super_victim, evict_group} = '0;
     stage = stage_of(1'b1, 1'b1, 1'b1, 1'b1, '0);
 
     // SECOND AT T3
@@ -687,7 +727,7 @@ module tb_cf_bptr;
     drive_t2(pass[2]);
     drive_t3(pass[1], row[1], expected[1]);
     @(negedge clk);
-    {commit, write, place, restrict_alloc, super_victim, evict_group} = '0;
+    {commit, write, place, block, own_free, restrict_alloc, super_victim, evict_group} = '0;
     stage = stage_of(1'b1, 1'b0, 1'b0, 1'b0, '0);
 
     // THIRD AT T3
@@ -695,7 +735,7 @@ module tb_cf_bptr;
     stage = '0;
     drive_t3(pass[2], row[2], expected[2]);
     @(negedge clk);
-    {commit, write, place, restrict_alloc, super_victim, evict_group} = '0;
+    {commit, write, place, block, own_free, restrict_alloc, super_victim, evict_group} = '0;
   endtask
 
   function automatic pass_t place_pass(int unsigned set, way_t way, line_idx_t line_index,
@@ -715,23 +755,53 @@ module tb_cf_bptr;
     pass.size = line_size;
     pass.region_alloc = '1;
     pass.at_quota = 1'b0;
-    pass.block = 1'b0;
+    pass.super_block = 1'b0;
+    pass.refused = 1'b0;
     pass.super_victim = '0;
+    pass.evict = '0;
     pass.keep = 1'b0;
     return with_line_state(pass);
   endfunction
 
   // The new line takes the super-tag of the victim, so every valid line of it goes.
-  function automatic pass_t block_pass(int unsigned set, way_t way, line_idx_t line_index,
-                                       size_t line_size);
+  function automatic pass_t super_block_pass(int unsigned set, way_t way, line_idx_t line_index,
+                                             size_t line_size);
     pass_t pass;
     line_mask_t lines;
     lines = valid_lines(set);
     pass = place_pass(set, way, line_index, line_size);
     pass.hit = 1'b0;
-    pass.block = 1'b1;
+    pass.super_block = 1'b1;
     pass.super_victim = lines[way];
     pass.cold_group = cold_group_t'(way / 4);
+    return with_line_state(pass);
+  endfunction
+
+  // At quota the cold group has no super-tag that the partition may take. The group inputs
+  // then name whatever super-tag the lookup held, and the line is not placed.
+  function automatic pass_t refused_pass(int unsigned set, way_t way, line_idx_t line_index,
+                                         size_t line_size, way_t group_way);
+    pass_t pass;
+    line_mask_t lines;
+    lines = valid_lines(set);
+    pass = place_pass(set, way, line_index, line_size);
+    pass.hit = 1'b0;
+    pass.at_quota = 1'b1;
+    pass.refused = 1'b1;
+    pass.group_way = group_way;
+    pass.super_victim = lines[group_way];
+    pass.cold_group = cold_group_t'(group_way / 4);
+    return with_line_state(pass);
+  endfunction
+
+  // A maintenance pass on the lines of one super-tag, as a walk or an address operation.
+  function automatic pass_t evict_pass(int unsigned set, way_t group_way,
+                                       logic [SuperLines-1:0] evict);
+    pass_t pass;
+    pass = place_pass(set, group_way, '0, 0);
+    pass.hit = valid_lines(set) [group_way] != '0;
+    pass.place = 1'b0;
+    pass.evict = evict & valid_lines(set) [group_way];
     return with_line_state(pass);
   endfunction
 
@@ -774,7 +844,7 @@ module tb_cf_bptr;
   task automatic super_block_victims(int unsigned set);
     pass_t pass;
     fill_set(set, 1, SetSlots);
-    pass = block_pass(set, 5, 2, 3);
+    pass = super_block_pass(set, 5, 2, 3);
     run_pass(pass);
     for (int unsigned member = 0; member < SuperLines; member++) begin
       if (member != 2 && location_in(rows[set], 5, line_idx_t'(member)).regions != '0) begin
@@ -782,8 +852,8 @@ module tb_cf_bptr;
         $error("line 5.%0d of the victim super-block still owns slots", member);
       end
     end
-    run_pass(block_pass(set, 9, 0, 0));
-    run_pass(block_pass(set, 12, 3, RawSize));
+    run_pass(super_block_pass(set, 9, 0, 0));
+    run_pass(super_block_pass(set, 12, 3, RawSize));
   endtask
 
   // A line of unchanged size keeps its slots while its regions take allocations, and moves
@@ -837,6 +907,49 @@ module tb_cf_bptr;
     end
   endtask
 
+  // The set is full and the cold group holds no super-tag that the partition may take, so the
+  // install is refused and the set is left as it was.
+  task automatic refused_super_block(int unsigned set);
+    bptr_row_t before_refusal;
+    fill_set(set, 1, SetSlots);
+    before_refusal = rows[set];
+    run_pass(refused_pass(set, 7, 1, 2, 4));
+    run_pass(refused_pass(set, 7, 1, 0, 13));
+    if (rows[set] != before_refusal) begin
+      errors++;
+      $error("a refused install changed the row");
+    end
+  endtask
+
+  // Maintenance removes lines of its group super-tag, and the freed slots are taken again.
+  task automatic maintenance_evictions(int unsigned set);
+    fill_set(set, 2, 16);
+    run_pass(evict_pass(set, 1, 4'b0101));
+    for (int unsigned member = 0; member < SuperLines; member++) begin
+      if (member % 2 == 0 && location_in(rows[set], 1, line_idx_t'(member)).regions != '0) begin
+        errors++;
+        $error("evicted line 1.%0d still owns slots", member);
+      end
+    end
+    run_pass(evict_pass(set, 3, '1));
+    run_pass(place_pass(set, 6, 0, RawSize));
+  endtask
+
+  // A present line that needs more regions than are allocatable is not placed, and its old
+  // slots are cleared in the same pass.
+  task automatic line_not_placed(int unsigned set);
+    pass_t pass;
+    fill_set(set, 1, 8);
+    run_pass(place_pass(set, 4, 0, 2));
+    pass = place_pass(set, 4, 0, RawSize);
+    pass.region_alloc = 4'b0111;
+    run_pass(pass);
+    if (location_in(rows[set], 4, 0).regions != '0) begin
+      errors++;
+      $error("a line that was not placed still owns slots");
+    end
+  endtask
+
   // RANDOM
   // A rewrite in place and a super-block victim each come up in one pass in ten. Partitions
   // are drawn from two values so that a partition at quota often finds victims of its own.
@@ -858,8 +971,10 @@ module tb_cf_bptr;
     pass.part = part_t'($urandom_range(1));
     pass.place = $urandom_range(9) != 0;
     pass.size = size_t'($urandom_range(RawSize));
-    pass.block = 1'b0;
+    pass.super_block = 1'b0;
+    pass.refused = 1'b0;
     pass.super_victim = '0;
+    pass.evict = '0;
     pass.keep = 1'b0;
     pass.region_alloc = $urandom_range(5) != 0 ? '1 : region_mask_t'({$urandom_range(7), 1'b1});
 
@@ -877,10 +992,19 @@ module tb_cf_bptr;
       pass.keep  = pass.place;
       pass.place = 1'b0;
     end
+    if (!pass.place && !pass.keep) begin
+      pass.at_quota = 1'b0;
+    end
     if ($urandom_range(9) == 0 && lines[pass.way] != '0 && pass.place && !pass.at_quota) begin
       pass.hit = 1'b0;
-      pass.block = 1'b1;
+      pass.super_block = 1'b1;
       pass.super_victim = lines[pass.way];
+    end else if ($urandom_range(19) == 0 && pass.place) begin
+      pass.hit = 1'b0;
+      pass.at_quota = 1'b1;
+      pass.refused = 1'b1;
+      pass.group_way = way_t'($urandom_range(SuperTags - 1));
+      pass.super_victim = lines[pass.group_way];
     end
     pass = with_line_state(pass);
 
@@ -891,6 +1015,15 @@ module tb_cf_bptr;
       if (entry.valid && !(entry.way == pass.way && entry.line == pass.line)) begin
         pass.line_valid[entry.way][entry.line] = 1'b0;
       end
+    end
+
+    // Maintenance removes valid lines of its group, from an address or from a walk.
+    if ($urandom_range(4) == 0 && !pass.place && !pass.keep) begin
+      if ($urandom_range(1) == 0) begin
+        pass.group_way = way_t'($urandom_range(SuperTags - 1));
+      end
+      pass.evict = SuperLines'($urandom_range((1 << SuperLines) - 1)) &
+          pass.line_valid[pass.group_way];
     end
     return pass;
   endfunction
@@ -918,6 +1051,9 @@ module tb_cf_bptr;
     quota_victim_passes = 0;
     unplaced_passes = 0;
     held_passes = 0;
+    refused_passes = 0;
+    dropped_passes = 0;
+    evict_passes = 0;
     if ($value$plusargs("seed=%d", seed)) begin
       void'($urandom(seed));
     end
@@ -945,6 +1081,9 @@ module tb_cf_bptr;
     rewrite_in_place(RandomSets + 1);
     placements_at_quota(RandomSets + 2);
     regions_powered_down(RandomSets + 3);
+    refused_super_block(DirectedSet + 4);
+    maintenance_evictions(DirectedSet + 5);
+    line_not_placed(DirectedSet + 6);
     for (int unsigned index = 0; index < RandomPasses && errors < MaxErrors; index++) begin
       random_step();
     end
@@ -953,8 +1092,11 @@ module tb_cf_bptr;
              passes, victim_passes, multi_victim_passes, quota_victim_passes, unplaced_passes);
     $display("%0d passes held, %0d super-block victims, %0d rewrites in place", held_passes,
              block_passes, rewrite_passes);
+    $display("%0d refused with block_i, %0d present lines not placed, %0d maintenance evictions",
+             refused_passes, dropped_passes, evict_passes);
     if (multi_victim_passes == 0 || quota_victim_passes == 0 || unplaced_passes == 0 ||
-        held_passes == 0 || block_passes == 0 || rewrite_passes == 0) begin
+        held_passes == 0 || block_passes == 0 || rewrite_passes == 0 || refused_passes == 0 ||
+        dropped_passes == 0 || evict_passes == 0) begin
       errors++;
       $error("a kind of placement never happened");
     end
