@@ -640,16 +640,16 @@ merge:
   partial write to a poisoned line keeps it poisoned, and a full write replaces
   it with a clean encoding.
 
-The same holds for writes that join the MSHR entry of a poisoned line, whether
-its old line came from the cache or was forwarded from the write-back buffer
-with an error. When the walker merges a write with every strobe set, it clears
-the entry's poison and error flags. Reads behind that write in the target list
-answer OKAY with the merged line, reads ahead of it answer SLVERR, and the line
-is installed dirty with a clean encoding. Partial writes keep the poison even
-when their strobes together cover the line. Two such writes that reach the line
-one after the other leave it poisoned, and the outcome must not depend on
-whether they met in one entry. A failed fill from memory is not poisoned and
-follows `Failed fills`_ whatever its writes cover.
+The same holds for writes that join the MSHR entry of a partial write hit of a
+dirty line whose old copy had an uncorrectable error. When the walker merges a
+write with every strobe set, it clears the entry's poison and error flags.
+Reads behind that write in the target list answer OKAY with the merged line,
+reads ahead of it answer SLVERR, and the line is installed dirty with a clean
+encoding. Partial writes keep the poison even when their strobes together cover
+the line. Two such writes that reach the line one after the other leave it
+poisoned, and the outcome must not depend on whether they met in one entry. A
+failed fill from memory is not poisoned and follows `Failed fills`_ whatever
+its writes cover.
 
 A poisoned line that cannot be installed (fewer than four allocatable regions,
 or its partition at quota with no own victim) is written back with its merged
