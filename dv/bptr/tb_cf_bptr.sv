@@ -14,8 +14,9 @@ module tb_cf_bptr;
   typedef logic [SuperTags-1:0][SuperLines-1:0] line_mask_t;
   typedef part_t [SuperTags-1:0][SuperLines-1:0] part_map_t;
 
-  // Context of one pass at T2 and T3. The group is always the super-tag of the line, which the
-  // allocator takes as the owner of the slots that it frees.
+  // Context of one pass at T2 and T3. The group is the super-tag of the line, which the allocator
+  // takes as the owner of the slots that it frees. A refused install and a maintenance walk name
+  // another super-tag.
   typedef struct {
     int unsigned set;
     way_t way;
