@@ -392,14 +392,19 @@ which it leaves.
 * The queue reports when it is empty, that is, when every command of every
   entry has been taken. Together with an idle ``cf_data`` this tells the power
   sequence that no read of a region is still waiting.
-* The write-back buffer offers T3 a count of free entries and its free entries
-  in index order, both from registered state. A pass with k write-backs takes
-  the k lowest free entries, one per write-back in item order, in the cycle it
-  leaves, so no lookup and no extra cycle is spent per write-back. The
-  allocations take effect in the buffer one cycle later, and their entries
-  count as taken in between. While a partial line of ``cf_mshr`` waits, one
-  entry fewer is offered (see `Write-back buffer`_). A pass that waits for
-  entries makes the buffer drain.
+* The write-back buffer offers T3 a count of free entries and its lowest free
+  entries in index order, both straight from registers. A pass with k
+  write-backs takes the k lowest offered entries, one per write-back in item
+  order, in the cycle it leaves, so no lookup and no extra cycle is spent per
+  write-back. The allocations take effect in the buffer one cycle later. While
+  a partial line of ``cf_mshr`` waits, one entry fewer is offered (see
+  `Write-back buffer`_). A pass that waits for entries makes the buffer drain.
+* In the cycle it leaves, the pass also gives the buffer a limit on k, taken
+  from the same registers as the leave: its bound when it leaves in its first
+  cycle, and its registered k when it leaves later. The limit is zero when no
+  pass leaves and never exceeds the count offered. The buffer leaves the lowest
+  offered entries up to the limit out of the next offer, so the allocator never
+  reaches the buffer's registers.
 * A pass leaves in its first cycle when a bound on k, taken from the T3
   registers without the allocator, is no more than the count offered. The bound
   of a pass that cannot write back is zero, so such a pass never waits for the
@@ -411,7 +416,7 @@ which it leaves.
   than the count offered.
 * The leave of T3 therefore depends only on registered state: the T3 registers
   through the bound, the registered k, the registered queue room and the
-  registered state of the write-back buffer. The allocator never reaches it.
+  registered offer of the write-back buffer. The allocator never reaches it.
 * Victim reads read dirty lines only, so they never ask for an ECC
   invalidation. Only the pass's own command can read a clean line.
 * MSHR requests, forward requests, write acknowledgements and install done
@@ -912,14 +917,26 @@ absent from the tags until that MSHR hands off, which is after the forward, so
 the line cannot be a victim or a maintenance target in between.
 
 T3 allocates without a lookup. The buffer offers T3 a count of free entries and
-the free entries in index order, from registered state. A leaving pass takes the
-lowest k of them for its k write-backs, and k is no more than the count offered.
-The new entries are written in the next cycle and count as taken until then.
-Nothing can look up their lines in that cycle, because a pass of the same set
-reaches T3 two cycles after the leave at the earliest. The partial-line port of ``cf_mshr`` is ready only from the second cycle of a
-request, and then takes the highest free entry. From that cycle the count
-offered to T3 is one less than the free entries, so the two never take the same
-entry. An entry counts as issued from the cycle in which its data is read out
+the lowest eight free entries in index order, both held in registers. A
+leaving pass takes the lowest k of them for its k write-backs, and k is no more
+than the count offered. The new entries are written in the next cycle. Nothing
+can look up their lines in that cycle, because a pass of the same set reaches
+T3 two cycles after the leave at the earliest.
+
+The offer is registered a cycle ahead, so it must already leave out what is
+taken in the current cycle. At the end of every cycle the buffer registers the
+entries that will be free in the next cycle, less the lowest offered entries up
+to the limit that a leaving pass gives (see `T3 outputs`_). Entries freed now by
+a B or by a dropped entry leaving are included, and the entry that the
+partial-line port takes now is not. The allocations of T3 therefore never reach
+the offer's registers, and the leave compares the bound with a register.
+Entries inside the limit that the pass did not take are missing from the offer
+for one cycle and are offered again in the next.
+
+The partial-line port of ``cf_mshr`` is ready only from the second cycle of a
+request while at least two entries are offered, and then takes the highest
+offered entry. The count offered to T3 in every such cycle is one less than the
+offered entries, so the two never take the same entry. An entry counts as issued from the cycle in which its data is read out
 for the downstream write, which is before its AWVALID and first WVALID are
 raised, and its data is frozen from that cycle. Neither the issue choice nor the
 downstream AW and W ready signals reach T3.

@@ -232,6 +232,7 @@ module cf_slice
   wbuf_idx_t tp_wbuf_fwd_idx;
   logic [WbufFreeWidth-1:0] tp_wbuf_free_count;
   wbuf_idx_t [PassWritebacks-1:0] tp_wbuf_free_list;
+  logic [WbufFreeWidth-1:0] tp_wbuf_alloc_limit;
   logic tp_wbuf_waiting;
   logic [PassWritebacks:0] wb_alloc_valid;  // one port per write-back and the copy
   wb_alloc_t [PassWritebacks:0] wb_alloc;
@@ -442,6 +443,7 @@ module cf_slice
       .wbuf_free_count_i     (tp_wbuf_free_count),
       .wbuf_free_list_i      (tp_wbuf_free_list),
       .wbuf_waiting_o        (tp_wbuf_waiting),
+      .wbuf_alloc_limit_o    (tp_wbuf_alloc_limit),
       .wb_alloc_valid_o      (wb_alloc_valid),
       .wb_alloc_o            (wb_alloc),
       .fwd_req_valid_o       (fwd_req_valid),
@@ -641,6 +643,7 @@ module cf_slice
       .free_count_o       (tp_wbuf_free_count),
       .free_list_o        (tp_wbuf_free_list),
       .tp_waiting_i       (tp_wbuf_waiting),
+      .alloc_limit_i      (tp_wbuf_alloc_limit),
       .alloc_valid_i      (wb_alloc_valid),
       .alloc_i            (wb_alloc),
       .fwd_req_valid_i    (fwd_req_valid),

@@ -15,9 +15,9 @@ module cf_tagpipe_seq
     input logic clk_i,
     input logic rst_ni,
 
-    input logic                  t3_load_i,        // a pass enters T3
+    input logic                  t3_load_i,      // a pass enters T3
     input logic                  t3_valid_i,
-    input logic  [RankWidth-1:0] bound_i,          // write-backs at most, without the allocator
+    input logic  [RankWidth-1:0] bound_i,        // write-backs at most, without the allocator
     input logic  [    Items-1:0] item_need_i,
     input dcmd_t [    Items-1:0] item_cmd_i,
     input logic                  final_valid_i,
@@ -31,6 +31,7 @@ module cf_tagpipe_seq
     input  logic      [ FreeWidth-1:0]                free_count_i,
     input  logic      [     Items-1:0][WbufWidth-1:0] free_list_i,
     output logic                                      wbuf_waiting_o,
+    output logic      [ FreeWidth-1:0]                alloc_limit_o,     // most entries taken now
     output logic      [AllocPorts-1:0]                wb_alloc_valid_o,
     output wb_alloc_t [AllocPorts-1:0]                wb_alloc_o,
 
@@ -88,6 +89,16 @@ module cf_tagpipe_seq
   assign leave_o = t3_valid_i && cmd_room_i && wbuf_room;
   assign cmd_push_o = leave_o && has_cmd;
   assign wbuf_waiting_o = t3_valid_i && !wbuf_room;
+
+  // The buffer registers its next offer without the entries that a leaving pass may take.
+  // The bound covers a first-cycle leave and the registered count a later one, and either
+  // fits the count offered, so the allocator stays off the buffer's registers.
+  always_comb begin
+    alloc_limit_o = '0;
+    if (leave_o) begin
+      alloc_limit_o = first_q ? FreeWidth'(bound_i) : FreeWidth'(needed_q);
+    end
+  end
 
   // ENTRY INDICES
   // The copy of a line that is not installed never comes with victims, so it takes the
@@ -149,6 +160,10 @@ module cf_tagpipe_seq
   count_held_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       t3_valid_i && !first_q |-> needed == needed_q);
+
+  limit_held_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      leave_o |-> 32'(needed) <= 32'(alloc_limit_o) && alloc_limit_o <= free_count_i);
 
   entries_left_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -26,6 +26,7 @@ module cf_wbuf
     output logic      [    FreeWidth-1:0]                free_count_o,     // offered to the tagpipe
     output logic      [   Writebacks-1:0][WbufWidth-1:0] free_list_o,      // lowest free entries
     input  logic                                         tp_waiting_i,
+    input  logic      [    FreeWidth-1:0]                alloc_limit_i,    // most entries taken now
     input  logic      [   AllocPorts-1:0]                alloc_valid_i,
     input  wb_alloc_t [   AllocPorts-1:0]                alloc_i,
     input  logic                                         fwd_req_valid_i,
@@ -250,31 +251,33 @@ module cf_wbuf
   assign taken = valid | pending;
 
   // FREE ENTRIES FOR THE TAGPIPE
-  // The tagpipe takes the lowest free entries. A partial line takes the highest free entry,
-  // only from the second cycle of its request and only while two are free, and the tagpipe
-  // is offered one entry fewer in those cycles, so the two never take the same entry.
+  // The offer is registered a cycle ahead from the next state of the entries. The lowest
+  // offered entries up to the limit of a leaving pass are left out of it, so the tagpipe's
+  // allocations never reach these registers. A partial line takes the highest offered entry,
+  // only from the second cycle of its request and only while two are offered, and the
+  // tagpipe is offered one entry fewer in those cycles, so the two never take the same entry.
+  entry_mask_t free_q;
+  logic [Entries-1:0][CountWidth-1:0] free_rank_q;
+  idx_t [Writebacks-1:0] free_list_q;
+  logic [CountWidth-1:0] offer_count_q;
+  logic free_pair_q;
   entry_mask_t free_high;
   entry_mask_t fwd_youngest;
   logic [CountWidth-1:0] free_count;
-  logic [CountWidth-1:0] free_rank;
+  entry_mask_t claimed;
 
-  assign free_high = highest(~taken);
+  assign free_high = highest(free_q);
 
   always_comb begin
-    free_count  = '0;
-    free_list_o = '0;
+    free_count = '0;
     for (int unsigned entry = 0; entry < Entries; entry++) begin
-      free_rank = free_count;
-      for (int unsigned rank = 0; rank < Writebacks; rank++) begin
-        if (!taken[entry] && 32'(free_rank) == rank) begin
-          free_list_o[rank] |= idx_t'(entry);
-        end
-      end
       free_count += CountWidth'(!taken[entry]);
+      claimed[entry] = free_q[entry] && 32'(free_rank_q[entry]) < 32'(alloc_limit_i);
     end
   end
 
-  assign free_count_o = part_waiting_q && free_count != '0 ? free_count - 1'b1 : free_count;
+  assign free_count_o = offer_count_q;
+  assign free_list_o = free_list_q;
 
   assign fwd_youngest = (fwd_match & unissued) != '0 ? fwd_match & unissued : fwd_match & issued;
   assign fwd_hit_o = (fwd_youngest & full_q & ~awaiting) != '0;
@@ -293,8 +296,7 @@ module cf_wbuf
 
   assign part_blocker = part_match & unissued;
   assign part_after = part_match & (issued | issue_pick);
-  assign part_ready_o = part_waiting_q && !data_valid_q && free_count >= CountWidth'(2) &&
-      part_blocker == '0;
+  assign part_ready_o = part_waiting_q && !data_valid_q && free_pair_q && part_blocker == '0;
   assign part_take = part_valid_i && part_ready_o;
 
   // VICTIM DATA
@@ -480,6 +482,49 @@ module cf_wbuf
 
   assign cleared = dropped_q & ~drop_wait_q & queued;
   assign leaving = freed | cleared;
+
+  // NEXT OFFER
+  entry_mask_t taken_next;
+  entry_mask_t free_next;
+  logic [Entries-1:0][CountWidth-1:0] free_rank_next;
+  idx_t [Writebacks-1:0] free_list_next;
+  logic [CountWidth-1:0] free_total_next;
+  logic part_waiting_next;
+
+  assign taken_next = (valid & ~leaving) | alloc_new | part_new;
+  assign free_next = ~taken_next & ~claimed;
+  assign part_waiting_next = part_valid_i && !part_ready_o;
+
+  always_comb begin
+    free_total_next = '0;
+    free_list_next  = '0;
+    for (int unsigned entry = 0; entry < Entries; entry++) begin
+      free_rank_next[entry] = free_total_next;
+      for (int unsigned rank = 0; rank < Writebacks; rank++) begin
+        if (free_next[entry] && 32'(free_total_next) == rank) begin
+          free_list_next[rank] |= idx_t'(entry);
+        end
+      end
+      free_total_next += CountWidth'(free_next[entry]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_q        <= '0;
+      free_rank_q   <= '0;
+      free_list_q   <= '0;
+      offer_count_q <= '0;
+      free_pair_q   <= 1'b0;
+    end else begin
+      free_q <= free_next;
+      free_rank_q <= free_rank_next;
+      free_list_q <= free_list_next;
+      offer_count_q <= part_waiting_next && free_total_next != '0 ?
+          free_total_next - 1'b1 : free_total_next;
+      free_pair_q <= free_total_next >= CountWidth'(2);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -683,6 +728,20 @@ module cf_wbuf
         alloc_valid_i[port] && alloc_valid_i[other] |-> alloc_i[port].idx != alloc_i[other].idx &&
             alloc_i[port].laddr != alloc_i[other].laddr);
     end
+  end
+
+  offered_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (free_q & taken) == '0);
+
+  limit_offered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'($countones(
+      alloc_valid_i
+  )) <= 32'(alloc_limit_i) && alloc_limit_i <= free_count_o);
+
+  for (genvar port = 0; port < AllocPorts; port++) begin : g_claimed
+    alloc_claimed :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      alloc_valid_i[port] |-> claimed[alloc_i[port].idx]);
   end
 
   offered_entries_only :

@@ -34,6 +34,7 @@ module cf_formal_wbuf
     input logic  [   AllocPorts-1:0][LineAddrWidth-1:0] alloc_laddr_i,
     input part_t [   AllocPorts-1:0]                    alloc_part_i,
     input logic                                         tp_waiting_i,
+    input logic  [    FreeWidth-1:0]                    alloc_limit_i,
     input logic  [LineAddrWidth-1:0] fwd_laddr_i,
     input logic                      fwd_req_valid_i,
     input logic  [    MshrWidth-1:0] fwd_req_mshr_i,
@@ -103,6 +104,7 @@ module cf_formal_wbuf
       .free_count_o       (free_count),
       .free_list_o        (free_list),
       .tp_waiting_i       (tp_waiting_i),
+      .alloc_limit_i      (alloc_limit_i),
       .alloc_valid_i      (alloc_valid_i),
       .alloc_i            (alloc),
       .fwd_req_valid_i    (fwd_req_valid_i),
@@ -149,7 +151,8 @@ module cf_formal_wbuf
 
   // TAG PIPELINE RULES
   // A leaving pass takes the lowest free entries offered, one per write-back in port order,
-  // and never more than the count offered. The copy of a line that is not installed (the
+  // and never more than the limit it gives, which is at most the count offered. The limit
+  // may exceed what the pass takes, and may be given by a pass that takes nothing. The copy of a line that is not installed (the
   // last port) takes the lowest free entry and never comes with victims. The lines of one
   // pass are distinct. A forward request follows a forward hit of the same cycle, and at
   // most one forward is pinned at a time.
@@ -186,7 +189,8 @@ module cf_formal_wbuf
   assign fwd_req = '{wbuf: fwd_idx, mshr: fwd_req_mshr_i};
 
   always_comb begin
-    assume (32'(alloc_count) <= 32'(free_count));
+    assume (32'(alloc_count) <= 32'(alloc_limit_i));
+    assume (alloc_limit_i <= free_count);
     if (alloc_valid_i[Writebacks]) assume (alloc_valid_i[Writebacks-1:0] == '0);
     for (int unsigned port = 0; port < AllocPorts; port++) begin
       for (int unsigned other = port + 1; other < AllocPorts; other++) begin
