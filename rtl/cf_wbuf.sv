@@ -110,6 +110,27 @@ module cf_wbuf
     return pick;
   endfunction
 
+  // An empty buffer offers every entry.
+  function automatic logic [Entries-1:0][CountWidth-1:0] ranks_in_order();
+    logic [Entries-1:0][CountWidth-1:0] ranks;
+    for (int unsigned entry = 0; entry < Entries; entry++) begin
+      ranks[entry] = CountWidth'(entry);
+    end
+    return ranks;
+  endfunction
+
+  function automatic idx_t [Writebacks-1:0] lowest_entries();
+    idx_t [Writebacks-1:0] list;
+    list = '0;
+    for (int unsigned rank = 0; rank < Writebacks && rank < Entries; rank++) begin
+      list[rank] = idx_t'(rank);
+    end
+    return list;
+  endfunction
+
+  localparam logic [Entries-1:0][CountWidth-1:0] ResetRanks = ranks_in_order();
+  localparam idx_t [Writebacks-1:0] ResetList = lowest_entries();
+
   // ENTRY STATE
   entry_state_e [Entries-1:0] state_q;
   laddr_t [Entries-1:0] laddr_q;
@@ -254,13 +275,13 @@ module cf_wbuf
   // The offer is registered a cycle ahead from the next state of the entries. The lowest
   // offered entries up to the limit of a leaving pass are left out of it, so the tagpipe's
   // allocations never reach these registers. A partial line takes the highest offered entry,
-  // only from the second cycle of its request and only while two are offered, and the
-  // tagpipe is offered one entry fewer in those cycles, so the two never take the same entry.
+  // only from the second cycle of its request, and the tagpipe is offered one entry fewer in
+  // those cycles, so the two never take the same entry.
   entry_mask_t free_q;
-  logic [Entries-1:0][CountWidth-1:0] free_rank_q;
+  logic [Entries-1:0][CountWidth-1:0] free_rank_q;  // offered entries below each entry
   idx_t [Writebacks-1:0] free_list_q;
   logic [CountWidth-1:0] offer_count_q;
-  logic free_pair_q;
+  logic free_any_q;
   entry_mask_t free_high;
   entry_mask_t fwd_youngest;
   logic [CountWidth-1:0] free_count;
@@ -296,7 +317,7 @@ module cf_wbuf
 
   assign part_blocker = part_match & unissued;
   assign part_after = part_match & (issued | issue_pick);
-  assign part_ready_o = part_waiting_q && !data_valid_q && free_pair_q && part_blocker == '0;
+  assign part_ready_o = part_waiting_q && !data_valid_q && free_any_q && part_blocker == '0;
   assign part_take = part_valid_i && part_ready_o;
 
   // VICTIM DATA
@@ -484,15 +505,15 @@ module cf_wbuf
   assign leaving = freed | cleared;
 
   // NEXT OFFER
-  entry_mask_t taken_next;
+  entry_mask_t open_next;  // free in the next state
   entry_mask_t free_next;
   logic [Entries-1:0][CountWidth-1:0] free_rank_next;
   idx_t [Writebacks-1:0] free_list_next;
   logic [CountWidth-1:0] free_total_next;
   logic part_waiting_next;
 
-  assign taken_next = (valid & ~leaving) | alloc_new | part_new;
-  assign free_next = ~taken_next & ~claimed;
+  assign open_next = ~((valid & ~leaving) | alloc_new | part_new);
+  assign free_next = open_next & ~claimed;
   assign part_waiting_next = part_valid_i && !part_ready_o;
 
   always_comb begin
@@ -511,18 +532,18 @@ module cf_wbuf
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      free_q        <= '0;
-      free_rank_q   <= '0;
-      free_list_q   <= '0;
-      offer_count_q <= '0;
-      free_pair_q   <= 1'b0;
+      free_q        <= '1;
+      free_rank_q   <= ResetRanks;
+      free_list_q   <= ResetList;
+      offer_count_q <= CountWidth'(Entries);
+      free_any_q    <= 1'b1;
     end else begin
       free_q <= free_next;
       free_rank_q <= free_rank_next;
       free_list_q <= free_list_next;
       offer_count_q <= part_waiting_next && free_total_next != '0 ?
           free_total_next - 1'b1 : free_total_next;
-      free_pair_q <= free_total_next >= CountWidth'(2);
+      free_any_q <= free_total_next != '0;
     end
   end
 
@@ -732,6 +753,21 @@ module cf_wbuf
 
   offered_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (free_q & taken) == '0);
+
+  withheld_free_next :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (claimed & ~open_next) == '0);
+
+  offer_counted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    32'(offer_count_q) + 32'(part_waiting_q && free_q != '0) == 32'($countones(
+      free_q
+  )));
+
+  for (genvar port = 0; port < AllocPorts; port++) begin : g_partial_apart
+    partial_apart_from_tagpipe :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      part_take && alloc_valid_i[port] |-> !free_high[alloc_i[port].idx]);
+  end
 
   limit_offered :
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'($countones(
