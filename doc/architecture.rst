@@ -398,7 +398,9 @@ which it leaves.
   order, in the cycle it leaves, so no lookup and no extra cycle is spent per
   write-back. The allocations take effect in the buffer one cycle later. While
   a partial line of ``cf_mshr`` waits, one entry fewer is offered (see
-  `Write-back buffer`_). A pass that waits for entries makes the buffer drain.
+  `Write-back buffer`_). A pass that stays in T3 because its bound, and from
+  its second cycle also its k, exceeds the count offered makes the buffer
+  drain.
 * In the cycle it leaves, the pass also gives the buffer a limit on k, taken
   from the same registers as the leave: its bound when it leaves in its first
   cycle, and its registered k when it leaves later. The limit is zero when no
@@ -410,10 +412,11 @@ which it leaves.
   of a pass that cannot write back is zero, so such a pass never waits for the
   buffer. The bound counts the dirty lines of the pass's
   group that it may write back, the dirty victim candidates of the regions once
-  per line, and an install's own dirty line. Otherwise the pass registers its
-  exact k in the first cycle, holds the allocatable regions and the free MSHR
-  that its decision reads, and leaves from its second cycle once k is no more
-  than the count offered.
+  per line, and an install's own dirty line. Every pass registers its exact k
+  in its first cycle. A pass that stays in T3, for lack of entries or of
+  command queue room, holds the allocatable regions and the free MSHR that its
+  decision reads, and leaves from its second cycle once its bound or its k is
+  no more than the count offered.
 * The leave of T3 therefore depends only on registered state: the T3 registers
   through the bound, the registered k, the registered queue room and the
   registered offer of the write-back buffer. The allocator never reaches it.
@@ -919,9 +922,10 @@ the line cannot be a victim or a maintenance target in between.
 T3 allocates without a lookup. The buffer offers T3 a count of free entries and
 the lowest eight free entries in index order, both held in registers. A
 leaving pass takes the lowest k of them for its k write-backs, and k is no more
-than the count offered. The new entries are written in the next cycle. Nothing
-can look up their lines in that cycle, because a pass of the same set reaches
-T3 two cycles after the leave at the earliest.
+than the count offered. The new entries are written in the next cycle and are
+busy from the cycle after. Nothing can look up their lines in that cycle,
+because a pass of the same set reaches T3 two cycles after the leave at the
+earliest.
 
 The offer is registered a cycle ahead, so it must already leave out what is
 taken in the current cycle. At the end of every cycle the buffer registers the
@@ -931,15 +935,40 @@ a B or by a dropped entry leaving are included, and the entry that the
 partial-line port takes now is not. The allocations of T3 therefore never reach
 the offer's registers, and the leave compares the bound with a register.
 Entries inside the limit that the pass did not take are missing from the offer
-for one cycle and are offered again in the next.
+for one cycle and are offered again in the next. At reset every entry is
+offered.
 
-The partial-line port of ``cf_mshr`` is ready only from the second cycle of a
-request while at least two entries are offered, and then takes the highest
-offered entry. The count offered to T3 in every such cycle is one less than the
-offered entries, so the two never take the same entry. An entry counts as issued from the cycle in which its data is read out
-for the downstream write, which is before its AWVALID and first WVALID are
-raised, and its data is frozen from that cycle. Neither the issue choice nor the
-downstream AW and W ready signals reach T3.
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - register
+     - contents
+   * - ``free_q``
+     - the offered entries, a mask over all 16
+   * - ``free_rank_q``
+     - per entry, the number of offered entries below it, which selects the
+       entries that the next limit withholds
+   * - ``free_list_q``
+     - the indices of the lowest eight offered entries, given to T3
+   * - ``offer_count_q``
+     - the count given to T3, the number of offered entries less one while
+       a partial line waits, and never below zero
+
+A partial line from ``cf_mshr`` waits in a cycle when its request was valid and
+not taken in the cycle before. Its first cycle therefore never waits, and a
+request presented right after a taken one starts again at its first cycle. In
+every cycle in which a partial line waits, the count given to T3 is one less
+than the offered entries, and the partial-line port is ready when at least one
+entry is offered. It then takes the highest entry of the offered mask, which
+the lowest k of T3 can never reach, so the two never take the same entry and T3
+can never keep the port waiting. The port is also not ready while victim data
+is written, or while the line has an unissued entry.
+
+An entry counts as issued from the cycle in which its data is read out for the
+downstream write, which is before its AWVALID and first WVALID are raised, and
+its data is frozen from that cycle. Neither the issue choice nor the downstream
+AW and W ready signals reach T3.
 
 A miss on a line looks the buffer up. If the youngest entry of the line holds a
 full line, the MSHR is sourced from it (forwarding). If the youngest entry is
@@ -953,7 +982,7 @@ The buffer issues entries oldest first. It drains when:
 * the count of unissued entries reaches ``WB_HIGH``, and it keeps draining until
   the count is at or below ``WB_LOW`` (draining = count >= ``WB_HIGH``, or
   draining in the previous cycle and count > ``WB_LOW``)
-* T3 is waiting for entries
+* a pass in T3 waits for entries (see `T3 outputs`_)
 * fewer than eight entries are free, the most that one pass can take, so that
   T3 seldom waits behind entries whose write has not started
 * the downstream read queue is empty

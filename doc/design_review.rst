@@ -31,6 +31,13 @@ row now gives the current fix. The tests named in its rows were run in the
 simulator, the offer tests also from a random two-state start and in
 Verilator, and ``make synth`` was run on the merged design.
 
+UR16 to UR19 come from a review of the write-back buffer offer registered a
+cycle ahead, made while its RTL was written. It was done the same way, by one
+reviewer who had no part in the change and got the requirements, the
+architecture note and the changed plan. Seven findings were reported, and the
+rows group them by the rule they concern. The tests of these rows were run in
+the simulator.
+
 Every test named below is a top-level test of ``dv/tests/tests.list``. ``make test`` runs
 it in the simulator from unknown values and from a random two-state start, and in
 Verilator. A test that does not pass yet carries its reason in the list and stands in the
@@ -413,3 +420,57 @@ known issues of the README. Checks marked "not run" have not been done.
        once the clean has written it back. Both notes state that a clean ends
        the SLVERR period and what memory receives.
      - test_scrub_double_error_cleaned
+   * - UR16
+     - A partial line is taken in one cycle and the next request is presented
+       in the following cycle. If that request counted as waiting at once, the
+       port and an install leaving with k equal to the count could take the
+       same entry. The plan tied the count of one less to two different
+       conditions, and said "the highest offered entry", which can be read as
+       the highest of the eight listed entries, which T3 also takes. With the
+       rule of two, T3 could take every entry that appears while one is
+       offered, and keep the partial line waiting.
+     - high
+     - One registered bit marks a waiting request: valid and not taken in the
+       cycle before. It makes the port ready and reduces the count, so a
+       request after a handshake starts at its first cycle. The port takes
+       the highest entry of the offered mask, and it is ready whenever one
+       entry is offered, because T3 can never reach that entry. An assertion
+       checks that the port and a T3 allocation never name the same entry.
+     - test_wb_offer_partial_lines (partial lines taken in the cycle after an
+       allocation, and with nine or more entries offered). A take in the same
+       cycle as an allocation was not reached there, and is left to the
+       assertion in every top-level test.
+   * - UR17
+     - With four entries offered and a partial line waiting from the next
+       cycle, an install that takes all four leaves nothing, and a count of
+       one less could wrap to its highest value. The plan gave no reset value
+       for the offer.
+     - high
+     - The count stops at zero, and an assertion holds it equal to the
+       offered entries less the waiting bit. Reset sets the offer to every
+       entry, with known values from the first cycle.
+     - test_wb_offer_partial_lines (cycles with a partial line waiting and
+       nothing offered), test_wb_offer_reset_waiting
+   * - UR18
+     - A pass whose bound fits the count but that stays in T3 for lack of
+       command queue room leaves in a later cycle. If its exact k were
+       registered only when it waits for entries, its limit would be stale
+       and the next pass could take its entries again. The drain list also
+       named "T3 is waiting" without saying what waiting is.
+     - medium
+     - Every pass registers its exact k in its first cycle, and a pass that
+       leaves later gives that k as its limit. The drain trigger is a pass
+       that stays in T3 because its bound, and from its second cycle also
+       its k, exceeds the count offered.
+     - test_wb_offer_queue_stalled_leave
+   * - UR19
+     - A clean by address leaves T3 and takes an entry that is written in the
+       next cycle. The finding asked whether completion, which waits for the
+       entries present when the last pass has left, could miss it.
+     - none
+     - No change. The operation reads the busy entries two cycles after its
+       last pass leaves, once its count of passes in flight has dropped, and
+       the new entry is busy from that cycle. The note now says when new
+       entries become busy.
+     - test_wb_offer_clean_own_writeback (one clean leaving in its first
+       cycle and one from a later cycle)
