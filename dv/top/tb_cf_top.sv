@@ -522,6 +522,7 @@ module tb_cf_top;
   `include "cf_tb_tests_pick.svh"
   `include "cf_tb_tests.svh"
   `include "cf_tb_tests_victims.svh"
+  `include "cf_tb_tests_wbuf.svh"
   `include "cf_tb_tests_coverage.svh"
 
 endmodule
