@@ -81,8 +81,8 @@ always @(posedge clk) begin
   end else begin
     wb_part_took_q = 1'b0;
     wb_allocated_q = 1'b0;
-    wb_queue_held = 1'b0;
-    wb_late_cycle = 0;
+    wb_queue_held  = 1'b0;
+    wb_late_cycle  = 0;
   end
 end
 
@@ -108,8 +108,8 @@ task automatic test_wb_offer_partial_lines();
     end
     clocks(round % 4 * 5);
     for (int unsigned pass = 0; pass < 10; pass++) begin
-      write_line(line_at(1 + (round + pass) % 4, 20 + round, pass % SuperLines),
-                 make_line(RawSize), 5 + pass % 4);
+      write_line(line_at(1 + (round + pass) % 4, 20 + round, pass % SuperLines), make_line(RawSize),
+                 5 + pass % 4);
       clocks(2 + round % 5);
     end
     if (round % 3 == 2) begin
@@ -127,8 +127,7 @@ task automatic test_wb_offer_partial_lines();
     addr_t failing;
     set_memory(120, 0, 10);
     for (int unsigned set = 0; set < TbSets; set++) begin
-      write_line(line_at(set, 90 + round, round % SuperLines), make_line(1 + set % 2),
-                 1 + set % 8);
+      write_line(line_at(set, 90 + round, round % SuperLines), make_line(1 + set % 2), 1 + set % 8);
     end
     wait_idle();
     failing = line_at(round % TbSets, 100 + round, 0);
@@ -168,8 +167,7 @@ task automatic test_wb_offer_queue_stalled_leave();
   victim_burst(4, 41);
   wait_idle();
   set_memory(60);
-  stall_expect("leaves with write-backs after a first cycle held by the queue", wb_late_leaves,
-               1);
+  stall_expect("leaves with write-backs after a first cycle held by the queue", wb_late_leaves, 1);
   stall_expect("such leaves followed by allocations within two cycles", wb_late_followed, 1);
   flush_and_compare();
 endtask
@@ -244,10 +242,11 @@ task automatic test_wb_offer_reset_waiting();
   end
   apply_reset();
   @(posedge clk);
-  if ($isunknown(g_slice[0].u_slice.tp_wbuf_free_count) ||
-      int'(g_slice[0].u_slice.tp_wbuf_free_count) != TbCfg.WbufEntries) begin
-    fail($sformatf("offer after reset is %0d, not every entry",
-                   g_slice[0].u_slice.tp_wbuf_free_count));
+  if ($isunknown(
+          g_slice[0].u_slice.tp_wbuf_free_count
+      ) || int'(g_slice[0].u_slice.tp_wbuf_free_count) != TbCfg.WbufEntries) begin
+    fail($sformatf(
+         "offer after reset is %0d, not every entry", g_slice[0].u_slice.tp_wbuf_free_count));
   end
   set_mode(key_of(failing), ModeOkay);
   set_memory(40, 0, 20);
