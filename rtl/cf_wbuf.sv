@@ -26,6 +26,7 @@ module cf_wbuf
     output logic      [    FreeWidth-1:0]                free_count_o,     // offered to the tagpipe
     output logic      [   Writebacks-1:0][WbufWidth-1:0] free_list_o,      // lowest free entries
     input  logic                                         tp_waiting_i,
+    input  logic      [    FreeWidth-1:0]                alloc_limit_i,    // most entries taken now
     input  logic      [   AllocPorts-1:0]                alloc_valid_i,
     input  wb_alloc_t [   AllocPorts-1:0]                alloc_i,
     input  logic                                         fwd_req_valid_i,
@@ -108,6 +109,27 @@ module cf_wbuf
     end
     return pick;
   endfunction
+
+  // An empty buffer offers every entry.
+  function automatic logic [Entries-1:0][CountWidth-1:0] ranks_in_order();
+    logic [Entries-1:0][CountWidth-1:0] ranks;
+    for (int unsigned entry = 0; entry < Entries; entry++) begin
+      ranks[entry] = CountWidth'(entry);
+    end
+    return ranks;
+  endfunction
+
+  function automatic idx_t [Writebacks-1:0] lowest_entries();
+    idx_t [Writebacks-1:0] list;
+    list = '0;
+    for (int unsigned rank = 0; rank < Writebacks && rank < Entries; rank++) begin
+      list[rank] = idx_t'(rank);
+    end
+    return list;
+  endfunction
+
+  localparam logic [Entries-1:0][CountWidth-1:0] ResetRanks = ranks_in_order();
+  localparam idx_t [Writebacks-1:0] ResetList = lowest_entries();
 
   // ENTRY STATE
   entry_state_e [Entries-1:0] state_q;
@@ -250,31 +272,33 @@ module cf_wbuf
   assign taken = valid | pending;
 
   // FREE ENTRIES FOR THE TAGPIPE
-  // The tagpipe takes the lowest free entries. A partial line takes the highest free entry,
-  // only from the second cycle of its request and only while two are free, and the tagpipe
-  // is offered one entry fewer in those cycles, so the two never take the same entry.
+  // The offer is registered a cycle ahead from the next state of the entries. The lowest
+  // offered entries up to the limit of a leaving pass are left out of it, so the tagpipe's
+  // allocations never reach these registers. A partial line takes the highest offered entry,
+  // only from the second cycle of its request, and the tagpipe is offered one entry fewer in
+  // those cycles, so the two never take the same entry.
+  entry_mask_t free_q;
+  logic [Entries-1:0][CountWidth-1:0] free_rank_q;  // offered entries below each entry
+  idx_t [Writebacks-1:0] free_list_q;
+  logic [CountWidth-1:0] offer_count_q;
+  logic free_any_q;
   entry_mask_t free_high;
   entry_mask_t fwd_youngest;
   logic [CountWidth-1:0] free_count;
-  logic [CountWidth-1:0] free_rank;
+  entry_mask_t claimed;
 
-  assign free_high = highest(~taken);
+  assign free_high = highest(free_q);
 
   always_comb begin
-    free_count  = '0;
-    free_list_o = '0;
+    free_count = '0;
     for (int unsigned entry = 0; entry < Entries; entry++) begin
-      free_rank = free_count;
-      for (int unsigned rank = 0; rank < Writebacks; rank++) begin
-        if (!taken[entry] && 32'(free_rank) == rank) begin
-          free_list_o[rank] |= idx_t'(entry);
-        end
-      end
       free_count += CountWidth'(!taken[entry]);
+      claimed[entry] = free_q[entry] && 32'(free_rank_q[entry]) < 32'(alloc_limit_i);
     end
   end
 
-  assign free_count_o = part_waiting_q && free_count != '0 ? free_count - 1'b1 : free_count;
+  assign free_count_o = offer_count_q;
+  assign free_list_o = free_list_q;
 
   assign fwd_youngest = (fwd_match & unissued) != '0 ? fwd_match & unissued : fwd_match & issued;
   assign fwd_hit_o = (fwd_youngest & full_q & ~awaiting) != '0;
@@ -293,8 +317,7 @@ module cf_wbuf
 
   assign part_blocker = part_match & unissued;
   assign part_after = part_match & (issued | issue_pick);
-  assign part_ready_o = part_waiting_q && !data_valid_q && free_count >= CountWidth'(2) &&
-      part_blocker == '0;
+  assign part_ready_o = part_waiting_q && !data_valid_q && free_any_q && part_blocker == '0;
   assign part_take = part_valid_i && part_ready_o;
 
   // VICTIM DATA
@@ -480,6 +503,49 @@ module cf_wbuf
 
   assign cleared = dropped_q & ~drop_wait_q & queued;
   assign leaving = freed | cleared;
+
+  // NEXT OFFER
+  entry_mask_t open_next;  // free in the next state
+  entry_mask_t free_next;
+  logic [Entries-1:0][CountWidth-1:0] free_rank_next;
+  idx_t [Writebacks-1:0] free_list_next;
+  logic [CountWidth-1:0] free_total_next;
+  logic part_waiting_next;
+
+  assign open_next = ~((valid & ~leaving) | alloc_new | part_new);
+  assign free_next = open_next & ~claimed;
+  assign part_waiting_next = part_valid_i && !part_ready_o;
+
+  always_comb begin
+    free_total_next = '0;
+    free_list_next  = '0;
+    for (int unsigned entry = 0; entry < Entries; entry++) begin
+      free_rank_next[entry] = free_total_next;
+      for (int unsigned rank = 0; rank < Writebacks; rank++) begin
+        if (free_next[entry] && 32'(free_total_next) == rank) begin
+          free_list_next[rank] |= idx_t'(entry);
+        end
+      end
+      free_total_next += CountWidth'(free_next[entry]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_q        <= '1;
+      free_rank_q   <= ResetRanks;
+      free_list_q   <= ResetList;
+      offer_count_q <= CountWidth'(Entries);
+      free_any_q    <= 1'b1;
+    end else begin
+      free_q <= free_next;
+      free_rank_q <= free_rank_next;
+      free_list_q <= free_list_next;
+      offer_count_q <= part_waiting_next && free_total_next != '0 ?
+          free_total_next - 1'b1 : free_total_next;
+      free_any_q <= free_total_next != '0;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -683,6 +749,35 @@ module cf_wbuf
         alloc_valid_i[port] && alloc_valid_i[other] |-> alloc_i[port].idx != alloc_i[other].idx &&
             alloc_i[port].laddr != alloc_i[other].laddr);
     end
+  end
+
+  offered_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (free_q & taken) == '0);
+
+  withheld_free_next :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (claimed & ~open_next) == '0);
+
+  offer_counted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    32'(offer_count_q) + 32'(part_waiting_q && free_q != '0) == 32'($countones(
+      free_q
+  )));
+
+  for (genvar port = 0; port < AllocPorts; port++) begin : g_partial_apart
+    partial_apart_from_tagpipe :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      part_take && alloc_valid_i[port] |-> !free_high[alloc_i[port].idx]);
+  end
+
+  limit_offered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'($countones(
+      alloc_valid_i
+  )) <= 32'(alloc_limit_i) && alloc_limit_i <= free_count_o);
+
+  for (genvar port = 0; port < AllocPorts; port++) begin : g_claimed
+    alloc_claimed :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      alloc_valid_i[port] |-> claimed[alloc_i[port].idx]);
   end
 
   offered_entries_only :

@@ -523,6 +523,7 @@ module tb_cf_top;
   `include "cf_tb_tests.svh"
   `include "cf_tb_tests_victims.svh"
   `include "cf_tb_tests_poison.svh"
+  `include "cf_tb_tests_wbuf.svh"
   `include "cf_tb_tests_coverage.svh"
 
 endmodule
