@@ -159,7 +159,7 @@ instantiated inside ``cf_tagpipe`` because it is part of stages T1 to T3.
      - Two compression engines and the compressor entries that hold each line
        until its install has passed T3.
    * - ``cf_decomp``
-     - Decompressor, 8 words per cycle.
+     - Pipelined decompressor, one line per cycle.
    * - ``cf_mshr``
      - 32 miss entries with ordered target lists, line buffers, merge and the
        fill fast path.
@@ -526,15 +526,16 @@ The rates of the stages, in lines per cycle, are:
 * upstream R channel, 0.5 (two beats per line)
 * tagpipe, 1
 * data regions, 1
-* ``cf_decomp``, 0.5 for compressed lines
+* ``cf_decomp``, 1
 * ``cf_comp``, 0.5
 * downstream R channel, 0.5.
 
 The 64 return slots cover 32 misses and the hit pipeline, so random hits from 16
 IDs keep R busy. The utilization targets are measured on line-sized (two-beat)
 reads, which is what the fabric issues, with RREADY always high upstream.
-One-beat reads of compressed lines still take the decompressor for two cycles,
-so such a stream reaches at most half the R beats. We measure and report it but
+One-beat reads of compressed lines still take the return port for two cycles,
+because both halves are written to the return slot, so such a stream reaches at
+most half the R beats. We measure and report it but
 do not hold it to the target.
 
 For streaming misses an MSHR credit lives from dispatch to hand-off, about 72
@@ -552,26 +553,62 @@ measured with this memory model:
 When every evicted line is dirty, each fill causes one write-back, and the
 budget per line is as follows.
 
-* The tagpipe takes one read pass and one install pass, two T3 cycles whatever
-  the number of victims while the buffer offers as many entries as the install's
-  bound, which allows 0.5 lines per cycle.
-* The data path takes one write and one victim read per line, which allows 0.5
-  lines per cycle when the victims are raw. A raw fill that replaces a raw
+* The data path takes one victim read and one write per line, in order. The
+  decompressor takes a line in every cycle, so compressed victims are read back
+  to back like raw ones. A super-block of four dirty lines of one sub-block
+  takes its four victim reads and then the four writes of its fills, eight
+  cycles, which allows 0.5 lines per cycle. A raw fill that replaces a raw
   dirty victim reads and writes each region once.
-* Compressed victims take the decompressor every other cycle, and the data path
-  executes in order. A super-block of four compressed dirty lines then takes
-  cycles 0, 2, 4 and 6 for its victim reads and cycles 7 to 10 for the four
-  writes that follow them, which allows 0.364 lines per cycle (73% of the R
-  beats).
+* The tagpipe takes one read pass and one install pass per line. A pass in T2
+  that follows a pass of its own set, or an install that follows a pass that
+  can change occupancy, costs T3 one empty cycle (see `Same-set forwarding and
+  the interlock`_). Streaming misses that come in runs of four lines of one
+  super-block, and the installs that their fills cause, meet this rule whenever
+  no pass of another set falls between them.
 * The downstream W channel takes two beats per line, and with WREADY low one
   cycle in eight it carries 0.4375 lines per cycle, 97% busy at the target.
-* A write-back buffer entry lives about 26 cycles from its issue to its B, plus
-  the wait for its victim data, so at the target about 11 to 14 of the 16
-  entries are busy, and the buffer drains whenever fewer than eight are free.
+* A write-back buffer entry lives from the leave of T3 until the cycle after
+  its B: its victim read, the read and decompression, the downstream write and
+  the 20 cycles of the memory model's response, about 35 cycles. At 0.425 lines
+  per cycle about 15 of the 16 entries are then taken, so an install whose
+  bound exceeds the entries offered leaves from its second T3 cycle.
 
-So the downstream target is not reached when every evicted line is dirty:
-compressed victims are bound by the data path and raw victims by the write-back
-buffer. The figures measured by ``test_dr11_streaming_dirty_utilization`` are
+Before the decompressor took a line per cycle, ``test_dr11_streaming_dirty_utilization``
+measured the following in its 350-cycle windows (window counts from the
+simulator run of the test):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - cycles of the window
+     - lines of one sub-block
+     - raw lines
+   * - downstream R beats
+     - 182 (52%)
+     - 260 (74%)
+   * - T3 empty after an interlock
+     - 97
+     - 72
+   * - T3 holding a pass for the command queue
+     - 20
+     - 0
+   * - T3 holding a pass for write-back entries
+     - 34
+     - 3
+   * - data path holding a victim read for the decompressor
+     - 69
+     - 0
+   * - MSHR credit life, dispatch to hand-off
+     - 81 cycles
+     - 73 cycles
+
+The raw stream is therefore bound by the interlock of T3 on its runs of
+same-set passes, not by the write-back buffer, whose drain was on in 96% of
+its cycles because the downstream read queue was empty. The compressed stream
+was bound by the decompressor in front of an in-order data path, whose queue
+then filled and held T3, and which delayed victim data, the write-back entries
+and with them the hand-offs of the fills. The figures after the change are
 listed with the results of the project.
 
 Data path
@@ -972,8 +1009,33 @@ The line leaves the tracker when its install passes T3, and the entry is freed
 when the tagpipe reports that no data is needed or when ``cf_data`` has read it.
 
 ``cf_decomp`` computes all 16 payload offsets with one prefix sum, then decodes
-words 0 to 7 and words 8 to 15 in consecutive cycles. It sustains one compressed
-line per two cycles.
+words 0 to 7 and words 8 to 15 in consecutive cycles. Each half has its own
+stage and output register, so the decompressor takes a line in every cycle.
+Words 8 to 15 refer to words 0 to 7 of their own line, which their stage reads
+from the first output register, and a copy of that register travels with the
+second half so that the whole line leaves in one cycle. Two lines taken in
+consecutive cycles therefore show the second half of the older line and the
+first half of the younger one in the same cycle. The outputs are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - output
+     - cycle after the input
+     - use
+   * - words 0 to 7, malformed flag, context
+     - 3
+     - return slots (lower half), ECC invalidation request, error log
+   * - words 8 to 15, context
+     - 4
+     - return slots (upper half)
+   * - whole line, with the same context
+     - 4
+     - MSHR and write-back buffer
+
+The data path reserves the return port for both halves of a read for a return
+slot, so at most one of the two half outputs carries such a read in any cycle.
 
 Maintenance
 -----------
@@ -1213,8 +1275,10 @@ Data path:
 
 * The data path reserves, at the command handshake, the cycles in which a
   command will use the return port, the MSHR and buffer outputs and the
-  decompressor input, and holds a command whose cycles are taken. Compressed
-  reads reach the decompressor at most every other cycle.
+  decompressor input, and holds a command whose cycles are taken. A compressed
+  read takes the decompressor input for one cycle, so compressed reads for the
+  MSHRs and the write-back buffer can follow each other in every cycle. A
+  compressed read for a return slot takes the return port for two cycles.
 * A scrub pass reads, checks and writes back its slot row before the next
   command is taken. An uncorrectable error found by the scrubber is counted and
   logged with the set in the address, once per scrub command.
@@ -1227,7 +1291,7 @@ Data path:
   request from the scrubber names slot k in its failing regions.
 * The compressor takes seven cycles from its input handshake to the install
   header. The decompressor gives words 0 to 7 three cycles after its input
-  handshake and words 8 to 15 one cycle later.
+  handshake, and words 8 to 15 together with the whole line one cycle later.
 
 Power:
 

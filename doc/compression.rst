@@ -211,7 +211,7 @@ timing below.
    * - compressor throughput, both inputs busy, install ready
      - one line per two cycles
    * - decompressor throughput
-     - one line per two cycles
+     - one line per cycle
    * - decompressor latency, words 0 to 7
      - three cycles after the input handshake
    * - decompressor latency, words 8 to 15
