@@ -31,10 +31,13 @@ module cf_data
     output size_t                            dec_size_o,
     output dec_ctx_t                         dec_ctx_o,
     input  logic                             dec_out_valid_i,
-    input  logic                             dec_out_half_i,
     input  beat_t                            dec_out_data_i,
     input  logic                             dec_out_malformed_i,
     input  dec_ctx_t                         dec_out_ctx_i,
+    input  logic                             dec_line_valid_i,
+    input  line_t                            dec_line_i,
+    input  logic                             dec_line_malformed_i,
+    input  dec_ctx_t                         dec_line_ctx_i,
 
     output logic       ret_valid_o,
     output ret_t       ret_o,
@@ -136,7 +139,7 @@ module cf_data
     mshr_need = '0;
     wbuf_need = '0;
     if (is_read && is_compressed) begin
-      dec_need = bit_at(DecInOffset) | bit_at(DecInOffset + 1);
+      dec_need = bit_at(DecInOffset);
       case (dcmd_i.sink)
         SinkReturn: ret_need = bit_at(DecOutOffset) | bit_at(DecOutOffset + 1);
         SinkMshr: mshr_need = bit_at(LineDecOffset);
@@ -385,25 +388,18 @@ module cf_data
   end
 
   // DECOMPRESSED OUTPUT
+  // The first half of one line and the whole of the line before it can arrive together.
   logic  dec_error;
-  logic  dec_lower_q;
-  beat_t dec_lower_data_q;
+  logic  dec_line_error;
+  beat_t dec_upper;
+  logic  dec_line_mshr;
+  logic  dec_line_wbuf;
 
   assign dec_error = dec_out_ctx_i.error || dec_out_malformed_i;
-
-  always_ff @(posedge clk_i) begin
-    if (dec_out_valid_i && !dec_out_half_i) begin
-      dec_lower_data_q <= dec_out_data_i;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      dec_lower_q <= 1'b0;
-    end else if (dec_out_valid_i) begin
-      dec_lower_q <= !dec_out_half_i;
-    end
-  end
+  assign dec_line_error = dec_line_ctx_i.error || dec_line_malformed_i;
+  assign dec_upper = dec_line_i[BeatBits+:BeatBits];
+  assign dec_line_mshr = dec_line_valid_i && dec_line_ctx_i.sink == SinkMshr;
+  assign dec_line_wbuf = dec_line_valid_i && dec_line_ctx_i.sink == SinkWbuf;
 
   always_comb begin
     ret_valid_o = 1'b0;
@@ -417,9 +413,15 @@ module cf_data
     end else if (dec_out_valid_i && dec_out_ctx_i.sink == SinkReturn) begin
       ret_valid_o  = 1'b1;
       ret_o.rslot  = dec_out_ctx_i.rslot;
-      ret_o.halves = dec_out_half_i ? 2'b10 : 2'b01;
+      ret_o.halves = 2'b01;
       ret_o.line   = {dec_out_data_i, dec_out_data_i};
       ret_o.error  = dec_error;
+    end else if (dec_line_valid_i && dec_line_ctx_i.sink == SinkReturn) begin
+      ret_valid_o  = 1'b1;
+      ret_o.rslot  = dec_line_ctx_i.rslot;
+      ret_o.halves = 2'b10;
+      ret_o.line   = {dec_upper, dec_upper};
+      ret_o.error  = dec_line_error;
     end
   end
 
@@ -453,20 +455,18 @@ module cf_data
       mshr_valid_q <= 1'b0;
       wbuf_valid_q <= 1'b0;
     end else begin
-      mshr_valid_q <= (line_valid && line_sink == SinkMshr) ||
-          (dec_out_valid_i && dec_out_half_i && dec_out_ctx_i.sink == SinkMshr);
-      wbuf_valid_q <= (line_valid && line_sink == SinkWbuf) ||
-          (dec_out_valid_i && dec_out_half_i && dec_out_ctx_i.sink == SinkWbuf);
+      mshr_valid_q <= (line_valid && line_sink == SinkMshr) || dec_line_mshr;
+      wbuf_valid_q <= (line_valid && line_sink == SinkWbuf) || dec_line_wbuf;
     end
   end
 
   // Each output loads only the line meant for it, because a decompressed line for one
   // sink can finish in the cycle that a raw line leaves the check stage for another.
   always_ff @(posedge clk_i) begin
-    if (dec_out_valid_i && dec_out_half_i && dec_out_ctx_i.sink == SinkMshr) begin
-      mshr_o.mshr  <= dec_out_ctx_i.mshr;
-      mshr_o.line  <= {dec_out_data_i, dec_lower_data_q};
-      mshr_o.error <= dec_error;
+    if (dec_line_mshr) begin
+      mshr_o.mshr  <= dec_line_ctx_i.mshr;
+      mshr_o.line  <= dec_line_i;
+      mshr_o.error <= dec_line_error;
     end else if (line_valid && line_sink == SinkMshr) begin
       mshr_o.mshr  <= chk_cmd_q.mshr;
       mshr_o.line  <= line_data;
@@ -475,10 +475,10 @@ module cf_data
   end
 
   always_ff @(posedge clk_i) begin
-    if (dec_out_valid_i && dec_out_half_i && dec_out_ctx_i.sink == SinkWbuf) begin
-      wbuf_o.wbuf  <= dec_out_ctx_i.wbuf;
-      wbuf_o.line  <= {dec_out_data_i, dec_lower_data_q};
-      wbuf_o.error <= dec_error;
+    if (dec_line_wbuf) begin
+      wbuf_o.wbuf  <= dec_line_ctx_i.wbuf;
+      wbuf_o.line  <= dec_line_i;
+      wbuf_o.error <= dec_line_error;
     end else if (line_valid && line_sink == SinkWbuf) begin
       wbuf_o.wbuf  <= chk_cmd_q.wbuf;
       wbuf_o.line  <= line_data;
@@ -509,7 +509,7 @@ module cf_data
 
   assign inv_raw = chk_read && !chk_compressed && chk_cmd_q.sink != SinkWbuf &&
       chk_uncorrectable && !chk_cmd_q.dirty;
-  assign inv_dec = dec_out_valid_i && !dec_out_half_i && dec_out_ctx_i.sink != SinkWbuf &&
+  assign inv_dec = dec_out_valid_i && dec_out_ctx_i.sink != SinkWbuf &&
       dec_error && !dec_out_ctx_i.dirty;
   assign scrub_bad = chk_scrub ? (double_error & chk_cmd_q.mask) : '0;
 
@@ -573,7 +573,7 @@ module cf_data
 
   // ERROR LOG AND EVENTS
   logic dec_fault;
-  assign dec_fault = dec_out_valid_i && !dec_out_half_i && dec_error;
+  assign dec_fault = dec_out_valid_i && dec_error;
 
   always_comb begin
     err_valid_o = 1'b0;
@@ -593,13 +593,14 @@ module cf_data
     events_o.ecc_corrected = chk_corrected && !chk_uncorrectable;
     // A stream that fails its check bits usually decodes as malformed too, and counts once.
     events_o.ecc_uncorrectable = chk_uncorrectable ||
-        (dec_out_valid_i && !dec_out_half_i && dec_out_malformed_i && !dec_out_ctx_i.error);
+        (dec_out_valid_i && dec_out_malformed_i && !dec_out_ctx_i.error);
   end
 
   // Fields the data path does not need, and signals read only by the assertions.
   logic unused_cmd;
   assign unused_cmd = ^{
-    chk_cmd_q.entry, chk_cmd_q.part, chk_cmd_q.poison, chk_cmd_q.kind[0], dec_ready_i, is_scrub, dec_lower_q
+    chk_cmd_q.entry, chk_cmd_q.part, chk_cmd_q.poison, chk_cmd_q.kind[0], dec_ready_i, is_scrub,
+    dec_line_ctx_i.laddr, dec_line_ctx_i.dirty
   };
 
   // ASSERTIONS
@@ -634,20 +635,20 @@ module cf_data
       dcmd_i.slots[0] == dcmd_i.slots[2] && dcmd_i.slots[0] == dcmd_i.slots[3]);
 
   one_return_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !(ret_raw && dec_out_valid_i && dec_out_ctx_i.sink == SinkReturn));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(
+      {
+        ret_raw,
+        dec_out_valid_i && dec_out_ctx_i.sink == SinkReturn,
+        dec_line_valid_i && dec_line_ctx_i.sink == SinkReturn
+      }
+  ) <= 1);
 
   one_line_out_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !(line_valid && dec_out_valid_i && dec_out_half_i && dec_out_ctx_i.sink == line_sink));
+    !(line_valid && dec_line_valid_i && dec_line_ctx_i.sink == line_sink));
 
   dec_pairs_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    dec_out_valid_i && !dec_out_half_i |=> dec_out_valid_i && dec_out_half_i);
-
-  dec_lower_seen_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    dec_out_valid_i && dec_out_half_i |-> dec_lower_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dec_out_valid_i |=> dec_line_valid_i);
 `endif
 
 endmodule

@@ -1,4 +1,4 @@
-// Line decompressor, eight words per cycle.
+// Line decompressor, one line per cycle.
 module cf_decomp
   import cf_pkg::*;
 #(
@@ -17,11 +17,14 @@ module cf_decomp
     input  size_t                         in_size_i,
     input  ctx_t                          in_ctx_i,
 
-    output logic  out_valid_o,
-    output logic  out_half_o,
+    output logic  out_valid_o,       // words 0 to 7
     output beat_t out_data_o,
     output logic  out_malformed_o,
-    output ctx_t  out_ctx_o
+    output ctx_t  out_ctx_o,
+    output logic  line_valid_o,      // words 8 to 15, with the whole line
+    output line_t line_o,
+    output logic  line_malformed_o,
+    output ctx_t  line_ctx_o
 );
 
   localparam int unsigned HalfWords = LineWords / 2;
@@ -87,8 +90,7 @@ module cf_decomp
   logic                          enable_q;
   logic                          in_fire;
 
-  // Accepting at most every other cycle keeps the latency fixed at three cycles.
-  assign in_ready_o = enable_q && !first_valid_q;
+  assign in_ready_o = enable_q;
   assign in_fire = in_valid_i && in_ready_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -274,7 +276,8 @@ module cf_decomp
   end
 
   // SECOND HALF DECODE
-  // Words 0 to 7 are read back from the output register, which holds the first half now.
+  // Words 0 to 7 are read back from the first output register, which holds this line's
+  // first half until the next line's first half replaces it at the end of this cycle.
   logic [GroupWords-1:0][WordBits-1:0] group_two;
   logic [GroupWords-1:0][WordBits-1:0] group_three;
   logic [RefWords-1:0][WordBits-1:0] second_refs;
@@ -307,39 +310,61 @@ module cf_decomp
     end
   end
 
-  // OUTPUT REGISTER
+  // FIRST HALF OUTPUT
   logic out_valid_q;
-  logic out_half_q;
   logic out_malformed_q;
   ctx_t out_ctx_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       out_valid_q <= 1'b0;
-      out_half_q  <= 1'b0;
     end else begin
-      out_valid_q <= second_valid_q || third_valid_q;
-      out_half_q  <= third_valid_q;
+      out_valid_q <= second_valid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (third_valid_q) begin
-      out_data_q <= {group_three, group_two};
-      out_malformed_q <= third_malformed_q;
-      out_ctx_q <= third_ctx_q;
-    end else if (second_valid_q) begin
+    if (second_valid_q) begin
       out_data_q <= {group_one, group_zero};
       out_malformed_q <= second_reserved_q || second_overrun || (|bad_reference);
       out_ctx_q <= second_ctx_q;
     end
   end
 
+  // LINE OUTPUT
+  // The first half is copied along, because the next line's first half may already
+  // occupy the first output register.
+  logic  line_valid_q;
+  beat_t line_lower_q;
+  beat_t line_upper_q;
+  logic  line_malformed_q;
+  ctx_t  line_ctx_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      line_valid_q <= 1'b0;
+    end else begin
+      line_valid_q <= third_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (third_valid_q) begin
+      line_lower_q <= out_data_q;
+      line_upper_q <= {group_three, group_two};
+      line_malformed_q <= third_malformed_q;
+      line_ctx_q <= third_ctx_q;
+    end
+  end
+
   assign out_valid_o = out_valid_q;
-  assign out_half_o = out_half_q;
   assign out_data_o = out_data_q;
   assign out_malformed_o = out_malformed_q;
   assign out_ctx_o = out_ctx_q;
+  assign line_valid_o = line_valid_q;
+  assign line_o = {line_upper_q, line_lower_q};
+  assign line_malformed_o = line_malformed_q;
+  assign line_ctx_o = line_ctx_q;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -353,21 +378,27 @@ module cf_decomp
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       in_valid_i |-> in_size_i >= size_t'(1) && in_size_i <= size_t'(StreamBlocks));
 
-  halves_apart_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(second_valid_q && third_valid_q));
-
   fixed_latency_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      in_fire |-> ##3 out_valid_o && !out_half_o ##1 out_valid_o && out_half_o);
+      in_fire |-> ##3 out_valid_o ##1 line_valid_o);
 
-  second_half_follows_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) out_valid_o && out_half_o |-> $past(
-      out_valid_o && !out_half_o
+  line_follows_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) line_valid_o |-> $past(
+      out_valid_o
+  ) && line_ctx_o === $past(
+      out_ctx_o
+  ) && line_o[BeatBits-1:0] === $past(
+      out_data_o
   ));
 
   output_known_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) out_valid_o |-> !$isunknown(
       {out_data_o, out_malformed_o}
+  ));
+
+  line_known_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) line_valid_o |-> !$isunknown(
+      {line_o, line_malformed_o}
   ));
 `endif
 

@@ -261,10 +261,13 @@ module cf_slice
   size_t dec_in_size;
   dec_ctx_t dec_in_ctx;
   logic dec_out_valid;
-  logic dec_out_half;
   beat_t dec_out_data;
   logic dec_out_malformed;
   dec_ctx_t dec_out_ctx;
+  logic dec_line_valid;
+  line_t dec_line;
+  logic dec_line_malformed;
+  dec_ctx_t dec_line_ctx;
 
   // mshr and ingress buffers
   logic fill_ret_valid;
@@ -512,10 +515,13 @@ module cf_slice
       .dec_size_o          (dec_in_size),
       .dec_ctx_o           (dec_in_ctx),
       .dec_out_valid_i     (dec_out_valid),
-      .dec_out_half_i      (dec_out_half),
       .dec_out_data_i      (dec_out_data),
       .dec_out_malformed_i (dec_out_malformed),
       .dec_out_ctx_i       (dec_out_ctx),
+      .dec_line_valid_i    (dec_line_valid),
+      .dec_line_i          (dec_line),
+      .dec_line_malformed_i(dec_line_malformed),
+      .dec_line_ctx_i      (dec_line_ctx),
       .ret_valid_o         (ret_valid),
       .ret_o               (ret),
       .mshr_valid_o        (data_mshr_valid),
@@ -549,11 +555,14 @@ module cf_slice
       .in_stream_i    (dec_in_stream),
       .in_size_i      (dec_in_size),
       .in_ctx_i       (dec_in_ctx),
-      .out_valid_o    (dec_out_valid),
-      .out_half_o     (dec_out_half),
-      .out_data_o     (dec_out_data),
-      .out_malformed_o(dec_out_malformed),
-      .out_ctx_o      (dec_out_ctx)
+      .out_valid_o     (dec_out_valid),
+      .out_data_o      (dec_out_data),
+      .out_malformed_o (dec_out_malformed),
+      .out_ctx_o       (dec_out_ctx),
+      .line_valid_o    (dec_line_valid),
+      .line_o          (dec_line),
+      .line_malformed_o(dec_line_malformed),
+      .line_ctx_o      (dec_line_ctx)
   );
 
   // MISS STATUS HOLDING REGISTERS

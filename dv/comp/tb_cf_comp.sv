@@ -160,10 +160,13 @@ module tb_cf_comp;
   size_t dec_in_size;
   ctx_t dec_in_ctx;
   logic dec_out_valid;
-  logic dec_out_half;
   beat_t dec_out_data;
   logic dec_out_malformed;
   ctx_t dec_out_ctx;
+  logic dec_line_valid;
+  line_t dec_line;
+  logic dec_line_malformed;
+  ctx_t dec_line_ctx;
 
   cf_comp #(
       .Cfg(Cfg),
@@ -205,10 +208,13 @@ module tb_cf_comp;
       .in_size_i(dec_in_size),
       .in_ctx_i(dec_in_ctx),
       .out_valid_o(dec_out_valid),
-      .out_half_o(dec_out_half),
       .out_data_o(dec_out_data),
       .out_malformed_o(dec_out_malformed),
-      .out_ctx_o(dec_out_ctx)
+      .out_ctx_o(dec_out_ctx),
+      .line_valid_o(dec_line_valid),
+      .line_o(dec_line),
+      .line_malformed_o(dec_line_malformed),
+      .line_ctx_o(dec_line_ctx)
   );
 
   // KNOBS
@@ -232,7 +238,7 @@ module tb_cf_comp;
   read_item_t read_queue[$];
   release_item_t release_queue[$];
   decomp_item_t decomp_pending[$];
-  decomp_expect_t decomp_expect[$];
+  decomp_expect_t decomp_expect[2][$];  // first halves, then whole lines
   int unsigned busy_expect[laddr_t];
   bit entry_held[Entries];
 
@@ -264,6 +270,7 @@ module tb_cf_comp;
   longint unsigned latency_max;
   bit latency_track;
   int unsigned dec_latency_ok;
+  int unsigned dec_overlaps;  // cycles with a first half and a whole line out
 
   // REPORTING
   function automatic void fail(check_e kind, string text);
@@ -1012,9 +1019,9 @@ module tb_cf_comp;
         expect_half.item = dec_item;
         expect_half.accept_cycle = cycle;
         expect_half.half = 1'b0;
-        decomp_expect.push_back(expect_half);
+        decomp_expect[0].push_back(expect_half);
         expect_half.half = 1'b1;
-        decomp_expect.push_back(expect_half);
+        decomp_expect[1].push_back(expect_half);
         free = 1'b1;
         dec_gap = rand_below(dec_gap_max + 1);
         progress();
@@ -1036,75 +1043,91 @@ module tb_cf_comp;
     end
   end
 
+  // The first half of one line and the whole of the line before it can come in one cycle.
+  task automatic check_decomp(bit half, beat_t data, line_t line, bit malformed, ctx_t ctx);
+    decomp_expect_t expected;
+    beat_t want;
+    longint unsigned latency;
+    progress();
+    if (decomp_expect[half].size() == 0) begin
+      fail(CheckDecompOrder, $sformatf("output half %0d ctx %0d with no line outstanding", half, ctx
+           ));
+      return;
+    end
+    expected = decomp_expect[half].pop_front();
+    want = expected.item.line[half*BeatBits+:BeatBits];
+    latency = cycle - expected.accept_cycle;
+    if (ctx != ctx_t'(expected.item.seq)) begin
+      fail(CheckDecompOrder, $sformatf(
+           "output half %0d ctx %0d, expected ctx %0d", half, ctx, expected.item.seq));
+    end
+    if (latency != wide(DecompLatency + half)) begin
+      fail(CheckDecompLatency, $sformatf(
+           "half %0d out %0d cycles after the input, expected %0d",
+           half,
+           latency,
+           DecompLatency + half
+           ));
+    end else begin
+      dec_latency_ok++;
+    end
+    if (expected.item.malformed) begin
+      if (!malformed) begin
+        fail(CheckDecompMalformed, $sformatf(
+             "malformed stream %h size %0d not flagged on half %0d",
+             expected.item.stream,
+             expected.item.size,
+             half
+             ));
+      end
+    end else begin
+      if (malformed) begin
+        fail(CheckDecompMalformed, $sformatf(
+             "%s stream %h size %0d flagged malformed on half %0d",
+             expected.item.source.name(),
+             expected.item.stream,
+             expected.item.size,
+             half
+             ));
+      end
+      if (data != want) begin
+        fail(CheckDecompData, $sformatf(
+             "%s stream %h size %0d half %0d: data %h, expected %h",
+             expected.item.source.name(),
+             expected.item.stream,
+             expected.item.size,
+             half,
+             data,
+             want
+             ));
+      end
+      if (half && line != expected.item.line) begin
+        fail(CheckDecompData, $sformatf(
+             "%s stream %h size %0d: line %h, expected %h",
+             expected.item.source.name(),
+             expected.item.stream,
+             expected.item.size,
+             line,
+             expected.item.line
+             ));
+      end
+    end
+    if (half) begin
+      decomp_lines++;
+      if (expected.item.source == DecompRtl) decomp_rtl_lines++;
+      if (expected.item.malformed) decomp_malformed_lines++;
+    end
+  endtask
+
   always @(posedge clk) begin
     if (rst_n && dec_out_valid) begin
-      decomp_expect_t expected;
-      beat_t want;
-      longint unsigned latency;
-      progress();
-      if (decomp_expect.size() == 0) begin
-        fail(CheckDecompOrder, $sformatf(
-             "output half %0d ctx %0d with no line outstanding", dec_out_half, dec_out_ctx));
-      end else begin
-        expected = decomp_expect.pop_front();
-        want = expected.item.line[expected.half*BeatBits+:BeatBits];
-        latency = cycle - expected.accept_cycle;
-        if (dec_out_half != expected.half || dec_out_ctx != ctx_t'(expected.item.seq)) begin
-          fail(CheckDecompOrder, $sformatf(
-               "output half %0d ctx %0d, expected half %0d ctx %0d",
-               dec_out_half,
-               dec_out_ctx,
-               expected.half,
-               expected.item.seq
-               ));
-        end
-        if (latency != wide(DecompLatency + expected.half)) begin
-          fail(CheckDecompLatency, $sformatf(
-               "half %0d out %0d cycles after the input, expected %0d",
-               expected.half,
-               latency,
-               DecompLatency + expected.half
-               ));
-        end else begin
-          dec_latency_ok++;
-        end
-        if (expected.item.malformed) begin
-          if (!dec_out_malformed) begin
-            fail(CheckDecompMalformed, $sformatf(
-                 "malformed stream %h size %0d not flagged on half %0d",
-                 expected.item.stream,
-                 expected.item.size,
-                 expected.half
-                 ));
-          end
-        end else begin
-          if (dec_out_malformed) begin
-            fail(CheckDecompMalformed, $sformatf(
-                 "%s stream %h size %0d flagged malformed on half %0d",
-                 expected.item.source.name(),
-                 expected.item.stream,
-                 expected.item.size,
-                 expected.half
-                 ));
-          end
-          if (dec_out_data != want) begin
-            fail(CheckDecompData, $sformatf(
-                 "%s stream %h size %0d half %0d: data %h, expected %h",
-                 expected.item.source.name(),
-                 expected.item.stream,
-                 expected.item.size,
-                 expected.half,
-                 dec_out_data,
-                 want
-                 ));
-          end
-        end
-        if (expected.half) begin
-          decomp_lines++;
-          if (expected.item.source == DecompRtl) decomp_rtl_lines++;
-          if (expected.item.malformed) decomp_malformed_lines++;
-        end
-      end
+      check_decomp(1'b0, dec_out_data, '0, dec_out_malformed, dec_out_ctx);
+    end
+    if (rst_n && dec_line_valid) begin
+      check_decomp(1'b1, dec_line[BeatBits+:BeatBits], dec_line, dec_line_malformed, dec_line_ctx);
+    end
+    if (rst_n && dec_out_valid && dec_line_valid) begin
+      dec_overlaps++;
     end
   end
 
@@ -1116,7 +1139,7 @@ module tb_cf_comp;
            WatchdogCycles,
            order_queue.size(),
            install_queue.size(),
-           decomp_expect.size()
+           decomp_expect[1].size()
            ));
       print_summary();
       $finish;
@@ -1571,7 +1594,7 @@ module tb_cf_comp;
     return wr_pending.size() == 0 && fill_pending.size() == 0 && !wr_valid && !fill_valid &&
         order_queue.size() == 0 && install_queue.size() == 0 && read_queue.size() == 0 &&
         release_queue.size() == 0 && !read_pending && !held && decomp_pending.size() == 0 &&
-        !dec_in_valid && decomp_expect.size() == 0;
+        !dec_in_valid && decomp_expect[1].size() == 0;
   endfunction
 
   task automatic wait_drained();
@@ -1654,12 +1677,15 @@ module tb_cf_comp;
     measure_decomp = 1'b1;
     wait_drained();
     measure_decomp = 1'b0;
-    if (dec_busy_accepts * 2 + 1 < dec_busy_cycles) begin
+    if (dec_busy_accepts != dec_busy_cycles) begin
       fail(CheckThroughput, $sformatf(
            "decompressor took %0d lines in %0d cycles of valid input",
            dec_busy_accepts,
            dec_busy_cycles
            ));
+    end
+    if (dec_overlaps == 0) begin
+      fail(CheckThroughput, "no cycle with the first half of one line and the whole of another");
     end
   endtask
 
@@ -1696,8 +1722,9 @@ module tb_cf_comp;
     $display(
         "tb_cf_comp: compressor %0d lines in %0d cycles with both inputs busy, latency %0d to %0d cycles to the header",
         comp_busy_accepts, comp_busy_cycles, latency_min, latency_max);
-    $display("tb_cf_comp: decompressor %0d lines in %0d cycles of valid input, %0d halves on time",
-             dec_busy_accepts, dec_busy_cycles, dec_latency_ok);
+    $display(
+        "tb_cf_comp: decompressor %0d lines in %0d cycles of valid input, %0d halves on time, %0d overlaps",
+        dec_busy_accepts, dec_busy_cycles, dec_latency_ok, dec_overlaps);
     for (int k = 0; k < CheckCount; k++) begin
       check_e kind;
       kind = check_e'(k);
@@ -1775,24 +1802,26 @@ module tb_cf_comp;
 
   install_known_a :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      {install_valid, wr_ready, fill_ready, busy_valid, dec_in_ready, dec_out_valid}
+      {install_valid, wr_ready, fill_ready, busy_valid, dec_in_ready, dec_out_valid, dec_line_valid}
   ));
 
   install_fields_known_a :
   assert property (@(posedge clk) disable iff (!rst_n) install_valid |-> !$isunknown(install));
 
   half_order_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    dec_out_valid && !dec_out_half |=> dec_out_valid && dec_out_half);
+  assert property (@(posedge clk) disable iff (!rst_n) dec_out_valid |=> dec_line_valid);
 
   half_after_a :
-  assert property (@(posedge clk) disable iff (!rst_n) dec_out_valid && dec_out_half |-> $past(
-      dec_out_valid && !dec_out_half
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n) dec_line_valid |-> $past(dec_out_valid));
 
   decomp_known_a :
   assert property (@(posedge clk) disable iff (!rst_n) dec_out_valid |-> !$isunknown(
-      {dec_out_half, dec_out_data, dec_out_malformed, dec_out_ctx}
+      {dec_out_data, dec_out_malformed, dec_out_ctx}
+  ));
+
+  line_known_a :
+  assert property (@(posedge clk) disable iff (!rst_n) dec_line_valid |-> !$isunknown(
+      {dec_line, dec_line_malformed, dec_line_ctx}
   ));
 
 endmodule

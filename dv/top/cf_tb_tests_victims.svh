@@ -292,15 +292,15 @@ task automatic test_victims_read_while_queued();
   flush_and_compare();
 endtask
 
-// Raw lines placed back to back into twelve sets whose super-blocks hold two dirty lines of
-// size one each. Every pass then carries two victim reads, which take the decompressor for
-// four cycles, while the raw lines arrive every three cycles or so, and the command queue fills
-// before the write-back buffer does.
+// Raw lines filled back to back into twelve sets whose super-blocks hold two dirty lines of
+// size one each, so that every install carries two victim reads and three data commands. The
+// fills reach the compressor one per two cycles.
 localparam int unsigned BurstSets = 12;
 
 task automatic victim_burst(input int unsigned first_set, input int unsigned tag);
   for (int unsigned set = first_set; set < first_set + BurstSets; set++) begin
-    write_line(line_at(set, tag, 0), make_line(RawSize), 1 + set % 8);
+    mem_store[key_of(line_at(set, tag, 0))] = make_line(RawSize);
+    read_line(line_at(set, tag, 0), 1 + set % 8);
   end
   for (int unsigned set = first_set; set < first_set + BurstSets; set++) begin
     read_line(line_at(set, 2, 1), 9 + set % 8);
@@ -312,8 +312,12 @@ task automatic test_victims_queue_full_depth();
   for (int unsigned set = 4; set < 4 + BurstSets; set++) begin
     fill_dirty_small(set, 1, 2);
   end
+  // Each scrub row holds the data path until it is checked, so the installs queue up behind it
+  // before the write-back buffer runs out of entries.
+  scrub_start(1);
   victim_burst(4, 40);
   wait_idle();
+  scrub_stop();
   stall_expect("passes with victim reads queued at once", victim_passes_max, CommandEntries);
   victim_burst(4, 41);
   for (int unsigned set = 4; set < 4 + BurstSets; set++) begin
