@@ -600,7 +600,7 @@ module cf_data
   logic unused_cmd;
   assign unused_cmd = ^{
     chk_cmd_q.entry, chk_cmd_q.part, chk_cmd_q.poison, chk_cmd_q.kind[0], dec_ready_i, is_scrub,
-    dec_line_ctx_i.laddr, dec_line_ctx_i.dirty
+    dec_out_ctx_i.mshr, dec_out_ctx_i.wbuf, dec_line_ctx_i.laddr, dec_line_ctx_i.dirty
   };
 
   // ASSERTIONS
@@ -649,6 +649,13 @@ module cf_data
 
   dec_pairs_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) dec_out_valid_i |=> dec_line_valid_i);
+
+  // Both halves of a line carry its error flag, also when another line's first half is out.
+  dec_halves_agree_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    dec_line_valid_i |-> dec_line_error == $past(
+      dec_error
+  ));
 `endif
 
 endmodule

@@ -271,6 +271,7 @@ module tb_cf_comp;
   bit latency_track;
   int unsigned dec_latency_ok;
   int unsigned dec_overlaps;  // cycles with a first half and a whole line out
+  int unsigned dec_overlaps_mixed[2];  // of them, only the first half or only the line malformed
 
   // REPORTING
   function automatic void fail(check_e kind, string text);
@@ -1128,6 +1129,8 @@ module tb_cf_comp;
     end
     if (rst_n && dec_out_valid && dec_line_valid) begin
       dec_overlaps++;
+      if (dec_out_malformed && !dec_line_malformed) dec_overlaps_mixed[0]++;
+      if (!dec_out_malformed && dec_line_malformed) dec_overlaps_mixed[1]++;
     end
   end
 
@@ -1695,6 +1698,13 @@ module tb_cf_comp;
     for (int unsigned s = 0; s <= RawSize; s++) begin
       if (size_count[s] == 0) fail(CheckCoverage, $sformatf("no line of size %0d", s));
     end
+    if (dec_overlaps_mixed[0] == 0 || dec_overlaps_mixed[1] == 0) begin
+      fail(CheckCoverage, $sformatf(
+           "malformed and good lines met in the decompressor output %0d and %0d times",
+           dec_overlaps_mixed[0],
+           dec_overlaps_mixed[1]
+           ));
+    end
     for (int unsigned g = 0; g < 4; g++) begin
       for (int unsigned c = 0; c < 5; c++) begin
         if (g == 0 && (CodeBits'(c) == CodeDict || CodeBits'(c) == CodeUpper)) continue;
@@ -1723,8 +1733,9 @@ module tb_cf_comp;
         "tb_cf_comp: compressor %0d lines in %0d cycles with both inputs busy, latency %0d to %0d cycles to the header",
         comp_busy_accepts, comp_busy_cycles, latency_min, latency_max);
     $display(
-        "tb_cf_comp: decompressor %0d lines in %0d cycles of valid input, %0d halves on time, %0d overlaps",
-        dec_busy_accepts, dec_busy_cycles, dec_latency_ok, dec_overlaps);
+        "tb_cf_comp: decompressor %0d lines in %0d cycles of valid input, %0d halves on time, %0d overlaps (%0d and %0d with one line malformed)",
+        dec_busy_accepts, dec_busy_cycles, dec_latency_ok, dec_overlaps, dec_overlaps_mixed[0],
+        dec_overlaps_mixed[1]);
     for (int k = 0; k < CheckCount; k++) begin
       check_e kind;
       kind = check_e'(k);
