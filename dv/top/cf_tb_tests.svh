@@ -1352,6 +1352,7 @@ end
 `CF_TB_TEST("test_victims_reset_queued", test_victims_reset_queued())
 `CF_TB_TEST("test_victims_drop_behind_issued", test_victims_drop_behind_issued())
 `CF_TB_TEST("test_victims_clean_waits_for_replacement", test_victims_clean_waits_for_replacement())
+`CF_TB_TEST("test_victims_decomp_error_beside_line", test_victims_decomp_error_beside_line())
 `CF_TB_TEST("test_dr12_line_read_utilization", test_dr12_line_read_utilization())
 `CF_TB_TEST("test_sr1_fast_path_vs_late_write", test_sr1_fast_path_vs_late_write())
 `CF_TB_TEST("test_sr2_victim_data_vs_newer_writeback", test_sr2_victim_data_vs_newer_writeback())

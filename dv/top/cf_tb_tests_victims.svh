@@ -451,3 +451,75 @@ task automatic test_victims_clean_waits_for_replacement();
   set_quota(0, 1, 64 * TbSets);
   flush_and_compare();
 endtask
+
+// DECOMPRESSOR OUTPUTS OF TWO LINES IN ONE CYCLE
+// Compressed lines that enter the decompressor in consecutive cycles show the whole of the
+// older line and the first half of the younger one together. A dirty line with an
+// uncorrectable sub-block is read at a sweep of delays around partial writes of compressed
+// lines, whose old lines go to their MSHRs, and around installs with compressed victim reads,
+// so that the bad line meets a good one in both orders. The bad line answers SLVERR on both
+// beats of every read, and the good lines and victims stay intact.
+int unsigned dec_mixed[2];  // bad first half beside a good line, and the reverse
+
+always @(posedge clk) begin
+  if (rst_n && g_slice[0].u_slice.dec_out_valid === 1'b1 &&
+      g_slice[0].u_slice.dec_line_valid === 1'b1) begin
+    logic bad_first;
+    logic bad_line;
+    bad_first = g_slice[0].u_slice.dec_out_ctx.error || g_slice[0].u_slice.dec_out_malformed;
+    bad_line  = g_slice[0].u_slice.dec_line_ctx.error || g_slice[0].u_slice.dec_line_malformed;
+    if (bad_first && !bad_line) dec_mixed[0]++;
+    if (!bad_first && bad_line) dec_mixed[1]++;
+  end
+end
+
+task automatic test_victims_decomp_error_beside_line();
+  addr_t bad;
+  int unsigned bad_reads;
+  bad = line_at(12, 5);
+  write_line(bad, make_line(2), 3);
+  for (int unsigned tag = 0; tag < 8; tag++) begin
+    write_line(line_at(13, 20 + tag), make_line(1 + tag % 3), 4);
+  end
+  wait_idle();
+  flip_stored_bit(bad, 0, 5);
+  flip_stored_bit(bad, 0, 9, flip_actor);
+  set_mode(key_of(bad), ModeSlvErr);
+  reg_write(0, RegCntClear, 1);
+  dec_mixed = '{0, 0};
+  bad_reads = 0;
+
+  // beside the old lines of partial writes
+  for (int unsigned round = 0; round < 24; round++) begin
+    if (round % 2 == 0) begin
+      poke_bytes(line_at(13, 20 + round % 8), 5);
+      clocks(round / 2);
+      read_line(bad, 6);
+    end else begin
+      read_line(bad, 6);
+      clocks(round / 2);
+      poke_bytes(line_at(13, 20 + round % 8), 5);
+    end
+    bad_reads++;
+    wait_idle();
+  end
+
+  // beside compressed victim reads
+  for (int unsigned round = 0; round < 12; round++) begin
+    int unsigned set;
+    set = 1 + round % 4;
+    if (round < 4) begin
+      fill_dirty_small(set, 1);
+    end
+    write_line(line_at(set, 40 + round, 0), make_line(RawSize), 9);
+    clocks(round);
+    read_line(bad, 6);
+    bad_reads++;
+    wait_idle();
+  end
+
+  stall_expect("cycles with a bad first half beside a good line", dec_mixed[0], 1);
+  stall_expect("cycles with a good first half beside a bad line", dec_mixed[1], 1);
+  expect_reg(0, RegCntEccUncorr, bad_reads, "CNT_ECC_UNCORR");
+  flush_and_compare();
+endtask
