@@ -524,7 +524,8 @@ Throughput
 The rates of the stages, in lines per cycle, are:
 
 * upstream R channel, 0.5 (two beats per line)
-* tagpipe, 1
+* tagpipe, one pass per cycle, so 0.5 for misses, which take a read pass and
+  an install pass
 * data regions, 1
 * ``cf_decomp``, 1
 * ``cf_comp``, 0.5
@@ -550,66 +551,101 @@ measured with this memory model:
   pattern
 * BVALID 20 cycles after the last W beat.
 
-When every evicted line is dirty, each fill causes one write-back, and the
-budget per line is as follows.
+When every evicted line is dirty, each fill causes one write-back. At 0.425
+lines per cycle the budget per line is as follows.
 
+* T3 takes a read pass and an install pass per line, so it is 85% busy and may
+  be empty for at most 0.353 cycles per line. T3 is empty for one cycle when a
+  pass in T2 follows a pass of its own set, and when an install in T2 follows a
+  pass that can change occupancy (see `Same-set forwarding and the
+  interlock`_). Streaming misses come in runs of four lines of one super-block,
+  because the interleave granule is at least a super-block, so a run of reads
+  that no install breaks costs three empty cycles, and installs that follow
+  each other cost one each. Without installs between them, a super-block of
+  reads takes 11 cycles.
+* A pass that may write back leaves T3 in its first cycle only when the bound on
+  its write-backs fits in the entries offered. Otherwise it leaves once its
+  exact count fits, which may take several B responses.
+* An MSHR credit may live 75 cycles (32 credits), and a compressor entry 18.8
+  cycles (8 entries).
 * The data path takes one victim read and one write per line, in order. The
   decompressor takes a line in every cycle, so compressed victims are read back
-  to back like raw ones. A super-block of four dirty lines of one sub-block
-  takes its four victim reads and then the four writes of its fills, eight
-  cycles, which allows 0.5 lines per cycle. A raw fill that replaces a raw
+  to back like raw ones, and a super-block of four dirty lines of one sub-block
+  takes eight cycles (0.5 lines per cycle). A raw fill that replaces a raw
   dirty victim reads and writes each region once.
-* The tagpipe takes one read pass and one install pass per line. A pass in T2
-  that follows a pass of its own set, or an install that follows a pass that
-  can change occupancy, costs T3 one empty cycle (see `Same-set forwarding and
-  the interlock`_). Streaming misses that come in runs of four lines of one
-  super-block, and the installs that their fills cause, meet this rule whenever
-  no pass of another set falls between them.
 * The downstream W channel takes two beats per line, and with WREADY low one
   cycle in eight it carries 0.4375 lines per cycle, 97% busy at the target.
 * A write-back buffer entry lives from the leave of T3 until the cycle after
-  its B: its victim read, the read and decompression, the downstream write and
-  the 20 cycles of the memory model's response, about 35 cycles. At 0.425 lines
-  per cycle about 15 of the 16 entries are then taken, so an install whose
-  bound exceeds the entries offered leaves from its second T3 cycle.
+  its B: the wait in the command queue, the victim read (3 cycles raw, 7
+  compressed), the wait for its issue, the downstream write and the 20 cycles
+  of the memory model's response. That is about 35 cycles for raw victims and 40
+  for compressed ones, so at 0.425 lines per cycle 15 and 17 of the 16 entries
+  would be taken.
 
-Before the decompressor took a line per cycle, ``test_dr11_streaming_dirty_utilization``
-measured the following in its 350-cycle windows (window counts from the
-simulator run of the test):
+So the target is not reached when every evicted line is dirty. The write-back
+buffer's 16 entries bound both streams, and compressed victims need more
+entries than the buffer holds. T3 loses the rest of its allowance to the
+interlock on same-set runs and to the passes that wait for write-back entries.
+
+The simulator run of ``test_dr11_streaming_dirty_utilization`` gave the figures
+below in its 350-cycle windows, before and after the decompressor took a line
+per cycle.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 30 30
+   :widths: 40 15 15 15 15
 
    * - cycles of the window
-     - lines of one sub-block
-     - raw lines
+     - size one, before
+     - size one, after
+     - raw, before
+     - raw, after
    * - downstream R beats
      - 182 (52%)
+     - 172 (49%)
      - 260 (74%)
+     - 280 (80%)
    * - T3 empty after an interlock
      - 97
+     - 86
      - 72
+     - 30
+   * - T3 empty with nothing in T2
+     - 6
+     - 28
+     - 13
+     - 23
    * - T3 holding a pass for the command queue
      - 20
      - 0
+     - 0
+     - 0
    * - T3 holding a pass for write-back entries
      - 34
+     - 51
      - 3
+     - 10
    * - data path holding a victim read for the decompressor
      - 69
      - 0
-   * - MSHR credit life, dispatch to hand-off
-     - 81 cycles
-     - 73 cycles
+     - 0
+     - 0
+   * - mean MSHR credit life, dispatch to hand-off
+     - 81
+     - 79
+     - 73
+     - 72
+   * - mean write-back entry life, leave of T3 to B
+     - not measured
+     - 39
+     - not measured
+     - 34
 
-The raw stream is therefore bound by the interlock of T3 on its runs of
-same-set passes, not by the write-back buffer, whose drain was on in 96% of
-its cycles because the downstream read queue was empty. The compressed stream
-was bound by the decompressor in front of an in-order data path, whose queue
-then filled and held T3, and which delayed victim data, the write-back entries
-and with them the hand-offs of the fills. The figures after the change are
-listed with the results of the project.
+Of the 97 interlock cycles of the first window, 44 followed a pass of the same
+set that could also change occupancy, 42 followed a pass of the same set only
+and 11 followed an occupancy change in another set. The buffer drained in 88%
+and 96% of the cycles of those windows, because the downstream read queue was
+empty, so a drain that starts earlier does not shorten the entries' life.
 
 Data path
 ---------
@@ -1011,11 +1047,16 @@ when the tagpipe reports that no data is needed or when ``cf_data`` has read it.
 ``cf_decomp`` computes all 16 payload offsets with one prefix sum, then decodes
 words 0 to 7 and words 8 to 15 in consecutive cycles. Each half has its own
 stage and output register, so the decompressor takes a line in every cycle.
-Words 8 to 15 refer to words 0 to 7 of their own line, which their stage reads
-from the first output register, and a copy of that register travels with the
-second half so that the whole line leaves in one cycle. Two lines taken in
+Words 8 to 15 may refer to words 0 to 7 of their own line, which their stage
+reads from the first output register, and words 12 to 15 also to words 8 to 11
+decoded in the same stage. A copy of the first output register travels with
+the second half so that the whole line leaves in one cycle. Two lines taken in
 consecutive cycles therefore show the second half of the older line and the
-first half of the younger one in the same cycle. The outputs are:
+first half of the younger one in the same cycle, and each output carries the
+error flags of its own line. The decompressor never refuses a line after the
+first cycle out of reset and its stages never stall, because no sink behind it
+can refuse one. ``cf_data`` asserts that the input is ready whenever it offers a
+line. The outputs are:
 
 .. list-table::
    :header-rows: 1
@@ -1024,13 +1065,13 @@ first half of the younger one in the same cycle. The outputs are:
    * - output
      - cycle after the input
      - use
-   * - words 0 to 7, malformed flag, context
+   * - words 0 to 7, malformed flag, context with the SECDED error flag
      - 3
      - return slots (lower half), ECC invalidation request, error log
-   * - words 8 to 15, context
+   * - words 8 to 15, the same flags and context
      - 4
      - return slots (upper half)
-   * - whole line, with the same context
+   * - whole line, with the same flags and context
      - 4
      - MSHR and write-back buffer
 

@@ -31,6 +31,13 @@ row now gives the current fix. The tests named in its rows were run in the
 simulator, the offer tests also from a random two-state start and in
 Verilator, and ``make synth`` was run on the merged design.
 
+Rows UR20 to UR24 come from a review of the decompressor that takes a line in
+every cycle and of the budget for streaming misses that evict dirty lines. One
+reviewer who had no part in the change got the requirements, the architecture
+and compression notes and the changed plan, worked cases through them by
+reading only, opened no RTL and ran nothing. Findings 5 and 6 of that review
+are both in UR24.
+
 Every test named below is a top-level test of ``dv/tests/tests.list``. ``make test`` runs
 it in the simulator from unknown values and from a random two-state start, and in
 Verilator. A test that does not pass yet carries its reason in the list and stands in the
@@ -413,3 +420,59 @@ known issues of the README. Checks marked "not run" have not been done.
        once the clean has written it back. Both notes state that a clean ends
        the SLVERR period and what memory receives.
      - test_scrub_double_error_cleaned
+   * - UR20
+     - A compressed read for a return slot with a malformed stream enters the
+       decompressor one cycle before a good victim read. When its upper half
+       is written, the first output holds the victim's flag, so a plan that
+       gave the malformed flag only with words 0 to 7 would answer the second
+       beat OKAY, and the MSHR would merge onto a malformed line.
+     - high
+     - Each output carries the malformed and SECDED flags of its own line. The
+       RTL already did, and the plan's table now says so. An assertion in
+       ``cf_data`` checks that both halves of a line carry the same error
+       flag.
+     - comp_roundtrip and comp_roundtrip_s2 (malformed and good lines side by
+       side in both orders, checked against the reference decoder),
+       test_victims_decomp_error_beside_line, dec_halves_agree_a
+   * - UR21
+     - At 0.425 lines per cycle T3 is 85% busy, and the measured interlock
+       cycles alone use up what is left. Credit life, compressor entries and
+       the write-back buffer were missing from the budget, and the plan gave
+       no conclusion for the dirty streams.
+     - high
+     - The plan gives the T3 allowance, the credit, compressor-entry and
+       write-back entry lives and the window counts before and after the
+       change. The target is not reached, and the write-back buffer's 16
+       entries bound both streams.
+     - test_dr11_streaming_dirty_utilization (known failure)
+   * - UR22
+     - Runs of four reads of one super-block are the normal streaming
+       traffic, and three interlock cycles per run do not explain the 97
+       measured. The plan named neither.
+     - medium
+     - The plan states the rule for runs of four and names the other cause,
+       an install in T2 behind a pass that can change occupancy. No change of
+       the interlock is part of this change, so its bubbles stay in the
+       budget.
+     - test_dr11_streaming_dirty_utilization (known failure). A directed test
+       that counts bubbles per run is not written.
+   * - UR23
+     - An install whose bound exceeds the entries offered leaves only once its
+       exact count fits, which can take several B responses, not from its
+       second T3 cycle.
+     - medium
+     - The text now says that the pass leaves once its exact count fits, and
+       the window counts give the hold cycles.
+     - test_dr11_streaming_dirty_utilization (known failure)
+   * - UR24
+     - The plan did not say whether the decompressor input can refuse a line,
+       which would move halves into cycles reserved for other reads. It also
+       said that words 8 to 15 refer only to words 0 to 7, while words 12 to
+       15 may use words 8 to 11.
+     - low
+     - The text states that the decompressor never refuses a line after the
+       first cycle out of reset and never stalls, and which words each stage
+       reads. ``cf_data`` asserts that the input is ready whenever it offers a
+       line.
+     - comp_roundtrip and comp_roundtrip_s2 (a line taken in every cycle of
+       valid input), dec_ready_a in every top-level test
