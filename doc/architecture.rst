@@ -159,7 +159,7 @@ instantiated inside ``cf_tagpipe`` because it is part of stages T1 to T3.
      - Two compression engines and the compressor entries that hold each line
        until its install has passed T3.
    * - ``cf_decomp``
-     - Decompressor, 8 words per cycle.
+     - Pipelined decompressor, one line per cycle.
    * - ``cf_mshr``
      - 32 miss entries with ordered target lists, line buffers, merge and the
        fill fast path.
@@ -532,17 +532,19 @@ Throughput
 The rates of the stages, in lines per cycle, are:
 
 * upstream R channel, 0.5 (two beats per line)
-* tagpipe, 1
+* tagpipe, one pass per cycle, so 0.5 for misses, which take a read pass and
+  an install pass
 * data regions, 1
-* ``cf_decomp``, 0.5 for compressed lines
+* ``cf_decomp``, 1
 * ``cf_comp``, 0.5
 * downstream R channel, 0.5.
 
 The 64 return slots cover 32 misses and the hit pipeline, so random hits from 16
 IDs keep R busy. The utilization targets are measured on line-sized (two-beat)
 reads, which is what the fabric issues, with RREADY always high upstream.
-One-beat reads of compressed lines still take the decompressor for two cycles,
-so such a stream reaches at most half the R beats. We measure and report it but
+One-beat reads of compressed lines still take the return port for two cycles,
+because both halves are written to the return slot, so such a stream reaches at
+most half the R beats. We measure and report it but
 do not hold it to the target.
 
 For streaming misses an MSHR credit lives from dispatch to hand-off, about 72
@@ -557,30 +559,101 @@ measured with this memory model:
   pattern
 * BVALID 20 cycles after the last W beat.
 
-When every evicted line is dirty, each fill causes one write-back, and the
-budget per line is as follows.
+When every evicted line is dirty, each fill causes one write-back. At 0.425
+lines per cycle the budget per line is as follows.
 
-* The tagpipe takes one read pass and one install pass, two T3 cycles whatever
-  the number of victims while the buffer offers as many entries as the install's
-  bound, which allows 0.5 lines per cycle.
-* The data path takes one write and one victim read per line, which allows 0.5
-  lines per cycle when the victims are raw. A raw fill that replaces a raw
+* T3 takes a read pass and an install pass per line, so it is 85% busy and may
+  be empty for at most 0.353 cycles per line. T3 is empty for one cycle when a
+  pass in T2 follows a pass of its own set, and when an install in T2 follows a
+  pass that can change occupancy (see `Same-set forwarding and the
+  interlock`_). Streaming misses come in runs of four lines of one super-block,
+  because the interleave granule is at least a super-block, so a run of reads
+  that no install breaks costs three empty cycles, and installs that follow
+  each other cost one each. Without installs between them, a super-block of
+  reads takes 11 cycles.
+* A pass that may write back leaves T3 in its first cycle only when the bound on
+  its write-backs fits in the entries offered. Otherwise it leaves once its
+  exact count fits, which may take several B responses.
+* An MSHR credit may live 75 cycles (32 credits), and a compressor entry 18.8
+  cycles (8 entries).
+* The data path takes one victim read and one write per line, in order. The
+  decompressor takes a line in every cycle, so compressed victims are read back
+  to back like raw ones, and a super-block of four dirty lines of one sub-block
+  takes eight cycles (0.5 lines per cycle). A raw fill that replaces a raw
   dirty victim reads and writes each region once.
-* Compressed victims take the decompressor every other cycle, and the data path
-  executes in order. A super-block of four compressed dirty lines then takes
-  cycles 0, 2, 4 and 6 for its victim reads and cycles 7 to 10 for the four
-  writes that follow them, which allows 0.364 lines per cycle (73% of the R
-  beats).
 * The downstream W channel takes two beats per line, and with WREADY low one
   cycle in eight it carries 0.4375 lines per cycle, 97% busy at the target.
-* A write-back buffer entry lives about 26 cycles from its issue to its B, plus
-  the wait for its victim data, so at the target about 11 to 14 of the 16
-  entries are busy, and the buffer drains whenever fewer than eight are free.
+* A write-back buffer entry lives from the leave of T3 until the cycle after
+  its B: the wait in the command queue, the victim read (3 cycles raw, 7
+  compressed), the wait for its issue, the downstream write and the 20 cycles
+  of the memory model's response. That is about 35 cycles for raw victims and 40
+  for compressed ones, so at 0.425 lines per cycle 15 and 17 of the 16 entries
+  would be taken.
 
-So the downstream target is not reached when every evicted line is dirty:
-compressed victims are bound by the data path and raw victims by the write-back
-buffer. The figures measured by ``test_dr11_streaming_dirty_utilization`` are
-listed with the results of the project.
+So the target is not reached when every evicted line is dirty. The write-back
+buffer's 16 entries bound both streams, and compressed victims need more
+entries than the buffer holds. T3 loses the rest of its allowance to the
+interlock on same-set runs and to the passes that wait for write-back entries.
+
+The simulator run of ``test_dr11_streaming_dirty_utilization`` gave the figures
+below in its 350-cycle windows, before and after the decompressor took a line
+per cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 15 15 15 15
+
+   * - cycles of the window
+     - size one, before
+     - size one, after
+     - raw, before
+     - raw, after
+   * - downstream R beats
+     - 182 (52%)
+     - 172 (49%)
+     - 260 (74%)
+     - 280 (80%)
+   * - T3 empty after an interlock
+     - 97
+     - 86
+     - 72
+     - 30
+   * - T3 empty with nothing in T2
+     - 6
+     - 28
+     - 13
+     - 23
+   * - T3 holding a pass for the command queue
+     - 20
+     - 0
+     - 0
+     - 0
+   * - T3 holding a pass for write-back entries
+     - 34
+     - 51
+     - 3
+     - 10
+   * - data path holding a victim read for the decompressor
+     - 69
+     - 0
+     - 0
+     - 0
+   * - mean MSHR credit life, dispatch to hand-off
+     - 81
+     - 79
+     - 73
+     - 72
+   * - mean write-back entry life, leave of T3 to B
+     - not measured
+     - 39
+     - not measured
+     - 34
+
+Of the 97 interlock cycles of the first window, 44 followed a pass of the same
+set that could also change occupancy, 42 followed a pass of the same set only
+and 11 followed an occupancy change in another set. The buffer drained in 88%
+and 96% of the cycles of those windows, because the downstream read queue was
+empty, so a drain that starts earlier does not shorten the entries' life.
 
 Data path
 ---------
@@ -1178,8 +1251,38 @@ The line leaves the tracker when its install passes T3, and the entry is freed
 when the tagpipe reports that no data is needed or when ``cf_data`` has read it.
 
 ``cf_decomp`` computes all 16 payload offsets with one prefix sum, then decodes
-words 0 to 7 and words 8 to 15 in consecutive cycles. It sustains one compressed
-line per two cycles.
+words 0 to 7 and words 8 to 15 in consecutive cycles. Each half has its own
+stage and output register, so the decompressor takes a line in every cycle.
+Words 8 to 15 may refer to words 0 to 7 of their own line, which their stage
+reads from the first output register, and words 12 to 15 also to words 8 to 11
+decoded in the same stage. A copy of the first output register travels with
+the second half so that the whole line leaves in one cycle. Two lines taken in
+consecutive cycles therefore show the second half of the older line and the
+first half of the younger one in the same cycle, and each output carries the
+error flags of its own line. The decompressor never refuses a line after the
+first cycle out of reset and its stages never stall, because no sink behind it
+can refuse one. ``cf_data`` asserts that the input is ready whenever it offers a
+line. The outputs are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - output
+     - cycle after the input
+     - use
+   * - words 0 to 7, malformed flag, context with the SECDED error flag
+     - 3
+     - return slots (lower half), ECC invalidation request, error log
+   * - words 8 to 15, the same flags and context
+     - 4
+     - return slots (upper half)
+   * - whole line, with the same flags and context
+     - 4
+     - MSHR and write-back buffer
+
+The data path reserves the return port for both halves of a read for a return
+slot, so at most one of the two half outputs carries such a read in any cycle.
 
 Maintenance
 -----------
@@ -1419,8 +1522,10 @@ Data path:
 
 * The data path reserves, at the command handshake, the cycles in which a
   command will use the return port, the MSHR and buffer outputs and the
-  decompressor input, and holds a command whose cycles are taken. Compressed
-  reads reach the decompressor at most every other cycle.
+  decompressor input, and holds a command whose cycles are taken. A compressed
+  read takes the decompressor input for one cycle, so compressed reads for the
+  MSHRs and the write-back buffer can follow each other in every cycle. A
+  compressed read for a return slot takes the return port for two cycles.
 * A scrub pass reads, checks and writes back its slot row before the next
   command is taken. An uncorrectable error found by the scrubber is counted and
   logged with the set in the address, once per scrub command.
@@ -1433,7 +1538,7 @@ Data path:
   request from the scrubber names slot k in its failing regions.
 * The compressor takes seven cycles from its input handshake to the install
   header. The decompressor gives words 0 to 7 three cycles after its input
-  handshake and words 8 to 15 one cycle later.
+  handshake, and words 8 to 15 together with the whole line one cycle later.
 
 Power:
 
