@@ -62,9 +62,8 @@ Clock, reset and static inputs
    * - ``slice_id_i``
      - in
      - ``SliceIdWidth`` (3)
-     - this slice's select value, tied off by the integrator. It is placed in
-       the select bits of every downstream address. Ignored when
-       ``SliceWidth`` is 0.
+     - this slice's number, tied off by the integrator (see `Slice select`_).
+       Ignored when ``SliceWidth`` is 0.
 
 Upstream AXI4 slave
 ~~~~~~~~~~~~~~~~~~~
@@ -394,6 +393,46 @@ APB, power and interrupt
      - 1
      - interrupt, active high, level
 
+Slice select
+------------
+
+Eight slices share the address space, and the interconnect sends each request
+to the slice whose number is in address bits [``SliceLsb`` + ``SliceWidth`` - 1
+: ``SliceLsb``], bits [10:8] at full size. Consecutive 256-byte super-blocks
+therefore go to slices 0 to 7 in turn. The granule must be at least one
+super-block (``SliceLsb`` at least 8), because the four lines of a super-block
+share one tag.
+
+Each slice has ``slice_id_i`` tied to its own number, 0 to 7. The slice removes
+the select bits from every upstream address before it takes the set and tag,
+and puts ``slice_id_i`` back into every downstream address and into
+``ERR_ADDR``.
+
+.. list-table:: Address fields at full size (40-bit address, eight slices)
+   :header-rows: 1
+   :widths: 30 70
+
+   * - bits
+     - use
+   * - [5:0]
+     - byte in the line
+   * - [7:6]
+     - line in the super-block
+   * - [10:8]
+     - slice select, equal to ``slice_id_i`` for every request the slice should get
+   * - [21:11]
+     - set (2,048 sets)
+   * - [39:22]
+     - tag
+
+The select bits of upstream requests are not checked. A request that reaches
+the wrong slice is served as a request to the address with its select bits
+replaced by ``slice_id_i``. It reads or changes that line, fetches and writes
+back that address downstream, and answers OKAY. No DECERR or SLVERR tells it
+apart, so the interconnect must decode the same bits that ``slice_id_i``
+names. Maintenance by address and range does compare the select bits (see
+`Maintenance`_).
+
 Upstream requests
 -----------------
 
@@ -566,11 +605,25 @@ The counter, the error log and the interrupt are the only record of this.
 Region power handshake
 ----------------------
 
-Each of regions 1 to 3 has a four-phase handshake with its power switch. The
-slice raises ``pd_req_o[r]`` once the region is empty and the write-back buffer
-has drained. The switch raises ``pd_ack_i[r]`` when the region is off. To power
-up, the slice lowers ``pd_req_o[r]``, and the switch lowers ``pd_ack_i[r]``
-when the region is on again. The region takes allocations only after that.
+Each of regions 1 to 3 has a four-phase handshake with its power switch.
+Software needs no clean or invalidate first. It writes ``POWER_CTRL.DOWN`` and
+waits for ``POWER_STATUS.BUSY`` to fall or for ``IRQ_STATUS.POWER_DONE``. The
+slice then powers a region down in this order:
+
+1. The region stops taking allocations as soon as the sequence starts.
+2. Once any maintenance operation in progress has completed, a walk evicts
+   every line that owns a sub-block in the region. Dirty lines are written
+   back.
+3. The slice waits until every write-back buffer entry present at the end of
+   the walk has received its B, and until no read of the region is queued.
+4. ``pd_req_o[r]`` rises. The switch may remove power only after this, and
+   raises ``pd_ack_i[r]`` once the region is off. The region counts as
+   powered down (``POWER_STATUS.OFF[r]``) when the synchronized acknowledge
+   is high, and the sequence ends.
+
+To power up, the slice lowers ``pd_req_o[r]``. The switch restores power and
+then lowers ``pd_ack_i[r]``. The region takes allocations only after the
+synchronized acknowledge has fallen, and its RAM contents are lost.
 
 ``pd_req_o`` comes straight from flops. ``pd_ack_i`` may change at any time
 relative to ``clk_i``, because each bit passes a two-flop synchronizer, and the
@@ -597,16 +650,31 @@ Reset
 
 ``rst_ni`` asserts asynchronously. While the internal reset is asserted, every
 AXI ready and valid output, ``apb_pready_o``, ``pd_req_o`` and ``irq_o`` are
-low. The release of ``rst_ni`` is synchronized by two flops. Counting the first rising edge of ``clk_i`` at which
-``rst_ni`` is high as edge 1, the internal reset is released after edge 2.
+low. The release of ``rst_ni`` passes a two-flop synchronizer. We count the first rising edge of ``clk_i`` at which ``rst_ni``
+is high as edge 1. After the release the tags, back pointers and LRU bits are
+cleared at one set per cycle, and the timing is fixed:
 
-* The APB port is served from the next cycle, so a transfer whose access phase
-  ends at edge 3 or later completes.
-* The tags are then cleared at one set per cycle. AWREADY and ARREADY stay low
-  until this initialization ends, for at least ``Sets`` and at most
-  ``Sets`` + 4 cycles after the internal release (2,048 to 2,052 cycles at full
-  size). ``STATUS.INIT_DONE`` rises in the same cycle.
-* The downstream port issues nothing before initialization ends.
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - edge
+     - event
+   * - 2
+     - The internal reset is released.
+   * - 3
+     - ``apb_pready_o`` rises, so the first APB transfer completes at edge 4
+       at the earliest. An earlier access phase is held with wait states.
+   * - ``Sets`` + 2 (2,050)
+     - Initialization ends, and ``STATUS.INIT_DONE`` is 1 from this edge on.
+   * - ``Sets`` + 3 (2,051)
+     - AWREADY and ARREADY can rise, so the first AW or AR handshake is at edge
+       ``Sets`` + 4 (2,052) at the earliest.
+
+Software learns that the slice is ready by polling ``STATUS.INIT_DONE``. There
+is no interrupt for it. A maintenance GO or a ``POWER_CTRL`` write made before
+then is held and starts when initialization ends. The downstream port issues
+nothing before initialization ends.
 
 No port accepts a transfer while the logic behind it is in reset or
 initializing. Reset abandons every outstanding transaction on both ports, so
@@ -618,9 +686,9 @@ Registers
 ---------
 
 The registers sit on an APB3 slave with 32-bit data and a 12-bit byte address.
-Accesses are word aligned and ``apb_paddr_i[1:0]`` is ignored. Every transfer
-completes without wait states. An unmapped offset answers PSLVERR and reads
-zero. A write to a read-only register or field is ignored without an error.
+Accesses are word aligned and ``apb_paddr_i[1:0]`` is ignored. Once out of
+reset, every transfer completes without wait states. An unmapped offset answers
+PSLVERR and reads zero. A write to a read-only register or field is ignored without an error.
 Reserved bits read zero and ignore writes. In the table, "sets" is
 ``Cfg.Sets`` and W1C bits are cleared by writing 1.
 
@@ -904,6 +972,65 @@ When errors of several kinds arrive in the same cycle, the lowest KIND is kept.
    * - 2
      - error response on a downstream read
 
+Only the first error is logged. Later errors are still counted and set their
+``IRQ_STATUS`` bit, but their addresses are lost until software clears VALID.
+The slice never answers DECERR or EXOKAY upstream, and a downstream DECERR is
+handled like SLVERR. Every error the slice reports is listed below.
+
+.. list-table:: Errors
+   :header-rows: 1
+   :widths: 20 20 17 13 8 22
+
+   * - event
+     - upstream response
+     - counter
+     - ``IRQ_STATUS``
+     - KIND
+     - data lost
+   * - illegal request
+     - SLVERR on every R beat or on B
+     - ``CNT_ILLEGAL``
+     - none
+     - not logged
+     - none, the request has no effect
+   * - single-bit ECC error
+     - OKAY, corrected data
+     - ``CNT_ECC_CORR``
+     - none
+     - not logged
+     - none
+   * - uncorrectable error in a clean line
+     - SLVERR on every beat of the read
+     - ``CNT_ECC_UNCORR``
+     - ECC_UNCORR
+     - 0
+     - none, the line is invalidated and refetched
+   * - uncorrectable error in a dirty line
+     - SLVERR on every read until a full write replaces the line, or a clean
+       writes it back and it is invalidated
+     - ``CNT_ECC_UNCORR``
+     - ECC_UNCORR
+     - 0
+     - the bytes of the bad sub-block, which reach memory as decoded
+   * - error response on a downstream read
+     - SLVERR to every read waiting on the fill
+     - ``CNT_DOWN_READ_ERROR``
+     - FILL_ERROR
+     - 2
+     - none, merged writes reach memory as a strobed write
+   * - error response on a downstream write
+     - none, the line was acknowledged earlier
+     - ``CNT_DOWN_WRITE_ERROR``
+     - WB_ERROR
+     - 1
+     - the written-back line, unless a dirty copy is still cached
+   * - unmapped APB offset
+     - PSLVERR, read data zero
+     - none
+     - none
+     - not logged
+     - none
+
 Event counters
 ~~~~~~~~~~~~~~
 
@@ -978,4 +1105,7 @@ Software
 
 The header ``include/cf_slice_regs.h`` gives every offset as ``CF_REG_*`` and
 every field as a ``_SHIFT`` and an in-place ``_MASK`` macro, with the encodings
-above.
+and reset values above. It is written by hand. It also gives the slice select
+of the full-size configuration (``CF_SLICE_LSB``, ``CF_SLICE_BITS``), the bit
+of region r in ``POWER_CTRL`` and ``POWER_STATUS`` (``CF_REGION_BIT(r)``) and
+the offset of counter i (``CF_REG_CNT(i)``, in the order of the table above).

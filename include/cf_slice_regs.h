@@ -2,6 +2,14 @@
 #ifndef CF_SLICE_REGS_H
 #define CF_SLICE_REGS_H
 
+/* FULL-SIZE CONFIGURATION */
+#define CF_SLICES                     8u
+#define CF_SLICE_LSB                  8u
+#define CF_SLICE_BITS                 3u
+#define CF_SLICE_OF(addr)             (((addr) >> CF_SLICE_LSB) & (CF_SLICES - 1u))
+#define CF_SETS                       2048u
+#define CF_LINE_BYTES                 64u
+
 /* IDENTIFICATION */
 #define CF_REG_ID                     0x000u
 #define CF_ID_VALUE                   0x4346534Cu
@@ -103,6 +111,9 @@
 #define CF_POWER_STATUS_BUSY_SHIFT    4u
 #define CF_POWER_STATUS_BUSY_MASK     0x00000010u
 
+/* region 1 to 3, in place in DOWN and OFF */
+#define CF_REGION_BIT(r)              (1u << (unsigned)(r))
+
 /* INTERRUPTS */
 #define CF_REG_IRQ_STATUS             0x070u
 #define CF_REG_IRQ_ENABLE             0x074u
@@ -141,6 +152,7 @@
 #define CF_CNT_CLEAR_SHIFT            0u
 #define CF_CNT_CLEAR_MASK             0x00000001u
 
+#define CF_REG_CNT(i)                 (0x100u + 4u * (unsigned)(i))
 #define CF_REG_CNT_READ_HIT           0x100u
 #define CF_REG_CNT_READ_MISS          0x104u
 #define CF_REG_CNT_WRITE_HIT          0x108u
