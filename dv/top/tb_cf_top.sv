@@ -523,5 +523,6 @@ module tb_cf_top;
   `include "cf_tb_tests.svh"
   `include "cf_tb_tests_victims.svh"
   `include "cf_tb_tests_coverage.svh"
+  `include "cf_tb_tests_model.svh"
 
 endmodule
