@@ -7,8 +7,11 @@ cf_mshr and cf_wbuf are written. Both run at the smallest size at which
 requests collide: one set that holds one line, two lines, two upstream IDs,
 two MSHRs with two targets each, two write-back entries and two cf_comp
 entries. Because the set holds one line, installing either line evicts the
-other. The pipeline model follows the registered closing check of ``cf_mshr``
-and the victim reads that are queued behind their pass.
+other. Both models follow the write-back rules of the architecture note: a
+pass takes all its write-back entries when it leaves T3, a new write-back
+drops the line's unissued entry, and victim data arrives after the pass
+because the victim reads are queued behind it. Both also hold the ECC
+invalidation pass and its request queue.
 
 The message model (``dv/protocol/cf_msg.m``) treats each unit as a state
 machine that exchanges messages with the others in any order. The pipeline
@@ -40,7 +43,8 @@ The model contains these parts:
   conditions and the MSHR credits. A full write goes to cf_comp, or as a merge
   through the tagpipe when its line has an MSHR.
 - The tagpipe holds the operations in T0 to T3 as an ordered list. T3 is one
-  atomic step and holds only for a write-back entry.
+  atomic step. A pass with a write-back leaves only while the buffer offers a
+  free entry, one fewer than are free while a partial line of cf_mshr waits.
 - Each MSHR is sourced from memory, the write-back buffer or the cache, keeps
   its target list, closes, hands off and takes the fast path from the first R
   beat to the last. A failed fill answers its reads with SLVERR, writes its
@@ -48,22 +52,42 @@ The model contains these parts:
 - cf_comp keeps its entries in order until their install passes T3. An
   install may be placed (evicting the other line) or not placed, which stands
   for size, region power and quota.
-- The write-back buffer receives victim data some time after T3, overwrites
-  the line's unissued entry, keeps one write per line outstanding, forwards
-  from the youngest full entry, issues forced entries and frees on B.
+- The write-back buffer allocates at T3 and receives the data some time
+  later, for victims, cleaned lines and installs that are not placed alike.
+  Data of different entries may arrive in any order, which is more than the
+  in-order data path allows. A new write-back drops the line's unissued
+  entry. A dropped entry is never issued or forwarded, and is freed once its
+  data has arrived and the entry that replaced it has been freed. The buffer
+  keeps one write per line outstanding and forwards only from the youngest
+  entry of the line that is not dropped, if that entry holds a full line and
+  has its data. It issues forced entries and frees on B. A miss that finds no such entry reads memory once
+  no entry of the line is left.
+- The merged writes of a failed fill take an entry of their own once the
+  line has no unissued entry and two entries are free, and wait for the B of
+  any issued entry of the line.
 - Memory has AR, R, AW, W and B per MSHR and per entry, each on its own ID,
   so responses reorder freely. Memory reads the line when it sends the first
   R beat and takes a write when it sends B.
 - Maintenance covers clean and clean-and-invalidate by address through the
   ingress hold, and a flush that drains the MSHR and cf_comp snapshot, walks
   the set and completes by the completion rule.
+- One uncorrectable error per run is put into the cached line while it is
+  clean. A read of the bad line answers SLVERR. A read or a scrub pass that
+  finds it asks for an ECC invalidation, and so does a partial write hit,
+  which then refetches the line through the write-back buffer lookup while
+  the bad copy stays cached. Requests wait in a queue that must never be
+  full when one arrives. While the queue holds a request, no ingress request
+  enters T0. The invalidation enters T0 only while no pass of its line is in
+  T0 to T3, and drops the line only if it is still present, clean and bad.
+  A scrub pass enters T0 only while the line is bad, at most one at a time.
 
 A message that its receiver does not expect is an assertion, for example an
 install that meets an MSHR of its line, a merge that finds no MSHR, a fill
-installed onto a present line or a maintenance operation that meets an MSHR.
+installed onto a present line, a maintenance operation that meets an MSHR or
+an ECC request that finds the queue full.
 
 The full model does not finish in five minutes, so ``make model`` runs it in
-four configurations that together cover every part:
+five configurations that together cover every part:
 
 .. list-table::
    :header-rows: 1
@@ -82,8 +106,13 @@ four configurations that together cover every part:
    * - msg_flush
      - one upstream ID, reads and partial writes, flush started between
        requests, no writes accepted while it runs, no fast path
+   * - msg_ecc
+     - one upstream ID, reads and partial writes, fill errors, the ECC error,
+       scrub and invalidation, a queue of two (one read and the scrub pass),
+       no full writes, no same-cycle pairs, no installs left unplaced, no fast
+       path, no maintenance
 
-In every run an acknowledged write that has not been merged yet still counts
+The first four runs have no ECC error. In every run an acknowledged write that has not been merged yet still counts
 against the two IDs, which keeps writes from piling up in the target lists.
 
 Pipeline model
@@ -94,8 +123,9 @@ table, the write-back table, cf_comp and the ingress queue. One rule firing is
 one cycle, and every decision in it reads the registers as they stood at the
 start of the cycle:
 
-- T0 arbitration takes an install before ingress. One bubble follows an
-  install, which is the only operation here that writes the set.
+- T0 arbitration takes an install, then the ECC invalidation, then ingress.
+  One bubble follows an install or an ECC invalidation, the two operations
+  here that write the set.
 - T1 reads the set. T2 compares on the set state taken from the write of the
   older operation when there is one (same-set forwarding). T3 decides on the
   T2 result and the exact tracker tables.
@@ -120,9 +150,21 @@ start of the cycle:
   freed at once if it holds its data and otherwise when the data arrives,
   which is then discarded. A miss forwards only from an entry whose data has
   arrived. Otherwise it reads memory once no entry of the line is left.
+- One uncorrectable error per run is put into the cached line while it is
+  clean. A read or partial write that hits the bad line at T3 answers or
+  refetches as in the message model, and its command takes one of
+  ``DataDepth`` (1) places between T3 and the data path output, where the ECC
+  request is made. T3 holds while that place is taken. The request queue is
+  offered to T0 from the cycle after its first request arrives, and from then
+  T0 grants no ingress request until it is empty. The head's line is compared
+  with the stages of the next cycle and the result registered, as in
+  ``cf_tagpipe_arb``, and T0 grants the invalidation only on a passed check.
+  The queue holds ``RequestCount`` + ``DataDepth`` requests, the passes that
+  can still ask once ingress stops.
 - Outside events come at most one per cycle: first or last R beat, local data
   for an MSHR, MSHR hand-off to cf_comp, victim data for a write-back entry, a
-  write-back completed, or cf_comp done with a line.
+  write-back completed, cf_comp done with a line, the uncorrectable error, or
+  a failing read leaving the data path.
 
 Up to three requests and unmerged acknowledged writes are in flight, so a
 target list can fill and hold ingress. T3 acts on the T2 result as the RTL does. A
@@ -136,7 +178,9 @@ We had to decide three points that the RTL does not force on a model:
   read returns exactly that, and only its arrival is left open.
 - The RTL keeps one write-back entry for the partial lines of ``cf_mshr`` and
   lets T3 take only entries beyond it. The pipeline model has no partial
-  lines, so T3 may take every free entry.
+  lines, so T3 may take every free entry. The message model keeps the entry
+  from the cycle in which the failed fill is closing, which is earlier than
+  the RTL's request.
 - A write-back is issued and completed in one step. One that completes in the
   cycle in which T3 writes the same line back again is taken first, which
   stands for the rule that an entry picked for issue in that cycle is kept and
@@ -152,8 +196,10 @@ Properties
      - check
    * - ownership
      - one MSHR per line, one cf_comp entry per line, a line is never cached
-       while a fill of it is in an MSHR or cf_comp, one operation per line in
-       T0 to T3 (pipeline), credits balance (message)
+       while a fill of it is in an MSHR or cf_comp (a refetch after an
+       uncorrectable error excepted), one operation per line in T0 to T3 apart
+       from an install behind the ECC invalidation of its line (pipeline),
+       credits balance (message)
    * - data
      - no read returns a corrupt line, an acknowledged write always has a copy
        in the cache, an MSHR, cf_comp, the write-back buffer or memory, and a
@@ -163,17 +209,20 @@ Properties
        which is never older than the last acknowledged one. A clean completes
        only once every write accepted before it is in memory, and a flush
        once every write acknowledged before it started is.
+   * - ECC requests
+     - no request finds the queue full, and an ECC invalidation never drops
+       a line that holds data newer than memory (through the data checks)
    * - progress
      - deadlock check in both, and in the message model every accepted
-       request and maintenance operation can still complete from every state
+       request, maintenance operation and ECC request can still complete from
+       every state
 
 Results
 -------
 
-The pipeline model as a whole no longer finishes in five minutes. A run was
-stopped after 15 minutes of wall time on the loaded build machine, with
-1,220,000 states explored and 52,894 still queued. It therefore runs in two
-parts, which together cover every rule:
+Neither model finishes in five minutes as a whole, so each runs in parts that
+together cover every rule. The message runs are listed above. The pipeline
+runs are these:
 
 .. list-table::
    :header-rows: 1
@@ -181,18 +230,28 @@ parts, which together cover every rule:
    * - run
      - contents
    * - pipe_fill
-     - victim data reaches its entry at T3, everything else as above
+     - victim data reaches its entry at T3, no ECC error, everything else as
+       above
    * - pipe_victims
      - victim data arrives later, no fast path, one request or unmerged
-       write in flight at a time
+       write in flight at a time, no ECC error
+   * - pipe_ecc
+     - the ECC error, its invalidation and the queue (two entries), victim
+       data at T3, no fast path, one request or unmerged write in flight
 
-With two requests in flight, pipe_victims was stopped after 25 minutes at
-820,000 states, which is why it runs one at a time.
+Trial runs that did not finish show where the limits are:
+
+- the whole pipeline model, stopped after 15 minutes at 1,220,000 states
+- pipe_victims with two requests in flight, stopped after 25 minutes at
+  820,000 states
+- pipe_ecc with two upstream IDs, stopped at 1,230,000 states after 204 s, and
+  with one ID but two requests in flight, 1,630,000 states at the 300 s bound
+- msg_ecc with two upstream IDs, and with one ID but full writes, both past
+  1,600,000 states at 126 s.
 
 ``make model`` on two cores of the shared build machine gave the following,
-with the verifiers built in the same call. The machine was loaded by other
-jobs, and pipe_fill took 438 s in a run by hand earlier, when the load was
-heavier.
+with the verifiers built in the same call, which took 12 minutes of wall time.
+The machine was loaded by other jobs.
 
 .. list-table::
    :header-rows: 1
@@ -201,35 +260,43 @@ heavier.
      - states
      - time (s)
    * - msg_requests
-     - 451,532
-     - 48
+     - 1,176,489
+     - 111
    * - msg_errors
-     - 525,530
-     - 47
+     - 934,741
+     - 78
    * - msg_clean
-     - 340,316
-     - 31
+     - 833,735
+     - 75
    * - msg_flush
-     - 135,840
-     - 11
+     - 320,016
+     - 25
+   * - msg_ecc
+     - 1,406,746
+     - 112
    * - pipe_fill
      - 664,032
-     - 123
+     - 111
    * - pipe_victims
      - 154,399
-     - 20
+     - 22
+   * - pipe_ecc
+     - 581,423
+     - 75
 
 Every run reported no error. ``make model`` fails on an error, an invariant,
 a deadlock, a liveness failure, a run over 300 s, a run over 1,500,000 states
-or a missing result line.
+or a missing result line. The drop rule more than doubled the message runs,
+and msg_ecc is within 7% of the state bound, so a further rule in the message
+model needs another cut first.
 
 Review findings
 ---------------
 
 Each finding is prevented by a rule that the models contain, and each rule has
 a constant that removes it. ``make model-switches`` sets one constant at a
-time and requires a counterexample. Every one appeared within a second, after
-fewer than 15,000 states.
+time and requires a counterexample. Every one appeared within two seconds,
+after fewer than 12,000 states.
 
 .. list-table::
    :header-rows: 1
@@ -247,8 +314,8 @@ fewer than 15,000 states.
      - NoClosingWait
      - a second MSHR or cf_comp entry for a line (both models)
    * - DR4
-     - one unissued entry per line, one write outstanding per line,
-       forwarding from the youngest full entry
+     - a new write-back drops the line's unissued entry, one write
+       outstanding per line, forwarding from the youngest entry
      - NoSingleUnissued
      - memory ends with the older of two write-backs
    * - DR5
@@ -274,13 +341,27 @@ fewer than 15,000 states.
      - NoFastPathCheck
      - second fill of a line that is in cf_comp (both models)
    * - SR2
-     - a write-back waits while the line's unissued entry awaits victim data
-     - NoVictimWait
+     - a new write-back takes a new entry and drops the unissued one, so late
+       victim data lands in the dropped entry
+     - NoDropOlder
      - late victim data replaces an acknowledged write
+   * - SR2
+     - a miss forwards only from an entry whose data has arrived
+     - NoForwardWait
+     - a read returns a line forwarded before its data arrived
    * - SR4
      - completion waits for every entry in scope at the end of the last pass
      - OwnWritebacksOnly
      - flush completes with an older eviction still queued
+   * - ECC
+     - an ECC invalidation drops its line only if it is still clean and bad
+     - NoEccCleanCheck
+     - the invalidation drops a line that a partial write made dirty, and
+       the write is lost (both models)
+   * - ECC
+     - no ingress request enters T0 while the ECC queue holds a request
+     - NoEccIngressStop
+     - repeated reads of the bad line overflow the queue (both models)
 
 The pipeline model also removes its own rules. Without the bubble or without
 forwarding, T3 acts on a stale set state, and an install overwrites a line it
@@ -298,18 +379,34 @@ are these:
      - NoClosingDelay
      - a read dispatched in the cycle in which a forwarded line arrives is
        not seen by the walk, and later returns data without the write it
-       should see (20,956 states)
+       should see (9,046 states)
    * - a new write-back drops the line's unissued entry
      - NoDropOlder
-     - the older of two write-backs reaches memory last (116,137 states)
+     - the older of two write-backs reaches memory last (5,098 states)
    * - a miss forwards only from an entry whose victim data has arrived
      - NoForwardWait
      - a read returns a line forwarded before its victim data arrived
-       (16,560 states)
+       (2,025 states)
+   * - T0 grants an ECC invalidation only after a registered check that its
+       line is in no stage
+     - NoEccBusyCheck
+     - two passes of one line in T0 to T3 (1,228 states)
+   * - an ECC invalidation drops its line only if it is still clean and bad
+     - NoEccCleanCheck
+     - a write is lost (11,030 states)
+   * - an install may follow the ECC invalidation of its line into the
+       stages (case M1 below)
+     - StrictOnePass
+     - two passes of one line in T0 to T3 (2,217 states)
 
-Each switch of the pipeline model gave its counterexample within 30 seconds.
-NoDropOlder and NoForwardWait were run on a pipe_victims build with three
-requests in flight, before that run was cut to one.
+Each switch of the pipeline model gave its counterexample within two seconds.
+The ingress stop behind the ECC queue also has a constant in the pipeline
+model (``NoEccIngressStop``), but it is not in ``make model-switches``,
+because it gave no counterexample. A run with two requests in flight reached
+the 300 s bound at 1,630,000 states. With one bad line, T0 takes the
+invalidation ahead of ingress as soon as its line leaves the stages, so reads
+of that line cannot fill the queue. The message model, which leaves the T0
+order free, shows the overflow.
 
 What the models found
 ---------------------
@@ -343,7 +440,39 @@ fetched from memory twice or is still cached after the clean-and-invalidate
 completes.
 
 The pipeline model with the registered closing check and the queued victim
-reads found no counterexample, so no new directed test came from it.
+reads found no counterexample. The message model with the drop rule found
+none either.
+
+The pipeline model with the ECC invalidation found one case (M1), which the
+RTL shows too:
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - directed test
+   * - M1. An access to a clean line X with an uncorrectable error asks for
+       an ECC invalidation, and a new copy of X enters cf_comp before the
+       invalidation is granted. In the model the copy is the merged line of
+       the MSHR that refetched X after a partial write hit. In the test it is
+       a full write of X, which ingress sends to cf_comp once the failing
+       read has left T3, because ingress holds only the line of an
+       invalidation whose check has passed. The invalidation is granted, and
+       the install of X reaches T0 while the invalidation is still in T1 to
+       T3. T0 checks no line for an install, so two passes of X are in the
+       pipeline, which the architecture rules out and
+       ``one_pass_per_line_a`` asserts. The interlock orders the two passes,
+       so the data stays correct.
+     - test_model_ecc_pass_then_install
+
+The test reads three other bad lines first, so that the request of X waits
+in the queue, and sweeps the delay of the write from 0 to 13 cycles. In the
+simulator ``one_pass_per_line_a`` fails at a delay of 6 cycles, and every
+read and the final memory compare pass. The test stays in
+``dv/tests/tests.list`` as a known failure until either the install is held
+behind the invalidation of its line or the architecture allows this pair.
+The pipeline model allows the pair, so that its other rules are still
+checked, and ``StrictOnePass`` brings the case back.
 
 Rules settled by the models
 ---------------------------
@@ -364,12 +493,19 @@ specification must state them:
   cf_comp drops the streamed line at the last beat and the reads get SLVERR.
 - The merged writes of a failed fill form one write-back entry, which is full
   if a full write is among them. The MSHR hands off only once that entry is
-  allocated.
+  allocated, which waits until the line has no unissued entry.
 - An install that is not placed removes the line's old copy in the same T3
   update. It is written back if dirty and dropped if clean.
-- T3 holds a new write-back of a line while the line's unissued entry still
-  waits for victim data, whatever the source of the new data. It also holds a
-  miss whose forwarding entry still waits for victim data.
+- A new write-back of a line drops the line's unissued entry, also while that
+  entry still waits for its victim data, so T3 never waits for victim data. A
+  miss whose youngest entry still waits for its data reads memory once no
+  entry of the line is left. These replace the earlier rule that T3 held
+  both.
+- The data of an install that is not placed comes from its compressor entry
+  through the data path, later than the pass, like victim data.
+- While the ECC request queue is not empty, no ingress request enters T0, and
+  an ECC invalidation drops its line only if it is still clean and holds the
+  bad slots. A line placed again since the request is left alone.
 - A full write sent to cf_comp takes no MSHR credit. A full write sent as a
   merge takes one, which T3 returns.
 - A line whose partial write hit is still in its MSHR may be chosen as a
@@ -383,28 +519,33 @@ Left out
 
 - Slots, sizes, regions, LRU and super-blocks. A line is present at most once
   by construction, and not placing an install stands for size, power and
-  quota.
-- cf_data timing except the delay of victim data. Slot reads are taken at T3,
-  which is sound because cf_data executes commands in order.
+  quota. The slot check of the ECC invalidation is reduced to "the line has
+  not been placed again since the error".
+- cf_data timing except the delay of victim data and, in the pipeline model,
+  of the ECC request. Slot reads are taken at T3, which is sound because
+  cf_data executes commands in order.
 - Watermark drains and the drain on an empty read queue, which only add
   issue opportunities. The age bound is modelled as an entry being free to
   issue at any time.
-- Scrub, double-error invalidation, partial writes onto uncorrectable old
-  data, partitions, range maintenance and partition walks.
+- Uncorrectable errors in dirty lines and poisoned lines, whose data is lost
+  whatever the slice does, and more than one error per run. Malformed
+  compressed streams, which act as uncorrectable errors.
+- The queue depth of 17 itself. Each model sizes its queue by its own bound
+  (one request per upstream ID, plus the scrub pass in the message model and
+  the failing read in the data path in the pipeline model) and checks the
+  rule that makes the bound hold: no ingress request enters T0 while the
+  queue holds a request.
+- Partitions, range maintenance, partition walks and region power-down.
 - Clean by address without invalidate, writes during maintenance, the fast
   path together with maintenance, and the credit-wait case of DR5 (it needs
   three requests and unmerged writes in flight).
 - The pipeline model also leaves out full writes, maintenance, fill errors,
-  late W beats and liveness. A write-back entry is written to memory and freed in one
-  step, so the pipeline model does not see DR4, DR6 or SR2.
-- The message model keeps the write-back rules from before the victim reads
-  were queued: a new write-back overwrites the line's unissued entry, and T3
-  holds while that entry waits for victim data. It was not brought to the drop
-  rule. The pipeline model has the drop rule but no full writes, and there a
-  miss on a line waits until the line's entry that waits for data is gone. An
-  entry that is dropped while it still waits for its data is therefore reached
-  by neither model.
-- The ECC invalidation pass, the ingress wait behind it and the ECC request
-  queue are in neither model.
-- Each pipeline run leaves out one part: pipe_fill takes victim data at T3, and
-  pipe_victims has no fast path and one fewer request in flight.
+  scrub, late W beats and liveness. A write-back entry is written to memory
+  and freed in one step, so the pipeline model does not see DR4, DR6 or SR2.
+- The message model has no cycle timing, so it cannot see M1, which needs the
+  registered line check of the ECC invalidation and the grant order of T0.
+- Each run leaves out a part: pipe_fill takes victim data at T3, pipe_victims
+  has no fast path and one request in flight, and pipe_ecc takes victim data
+  at T3 and has no fast path and one request or unmerged write in flight.
+  msg_ecc has no full writes, so an ECC invalidation meets a dirty line only
+  through a partial write hit that refetched it.

@@ -8,6 +8,7 @@ const
   CompCount: 2;
   PipeDepth: 4;           -- T0 to T3
   IngressDepth: 3;        -- upstream requests plus one maintenance operation
+  EccQueueDepth: 3;       -- a failing read per upstream ID and one scrub pass
   AgeStale: 3;
   AgeBad: 4;
 
@@ -20,6 +21,7 @@ const
   AddressClean: true;     -- clean by address as well
   MaintWalk: true;        -- whole-slice flush walk
   WritesInMaint: true;    -- upstream writes accepted while maintenance runs
+  EccErrors: true;        -- uncorrectable errors in clean lines, scrub and ECC invalidation
 
   -- RULE SWITCHES
   -- Each switch removes the rule that prevents one review finding. All are
@@ -33,8 +35,11 @@ const
   NoMaintMshrHold: false;   -- maintenance by address passes an open MSHR
   NoWalkDrain: false;       -- DR7, flush walk
   NoFastPathCheck: false;   -- SR1
-  NoVictimWait: false;      -- SR2
+  NoDropOlder: false;       -- SR2, a new write-back takes over the line's unissued entry
+  NoForwardWait: false;     -- a miss forwards from an entry still waiting for victim data
   OwnWritebacksOnly: false; -- SR4
+  NoEccCleanCheck: false;   -- the ECC invalidation drops the line without checking it
+  NoEccIngressStop: false;  -- ingress passes are granted while ECC requests wait
 
 type
   Line: scalarset(LineCount);
@@ -42,6 +47,7 @@ type
   WbIdx: scalarset(WbufCount);
   Age: 0..AgeBad;
   Rank: 0..WbufCount-1;
+  EccCount: 0..EccQueueDepth;
 
   RequestKind: enum { ReqRead, ReqFull, ReqPartial, ReqClean, ReqCleanInv };
   Request: record
@@ -51,7 +57,8 @@ type
     beats: boolean;       -- write data arrived
   end;
 
-  OpKind: enum { OpRead, OpPartial, OpMerge, OpInstall, OpClean, OpCleanInv, OpWalk };
+  OpKind: enum { OpRead, OpPartial, OpMerge, OpInstall, OpClean, OpCleanInv, OpWalk, OpScrub,
+                 OpEccInv };
   Source: enum { SrcMemory, SrcWbuf, SrcCache, SrcWrite };
   Op: record
     kind: OpKind;
@@ -105,6 +112,9 @@ type
     victimData: Age;
     state: WbState;
     rank: Rank;           -- allocation order among entries of the line
+    dropped: boolean;     -- replaced by a newer write-back, never issued or forwarded
+    dropWait: boolean;    -- the entry that replaced it is still allocated
+    successor: WbIdx;
   end;
 
   MaintKind: enum { MaintClean, MaintCleanInv, MaintFlush };
@@ -126,6 +136,7 @@ type
     line: Line;
     dirty: boolean;
     data: Age;
+    bad: boolean;         -- holds a sub-block with an uncorrectable error
   end;
 
 var
@@ -143,6 +154,10 @@ var
   compCount: 0..CompCount;
   wb: array [WbIdx] of WbEntry;
   maint: Maint;
+  ecc: array [0..EccQueueDepth-1] of Line;
+  eccCount: EccCount;
+  scrubbing: boolean;     -- a scrub pass is in flight
+  errorSeen: boolean;     -- one uncorrectable error per run
 
 -- VERSION AGES
 -- Data is a version age per line. 0 is the newest accepted write and k is k
@@ -195,6 +210,12 @@ begin
   return k = ReqClean | k = ReqCleanInv;
 end;
 
+-- Walk and scrub passes name no line.
+function HasLine(k: OpKind): boolean;
+begin
+  return k != OpWalk & k != OpScrub;
+end;
+
 -- Age every copy of line l because a write to it was accepted.
 procedure Bump(l: Line);
 begin
@@ -211,7 +232,7 @@ begin
   endfor;
 
   for i: 0..PipeDepth-1 do
-    if i < pipeCount & pipe[i].kind != OpWalk & pipe[i].line = l then
+    if i < pipeCount & HasLine(pipe[i].kind) & pipe[i].line = l then
       switch pipe[i].kind
       case OpRead, OpPartial, OpMerge:
         pipe[i].age := Later(pipe[i].age);
@@ -266,7 +287,7 @@ end;
 function InPipe(l: Line): boolean;
 begin
   for i: 0..PipeDepth-1 do
-    if i < pipeCount & pipe[i].kind != OpWalk & pipe[i].line = l then return true; endif;
+    if i < pipeCount & HasLine(pipe[i].kind) & pipe[i].line = l then return true; endif;
   endfor;
   return false;
 end;
@@ -302,24 +323,53 @@ begin
   return exists e: WbIdx do wb[e].valid & wb[e].line = l endexists;
 end;
 
-function FreeWb(): boolean;
+function FreeCount(): 0..WbufCount;
+var n: 0..WbufCount;
 begin
-  return exists e: WbIdx do !wb[e].valid endexists;
+  n := 0;
+  for e: WbIdx do
+    if !wb[e].valid then n := n + 1; endif;
+  endfor;
+  return n;
 end;
 
+-- A dropped entry is neither unissued nor forwarded.
 function Unissued(e: WbIdx; l: Line): boolean;
 begin
-  return wb[e].valid & wb[e].line = l & wb[e].state = WbUnissued;
+  return wb[e].valid & wb[e].line = l & wb[e].state = WbUnissued & !wb[e].dropped;
 end;
 
--- Forwarding source of a miss. DR4 is prevented by taking the youngest full
--- entry. Without the rule the oldest is taken.
+function HasUnissued(l: Line): boolean;
+begin
+  return exists e: WbIdx do Unissued(e, l) endexists;
+end;
+
+-- While a partial line of cf_mshr waits for an entry, T3 is offered one entry
+-- fewer than are free.
+function PartialWaiting(): boolean;
+begin
+  return exists m: MshrIdx do
+           mshr[m].valid & mshr[m].failed & mshr[m].state = MsClosing & HasWriteTarget(m)
+         endexists;
+end;
+
+function Offered(): 0..WbufCount;
+begin
+  if PartialWaiting() & FreeCount() > 0 then return FreeCount() - 1; endif;
+  return FreeCount();
+end;
+
+-- Forwarding source of a miss: the youngest entry of the line that is not
+-- dropped, if it holds a full line whose victim data has arrived. DR4 is
+-- prevented by taking the youngest. Without the rule the oldest full entry is
+-- taken.
 function IsForwardSource(e: WbIdx; l: Line): boolean;
 begin
-  if !(wb[e].valid & wb[e].line = l & wb[e].full) then return false; endif;
+  if !(wb[e].valid & wb[e].line = l & wb[e].full & !wb[e].dropped) then return false; endif;
+  if wb[e].victim & !NoForwardWait then return false; endif;
   return forall f: WbIdx do
-           (f != e & wb[f].valid & wb[f].line = l & wb[f].full) ->
-             (NoSingleUnissued ? wb[f].rank > wb[e].rank : wb[f].rank < wb[e].rank)
+           (f != e & wb[f].valid & wb[f].line = l & !wb[f].dropped) ->
+             (NoSingleUnissued ? (!wb[f].full | wb[f].rank > wb[e].rank) : wb[f].rank < wb[e].rank)
          endforall;
 end;
 
@@ -328,19 +378,11 @@ begin
   return exists e: WbIdx do IsForwardSource(e, l) endexists;
 end;
 
--- A new write-back of line l needs the line's unissued entry or a free one.
--- SR2 is prevented by holding while that unissued entry still waits for victim
--- data, which would otherwise land on top of the newer line.
-function CanWriteBack(l: Line; victim: boolean): boolean;
+-- A pass with k write-backs takes them all when it leaves T3, if k is no more
+-- than the count offered. Here k is 0 or 1.
+function CanWriteBack(): boolean;
 begin
-  if !NoSingleUnissued then
-    for e: WbIdx do
-      if Unissued(e, l) then
-        return !wb[e].victim | (NoVictimWait & !victim);
-      endif;
-    endfor;
-  endif;
-  return FreeWb();
+  return Offered() > 0;
 end;
 
 -- HOLD AND DECISION
@@ -368,8 +410,14 @@ begin
   return false;
 end;
 
+-- While an ECC request waits, T0 grants no ingress pass, which bounds the
+-- queue. Full writes for cf_comp do not pass T0.
 function Dispatchable(i: 0..IngressDepth-1): boolean;
 begin
+  if eccCount > 0 & !NoEccIngressStop
+     & !(ingress[i].kind = ReqFull & !HasMshr(ingress[i].line)) then
+    return false;
+  endif;
   switch ingress[i].kind
   case ReqRead:
     return credit > 0 & pipeCount < PipeDepth;
@@ -390,24 +438,19 @@ var l: Line;
 begin
   if pipeCount = 0 then return false; endif;
   if pipe[0].kind = OpWalk then
-    return !set.valid | !set.dirty | CanWriteBack(set.line, true);
+    return !set.valid | !set.dirty | CanWriteBack();
   endif;
+  if pipe[0].kind = OpScrub then return true; endif;
   l := pipe[0].line;
   switch pipe[0].kind
-  case OpRead, OpPartial:
-    if HasMshr(l) | Present(l) then return true; endif;
-    for e: WbIdx do
-      if IsForwardSource(e, l) then return !wb[e].victim; endif;
-    endfor;
-    return true;
   case OpInstall:
     if skip then
-      return !pipe[0].dirty | CanWriteBack(l, false);
+      return !pipe[0].dirty | CanWriteBack();
     endif;
     if !set.valid | Present(l) | !set.dirty then return true; endif;
-    return CanWriteBack(set.line, true);
+    return CanWriteBack();
   case OpClean, OpCleanInv:
-    if Present(l) & set.dirty then return CanWriteBack(l, true); endif;
+    if Present(l) & set.dirty then return CanWriteBack(); endif;
     return true;
   else
     return true;
@@ -445,7 +488,7 @@ begin
   undefine pipe[pipeCount];
   pipe[pipeCount].kind := kind;
   pipe[pipeCount].line := l;
-  if kind != OpClean & kind != OpCleanInv then pipe[pipeCount].age := age; endif;
+  if kind != OpClean & kind != OpCleanInv & kind != OpEccInv then pipe[pipeCount].age := age; endif;
   pipeCount := pipeCount + 1;
 end;
 
@@ -529,7 +572,7 @@ begin
   mshr[slot].line := l;
   mshr[slot].failed := false;
   mshr[slot].count := 0;
-  if fromCache then
+  if fromCache & !set.bad then
     mshr[slot].source := SrcCache;
     mshr[slot].state := MsLocal;
     mshr[slot].data := set.data;
@@ -537,77 +580,143 @@ begin
     mshr[slot].source := SrcWbuf;
     mshr[slot].state := MsLocal;
     for e: WbIdx do
-      if IsForwardSource(e, l) then mshr[slot].data := wb[e].data; endif;
+      if IsForwardSource(e, l) then
+        mshr[slot].data := wb[e].victim ? AgeBad : wb[e].data;
+      endif;
     endfor;
   else
     mshr[slot].source := SrcMemory;
     mshr[slot].state := AnyWb(l) ? MsWaitWb : MsRead;
   endif;
+
+  -- A partial write hit whose old line has an uncorrectable error drops it and
+  -- refetches the line, which stays cached until its ECC invalidation.
+  if fromCache & set.bad then mshr[slot].source := SrcCache; endif;
 end;
 
-procedure WriteBack(l: Line; full: boolean; need: Age; data: Age; victim: boolean; victimData: Age;
-                    var slot: WbIdx);
+-- Entry e is freed, and a dropped entry that it replaced stops waiting for it.
+-- Settle then frees every dropped entry whose own data is in.
+procedure Release(e: WbIdx);
+begin
+  for f: WbIdx do
+    if wb[f].valid & f != e & wb[f].line = wb[e].line & wb[f].rank > wb[e].rank then
+      wb[f].rank := wb[f].rank - 1;
+    endif;
+  endfor;
+  undefine wb[e];
+  wb[e].valid := false;
+  maint.wait[e] := false;
+  maint.caused[e] := false;
+  for f: WbIdx do
+    if wb[f].valid & wb[f].dropped then
+      if wb[f].successor = e then wb[f].dropWait := false; endif;
+    endif;
+  endfor;
+end;
+
+procedure Settle();
+begin
+  for round: 1..WbufCount do
+    for f: WbIdx do
+      if wb[f].valid & wb[f].dropped then
+        if !wb[f].dropWait & !wb[f].victim then Release(f); endif;
+      endif;
+    endfor;
+  endfor;
+end;
+
+-- A write-back from T3 is a whole line, and its data comes from the data path
+-- later. It takes a free entry and drops the line's unissued entry, whose late
+-- victim data then never reaches a newer line (SR2). Victim data may arrive in
+-- any order here, which the in-order data path does not need.
+procedure WriteBack(l: Line; victimData: Age; var slot: WbIdx);
 var done: boolean;
 begin
   done := false;
 
-  -- overwrite the unissued entry
-  if !NoSingleUnissued then
+  if NoDropOlder then
     for e: WbIdx do
       if !done & Unissued(e, l) then
         done := true;
         slot := e;
-        if victim then
-          assert !wb[e].victim "victim data overtaken";
+        wb[e].full := true;
+        undefine wb[e].need;
+        if !wb[e].victim then
+          undefine wb[e].data;
           wb[e].victim := true;
           wb[e].victimData := victimData;
-          wb[e].full := true;
-          undefine wb[e].data;
-          undefine wb[e].need;
-        elsif full then
-          wb[e].full := true;
-          wb[e].data := data;
-          undefine wb[e].need;
-        elsif wb[e].victim then
-          error "strobed write-back onto pending victim data";
-        elsif wb[e].full then
-          wb[e].data := Merge(wb[e].data, data);
-        elsif wb[e].data = need then
-          wb[e].data := data;
-        else
-          wb[e].data := AgeBad;
         endif;
       endif;
     endfor;
   endif;
 
-  -- new entry
   if !done then
     for e: WbIdx do
       if !done & !wb[e].valid then
         done := true;
         slot := e;
-        undefine wb[e];
-        wb[e].valid := true;
-        wb[e].line := l;
-        wb[e].full := full;
-        wb[e].state := WbUnissued;
-        wb[e].rank := 0;
-        wb[e].victim := victim;
-        if victim then
-          wb[e].victimData := victimData;
-        else
-          wb[e].data := data;
-          if !full then wb[e].need := need; endif;
-        endif;
       endif;
     endfor;
+    assert done "no write-back entry at the decision stage";
+    if !NoSingleUnissued then
+      for e: WbIdx do
+        if e != slot & Unissued(e, l) then
+          wb[e].dropped := true;
+          wb[e].dropWait := true;
+          wb[e].successor := slot;
+        endif;
+      endfor;
+    endif;
+    undefine wb[slot];
+    wb[slot].valid := true;
+    wb[slot].line := l;
+    wb[slot].full := true;
+    wb[slot].state := WbUnissued;
+    wb[slot].rank := 0;
+    wb[slot].victim := true;
+    wb[slot].victimData := victimData;
+    wb[slot].dropped := false;
+    wb[slot].dropWait := false;
     for f: WbIdx do
       if wb[f].valid & f != slot & wb[f].line = l then wb[slot].rank := wb[slot].rank + 1; endif;
     endfor;
   endif;
+end;
 
-  assert done "no write-back entry at the decision stage";
+-- The merged writes of a failed fill take an entry of their own, once the line
+-- has no unissued entry, and wait for the B of any issued one.
+procedure WritePartial(l: Line; full: boolean; need: Age; data: Age);
+var done: boolean;
+begin
+  done := false;
+  for e: WbIdx do
+    if !done & !wb[e].valid then
+      done := true;
+      undefine wb[e];
+      wb[e].valid := true;
+      wb[e].line := l;
+      wb[e].full := full;
+      wb[e].state := WbUnissued;
+      wb[e].rank := 0;
+      wb[e].victim := false;
+      wb[e].data := data;
+      if !full then wb[e].need := need; endif;
+      wb[e].dropped := false;
+      wb[e].dropWait := false;
+      for f: WbIdx do
+        if wb[f].valid & f != e & wb[f].line = l then wb[e].rank := wb[e].rank + 1; endif;
+      endfor;
+    endif;
+  endfor;
+  assert done "no write-back entry for a partial line";
+end;
+
+-- ECC invalidation requests are queued and never dropped.
+procedure EccRequest(l: Line);
+begin
+  assert eccCount < EccQueueDepth "ECC request queue overflow";
+  ecc[eccCount] := l;
+  eccCount := eccCount + 1;
 end;
 
 -- Maintenance completion waits for the buffer entries in scope that exist at
@@ -627,7 +736,7 @@ procedure Evict(byMaint: boolean);
 var slot: WbIdx;
 begin
   if set.dirty then
-    WriteBack(set.line, true, 0, 0, true, set.data, slot);
+    WriteBack(set.line, set.data, slot);
     if byMaint & OwnWritebacksOnly then maint.caused[slot] := true; endif;
   endif;
   undefine set;
@@ -640,6 +749,13 @@ begin
   set.line := l;
   set.data := data;
   set.dirty := dirty;
+  set.bad := false;
+end;
+
+procedure Drop();
+begin
+  undefine set;
+  set.valid := false;
 end;
 
 procedure Decide(skip: boolean);
@@ -655,6 +771,13 @@ begin
   if op.kind = OpWalk then
     if set.valid then Evict(true); endif;
     StartWait(true);
+    return;
+  endif;
+
+  -- A scrub pass names the clean owner of a bad slot.
+  if op.kind = OpScrub then
+    if set.valid & set.bad & !set.dirty then EccRequest(set.line); endif;
+    scrubbing := false;
     return;
   endif;
 
@@ -679,7 +802,12 @@ begin
       if op.kind = OpMerge then
         error "merge finds no MSHR";
       elsif op.kind = OpRead & Present(l) then
-        CheckRead(set.data, op.age);
+        -- an uncorrectable error answers SLVERR and carries no data
+        if set.bad then
+          if !set.dirty then EccRequest(l); endif;
+        else
+          CheckRead(set.data, op.age);
+        endif;
         busy := busy - 1;
         credit := credit + 1;
       elsif op.kind = OpRead then
@@ -689,6 +817,7 @@ begin
         Allocate(l, Present(l), slot);
         AddTarget(slot, TgPartial, op.age);
         Ack(l, op.age);
+        if Present(l) & set.bad & !set.dirty then EccRequest(l); endif;
       endif;
     endif;
 
@@ -699,11 +828,8 @@ begin
     endif;
     if skip then
       -- not placed, the old copy goes in the same update
-      if Present(l) then
-        undefine set;
-        set.valid := false;
-      endif;
-      if op.dirty then WriteBack(l, true, 0, op.age, false, 0, entry); endif;
+      if Present(l) then Drop(); endif;
+      if op.dirty then WriteBack(l, op.age, entry); endif;
     else
       if set.valid & !Present(l) then Evict(false); endif;
       Place(l, op.age, op.dirty);
@@ -718,16 +844,18 @@ begin
     endif;
     if Present(l) then
       if set.dirty then
-        WriteBack(l, true, 0, 0, true, set.data, entry);
+        WriteBack(l, set.data, entry);
         if OwnWritebacksOnly then maint.caused[entry] := true; endif;
         set.dirty := false;
       endif;
-      if op.kind = OpCleanInv then
-        undefine set;
-        set.valid := false;
-      endif;
+      if op.kind = OpCleanInv then Drop(); endif;
     endif;
     StartWait(false);
+
+  -- The pass drops the line only if it is still clean and still holds the bad
+  -- slots. A line placed again since then has new slots.
+  case OpEccInv:
+    if Present(l) & (NoEccCleanCheck | (!set.dirty & set.bad)) then Drop(); endif;
   else
     error "unknown operation at the decision stage";
   endswitch;
@@ -741,7 +869,6 @@ var have: boolean;
 var full: boolean;
 var need: Age;
 var dirty: boolean;
-var entry: WbIdx;
 begin
   have := false;
   full := false;
@@ -786,7 +913,7 @@ begin
   endfor;
 
   if mshr[m].failed then
-    if have then WriteBack(mshr[m].line, full, need, data, false, 0, entry); endif;
+    if have then WritePartial(mshr[m].line, full, need, data); endif;
   else
     PushComp(mshr[m].line, data, dirty, mshr[m].source, true, maint.mshrSnap[m]);
   endif;
@@ -797,7 +924,7 @@ function HandOffReady(m: MshrIdx): boolean;
 begin
   if !NoClosingWait & InPipe(mshr[m].line) then return false; endif;
   if mshr[m].failed then
-    return !HasWriteTarget(m) | CanWriteBack(mshr[m].line, false);
+    return !HasWriteTarget(m) | (!HasUnissued(mshr[m].line) & FreeCount() >= 2);
   endif;
   return compCount < CompCount;
 end;
@@ -836,14 +963,16 @@ begin
 end;
 
 -- Value a read of l would get once everything in flight has settled.
+-- A bad line answers SLVERR, so memory and the buffer hold what a read would
+-- get once it is invalidated.
 function Visible(l: Line): Age;
 var v: Age;
 begin
-  if Present(l) then return set.data; endif;
+  if Present(l) & !set.bad then return set.data; endif;
   v := memory[l];
   for r: Rank do
     for e: WbIdx do
-      if wb[e].valid & wb[e].line = l & wb[e].rank = r then
+      if wb[e].valid & wb[e].line = l & wb[e].rank = r & !wb[e].dropped then
         v := Apply(v, e);
       endif;
     endfor;
@@ -962,6 +1091,10 @@ startstate
   for m: MshrIdx do
     maint.mshrSnap[m] := false;
   endfor;
+  undefine ecc;
+  eccCount := 0;
+  scrubbing := false;
+  errorSeen := false;
 endstartstate;
 
 -- UPSTREAM
@@ -1161,10 +1294,11 @@ ruleset e: WbIdx do
     wb[e].data := wb[e].victimData;
     wb[e].victim := false;
     undefine wb[e].victimData;
+    Settle();
   end;
 
   rule "issue write-back"
-    wb[e].valid & wb[e].state = WbUnissued & !wb[e].victim
+    wb[e].valid & wb[e].state = WbUnissued & !wb[e].victim & !wb[e].dropped
     & (NoSingleUnissued | !OtherOutstanding(e)) & Triggered(e)
   ==>
   begin
@@ -1177,17 +1311,48 @@ ruleset e: WbIdx do
   ==>
   begin
     memory[wb[e].line] := Apply(memory[wb[e].line], e);
-    for f: WbIdx do
-      if wb[f].valid & wb[f].line = wb[e].line & wb[f].rank > wb[e].rank then
-        wb[f].rank := wb[f].rank - 1;
-      endif;
-    endfor;
-    undefine wb[e];
-    wb[e].valid := false;
-    maint.wait[e] := false;
-    maint.caused[e] := false;
+    Release(e);
+    Settle();
   end;
 endruleset;
+
+-- ECC ERRORS
+-- One error is put into a clean line per run. A dirty line with an
+-- uncorrectable error loses its data whatever the slice does.
+
+rule "uncorrectable error in a clean line"
+  EccErrors & !errorSeen & set.valid & !set.dirty
+==>
+begin
+  set.bad := true;
+  errorSeen := true;
+end;
+
+-- Scrub passes are only sent while the cached line is bad, which keeps the
+-- state count down. A pass over a good row changes nothing.
+rule "scrub pass enters T0"
+  EccErrors & set.valid & set.bad & !scrubbing & pipeCount < PipeDepth
+  & (eccCount = 0 | NoEccIngressStop)
+==>
+begin
+  undefine pipe[pipeCount];
+  pipe[pipeCount].kind := OpScrub;
+  pipeCount := pipeCount + 1;
+  scrubbing := true;
+end;
+
+-- T0 takes the head of the queue only while no pass of its line is in T0..T3.
+rule "ECC invalidation enters T0"
+  eccCount > 0 & !InPipe(ecc[0]) & pipeCount < PipeDepth
+==>
+begin
+  PushPipe(OpEccInv, ecc[0], 0);
+  for i: 0..EccQueueDepth-2 do
+    if i + 1 < eccCount then ecc[i] := ecc[i + 1]; endif;
+  endfor;
+  eccCount := eccCount - 1;
+  undefine ecc[eccCount];
+end;
 
 -- MAINTENANCE
 
@@ -1354,4 +1519,4 @@ invariant "settled line does not hold its last write"
 -- PROGRESS
 
 liveness "every accepted request completes"
-  busy = 0 & ingressCount = 0 & maint.state = MtIdle;
+  busy = 0 & ingressCount = 0 & maint.state = MtIdle & eccCount = 0;

@@ -7,6 +7,8 @@ const
   WbufCount: 2;
   CompCount: 2;
   IngressDepth: 2;
+  DataDepth: 1;           -- reads of a bad line between T3 and their ECC request
+  EccQueueDepth: 3;       -- one request per upstream ID and per place in the data path
   AgeStale: 4;
   AgeBad: 5;
 
@@ -14,6 +16,7 @@ const
   -- The whole model does not finish in five minutes, so each run leaves out one part.
   FastPath: true;           -- fills with read targets alone may take the fast path
   VictimDelay: true;        -- victim data reaches its write-back entry after T3
+  EccErrors: true;          -- one uncorrectable error in a clean line, ECC invalidation
 
   -- RULE SWITCHES
   -- Each switch removes one rule of the design. All are false in the checked
@@ -26,6 +29,10 @@ const
   NoForwarding: false;      -- T2 takes the T1 array read
   NoDropOlder: false;       -- a new write-back leaves the line's unissued entry in place
   NoForwardWait: false;     -- a miss forwards from an entry still waiting for victim data
+  NoEccIngressStop: false;  -- T0 grants ingress while the ECC queue offers a request
+  NoEccBusyCheck: false;    -- T0 grants an ECC invalidation whose line is in T0..T3
+  NoEccCleanCheck: false;   -- the ECC invalidation drops the line whatever its state
+  StrictOnePass: false;     -- also count an install behind the ECC invalidation of its line
 
 type
   Line: scalarset(LineCount);
@@ -41,7 +48,7 @@ type
     age: Age;
   end;
 
-  OpKind: enum { OpRead, OpPartial, OpInstall };
+  OpKind: enum { OpRead, OpPartial, OpInstall, OpEccInv };
   Source: enum { SrcMemory, SrcWbuf, SrcCache };
   Op: record
     valid: boolean;
@@ -98,11 +105,12 @@ type
     line: Line;
     dirty: boolean;
     data: Age;
+    bad: boolean;         -- holds a sub-block with an uncorrectable error
   end;
 
   -- one event from outside the tagpipe per cycle
   Event: enum { EvNone, EvFillOk, EvLastBeat, EvLocal, EvHandOff, EvWbDone, EvVictimData,
-                EvCompDone };
+                EvCompDone, EvError, EvDataDone };
   Arrival: enum { AccNone, AccRead, AccPartial };
 
 var
@@ -118,6 +126,12 @@ var
   comp: array [0..CompCount-1] of CompEntry;
   compCount: 0..CompCount;
   wb: array [WbIdx] of WbEntry;
+  errorSeen: boolean;
+  dataLine: array [0..DataDepth-1] of Line;  -- failing reads still in the data path
+  dataCount: 0..DataDepth;
+  ecc: array [0..EccQueueDepth-1] of Line;
+  eccCount: 0..EccQueueDepth;
+  eccClear: boolean;      -- registered: the head's line is in no stage
 
 -- VERSION AGES
 -- Version age per line, 0 being the newest accepted write.
@@ -158,7 +172,7 @@ begin
     if i < ingressCount & ingress[i].line = l then ingress[i].age := Later(ingress[i].age); endif;
   endfor;
   for s: Stage do
-    if stage[s].valid & stage[s].line = l then
+    if stage[s].valid & stage[s].line = l & stage[s].kind != OpEccInv then
       if stage[s].kind = OpInstall then
         stage[s].age := Inc(stage[s].age);
       else
@@ -270,11 +284,20 @@ begin
          endexists;
 end;
 
+-- A read of a bad clean line needs room for its command, which asks for the
+-- ECC invalidation when it has passed the data path.
+function FailingRead(): boolean;
+begin
+  return stage[3].valid & (stage[3].kind = OpRead | stage[3].kind = OpPartial) & stage[3].hit
+         & !HasMshr(stage[3].line) & set.valid & set.bad & !set.dirty;
+end;
+
 -- A pass with k write-backs leaves when the buffer reports k free entries from
 -- registered state. The set holds one line, so k is 0 or 1. The RTL keeps one more
 -- entry for the partial lines of cf_mshr, which this model leaves out.
 function T3Ready(): boolean;
 begin
+  if FailingRead() then return dataCount < DataDepth; endif;
   if !stage[3].valid | stage[3].kind != OpInstall then return true; endif;
   if stage[3].hit | !set.valid | !set.dirty then return true; endif;
   return FreeEntries() > 0;
@@ -343,7 +366,7 @@ begin
       mshr[m].valid := true;
       mshr[m].line := l;
       mshr[m].count := 0;
-      if fromCache then
+      if fromCache & !set.bad then
         mshr[m].source := SrcCache;
         mshr[m].state := MsLocal;
         mshr[m].data := set.data;
@@ -359,6 +382,9 @@ begin
         mshr[m].source := SrcMemory;
         mshr[m].state := MsRead;
       endif;
+      -- A bad old line is dropped and the line refetched. It stays cached until
+      -- its ECC invalidation.
+      if fromCache & set.bad then mshr[m].source := SrcCache; endif;
       mshr[m].lineClear := false;
       mshr[m].committed := false;
       AddTarget(m, kind, age);
@@ -408,6 +434,22 @@ procedure Decide(op: Op);
 var joined: boolean;
 begin
   joined := false;
+  if op.kind = OpEccInv then
+    if op.hit then
+      if !Present(op.line) then error "ECC invalidation hits the slots of another line"; endif;
+      if NoEccCleanCheck | (!set.dirty & set.bad) then
+        undefine set;
+        set.valid := false;
+      endif;
+    endif;
+    return;
+  endif;
+
+  if FailingRead() then
+    dataLine[dataCount] := op.line;
+    dataCount := dataCount + 1;
+  endif;
+
   if op.kind = OpInstall then
     assert !HasMshr(op.line) "install meets an MSHR of its line";
     if op.hit then
@@ -423,6 +465,7 @@ begin
     set.line := op.line;
     set.dirty := op.dirty;
     set.data := op.age;
+    set.bad := false;
     assert compCount > 0 & comp[0].issued & comp[0].line = op.line "install is not the oldest in cf_comp";
     RemoveComp(0);
     return;
@@ -442,7 +485,8 @@ begin
   if op.hit then
     if !Present(op.line) then error "hit on slots of another line"; endif;
     if op.kind = OpRead then
-      CheckRead(set.data, op.age);
+      -- a bad line answers SLVERR and carries no data
+      if !set.bad then CheckRead(set.data, op.age); endif;
       busy := busy - 1;
       credit := credit + 1;
     else
@@ -513,6 +557,20 @@ begin
     else
       wb[e].waiting := false;
     endif;
+  case EvError:
+    -- T3 may have placed a dirty line in this cycle, which is left alone
+    if set.valid & !set.dirty then set.bad := true; endif;
+    errorSeen := true;
+  case EvDataDone:
+    -- The queue is never full when a request arrives, so none is dropped.
+    assert eccCount < EccQueueDepth "ECC request queue overflow";
+    ecc[eccCount] := dataLine[0];
+    eccCount := eccCount + 1;
+    for i: 0..DataDepth-1 do
+      if i + 1 < dataCount then dataLine[i] := dataLine[i + 1]; endif;
+    endfor;
+    dataCount := dataCount - 1;
+    undefine dataLine[dataCount];
   case EvCompDone:
     for i: 0..CompCount-1 do
       if i < compCount & !comp[i].ready
@@ -597,6 +655,12 @@ startstate
     undefine wb[e];
     wb[e].valid := false;
   endfor;
+  errorSeen := false;
+  undefine dataLine;
+  dataCount := 0;
+  undefine ecc;
+  eccCount := 0;
+  eccClear := false;
 endstartstate;
 
 -- CLOCK CYCLE
@@ -608,6 +672,7 @@ procedure Cycle(arrival: Arrival; l: Line; event: Event; m: MshrIdx; e: WbIdx);
   var startSet: CacheSet;
   var bubble: boolean;
   var install: boolean;
+  var eccGrant: boolean;
   var dispatch: boolean;
   var pick: 0..IngressDepth-1;
   var stall: boolean;
@@ -636,15 +701,19 @@ procedure Cycle(arrival: Arrival; l: Line; event: Event; m: MshrIdx; e: WbIdx);
       FreeEntry(e);
     endif;
 
-    -- T0 arbitration: installs, then ingress. One bubble follows a set write.
-    bubble := !NoBubble & stage[0].valid & stage[0].kind = OpInstall;
+    -- T0 arbitration: installs, then the ECC invalidation, then ingress. One bubble
+    -- follows each pass that writes the set.
+    bubble := !NoBubble & stage[0].valid & (stage[0].kind = OpInstall | stage[0].kind = OpEccInv);
     install := compCount > 0 & !comp[0].issued & comp[0].ready;
     for i: 1..CompCount-1 do
       if i < compCount & comp[i - 1].issued & !comp[i].issued & comp[i].ready then install := true; endif;
     endfor;
+    -- While the ECC queue offers a request, T0 grants no ingress pass. The
+    -- request itself waits for its registered line check.
+    eccGrant := eccCount > 0 & eccClear;
     dispatch := false;
     for i: 0..IngressDepth-1 do
-      if !dispatch & i < ingressCount & !Held(i) & credit > 0 then
+      if !dispatch & i < ingressCount & !Held(i) & credit > 0 & (eccCount = 0 | NoEccIngressStop) then
         dispatch := true;
         pick := i;
       endif;
@@ -699,6 +768,15 @@ procedure Cycle(arrival: Arrival; l: Line; event: Event; m: MshrIdx; e: WbIdx);
             entering.source := comp[i].source;
           endif;
         endfor;
+      elsif !bubble & eccGrant then
+        entering.valid := true;
+        entering.kind := OpEccInv;
+        entering.line := ecc[0];
+        for i: 0..EccQueueDepth-2 do
+          if i + 1 < eccCount then ecc[i] := ecc[i + 1]; endif;
+        endfor;
+        eccCount := eccCount - 1;
+        undefine ecc[eccCount];
       elsif !bubble & dispatch then
         request := ingress[pick];
         for j: 0..IngressDepth-2 do
@@ -720,6 +798,10 @@ procedure Cycle(arrival: Arrival; l: Line; event: Event; m: MshrIdx; e: WbIdx);
     if NoClosingDelay & (event = EvFillOk | event = EvLocal) & tracked[m] & mshr[m].valid then
       clearNext[m] := !busyLine[mshr[m].line];
     endif;
+
+    -- The head of the ECC queue is checked against the stages of the next cycle.
+    eccClear := eccCount > 0;
+    if eccCount > 0 & !NoEccBusyCheck then eccClear := !InStages(ecc[0]); endif;
 
     -- walk registers of the entries still present
     for n: MshrIdx do
@@ -769,6 +851,24 @@ ruleset arrival: Arrival; l: Line do
     end;
   endruleset;
 
+  rule "cycle, uncorrectable error in a clean line"
+    ArrivalValid(arrival) & EccErrors & !errorSeen & set.valid & !set.dirty
+  ==>
+  var none: MshrIdx;
+  var noEntry: WbIdx;
+  begin
+    Cycle(arrival, l, EvError, none, noEntry);
+  end;
+
+  rule "cycle, failing read leaves the data path"
+    ArrivalValid(arrival) & dataCount > 0
+  ==>
+  var none: MshrIdx;
+  var noEntry: WbIdx;
+  begin
+    Cycle(arrival, l, EvDataDone, none, noEntry);
+  end;
+
   ruleset e: WbIdx do
     rule "cycle, write-back done"
       ArrivalValid(arrival) & wb[e].valid & !wb[e].waiting & !wb[e].dropped
@@ -790,9 +890,13 @@ endruleset;
 
 -- OWNERSHIP AND ORDER
 
+-- T0 grants an install without a line check, so an install may follow the ECC
+-- invalidation of its line into the stages. The interlock orders the two.
 invariant "one operation per line in T0..T3"
   forall s: Stage do forall t: Stage do
-    (s < t & stage[s].valid & stage[t].valid) -> stage[s].line != stage[t].line
+    (s < t & stage[s].valid & stage[t].valid
+     & (StrictOnePass | !(stage[s].kind = OpInstall & stage[t].kind = OpEccInv)))
+      -> stage[s].line != stage[t].line
   endforall endforall;
 
 invariant "one MSHR per line"
@@ -839,9 +943,10 @@ begin
   return v;
 end;
 
+-- A bad line answers SLVERR, so the buffer and memory hold what a read gets.
 function Visible(l: Line): Age;
 begin
-  if Present(l) then return set.data; endif;
+  if Present(l) & !set.bad then return set.data; endif;
   for e: WbIdx do
     if wb[e].valid & wb[e].line = l & !wb[e].dropped then return wb[e].data; endif;
   endfor;
