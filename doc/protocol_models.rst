@@ -295,8 +295,10 @@ Review findings
 
 Each finding is prevented by a rule that the models contain, and each rule has
 a constant that removes it. ``make model-switches`` sets one constant at a
-time and requires a counterexample. Every one appeared within two seconds,
-after fewer than 12,000 states.
+time and requires a counterexample. Every one appeared within two seconds, in
+two runs after at most 16,270 states. The verifier explores with two threads,
+so the first counterexample it reports, and its state count, can change from
+run to run. The counts below are from the last run.
 
 .. list-table::
    :header-rows: 1
@@ -379,25 +381,25 @@ are these:
      - NoClosingDelay
      - a read dispatched in the cycle in which a forwarded line arrives is
        not seen by the walk, and later returns data without the write it
-       should see (9,046 states)
+       should see (16,270 states)
    * - a new write-back drops the line's unissued entry
      - NoDropOlder
-     - the older of two write-backs reaches memory last (5,098 states)
+     - the older of two write-backs reaches memory last (7,090 states)
    * - a miss forwards only from an entry whose victim data has arrived
      - NoForwardWait
      - a read returns a line forwarded before its victim data arrived
-       (2,025 states)
+       (2,008 states)
    * - T0 grants an ECC invalidation only after a registered check that its
        line is in no stage
      - NoEccBusyCheck
-     - two passes of one line in T0 to T3 (1,228 states)
+     - two passes of one line in T0 to T3 (380 states)
    * - an ECC invalidation drops its line only if it is still clean and bad
      - NoEccCleanCheck
-     - a write is lost (11,030 states)
+     - a write is lost (12,433 states)
    * - an install may follow the ECC invalidation of its line into the
        stages (case M1 below)
      - StrictOnePass
-     - two passes of one line in T0 to T3 (2,217 states)
+     - two passes of one line in T0 to T3 (2,291 states)
 
 Each switch of the pipeline model gave its counterexample within two seconds.
 The ingress stop behind the ECC queue also has a constant in the pipeline
