@@ -1023,7 +1023,8 @@ handled like SLVERR. Every error the slice reports is listed below.
      - ``CNT_DOWN_WRITE_ERROR``
      - WB_ERROR
      - 1
-     - the written-back line, unless a dirty copy is still cached
+     - the written-back data, kept only by a copy that a clean left cached,
+       until that copy is evicted
    * - unmapped APB offset
      - PSLVERR, read data zero
      - none
