@@ -476,6 +476,11 @@ behind the invalidation of its line or the architecture allows this pair.
 The pipeline model allows the pair, so that its other rules are still
 checked, and ``StrictOnePass`` brings the case back.
 
+One path that msg_ecc holds had no top-level test, so it got one as well:
+``test_model_refetch_fill_error`` makes a partial write hit a clean line with
+an uncorrectable error and fails the refetch, so the merged bytes reach memory
+as a strobed write while the bad copy waits for its invalidation. It passes.
+
 Rules settled by the models
 ---------------------------
 

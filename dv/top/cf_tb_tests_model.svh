@@ -88,4 +88,40 @@ task automatic test_model_ecc_pass_then_install();
   flush_and_compare();
 endtask
 
+// A partial write hits a clean line with a double error, so the line is refetched, and the
+// refetch fails. The merged bytes go to memory as a strobed write while the bad copy waits for
+// its ECC invalidation. The message model's ECC run holds this path and found no fault in it.
+task automatic test_model_refetch_fill_error();
+  int unsigned refetches;
+  refetches = 0;
+  for (int unsigned round = 0; round < 6; round++) begin
+    addr_t target;
+    target = line_at(14, 40 + round);
+    read_line(target, 1);
+    wait_idle();
+    if (!stored_compressed(target)) begin
+      continue;
+    end
+    flip_stored_bit(target, 0, 5);
+    flip_stored_bit(target, 0, 12, flip_actor);
+    set_mode(key_of(target), ModeEither);
+    mem_read_errors[key_of(target)] = 1;
+    refetches++;
+    poke_bytes(target, 2);
+    clocks(round);
+    read_line(target, 3);
+    wait_idle();
+    set_mode(key_of(target), ModeOkay);
+    read_line(target, 4);
+    wait_idle();
+  end
+  $display("%0d partial write hits refetched a bad clean line", refetches);
+  if (refetches == 0) begin
+    fail("no line was stored compressed, so nothing was refetched");
+  end
+  expect_reg(0, RegCntDownReadError, refetches, "CNT_DOWN_READ_ERROR");
+  flush_and_compare();
+endtask
+
 `CF_TB_TEST("test_model_ecc_pass_then_install", test_model_ecc_pass_then_install())
+`CF_TB_TEST("test_model_refetch_fill_error", test_model_refetch_fill_error())
