@@ -248,7 +248,8 @@ T0
    that has waited ``Cfg.ScrubStarveLimit`` cycles (64) wins over ingress.
    While ``cf_maint`` offers an operation, T0 grants no ingress or scrub pass,
    even when the offer itself must wait (an ECC invalidation whose line is
-   still in the pipeline). This bounds the ECC request queue (see SECDED).
+   still in the pipeline or on its way to an install). This bounds the ECC
+   request queue (see SECDED).
 T1
    Array read of super-tags, back pointers and LRU bits.
 T2
@@ -325,9 +326,11 @@ the array macros, which have a long address setup.
   the read select. The copies are kept apart in synthesis, so one select drives
   the pins of one array only and not the 320 register-file macros of all four.
 * An ECC invalidation names a line, which must not be in T1 to T3 or the
-  holding queue when it is granted. Its line is compared with the busy lines of
-  the next cycle and the result registered, so a new ECC invalidation waits one
-  cycle before T0 can take it.
+  holding queue when it is granted, and must not be on its way to an install.
+  Its line is compared with the busy lines of the next cycle, the ``cf_comp``
+  entries and inputs and the MSHR entries, and the result is registered (see
+  `Tracker and hold rules`_). A new ECC invalidation waits four cycles before
+  T0 can take it.
 
 When a stall ends, the holding queue refills T2 while T0 restarts from the
 registered count, so the stall costs no cycle beyond its own length.
@@ -739,8 +742,9 @@ data like any dirty line that is not installed.
 The ECC request queue is sized to the requests that can be outstanding at
 once. The head of the queue is offered to T0 from the cycle after the first
 request enters, and from then until the queue is empty T0 grants only installs
-and maintenance passes, neither of which reads a clean line. Only commands
-already in flight can therefore add requests:
+and maintenance passes, neither of which reads a clean line. This holds
+however long the head waits for its line (see `Tracker and hold rules`_), so
+only commands already in flight can add requests:
 
 * up to 4 passes granted and not yet out of T3 (``MaxPasses``)
 * up to 4 entries in the data command queue (``CommandDepth``), one per pass
@@ -973,8 +977,34 @@ the checking cycle is in the cycle after T3 in the offer cycle, which is why
 the check names T3 and leaves the cycle after T3 out. A same-line pair is
 therefore granted five cycles apart on an idle pipeline. At most one operation
 per line is therefore in the tagpipe, and the tracker state seen at T3 is exact.
-An ECC invalidation comes from ``cf_maint`` and not through ingress. T0 grants
-it only while no other pass of its line is in the pipeline.
+An ECC invalidation comes from ``cf_maint`` and not through ingress, so it
+has a hold of its own. Installs are granted at T0 with no line check, which
+is only safe while no other pass of the line can be in the tagpipe. T0
+therefore grants an ECC invalidation only when, in the cycle before, its line
+was not in any of these:
+
+* T1 to T3 or the holding queue, counting the pass that T0 grants in that
+  cycle
+* a ``cf_comp`` entry (the install register holds one of these), or the write
+  or fill offered to ``cf_comp`` in that cycle
+* an MSHR entry, whose hand-off to ``cf_comp`` becomes an install.
+
+Ingress holds the line from the second cycle in which ``cf_maint`` offers the
+invalidation until it is granted, and the tagpipe holds it after that. A full
+write that ingress sent to ``cf_comp`` just before is invisible for two cycles
+(the offer and the write data read) and is offered to ``cf_comp`` from the
+third. The check is therefore counted only from the fourth cycle of the offer,
+and T0 grants the invalidation in the fifth cycle at the earliest. A new MSHR
+entry of the line needs a pass of the line in T3, which the check sees. Once
+the check has passed, no install of the line can start until the invalidation
+has left T3.
+
+An invalidation that waits behind a full write of its line reaches T3 after
+the install and finds the line dirty, so it leaves the line alone (see
+SECDED). The wait is bounded, because everything it waits for finishes
+without a pass that T0 holds back while the invalidation is offered: installs
+are granted first, and an MSHR entry needs only its fill from memory, its walk
+and a ``cf_comp`` entry.
 
 The MSHR match that T3 acts on is looked up in the last cycle of the pass in
 T2 and registered with the pass, so the 32 line compares stay off the decision.
@@ -1021,10 +1051,11 @@ register. An entry is eligible when all of these hold:
   late in the cycle and is kept out of the pick, so a write is offered at the
   earliest in the second cycle after its last W beat.
 * Its line is not in T1, T2, T3 or a holding entry, and is not the line of an
-  ECC invalidation whose registered check has passed, because T0 may grant that
-  one in this cycle. The cycle after T3 is left out, because the pass that is
-  there has gone in the next cycle. An install's line needs no such rule, as
-  ``cf_comp`` lists it until the install leaves T3.
+  ECC invalidation that ``cf_maint`` offered in the cycle before and T0 did not
+  take then, because T0 may grant that one in this cycle. The cycle after T3 is
+  left out, because the pass that is there has gone in the next cycle. An
+  install's line needs no such rule, as ``cf_comp`` lists it until the install
+  leaves T3.
 * Its line has no ``cf_comp`` entry, no closing MSHR entry and no full target
   list, and a maintenance request's line has no MSHR entry at all. These use the
   registered state of this cycle. A pass that allocates or joins an MSHR entry

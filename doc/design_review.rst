@@ -39,7 +39,9 @@ rows group them by the rule they concern. The tests of these rows were run in
 the simulator.
 
 UR25 and UR26 were found by reading ``cf_mshr`` and the port list of
-``cf_bptr`` against the architecture note, not by a review of a plan.
+``cf_bptr`` against the architecture note, not by a review of a plan. UR27 was
+found by the pipeline model in its ``pipe_ecc`` run (``make model``) and then
+reproduced by a directed test.
 
 Rows UR20 to UR24 come from a review of the decompressor that takes a line in
 every cycle and of the budget for streaming misses that evict dirty lines. One
@@ -564,3 +566,18 @@ known issues of the README. Checks marked "not run" have not been done.
        placed, maintenance evictions) and checks the new row whenever the
        row is written. Both faulty copies fail it.
      - bptr, bptr_s2
+   * - UR27
+     - A read of a clean line X finds an uncorrectable error and asks for its
+       ECC invalidation, and a full write of X goes to ``cf_comp`` once the
+       read has left T3. The invalidation's check saw T1 to T3 and the
+       holding queue but not ``cf_comp``, so T0 granted it, and two cycles
+       later granted the install of X, which has no line check. Both were in
+       the tagpipe together and ``one_pass_per_line_a`` failed. The data
+       stayed correct, because the interlock kept the install a cycle behind.
+     - medium
+     - The invalidation also waits while X has a ``cf_comp`` entry, is offered
+       to ``cf_comp`` or has an MSHR entry. Ingress holds X from the second
+       cycle of the offer, and the check counts from its fourth cycle, so a
+       full write already on its way to ``cf_comp`` is seen. An invalidation
+       granted after the install finds X dirty and leaves it.
+     - test_model_ecc_pass_then_install, one_pass_per_line_a
