@@ -19,6 +19,13 @@ module cf_tagpipe_arb
     input logic [TpStages-1:0]                    busy_valid_i,
     input logic [TpStages-1:0][LineAddrWidth-1:0] busy_laddr_i,
 
+    input logic [Cfg.CompEntries-1:0]                    comp_busy_valid_i,
+    input logic [Cfg.CompEntries-1:0][LineAddrWidth-1:0] comp_busy_laddr_i,
+    input logic [                1:0]                    comp_in_valid_i,    // write and fill
+    input logic [                1:0][LineAddrWidth-1:0] comp_in_laddr_i,
+    input logic [      Cfg.Mshrs-1:0]                    mshr_valid_i,
+    input logic [      Cfg.Mshrs-1:0][LineAddrWidth-1:0] mshr_laddr_i,
+
     input  logic                                   req_valid_i,
     output logic                                   req_ready_o,
     input  tp_req_t                                req_i,
@@ -144,13 +151,23 @@ module cf_tagpipe_arb
   starve_t scrub_wait_q;
 
   // ECC LINE CHECK
-  // An ECC invalidation waits until its line was found free of T1 to T3 and the holding
-  // queue in the cycle before, against the lines of that cycle and its grant. The request
-  // is held stable while it waits, so the registered result still belongs to it.
+  // An ECC invalidation waits until its line was found free in the cycle before: free of
+  // T1 to T3, the holding queue and that cycle's grant, and of every source of an install,
+  // which T0 grants without a line check. The request is held stable while it waits, so
+  // the registered result still belongs to it.
+  //
+  // A full write that ingress sends on in the second offered cycle reaches the compressor
+  // input in the fourth, so checks made before the fourth cycle do not count.
   localparam int unsigned RetireStage = 3;  // gone by the next cycle
+  localparam int unsigned EccSettle = 3;  // offered cycles before a check counts
+
+  typedef logic [$clog2(EccSettle+1)-1:0] ecc_age_t;
 
   logic ecc_line_busy;
+  logic ecc_wait;
+  logic ecc_held_q;
   logic ecc_clear_q;
+  ecc_age_t ecc_age_q;
   logic [LineAddrWidth-1:0] ecc_line_q;
 
   always_comb begin
@@ -160,13 +177,38 @@ module cf_tagpipe_arb
         ecc_line_busy = 1'b1;
       end
     end
+    for (int unsigned entry = 0; entry < Cfg.CompEntries; entry++) begin
+      if (comp_busy_valid_i[entry] && comp_busy_laddr_i[entry] == maint_i.laddr) begin
+        ecc_line_busy = 1'b1;
+      end
+    end
+    for (int unsigned port = 0; port < 2; port++) begin
+      if (comp_in_valid_i[port] && comp_in_laddr_i[port] == maint_i.laddr) begin
+        ecc_line_busy = 1'b1;
+      end
+    end
+    for (int unsigned entry = 0; entry < Cfg.Mshrs; entry++) begin
+      if (mshr_valid_i[entry] && mshr_laddr_i[entry] == maint_i.laddr) begin
+        ecc_line_busy = 1'b1;
+      end
+    end
   end
+
+  assign ecc_wait = maint_valid_i && !maint_ready_o && maint_op.has_line;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      ecc_held_q  <= 1'b0;
       ecc_clear_q <= 1'b0;
+      ecc_age_q   <= '0;
     end else begin
-      ecc_clear_q <= maint_valid_i && !maint_ready_o && maint_op.has_line && !ecc_line_busy;
+      ecc_held_q  <= ecc_wait;
+      ecc_clear_q <= ecc_wait && !ecc_line_busy && ecc_age_q == ecc_age_t'(EccSettle);
+      if (!ecc_wait) begin
+        ecc_age_q <= '0;
+      end else if (ecc_age_q != ecc_age_t'(EccSettle)) begin
+        ecc_age_q <= ecc_age_q + 1'b1;
+      end
     end
   end
 
@@ -201,10 +243,11 @@ module cf_tagpipe_arb
   assign accept_op_o = req_take ? ingress_op : other_op;
   assign accept_o = can_accept_i && (other_take || ingress_ok || scrub_ok);
 
-  // An ECC invalidation may be granted in any cycle in which its registered check has
-  // passed, and ingress holds its line from then on. An install's line is held through the
-  // compressor, which keeps it until the install leaves T3.
-  assign grant_valid_o = ecc_clear_q;
+  // Ingress holds the line of a waiting ECC invalidation from its second offered cycle, so
+  // that no full write of the line leaves for the compressor after the check window opens.
+  // An install's line is held through the compressor, which keeps it until the install
+  // leaves T3.
+  assign grant_valid_o = ecc_held_q;
   assign grant_laddr_o = ecc_line_q;
 
   // ARRAY READS
@@ -271,6 +314,36 @@ module cf_tagpipe_arb
   ecc_line_free_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       maint_ready_o && maint_op.has_line |-> ecc_clear_q && ecc_line_q == maint_i.laddr);
+
+  // Ingress held the line in the three cycles before the grant.
+  logic [EccSettle-1:0] held_before_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_before_q <= '0;
+    end else begin
+      held_before_q <= {held_before_q[EccSettle-2:0], grant_valid_o};
+    end
+  end
+
+  ecc_held_before_grant_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      maint_ready_o && maint_op.has_line |-> grant_valid_o && &held_before_q);
+
+  // The compressor lists the line of the install register, which the ECC check relies on.
+  logic install_listed;
+
+  always_comb begin
+    install_listed = 1'b0;
+    for (int unsigned entry = 0; entry < Cfg.CompEntries; entry++) begin
+      if (comp_busy_valid_i[entry] && comp_busy_laddr_i[entry] == install_q.laddr) begin
+        install_listed = 1'b1;
+      end
+    end
+  end
+
+  install_listed_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) install_held_q |-> install_listed);
 `endif
 
 endmodule
