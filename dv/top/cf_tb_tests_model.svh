@@ -4,6 +4,7 @@
 // A netlist has no busy lines, so the gate-level build counts nothing.
 int unsigned same_line_cycles;
 int unsigned model_step;  // step of the running test, printed with each overlap
+int unsigned early_ecc_grants;
 
 `ifndef CF_NETLIST
 always @(posedge clk) begin
@@ -22,6 +23,48 @@ always @(posedge clk) begin
     end
   end
 end
+
+// EARLY ECC GRANTS
+// Counts the ECC invalidations of slice 0 granted while their line is still on its way to an
+// install: a full write in the ingress offer or compressor stage, a compressor entry or an
+// MSHR entry. Such a grant shows a hole in the check before any stall of T3 turns it into
+// two passes of one line.
+always @(posedge clk) begin
+  if (rst_n && g_slice[0].u_slice.u_tagpipe.u_arb.maint_ready_o === 1'b1 &&
+      g_slice[0].u_slice.u_tagpipe.u_arb.maint_i.kind == TpEccInvalidate) begin
+    laddr_t line;
+    bit on_way;
+    line   = g_slice[0].u_slice.u_tagpipe.u_arb.maint_i.laddr;
+    on_way = 0;
+    if (g_slice[0].u_slice.u_ingress.u_queue.offer_valid_q === 1'b1 &&
+        g_slice[0].u_slice.u_ingress.u_queue.offer_comp_q === 1'b1 &&
+        g_slice[0].u_slice.u_ingress.u_queue.offer_q.laddr === line) begin
+      on_way = 1;
+    end
+    if ((g_slice[0].u_slice.u_ingress.u_queue.comp_read_q === 1'b1 ||
+         g_slice[0].u_slice.u_ingress.u_queue.comp_valid_q === 1'b1) &&
+        g_slice[0].u_slice.u_ingress.u_queue.comp_laddr_q === line) begin
+      on_way = 1;
+    end
+    for (int unsigned entry = 0; entry < Cfg.CompEntries; entry++) begin
+      if (g_slice[0].u_slice.comp_busy_valid[entry] === 1'b1 &&
+          g_slice[0].u_slice.comp_busy_laddr[entry] === line) begin
+        on_way = 1;
+      end
+    end
+    for (int unsigned entry = 0; entry < Cfg.Mshrs; entry++) begin
+      if (g_slice[0].u_slice.mshr_lines_valid[entry] === 1'b1 &&
+          g_slice[0].u_slice.mshr_lines_laddr[entry] === line) begin
+        on_way = 1;
+      end
+    end
+    if (on_way) begin
+      early_ecc_grants++;
+      $display("[%0d] ECC invalidation of line %h granted beside an install source, step %0d",
+               cycle, line, model_step);
+    end
+  end
+end
 `endif
 
 // CASES FROM THE PROTOCOL MODELS
@@ -31,18 +74,21 @@ endfunction
 
 // A clean line with a double error is read and then fully written, while failing reads of
 // other lines sit ahead of its ECC invalidation in the request queue. The delay between the
-// read and the write is swept, so that the install of the write reaches T0 at every point of
-// the invalidation's pass.
+// read and the write and the number of other lines are swept, so that the write reaches the
+// compressor and T0 at every point of the invalidation's wait and pass.
 task automatic test_model_ecc_pass_then_install();
   same_line_cycles = 0;
-  for (int unsigned delay = 0; delay < 14; delay++) begin
+  early_ecc_grants = 0;
+  for (int unsigned step = 0; step < 4 * 24; step++) begin
+    int unsigned delay;
     addr_t target;
     addr_t others[$];
-    model_step = delay;
-    target = line_at(13, 30 + delay);
+    delay = step % 24;
+    model_step = step;
+    target = line_at(13, 30 + step);
     others.delete();
-    for (int unsigned index = 0; index < 3; index++) begin
-      others.push_back(line_at(3 + index, 30 + delay));
+    for (int unsigned index = 0; index < step / 24; index++) begin
+      others.push_back(line_at(3 + index, 30 + step));
     end
 
     // clean copies from memory
@@ -81,9 +127,14 @@ task automatic test_model_ecc_pass_then_install();
     wait_idle();
   end
   $display("cycles with two passes of one line in the tag pipeline: %0d", same_line_cycles);
+  $display("ECC invalidations granted on the way to an install: %0d", early_ecc_grants);
   if (same_line_cycles != 0) begin
     fail($sformatf("two passes of one line were in the tag pipeline in %0d cycles",
                    same_line_cycles));
+  end
+  if (early_ecc_grants != 0) begin
+    fail($sformatf("%0d ECC invalidations were granted on the way to an install",
+                   early_ecc_grants));
   end
   flush_and_compare();
 endtask
@@ -94,6 +145,7 @@ endtask
 task automatic test_model_refetch_fill_error();
   int unsigned refetches;
   refetches = 0;
+  early_ecc_grants = 0;
   for (int unsigned round = 0; round < 6; round++) begin
     addr_t target;
     target = line_at(14, 40 + round);
@@ -118,6 +170,10 @@ task automatic test_model_refetch_fill_error();
   $display("%0d partial write hits refetched a bad clean line", refetches);
   if (refetches == 0) begin
     fail("no line was stored compressed, so nothing was refetched");
+  end
+  if (early_ecc_grants != 0) begin
+    fail($sformatf("%0d ECC invalidations were granted beside an MSHR entry of their line",
+                   early_ecc_grants));
   end
   expect_reg(0, RegCntDownReadError, refetches, "CNT_DOWN_READ_ERROR");
   flush_and_compare();
