@@ -580,4 +580,7 @@ known issues of the README. Checks marked "not run" have not been done.
        cycle of the offer, and the check counts from its fourth cycle, so a
        full write already on its way to ``cf_comp`` is seen. An invalidation
        granted after the install finds X dirty and leaves it.
-     - test_model_ecc_pass_then_install, one_pass_per_line_a
+     - test_model_ecc_pass_then_install (write delay and queue position
+       swept), test_model_refetch_fill_error (an MSHR entry of the line).
+       Both count invalidations granted beside a source of an install.
+       ``one_pass_per_line_a`` is asserted in every top-level test.
