@@ -639,6 +639,18 @@ package cf_tb_pkg;
     return 0;
   endfunction
 
+  // Some version of the line, for a copy whose writes may have been acknowledged since.
+  function automatic bit line_was_held(key_t key, line_t line);
+    line_history entry;
+    entry = history(key);
+    foreach (entry.values[version]) begin
+      if (entry.values[version] == line) begin
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
   // Every downstream write carries bytes that its line held at some time.
   function automatic void on_memory_write(key_t key, line_t data, strb_t strb);
     line_history entry;
@@ -1022,6 +1034,7 @@ package cf_tb_pkg;
           if (old_entry.state[line].valid === 1'b1 && !(new_entry.state[line].valid === 1'b1 &&
                                                          new_entry.tag === old_entry.tag)) begin
             array_removals[slice]++;
+            note_removal(slice, key_of_tag(slice, old_entry.tag, set, line));
           end
         end
         tag_shadow[slice][set][way] = new_entry;
@@ -1031,6 +1044,62 @@ package cf_tb_pkg;
       bptr_shadow[slice][set] = data[BptrRowBits-1:0];
       shadow_written[slice][set] = cycle;
     end
+  endfunction
+
+  // EVENTS SEEN ON THE SLICE WIRING
+  // The outcome of each pass, counted where it shows between the units, for the event counters.
+  typedef enum int {
+    SeenReadHit,      // read commands to a return slot
+    SeenReadMiss,     // MSHR allocations for reads
+    SeenReadMerge,    // reads that joined an MSHR entry
+    SeenWriteHit,     // partial writes sourced from the cache, full writes installed over the line
+    SeenWriteMiss,    // other partial write allocations, full writes installed as new lines
+    SeenWriteMerge,   // writes that joined an MSHR entry
+    SeenEviction,     // lines that left the tags in the array write of an install
+    SeenRemoval,      // lines that left the tags in any other array write
+    SeenForward,      // MSHR allocations sourced from the write-back buffer
+    SeenForwardData,  // lines handed from the write-back buffer to an MSHR entry
+    SeenFullWrite,    // full writes sent to the compressor
+    SeenFullInstall,  // installs of full writes leaving T3
+    SeenCount
+  } seen_e;
+
+  int unsigned seen[Slices][SeenCount];
+  int unsigned downstream_busy;  // last cycle with a valid on any downstream channel
+  key_t install_leaves[Slices][int unsigned];  // line of the install that left T3 in a cycle
+
+  function automatic key_t key_of_tag(int unsigned slice, logic [TagBits-1:0] tag, int unsigned set,
+                                      int unsigned line);
+    tb_laddr_t laddr;
+    laddr = {tag, TbSetWidth'(set), LineIndexWidth'(line)};
+    return key_of_laddr(slice, laddr);
+  endfunction
+
+  // The rows of an install pass are written in the cycle after it leaves T3. Its own older
+  // copy, dropped when the new one cannot be placed, is not a line removed to make room.
+  function automatic void note_removal(int unsigned slice, key_t key);
+    if (install_leaves[slice].exists(cycle - 1) && install_leaves[slice][cycle-1] != key) begin
+      seen[slice][SeenEviction]++;
+    end else begin
+      seen[slice][SeenRemoval]++;
+    end
+  endfunction
+
+  // A line is cached when a super-tag of its set holds its tag and its valid bit.
+  function automatic bit line_cached(int unsigned slice, key_t key);
+    tb_laddr_t   laddr;
+    int unsigned set;
+    int unsigned line;
+    laddr = {key[KeyWidth-1:SliceBits+LineIndexWidth], key[LineIndexWidth-1:0]};
+    set   = int'(laddr[LineIndexWidth+:TbSetWidth]);
+    line  = int'(laddr[LineIndexWidth-1:0]);
+    for (int unsigned way = 0; way < SuperTags; way++) begin
+      if (tag_shadow[slice][set][way].tag === laddr[TbLineAddrWidth-1-:TagBits] &&
+          tag_shadow[slice][set][way].state[line].valid === 1'b1) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
   endfunction
 
   // Every valid line owns exactly its size in slots, in distinct regions, and no slot is

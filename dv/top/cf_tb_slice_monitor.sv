@@ -8,7 +8,17 @@ module cf_tb_slice_monitor
   import cf_tb_pkg::*;
 #(
     parameter int unsigned Slice = 0,
-    parameter type dcmd_t = logic
+    parameter type dcmd_t = logic,
+    parameter type install_t = logic,
+    parameter type install_done_t = logic,
+    parameter type comp_in_t = logic,
+    parameter type mshr_req_t = logic,
+    parameter type mshr_data_t = logic,
+    parameter type fwd_req_t = logic,
+    parameter type wb_alloc_t = logic,
+    parameter type wb_part_t = logic,
+    localparam int unsigned WbAllocPorts = 2 * SuperLines + 1,
+    localparam int unsigned WbAllocBits = $bits(wb_alloc_t)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -45,6 +55,18 @@ module cf_tb_slice_monitor
     input logic rvalid_i,
     input logic rready_i,
 
+    // downstream port
+    input logic [5:0] m_awid_i,
+    input logic [TbAddrWidth-1:0] m_awaddr_i,
+    input logic m_awvalid_i,
+    input logic m_awready_i,
+    input logic m_wvalid_i,
+    input logic [5:0] m_bid_i,
+    input logic m_bvalid_i,
+    input logic m_bready_i,
+    input logic m_arvalid_i,
+    input logic m_rvalid_i,
+
     // slice wiring
     input logic dcmd_valid_i,
     input logic dcmd_ready_i,
@@ -58,6 +80,26 @@ module cf_tb_slice_monitor
     input logic tp_req_ready_i,
     input logic install_valid_i,
     input logic install_ready_i,
+    input install_t install_i,
+    input logic install_done_valid_i,
+    input install_done_t install_done_i,
+    input logic ing_comp_valid_i,
+    input logic ing_comp_ready_i,
+    input logic mshr_comp_valid_i,
+    input logic mshr_comp_ready_i,
+    input comp_in_t mshr_comp_i,
+    input logic mshr_req_valid_i,
+    input mshr_req_t mshr_req_i,
+    input logic fwd_req_valid_i,
+    input fwd_req_t fwd_req_i,
+    input logic wbuf_fwd_valid_i,
+    input logic wbuf_fwd_ready_i,
+    input mshr_data_t wbuf_fwd_i,
+    input logic [WbAllocPorts-1:0] wb_alloc_valid_i,
+    input logic [WbAllocPorts*WbAllocBits-1:0] wb_alloc_i,
+    input logic wb_part_valid_i,
+    input logic wb_part_ready_i,
+    input wb_part_t wb_part_i,
     input logic maint_op_valid_i,
     input logic maint_op_ready_i,
     input logic scrub_valid_i,
@@ -75,10 +117,33 @@ module cf_tb_slice_monitor
     line_t line;
   } install_check_t;
 
+  typedef struct {
+    int index;   // buffer entry, -1 for a partial line until its downstream write names it
+    bit issued;
+  } wb_entry_t;
+
+  typedef struct {
+    int unsigned id;
+    int unsigned cycle;
+  } wb_free_t;
+
   localparam int unsigned ReleaseTimeout = 200;
+  localparam int unsigned DownIds = 64;
+  localparam int unsigned FreeLag = 1;
 
   install_check_t installs[$];
   logic init_done_q;
+
+  // MSHR, COMPRESSOR AND WRITE-BACK BUFFER SHADOW
+  key_t mshr_line[TbCfg.Mshrs];
+  bit mshr_open[TbCfg.Mshrs];
+  key_t install_line[TbCfg.CompEntries];
+  bit install_full[TbCfg.CompEntries];  // the install of a full write from ingress
+  key_t wb_line[TbCfg.WbufEntries];
+  bit wb_valid[TbCfg.WbufEntries];
+  key_t wb_issued_line[DownIds];
+  wb_entry_t wb_entries[key_t][$];  // live entries of each line, oldest first
+  wb_free_t wb_frees[$];  // B seen, entry not yet freed
 
   function automatic int unsigned popcount(region_mask_t mask);
     int unsigned count;
@@ -140,8 +205,277 @@ module cf_tb_slice_monitor
     end
   endfunction
 
+  // MISSES AND MERGES
+  // Each request that leaves T3 with an MSHR request is a miss, a partial write hit or a
+  // merge. The tag shadow already holds every earlier pass of the set, because a pass of the
+  // same set leaves T3 two cycles after the one before it at the earliest.
+  function automatic void on_mshr_request(mshr_req_t request, bit forward_seen, fwd_req_t forward);
+    key_t key;
+    int unsigned index;
+    bit cached;
+    string kind;
+    key   = key_of_laddr(Slice, tb_laddr_t'(request.laddr));
+    index = int'(request.idx);
+    kind  = request.write ? "write" : "read";
+    if (!request.alloc) begin
+      seen[Slice][request.write?SeenWriteMerge : SeenReadMerge]++;
+      if (!mshr_open[index] || mshr_line[index] != key) begin
+        fail($sformatf(
+             "slice %0d %s of %h joined MSHR entry %0d, which holds no open miss of the line",
+             Slice,
+             kind,
+             key,
+             index
+             ));
+      end
+      if (forward_seen) begin
+        fail($sformatf("slice %0d forward request for a %s that joined an MSHR entry", Slice, kind
+             ));
+      end
+      return;
+    end
+    cached = line_cached(Slice, key);
+    if (request.write && request.src == SrcCache) begin
+      seen[Slice][SeenWriteHit]++;
+      if (!cached) begin
+        fail($sformatf(
+             "slice %0d write to %h sourced from the cache, which does not hold it", Slice, key));
+      end
+    end else begin
+      seen[Slice][request.write?SeenWriteMiss : SeenReadMiss]++;
+      if (cached) begin
+        fail($sformatf(
+             "slice %0d %s of %h allocated MSHR entry %0d while the tags hold the line",
+             Slice,
+             kind,
+             key,
+             index
+             ));
+      end
+    end
+    for (int unsigned other = 0; other < TbCfg.Mshrs; other++) begin
+      if (other != index && mshr_open[other] && mshr_line[other] == key) begin
+        fail($sformatf(
+             "slice %0d %s of %h allocated MSHR entry %0d beside open entry %0d",
+             Slice,
+             kind,
+             key,
+             index,
+             other
+             ));
+      end
+    end
+    if (request.src == SrcWbuf) begin
+      seen[Slice][SeenForward]++;
+      check_forward_source(key, int'(request.wbuf));
+      if (!forward_seen || int'(forward.wbuf) != int'(request.wbuf) ||
+          int'(forward.mshr) != index) begin
+        fail($sformatf(
+             "slice %0d MSHR entry %0d sourced from buffer entry %0d without its forward",
+             Slice,
+             index,
+             request.wbuf
+             ));
+      end
+    end else if (forward_seen) begin
+      fail($sformatf(
+           "slice %0d forward request for MSHR entry %0d, which reads %s",
+           Slice,
+           index,
+           request.src == SrcCache ? "the cache" : "memory"
+           ));
+    end
+    mshr_line[index] = key;
+    mshr_open[index] = 1'b1;
+  endfunction
+
+  function automatic void close_mshr(key_t key, string how);
+    for (int unsigned index = 0; index < TbCfg.Mshrs; index++) begin
+      if (mshr_open[index] && mshr_line[index] == key) begin
+        mshr_open[index] = 1'b0;
+        return;
+      end
+    end
+    fail($sformatf("slice %0d %s of %h from no open MSHR entry", Slice, how, key));
+  endfunction
+
+  // FORWARDS
+  // A miss is sourced from the buffer only by the youngest entry of its line, and only when
+  // that entry holds a full line.
+  function automatic void check_forward_source(key_t key, int unsigned entry);
+    if (!wb_valid[entry] || wb_line[entry] != key) begin
+      fail($sformatf(
+           "slice %0d miss of %h forwarded from buffer entry %0d, which holds %s",
+           Slice,
+           key,
+           entry,
+           wb_valid[entry] ? $sformatf(
+               "%h", wb_line[entry]
+           ) : "nothing"
+           ));
+    end else if (!wb_entries.exists(key) || wb_entries[key].size() == 0) begin
+      fail($sformatf(
+           "slice %0d miss of %h forwarded from a dropped buffer entry %0d", Slice, key, entry));
+    end else if (wb_entries[key][$].index != int'(entry)) begin
+      fail($sformatf(
+           "slice %0d miss of %h forwarded from buffer entry %0d, the youngest is %s",
+           Slice,
+           key,
+           entry,
+           wb_entries[key][$].index < 0 ? "a partial line" : $sformatf(
+               "entry %0d", wb_entries[key][$].index
+           )
+           ));
+    end
+  endfunction
+
+  function automatic void on_forward_data(mshr_data_t data);
+    key_t key;
+    line_history entry;
+    seen[Slice][SeenForwardData]++;
+    key   = mshr_line[int'(data.mshr)];
+    entry = history(key);
+    if (!data.error && entry.mode == ModeOkay && !entry.lost && !line_was_held(
+            key, data.line
+        )) begin
+      fail($sformatf(
+           "slice %0d line %h forwarded from the buffer holds %h, no version of the line",
+           Slice,
+           key,
+           data.line
+           ));
+    end
+  endfunction
+
+  // WRITE-BACK BUFFER ENTRIES
+  // A new whole-line entry drops the older unissued entry of its line.
+  function automatic void on_wb_alloc(wb_alloc_t alloc);
+    key_t key;
+    wb_entry_t entry;
+    key = key_of_laddr(Slice, tb_laddr_t'(alloc.laddr));
+    retire_reused(int'(alloc.idx));
+    if (wb_entries.exists(key)) begin
+      for (int index = wb_entries[key].size() - 1; index >= 0; index--) begin
+        if (!wb_entries[key][index].issued) begin
+          wb_entries[key].delete(index);
+        end
+      end
+    end
+    entry.index  = int'(alloc.idx);
+    entry.issued = 1'b0;
+    wb_entries[key].push_back(entry);
+    wb_line[int'(alloc.idx)]  = key;
+    wb_valid[int'(alloc.idx)] = 1'b1;
+  endfunction
+
+  function automatic void on_wb_part(key_t key);
+    wb_entry_t entry;
+    entry.index  = -1;
+    entry.issued = 1'b0;
+    wb_entries[key].push_back(entry);
+    close_mshr(key, "partial line of a failed fill");
+  endfunction
+
+  function automatic void on_down_aw(int unsigned id, key_t key);
+    wb_issued_line[id] = key;
+    if (!wb_entries.exists(key)) begin
+      return;
+    end
+    for (int index = 0; index < wb_entries[key].size(); index++) begin
+      if (wb_entries[key][index].index == int'(id)) begin
+        wb_entries[key][index].issued = 1'b1;
+        return;
+      end
+    end
+    for (int index = 0; index < wb_entries[key].size(); index++) begin
+      if (wb_entries[key][index].index < 0 && !wb_entries[key][index].issued) begin
+        wb_entries[key][index].index  = int'(id);
+        wb_entries[key][index].issued = 1'b1;
+        return;
+      end
+    end
+  endfunction
+
+  // The buffer frees an entry a cycle after its B, and a miss leaving T3 in that cycle may
+  // still be sourced from it.
+  function automatic void on_down_b(int unsigned id);
+    wb_free_t free;
+    free.id = id;
+    free.cycle = cycle;
+    wb_frees.push_back(free);
+  endfunction
+
+  function automatic void retire_frees();
+    while (wb_frees.size() != 0 && wb_frees[0].cycle + FreeLag < cycle) begin
+      free_entry(wb_frees[0].id);
+      void'(wb_frees.pop_front());
+    end
+  endfunction
+
+  // An entry taken again has been freed, whatever the lag.
+  function automatic void retire_reused(int unsigned id);
+    for (int index = 0; index < wb_frees.size(); index++) begin
+      if (wb_frees[index].id == id) begin
+        free_entry(id);
+        wb_frees.delete(index);
+        return;
+      end
+    end
+  endfunction
+
+  function automatic void free_entry(int unsigned id);
+    key_t key;
+    key = wb_issued_line[id];
+    if (id < TbCfg.WbufEntries && wb_line[id] == key) begin
+      wb_valid[id] = 1'b0;
+    end
+    if (!wb_entries.exists(key)) begin
+      return;
+    end
+    for (int index = 0; index < wb_entries[key].size(); index++) begin
+      if (wb_entries[key][index].index == int'(id)) begin
+        wb_entries[key].delete(index);
+        break;
+      end
+    end
+    if (wb_entries[key].size() == 0) begin
+      wb_entries.delete(key);
+    end
+  endfunction
+
+  // INSTALLS
+  // A full write counts at its install, as a hit when the tags hold its line.
+  function automatic void on_install_leave(int unsigned entry);
+    key_t key;
+    key = install_line[entry];
+    install_leaves[Slice][cycle] = key;
+    if (install_leaves[Slice].exists(cycle - 4)) begin
+      install_leaves[Slice].delete(cycle - 4);
+    end
+    if (install_full[entry]) begin
+      seen[Slice][SeenFullInstall]++;
+      seen[Slice][line_cached(Slice, key)?SeenWriteHit : SeenWriteMiss]++;
+    end
+  endfunction
+
+  function automatic void clear_wiring_shadow();
+    for (int unsigned index = 0; index < TbCfg.Mshrs; index++) begin
+      mshr_open[index] = 1'b0;
+    end
+    for (int unsigned index = 0; index < TbCfg.WbufEntries; index++) begin
+      wb_valid[index] = 1'b0;
+    end
+    for (int unsigned index = 0; index < TbCfg.CompEntries; index++) begin
+      install_full[index] = 1'b0;
+    end
+    wb_entries.delete();
+    wb_frees.delete();
+    install_leaves[Slice].delete();
+  endfunction
+
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      clear_wiring_shadow();
       installs.delete();
       placements[Slice].delete();
       recent_writes[Slice].delete();
@@ -189,6 +523,54 @@ module cf_tb_slice_monitor
       tagpipe_passes[Slice] = pass_kinds[Slice][0] + pass_kinds[Slice][1] + pass_kinds[Slice][2] +
           pass_kinds[Slice][3];
 
+      // MSHR AND WRITE-BACK BUFFER
+      retire_frees();
+      if (mshr_req_valid_i === 1'b1) begin
+        on_mshr_request(mshr_req_i, fwd_req_valid_i === 1'b1, fwd_req_i);
+      end else if (fwd_req_valid_i === 1'b1) begin
+        fail($sformatf(
+             "slice %0d forward request for MSHR entry %0d with no MSHR request",
+             Slice,
+             fwd_req_i.mshr
+             ));
+      end
+      if (wbuf_fwd_valid_i === 1'b1 && wbuf_fwd_ready_i === 1'b1) begin
+        on_forward_data(wbuf_fwd_i);
+      end
+      for (int unsigned port = 0; port < WbAllocPorts; port++) begin
+        if (wb_alloc_valid_i[port] === 1'b1) begin
+          on_wb_alloc(wb_alloc_t'(wb_alloc_i[port*WbAllocBits+:WbAllocBits]));
+        end
+      end
+      if (wb_part_valid_i === 1'b1 && wb_part_ready_i === 1'b1) begin
+        on_wb_part(key_of_laddr(Slice, tb_laddr_t'(wb_part_i.laddr)));
+      end
+      if (m_awvalid_i === 1'b1 && m_awready_i === 1'b1) begin
+        on_down_aw(int'(m_awid_i), key_of(m_awaddr_i));
+      end
+      if (m_bvalid_i === 1'b1 && m_bready_i === 1'b1) begin
+        on_down_b(int'(m_bid_i));
+      end
+      if (m_awvalid_i === 1'b1 || m_wvalid_i === 1'b1 || m_bvalid_i === 1'b1 ||
+          m_arvalid_i === 1'b1 || m_rvalid_i === 1'b1) begin
+        downstream_busy = cycle;
+      end
+
+      // COMPRESSOR AND INSTALLS
+      if (ing_comp_valid_i === 1'b1 && ing_comp_ready_i === 1'b1) begin
+        seen[Slice][SeenFullWrite]++;
+      end
+      if (mshr_comp_valid_i === 1'b1 && mshr_comp_ready_i === 1'b1) begin
+        close_mshr(key_of_laddr(Slice, tb_laddr_t'(mshr_comp_i.laddr)), "hand-off");
+      end
+      if (install_valid_i === 1'b1 && install_ready_i === 1'b1) begin
+        install_line[int'(install_i.entry)] = key_of_laddr(Slice, tb_laddr_t'(install_i.laddr));
+        install_full[int'(install_i.entry)] = install_i.ack;
+      end
+      if (install_done_valid_i === 1'b1) begin
+        on_install_leave(int'(install_done_i.entry));
+      end
+
       // DATA COMMANDS
       if (dcmd_valid_i === 1'b1 && dcmd_ready_i === 1'b1) begin
         key_t key;
@@ -230,6 +612,9 @@ module cf_tb_slice_monitor
             expected_region_writes[Slice] += popcount(dcmd_i.mask);
           end
           DcRead: begin
+            if (dcmd_i.sink == SinkReturn) begin
+              seen[Slice][SeenReadHit]++;
+            end
             expected_region_reads[Slice] += popcount(dcmd_i.mask);
             if (int'(dcmd_i.size) != popcount(dcmd_i.mask)) begin
               fail($sformatf(
