@@ -29,52 +29,80 @@ a broken invariant on the first install, not as a miscount.
 Event counters in the random profiles
 -------------------------------------
 
-The profiles (``test_rand_*``) read every counter at the end, after a
-whole-slice clean has left the downstream port quiet, and compare it over the
-window since the last reset.
+The profiles (``test_rand_*``) compare all fourteen counters of every slice
+exactly. They read them through APB at the end, after a whole-slice clean, and
+at a few points inside the profile where the traffic has been stopped. Before
+each reading the downstream channels of every slice must have shown no valid
+for 64 cycles, so that no event is still on its way to a counter. The window
+starts at the end of initialization or at the last reset.
+
+The reference model cannot time which requests meet an open MSHR entry, or
+which lines an install chooses as victims. For these counters the slice monitor
+counts the event where it shows on the wiring between the units, and checks
+each one against the model's view of the line when it happens.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 12 58
+   :widths: 26 74
 
    * - counter
-     - comparison
-     - source and reason
-   * - ``CNT_FILL``, ``CNT_WRITE_BACK``, ``CNT_DOWN_READ_ERROR``,
-       ``CNT_DOWN_WRITE_ERROR``
-     - exact
-     - AR and AW handshakes, reads with an error beat and B with an error on
-       the downstream port.
-   * - ``CNT_ILLEGAL``
-     - exact
-     - Upstream requests that break the request rules of the interface note.
-   * - ``CNT_READ_HIT``, ``CNT_READ_MISS``, ``CNT_WRITE_HIT``,
-       ``CNT_WRITE_MISS``, ``CNT_MSHR_MERGE``
-     - exact sum, bounded each
-     - Every legal request counts once at T3, so the five add up to the legal
-       requests accepted. Read hits and misses are at most the reads, and
-       write hits and misses at most the writes. Which of the three a request
-       makes depends on victim choices and on when an MSHR entry closes, which
-       the reference model does not time.
+     - expected count
+   * - ``CNT_READ_HIT``
+     - Read commands of the data path whose sink is a return slot. Only a read
+       hit sends one, and a zero line sends one without regions.
+   * - ``CNT_READ_MISS``
+     - MSHR requests that allocate an entry for a read.
+   * - ``CNT_WRITE_HIT``
+     - MSHR allocations for a partial write with the cache as source, and
+       installs of full writes whose line the tag shadow holds when the install
+       leaves T3.
+   * - ``CNT_WRITE_MISS``
+     - The other MSHR allocations for a partial write, and installs of full
+       writes whose line the tag shadow does not hold.
+   * - ``CNT_MSHR_MERGE``
+     - MSHR requests that join an entry, for reads and writes.
+   * - ``CNT_FORWARD``
+     - MSHR allocations whose source is the write-back buffer.
    * - ``CNT_EVICTION``
-     - exact, or upper bound in ``test_rand_everything``
-     - Valid lines that left the tags, counted from the tag array writes (a
-       valid bit cleared, or a super-tag taken by another tag). Only
-       evictions remove lines in the capacity, hot-line and streaming
-       profiles. In ``test_rand_everything`` maintenance, power-down and ECC
-       invalidation remove lines too, and the testbench does not tell their
-       passes apart.
+     - Valid lines that leave the tag shadow in the row write of an install,
+       which comes in the cycle after the install leaves T3. The install's own
+       older copy, dropped when the new one cannot be placed, is not counted.
+       Lines removed by maintenance, power-down or ECC invalidation leave in
+       the row writes of other passes.
+   * - ``CNT_FILL``, ``CNT_WRITE_BACK``
+     - AR and AW handshakes on the downstream port.
+   * - ``CNT_DOWN_READ_ERROR``, ``CNT_DOWN_WRITE_ERROR``
+     - Downstream reads with an error beat, and B with an error.
+   * - ``CNT_ILLEGAL``
+     - Upstream requests that break the request rules of the interface note.
    * - ``CNT_ECC_CORR``, ``CNT_ECC_UNCORR``
-     - exact
      - Each planted bit flip is kept per data RAM word until the word is
        written. A line read counts once by its worst sub-block, and a scrub
        pass counts once over the slots that the back-pointer shadow shows as
        owned. A poisoned install counts as an uncorrectable word.
-   * - ``CNT_FORWARD``
-     - not compared
-     - A forward needs a miss to meet a queued full write-back entry of its
-       line, which depends on downstream timing. ``test_rand_hot_lines``
-       requires at least one.
+
+A full write is told from an MSHR hand-off by the acknowledge flag of its
+install. The tag shadow is current when a pass leaves T3, because a pass of
+the same set leaves at least two cycles after the one before it and rows are
+written one cycle after the leave.
+
+The monitor checks every counted event as it happens:
+
+* A read miss, a forward and a partial write that does not read the cache find
+  their line absent from the tag shadow, and a partial write that reads the
+  cache finds it present.
+* A merge names an entry that was allocated for its line and has not yet
+  handed its line to the compressor or its failed fill to the write-back
+  buffer. No line has two open entries.
+* A forward names the youngest write-back buffer entry of its line, which
+  holds a whole line, and comes with the forward request for the same entry
+  pair. The forwarded data equals a version of the line in the model. An
+  entry is taken as freed one cycle after its B, because a miss that leaves
+  T3 in that cycle can still be sourced from it.
+* At each comparison, hits, misses and merges of reads add up to the legal
+  reads accepted, and those of writes to the legal writes. Full-write installs
+  equal the full writes sent to the compressor, and forwarded lines equal the
+  forwarding allocations.
 
 ``test_counter_events`` compares all fourteen counters exactly after each step
 of a directed sequence, where the interface note fixes every outcome.

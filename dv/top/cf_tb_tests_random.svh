@@ -13,6 +13,9 @@ localparam int unsigned FillerBlocks = 40;
 localparam int unsigned StreamLines = 1600;
 localparam int unsigned FreshTag = 4000;  // tags above every footprint, never cached before
 localparam int unsigned QuotaReset = 64 * TbSets;
+localparam int unsigned QuietCycles = 64;
+localparam int unsigned QuietTimeout = 20000;
+localparam int unsigned ProfileRounds = 5;
 
 typedef enum int {
   ProfileCapacity,
@@ -38,9 +41,9 @@ typedef enum int {
 // PROFILE STATE
 longint unsigned counter_totals[CounterCount];
 int unsigned counter_base[Slices][EvCount];
-int unsigned removal_base[Slices];
+int unsigned seen_base[Slices][SeenCount];
 int unsigned ecc_base[Slices][2];
-bit evictions_exact;  // no maintenance, power, ECC or quota removal in the window
+int unsigned checkpoints_done;
 int unsigned stream_next;
 int unsigned fresh_next;
 int unsigned power_mask;
@@ -73,24 +76,29 @@ function automatic addr_t address_of_key(key_t key);
 endfunction
 
 // COUNTERS
-// The counters are compared over a window that no reset has cut, after a flush has left the
-// downstream port quiet. Port events are exact. Hits, misses and merges are exact as a sum,
-// because every legal request makes one of them at T3, and bounded per kind, because the
-// choice depends on victims and timing. Evictions are the valid lines that left the tags,
-// counted from the array writes, exactly while nothing else removes lines and as an upper
-// bound otherwise. ECC counts follow the planted bit flips through the data commands.
+// The counters are compared over a window that no reset has cut, at points where the
+// downstream port has been quiet for a while. Port events come from the port monitors. Hits,
+// misses, merges, forwards and evictions come from the slice wiring, where the monitor checks
+// each against the model's view of the line, and ECC counts follow the planted bit flips
+// through the data commands.
 task automatic mark_counter_base();
   for (int unsigned slice = 0; slice < Slices; slice++) begin
     for (int unsigned kind = 0; kind < EvCount; kind++) begin
       counter_base[slice][kind] = events[slice][kind];
     end
-    removal_base[slice] = array_removals[slice];
+    for (int unsigned kind = 0; kind < SeenCount; kind++) begin
+      seen_base[slice][kind] = seen[slice][kind];
+    end
     ecc_base[slice] = ecc_expected[slice];
   end
 endtask
 
 function automatic int unsigned window_events(int unsigned slice, event_e kind);
   return events[slice][kind] - counter_base[slice][kind];
+endfunction
+
+function automatic int unsigned window_seen(int unsigned slice, seen_e kind);
+  return seen[slice][kind] - seen_base[slice][kind];
 endfunction
 
 task automatic expect_count(input int unsigned slice, input int unsigned index,
@@ -102,13 +110,26 @@ task automatic expect_count(input int unsigned slice, input int unsigned index,
   end
 endtask
 
+task automatic expect_total(input int unsigned slice, input string what, input int unsigned seen,
+                            input int unsigned expected, input string source);
+  if (seen != expected) begin
+    fail($sformatf("slice %0d has %0d %s, %s gives %0d", slice, seen, what, source, expected));
+  end
+endtask
+
 task automatic compare_counters(input int unsigned slice, input int unsigned values[CounterCount]);
   int unsigned reads;
   int unsigned writes;
-  int unsigned removals;
+  int unsigned read_outcomes;
+  int unsigned write_outcomes;
+  int unsigned merges;
   reads = window_events(slice, EvRead);
   writes = window_events(slice, EvWrite);
-  removals = array_removals[slice] - removal_base[slice];
+  read_outcomes = window_seen(slice, SeenReadHit) + window_seen(slice, SeenReadMiss) +
+      window_seen(slice, SeenReadMerge);
+  write_outcomes = window_seen(slice, SeenWriteHit) + window_seen(slice, SeenWriteMiss) +
+      window_seen(slice, SeenWriteMerge);
+  merges = window_seen(slice, SeenReadMerge) + window_seen(slice, SeenWriteMerge);
 
   // port events
   expect_count(slice, 4, values[4], window_events(slice, EvDownRead), "the downstream port");
@@ -119,41 +140,63 @@ task automatic compare_counters(input int unsigned slice, input int unsigned val
                "the downstream port");
   expect_count(slice, 13, values[13], window_events(slice, EvIllegal), "the upstream port");
 
-  // requests at T3
-  if (values[0] + values[1] + values[2] + values[3] + values[8] != reads + writes) begin
-    fail($sformatf(
-         "slice %0d hits %0d + %0d, misses %0d + %0d and merges %0d do not add up to %0d requests",
-         slice, values[0], values[2], values[1], values[3], values[8], reads + writes));
-  end
-  if (values[0] + values[1] > reads) begin
-    fail($sformatf("slice %0d counts %0d read hits and misses for %0d reads", slice,
-                   values[0] + values[1], reads));
-  end
-  if (values[2] + values[3] > writes) begin
-    fail($sformatf("slice %0d counts %0d write hits and misses for %0d writes", slice,
-                   values[2] + values[3], writes));
-  end
+  // pass outcomes from the wiring
+  expect_count(slice, 0, values[0], window_seen(slice, SeenReadHit), "the read commands");
+  expect_count(slice, 1, values[1], window_seen(slice, SeenReadMiss), "the MSHR allocations");
+  expect_count(slice, 2, values[2], window_seen(slice, SeenWriteHit), "the writes at T3");
+  expect_count(slice, 3, values[3], window_seen(slice, SeenWriteMiss), "the writes at T3");
+  expect_count(slice, 5, values[5], window_seen(slice, SeenEviction), "the install row writes");
+  expect_count(slice, 7, values[7], window_seen(slice, SeenForward), "the MSHR allocations");
+  expect_count(slice, 8, values[8], merges, "the MSHR requests");
 
-  // evictions from the array writes
-  if (evictions_exact) begin
-    expect_count(slice, 5, values[5], removals, "the tag array writes");
-  end else if (values[5] > removals) begin
-    fail($sformatf("slice %0d CNT_EVICTION reads %0d, only %0d lines left the tags", slice,
-                   values[5], removals));
-  end
+  // one outcome per request
+  expect_total(slice, "read outcomes", read_outcomes, reads, "the upstream port");
+  expect_total(slice, "write outcomes", write_outcomes, writes, "the upstream port");
+  expect_total(slice, "full-write installs", window_seen(slice, SeenFullInstall),
+               window_seen(slice, SeenFullWrite), "the compressor input");
+  expect_total(slice, "forwarded lines", window_seen(slice, SeenForwardData),
+               window_seen(slice, SeenForward), "the forwarding allocations");
 
   // ECC from the planted flips
   expect_count(slice, 9, values[9], ecc_expected[slice][0] - ecc_base[slice][0],
                "the stored bit flips");
   expect_count(slice, 10, values[10], ecc_expected[slice][1] - ecc_base[slice][1],
                "the stored bit flips");
-  $display("slice %0d: %0d reads, %0d writes, %0d lines left the tags (%s), ECC %0d and %0d",
-           slice, reads, writes, removals, evictions_exact ? "exact" : "bound", values[9],
-           values[10]);
+  $display("[%0d] slice %0d: %0d reads, %0d writes, %0d evictions, %0d other removals", cycle,
+           slice, reads, writes, values[5], window_seen(slice, SeenRemoval));
 endtask
 
-task automatic gather_counters(input bit compare);
+// Waits until no downstream channel of any slice has had a valid for a while, so that no
+// event is on its way to a counter.
+task automatic wait_downstream_quiet();
+  int unsigned waited;
+  waited = 0;
+  while (cycle < downstream_busy + QuietCycles && waited < QuietTimeout) begin
+    @(posedge clk);
+    waited++;
+  end
+  if (waited >= QuietTimeout) begin
+    fail("the downstream ports did not go quiet");
+  end
+endtask
+
+// Compares the counters inside a profile. Traffic stops and the write-back buffer drains
+// first, and the comparison leaves the totals alone.
+task automatic counter_checkpoint(input bit power = 1'b0);
+  stop_stall_toggle();
+  wait_idle();
+  if (power) begin
+    profile_wait_power();
+  end
+  gather_counters(1'b1, 1'b0);
+  checkpoints_done++;
+endtask
+
+task automatic gather_counters(input bit compare, input bit total = 1'b1);
   int unsigned values[CounterCount];
+  if (compare) begin
+    wait_downstream_quiet();
+  end
   for (int unsigned slice = 0; slice < Slices; slice++) begin
     if (!active[slice]) begin
       continue;
@@ -162,7 +205,9 @@ task automatic gather_counters(input bit compare);
       logic [31:0] value;
       reg_read(slice, RegCntReadHit + 12'(4 * index), value);
       values[index] = int'(value);
-      counter_totals[index] += value;
+      if (total) begin
+        counter_totals[index] += value;
+      end
     end
     if (compare) begin
       compare_counters(slice, values);
@@ -180,6 +225,7 @@ task automatic report_events();
   for (int unsigned slice = 0; slice < Slices; slice++) begin
     $display("slice %0d write-back buffer peak %0d unissued entries", slice, wb_peak[slice]);
   end
+  $display("counters compared at %0d points inside the profile and at its end", checkpoints_done);
 endtask
 
 task automatic expect_event(input event_e kind, input string what);
@@ -216,6 +262,7 @@ task automatic profile_start();
   end
   stream_next = 0;
   fresh_next = 0;
+  checkpoints_done = 0;
   scope_next = $urandom_range(3);
   power_mask = 0;
   mark_counter_base();
@@ -657,9 +704,15 @@ endtask
 
 // PROFILES
 task automatic test_rand_capacity();
+  int unsigned set_base;
   profile_start();
-  evictions_exact = 1'b1;
-  capacity_traffic(5000, $urandom_range(TbSets - 1));
+  set_base = $urandom_range(TbSets - 1);
+  for (int unsigned round = 0; round < ProfileRounds; round++) begin
+    capacity_traffic(1000, set_base);
+    if (round % 2 == 1) begin
+      counter_checkpoint();
+    end
+  end
   profile_drain();
   expect_event(EvLineVictim, "line victim");
   expect_event(EvBlockVictim, "super-block victim");
@@ -674,11 +727,16 @@ endtask
 
 task automatic test_rand_hot_lines();
   profile_start();
-  evictions_exact = 1'b1;
   set_memory(60);
   set_stalls(20, 20, 20, 20, 40);
   start_stall_toggle(300);
-  hot_traffic(5000);
+  for (int unsigned round = 0; round < ProfileRounds; round++) begin
+    hot_traffic(1000);
+    if (round % 2 == 1) begin
+      counter_checkpoint();
+      start_stall_toggle(300);
+    end
+  end
   profile_finish();
   expect_event(EvSameLine, "request to a line with another open");
   expect_event(EvFetchMerge, "fill for a partial write miss");
@@ -688,13 +746,14 @@ endtask
 
 task automatic test_rand_streaming();
   profile_start();
-  evictions_exact = 1'b1;
   for (int unsigned slice = 0; slice < Slices; slice++) begin
     reg_write(slice, RegWbHigh, $urandom_range(1) == 0 ? 32'd8 : 32'd12);
     reg_write(slice, RegWbLow, 32'd4);
   end
   start_stall_toggle(400);
   stream_traffic(2 * StreamLines);
+  counter_checkpoint();
+  start_stall_toggle(400);
   stream_traffic(2 * StreamLines);
   profile_finish();
   expect_event(EvDirtyVictim, "dirty eviction");
@@ -709,7 +768,6 @@ endtask
 task automatic test_rand_everything();
   episode_e order[$];
   profile_start();
-  evictions_exact = 1'b0;
   start_stall_toggle(500);
   for (int unsigned episode = 0; episode < EpisodeCount; episode++) begin
     order.push_back(episode_e'(episode));
@@ -726,6 +784,10 @@ task automatic test_rand_everything();
       default: random_traffic(150, 4, 8, 1);
     endcase
     run_episode(order[index]);
+    if (index % 8 == 7) begin
+      counter_checkpoint(1'b1);
+      start_stall_toggle(500);
+    end
   end
   capacity_traffic(200, 2, 1'b1);
   for (int unsigned slice = 0; slice < Slices; slice++) begin
