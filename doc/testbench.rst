@@ -93,7 +93,9 @@ The monitor checks every counted event as it happens:
   cache finds it present.
 * A merge names an entry that was allocated for its line and has not yet
   handed its line to the compressor or its failed fill to the write-back
-  buffer. No line has two open entries.
+  buffer. No line has two open entries. An entry whose fill failed with only
+  read targets is freed without a hand-off, so the monitor closes it when its
+  line allocates a new entry, and a merge into it in between is not caught.
 * A forward names the youngest write-back buffer entry of its line, which
   holds a whole line, and comes with the forward request for the same entry
   pair. The forwarded data equals a version of the line in the model. An

@@ -65,7 +65,11 @@ module cf_tb_slice_monitor
     input logic m_bvalid_i,
     input logic m_bready_i,
     input logic m_arvalid_i,
+    input logic [5:0] m_rid_i,
+    input logic [1:0] m_rresp_i,
+    input logic m_rlast_i,
     input logic m_rvalid_i,
+    input logic m_rready_i,
 
     // slice wiring
     input logic dcmd_valid_i,
@@ -137,6 +141,8 @@ module cf_tb_slice_monitor
   // MSHR, COMPRESSOR AND WRITE-BACK BUFFER SHADOW
   key_t mshr_line[TbCfg.Mshrs];
   bit mshr_open[TbCfg.Mshrs];
+  bit mshr_failed[TbCfg.Mshrs];  // fill answered with an error
+  bit fill_error[DownIds];
   key_t install_line[TbCfg.CompEntries];
   bit install_full[TbCfg.CompEntries];  // the install of a full write from ingress
   key_t wb_line[TbCfg.WbufEntries];
@@ -253,8 +259,12 @@ module cf_tb_slice_monitor
              ));
       end
     end
+    // An entry whose fill failed with only read targets is freed without a hand-off, so a
+    // new entry of its line closes it.
     for (int unsigned other = 0; other < TbCfg.Mshrs; other++) begin
-      if (other != index && mshr_open[other] && mshr_line[other] == key) begin
+      if (other != index && mshr_open[other] && mshr_line[other] == key && mshr_failed[other]) begin
+        mshr_open[other] = 1'b0;
+      end else if (other != index && mshr_open[other] && mshr_line[other] == key) begin
         fail($sformatf(
              "slice %0d %s of %h allocated MSHR entry %0d beside open entry %0d",
              Slice,
@@ -285,8 +295,9 @@ module cf_tb_slice_monitor
            request.src == SrcCache ? "the cache" : "memory"
            ));
     end
-    mshr_line[index] = key;
-    mshr_open[index] = 1'b1;
+    mshr_line[index]   = key;
+    mshr_open[index]   = 1'b1;
+    mshr_failed[index] = 1'b0;
   endfunction
 
   function automatic void close_mshr(key_t key, string how);
@@ -460,7 +471,11 @@ module cf_tb_slice_monitor
 
   function automatic void clear_wiring_shadow();
     for (int unsigned index = 0; index < TbCfg.Mshrs; index++) begin
-      mshr_open[index] = 1'b0;
+      mshr_open[index]   = 1'b0;
+      mshr_failed[index] = 1'b0;
+    end
+    for (int unsigned index = 0; index < DownIds; index++) begin
+      fill_error[index] = 1'b0;
     end
     for (int unsigned index = 0; index < TbCfg.WbufEntries; index++) begin
       wb_valid[index] = 1'b0;
@@ -550,6 +565,15 @@ module cf_tb_slice_monitor
       end
       if (m_bvalid_i === 1'b1 && m_bready_i === 1'b1) begin
         on_down_b(int'(m_bid_i));
+      end
+      if (m_rvalid_i === 1'b1 && m_rready_i === 1'b1) begin
+        fill_error[m_rid_i] |= m_rresp_i != RespOkay;
+        if (m_rlast_i === 1'b1) begin
+          if (m_rid_i < TbCfg.Mshrs && fill_error[m_rid_i]) begin
+            mshr_failed[m_rid_i] = 1'b1;
+          end
+          fill_error[m_rid_i] = 1'b0;
+        end
       end
       if (m_awvalid_i === 1'b1 || m_wvalid_i === 1'b1 || m_bvalid_i === 1'b1 ||
           m_arvalid_i === 1'b1 || m_rvalid_i === 1'b1) begin
