@@ -757,6 +757,13 @@ package cf_tb_pkg;
   int unsigned pass_kinds[Slices][4];  // requests, installs, maintenance, scrub
   int unsigned installs_checked[Slices];
 
+  // expected SRAM enables from the reference sizes of the lines
+  int unsigned model_region_reads[Slices];
+  int unsigned model_region_writes[Slices];
+  int unsigned model_size[Slices][key_t];  // reference size of the line as last installed
+  int unsigned size_pending[Slices][key_t];  // installs written and not yet checked
+  int unsigned size_fallbacks[Slices];  // line reads sized from their command
+
   // RAM PROBES
   int unsigned probe_count;
   string probe_path[int unsigned];
@@ -861,6 +868,9 @@ package cf_tb_pkg;
     end
     expected_region_reads[slice] = 0;
     expected_region_writes[slice] = 0;
+    model_region_reads[slice] = 0;
+    model_region_writes[slice] = 0;
+    size_fallbacks[slice] = 0;
     scrub_commands[slice] = 0;
     tagpipe_passes[slice] = 0;
     pass_kinds[slice] = '{0, 0, 0, 0};
@@ -877,7 +887,8 @@ package cf_tb_pkg;
     return found;
   endfunction
 
-  // SRAM activity against the commands and passes seen on the slice wiring.
+  // SRAM activity against the reference sizes of the lines that the data commands install and
+  // read, the rows that scrub commands check and correct, and the tagpipe passes.
   function automatic void check_activity(int unsigned slice);
     int unsigned region_reads;
     int unsigned region_writes;
@@ -928,31 +939,50 @@ package cf_tb_pkg;
            )
            ));
     end
-    if (scrub_commands[slice] == 0) begin
-      if (region_reads != expected_region_reads[slice]) begin
-        fail($sformatf(
-             "slice %0d region reads %0d, data commands need %0d",
-             slice,
-             region_reads,
-             expected_region_reads[slice]
-             ));
-      end
-      if (region_writes != expected_region_writes[slice]) begin
-        fail($sformatf(
-             "slice %0d region writes %0d, data commands need %0d",
-             slice,
-             region_writes,
-             expected_region_writes[slice]
-             ));
-      end
+    if (region_reads != model_region_reads[slice]) begin
+      fail($sformatf(
+           "slice %0d region reads %0d, the reference sizes need %0d",
+           slice,
+           region_reads,
+           model_region_reads[slice]
+           ));
+    end
+    if (region_writes != model_region_writes[slice]) begin
+      fail($sformatf(
+           "slice %0d region writes %0d, the reference sizes need %0d",
+           slice,
+           region_writes,
+           model_region_writes[slice]
+           ));
     end
     $display("passes slice %0d: %0d requests, %0d installs, %0d maintenance, %0d scrub", slice,
              pass_kinds[slice][0], pass_kinds[slice][1], pass_kinds[slice][2],
              pass_kinds[slice][3]);
     $display(
-        "activity slice %0d: passes %0d region reads %0d (commands %0d) writes %0d (commands %0d)",
-        slice, tagpipe_passes[slice], region_reads, expected_region_reads[slice], region_writes,
-        expected_region_writes[slice]);
+        "activity slice %0d: passes %0d region reads %0d (commands %0d, %0d sized by command) writes %0d (commands %0d)",
+        slice, tagpipe_passes[slice], region_reads, expected_region_reads[slice],
+        size_fallbacks[slice], region_writes, expected_region_writes[slice]);
+  endfunction
+
+  function automatic void note_model_size(int unsigned slice, key_t key, int unsigned size);
+    model_region_writes[slice] += size;
+    model_size[slice][key] = size;
+    if (size_pending[slice].exists(key)) begin
+      size_pending[slice][key]--;
+      if (size_pending[slice][key] == 0) begin
+        size_pending[slice].delete(key);
+      end
+    end
+  endfunction
+
+  // A line read whose install has not been checked yet takes its size from the command.
+  function automatic void note_line_read(int unsigned slice, key_t key, int unsigned command_size);
+    if (model_size[slice].exists(key) && !size_pending[slice].exists(key)) begin
+      model_region_reads[slice] += model_size[slice][key];
+    end else begin
+      model_region_reads[slice] += command_size;
+      size_fallbacks[slice]++;
+    end
   endfunction
 
   // ARRAY SHADOW

@@ -150,6 +150,7 @@ module cf_tb_slice_monitor
   key_t wb_issued_line[DownIds];
   wb_entry_t wb_entries[key_t][$];  // live entries of each line, oldest first
   wb_free_t wb_frees[$];  // B seen, entry not yet freed
+  int unsigned damage_before[int unsigned];
 
   function automatic int unsigned popcount(region_mask_t mask);
     int unsigned count;
@@ -166,12 +167,14 @@ module cf_tb_slice_monitor
     int unsigned bits;
     installs_checked[Slice]++;
     if (!install.captured) begin
+      note_model_size(Slice, install.key, install.size);
       fail($sformatf(
            "slice %0d compressor entry %0d released without being read", Slice, install.entry));
       return;
     end
     entry = history(install.key);
     if (install.poison) begin
+      note_model_size(Slice, install.key, RawSize);
       if (install.size != RawSize) begin
         fail($sformatf(
              "slice %0d poisoned install of %h has size %0d", Slice, install.key, install.size));
@@ -179,6 +182,7 @@ module cf_tb_slice_monitor
       return;
     end
     encoding = cf_ref_encode(install.line);
+    note_model_size(Slice, install.key, int'(encoding.size));
     if (int'(encoding.size) != install.size) begin
       fail($sformatf(
            "slice %0d install of %h has size %0d, reference %0d",
@@ -488,9 +492,19 @@ module cf_tb_slice_monitor
     install_leaves[Slice].delete();
   endfunction
 
+  // The damage before this edge, because the ECC prediction clears the words that a scrub
+  // corrects at the same edge.
+  always @(negedge clk_i) begin
+    if (damage[Slice].num() != 0 || damage_before.num() != 0) begin
+      damage_before = damage[Slice];
+    end
+  end
+
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       clear_wiring_shadow();
+      model_size[Slice].delete();
+      size_pending[Slice].delete();
       installs.delete();
       placements[Slice].delete();
       recent_writes[Slice].delete();
@@ -634,12 +648,15 @@ module cf_tb_slice_monitor
               void'(recent_writes[Slice].pop_front());
             end
             expected_region_writes[Slice] += popcount(dcmd_i.mask);
+            size_pending[Slice][key] = size_pending[Slice].exists(key) ?
+                size_pending[Slice][key] + 1 : 1;
           end
           DcRead: begin
             if (dcmd_i.sink == SinkReturn) begin
               seen[Slice][SeenReadHit]++;
             end
             expected_region_reads[Slice] += popcount(dcmd_i.mask);
+            note_line_read(Slice, key, popcount(dcmd_i.mask));
             if (int'(dcmd_i.size) != popcount(dcmd_i.mask)) begin
               fail($sformatf(
                    "slice %0d read of %h has size %0d and region mask %b",
@@ -684,6 +701,19 @@ module cf_tb_slice_monitor
           end
           DcScrub: begin
             scrub_commands[Slice]++;
+            expected_region_reads[Slice] += popcount(dcmd_i.mask);
+            model_region_reads[Slice] += popcount(dcmd_i.mask);
+            for (int unsigned region = 0; region < Regions; region++) begin
+              int unsigned word;
+              word = int'(dcmd_i.set) * RegionSlots + int'(dcmd_i.slots[region]);
+              if (dcmd_i.mask[region] && damage_before.exists(
+                      damage_key(region, word)
+                  ) && damage_before[damage_key(
+                      region, word
+                  )] == 1) begin
+                model_region_writes[Slice]++;
+              end
+            end
           end
           default: begin
           end
