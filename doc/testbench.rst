@@ -26,6 +26,28 @@ super-tags, super-tag 0 lowest, each with its four 7-bit line states below the
 tag. This layout is not part of the interface, and a wrong decode shows up as
 a broken invariant on the first install, not as a miscount.
 
+SRAM activity
+-------------
+
+At the end of every top-level test the enables counted by the RAM probes of
+each slice are compared with the work that the slice was given since its
+initialization ended:
+
+* Every set-indexed array of the tagpipe is read once per pass, counted from
+  the request, install, maintenance and scrub handshakes at T0.
+* The data regions are written once per sub-block of every install, by the
+  reference size of the installed line (four for a poisoned line), and once per
+  single-bit error that a scrub command corrects in an owned slot.
+* The data regions are read once per sub-block of every line read, by the
+  reference size of the line as last installed, and once per owned slot that
+  a scrub command checks, taken from the command's region mask.
+
+An install that leaves T3 without a data command has placed a zero line when
+the model holds the line as zeros, and otherwise has left the line out. A line
+read that reaches the data path before its install has been checked against
+the reference takes its size from the command, and the log gives how many
+did. A netlist run has no probes and skips the check.
+
 Event counters in the random profiles
 -------------------------------------
 

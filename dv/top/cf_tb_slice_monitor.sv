@@ -460,9 +460,15 @@ module cf_tb_slice_monitor
 
   // INSTALLS
   // A full write counts at its install, as a hit when the tags hold its line.
-  function automatic void on_install_leave(int unsigned entry);
+  // An install that needs no data command placed a zero line, or left a clean line out.
+  function automatic void on_install_leave(int unsigned entry, bit data_needed);
     key_t key;
     key = install_line[entry];
+    if (!data_needed && line_is_current(key, '0)) begin
+      model_size[Slice][key] = 0;
+    end else if (!data_needed) begin
+      model_size[Slice].delete(key);
+    end
     install_leaves[Slice][cycle] = key;
     if (install_leaves[Slice].exists(cycle - 4)) begin
       install_leaves[Slice].delete(cycle - 4);
@@ -606,7 +612,7 @@ module cf_tb_slice_monitor
         install_full[int'(install_i.entry)] = install_i.ack;
       end
       if (install_done_valid_i === 1'b1) begin
-        on_install_leave(int'(install_done_i.entry));
+        on_install_leave(int'(install_done_i.entry), install_done_i.data_needed);
       end
 
       // DATA COMMANDS
