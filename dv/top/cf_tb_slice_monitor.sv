@@ -463,6 +463,7 @@ module cf_tb_slice_monitor
   // An install that needs no data command placed a zero line, or left a clean line out.
   function automatic void on_install_leave(int unsigned entry, bit data_needed);
     key_t key;
+    int unsigned old;
     key = install_line[entry];
     if (!data_needed && line_is_current(key, '0)) begin
       model_size[Slice][key] = 0;
@@ -470,8 +471,10 @@ module cf_tb_slice_monitor
       model_size[Slice].delete(key);
     end
     install_leaves[Slice][cycle] = key;
-    if (install_leaves[Slice].exists(cycle - 4)) begin
-      install_leaves[Slice].delete(cycle - 4);
+    while (install_leaves[Slice].first(
+        old
+    ) != 0 && old + 4 < cycle) begin
+      install_leaves[Slice].delete(old);
     end
     if (install_full[entry]) begin
       seen[Slice][SeenFullInstall]++;
