@@ -44,9 +44,13 @@ initialization ended:
 
 An install that leaves T3 without a data command has placed a zero line when
 the model holds the line as zeros, and otherwise has left the line out. A line
-read that reaches the data path before its install has been checked against
-the reference takes its size from the command, and the log gives how many
-did. A netlist run has no probes and skips the check.
+read takes its size from its command in two cases, and the log gives how many
+did (a few percent in the random profiles):
+
+* its install has not yet been checked against the reference
+* it comes within 200 cycles of an install of its line without a data command,
+  because that install changes the size when it leaves T3, while a read
+  queued ahead of it may still wait in the command queue. A netlist run has no probes and skips the check.
 
 Event counters in the random profiles
 -------------------------------------

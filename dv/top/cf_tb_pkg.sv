@@ -763,6 +763,8 @@ package cf_tb_pkg;
   int unsigned model_size[Slices][key_t];  // reference size of the line as last installed
   int unsigned size_pending[Slices][key_t];  // installs written and not yet checked
   int unsigned size_fallbacks[Slices];  // line reads sized from their command
+  int unsigned zero_installed[Slices][key_t];  // cycle of the last install without a command
+  localparam int unsigned ZeroWindow = 200;
 
   // RAM PROBES
   int unsigned probe_count;
@@ -975,9 +977,14 @@ package cf_tb_pkg;
     end
   endfunction
 
-  // A line read whose install has not been checked yet takes its size from the command.
+  // A line read whose install has not been checked yet takes its size from the command. So
+  // does one shortly after an install without a command, because that install changed the
+  // size when it left T3 while a read queued before it may still be on its way.
   function automatic void note_line_read(int unsigned slice, key_t key, int unsigned command_size);
-    if (model_size[slice].exists(key) && !size_pending[slice].exists(key)) begin
+    bit recent_zero;
+    recent_zero = zero_installed[slice].exists(key) &&
+        cycle < zero_installed[slice][key] + ZeroWindow;
+    if (model_size[slice].exists(key) && !size_pending[slice].exists(key) && !recent_zero) begin
       model_region_reads[slice] += model_size[slice][key];
     end else begin
       model_region_reads[slice] += command_size;

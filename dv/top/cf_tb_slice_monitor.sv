@@ -465,10 +465,13 @@ module cf_tb_slice_monitor
     key_t key;
     int unsigned old;
     key = install_line[entry];
-    if (!data_needed && line_is_current(key, '0)) begin
-      model_size[Slice][key] = 0;
-    end else if (!data_needed) begin
-      model_size[Slice].delete(key);
+    if (!data_needed) begin
+      zero_installed[Slice][key] = cycle;
+      if (line_is_current(key, '0)) begin
+        model_size[Slice][key] = 0;
+      end else begin
+        model_size[Slice].delete(key);
+      end
     end
     install_leaves[Slice][cycle] = key;
     while (install_leaves[Slice].first(
@@ -514,6 +517,7 @@ module cf_tb_slice_monitor
       clear_wiring_shadow();
       model_size[Slice].delete();
       size_pending[Slice].delete();
+      zero_installed[Slice].delete();
       installs.delete();
       placements[Slice].delete();
       recent_writes[Slice].delete();
