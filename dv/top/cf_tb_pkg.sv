@@ -766,6 +766,15 @@ package cf_tb_pkg;
   int unsigned zero_installed[Slices][key_t];  // cycle of the last install without a command
   localparam int unsigned ZeroWindow = 200;
 
+  typedef struct {
+    int unsigned cycle;
+    int unsigned reads;
+    int unsigned writes;
+  } command_activity_t;
+
+  command_activity_t recent_activity[Slices][$];  // commands of the last few cycles
+  localparam int unsigned ActivityLag = 8;
+
   // RAM PROBES
   int unsigned probe_count;
   string probe_path[int unsigned];
@@ -896,16 +905,20 @@ package cf_tb_pkg;
     int unsigned region_writes;
     int unsigned regions_found;
     int unsigned arrays_found;
+    int unsigned in_flight_reads;
+    int unsigned in_flight_writes;
 `ifdef CF_NETLIST
     // A netlist has no RAM wrappers or slice wiring to probe, so the SRAM activity is not
     // checked there.
     $display("activity slice %0d: not checked on a netlist", slice);
     return;
 `endif
-    region_reads  = 0;
+    region_reads = 0;
     region_writes = 0;
+    in_flight_reads = 0;
+    in_flight_writes = 0;
     regions_found = 0;
-    arrays_found  = 0;
+    arrays_found = 0;
     foreach (probe_slice[index]) begin
       if (probe_slice[index] == slice) begin
         if (is_data_region(index)) begin
@@ -941,7 +954,16 @@ package cf_tb_pkg;
            )
            ));
     end
-    if (region_reads != model_region_reads[slice]) begin
+    // A scrub can still be running when the test ends, and the enables of a command come
+    // a few cycles after it, so the commands of the last cycles may be missing.
+    foreach (recent_activity[slice][index]) begin
+      if (recent_activity[slice][index].cycle + ActivityLag >= cycle) begin
+        in_flight_reads += recent_activity[slice][index].reads;
+        in_flight_writes += recent_activity[slice][index].writes;
+      end
+    end
+    if (region_reads > model_region_reads[slice] ||
+        region_reads + in_flight_reads < model_region_reads[slice]) begin
       fail($sformatf(
            "slice %0d region reads %0d, the reference sizes need %0d",
            slice,
@@ -949,7 +971,8 @@ package cf_tb_pkg;
            model_region_reads[slice]
            ));
     end
-    if (region_writes != model_region_writes[slice]) begin
+    if (region_writes > model_region_writes[slice] ||
+        region_writes + in_flight_writes < model_region_writes[slice]) begin
       fail($sformatf(
            "slice %0d region writes %0d, the reference sizes need %0d",
            slice,
@@ -964,6 +987,18 @@ package cf_tb_pkg;
         "activity slice %0d: passes %0d region reads %0d (commands %0d, %0d sized by command) writes %0d (commands %0d)",
         slice, tagpipe_passes[slice], region_reads, expected_region_reads[slice],
         size_fallbacks[slice], region_writes, expected_region_writes[slice]);
+  endfunction
+
+  function automatic void note_activity(int unsigned slice, int unsigned reads,
+                                        int unsigned writes);
+    command_activity_t activity;
+    activity.cycle  = cycle;
+    activity.reads  = reads;
+    activity.writes = writes;
+    recent_activity[slice].push_back(activity);
+    while (recent_activity[slice][0].cycle + ActivityLag < cycle) begin
+      void'(recent_activity[slice].pop_front());
+    end
   endfunction
 
   function automatic void note_model_size(int unsigned slice, key_t key, int unsigned size);

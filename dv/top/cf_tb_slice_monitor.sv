@@ -625,7 +625,11 @@ module cf_tb_slice_monitor
       // DATA COMMANDS
       if (dcmd_valid_i === 1'b1 && dcmd_ready_i === 1'b1) begin
         key_t key;
+        int unsigned reads_before;
+        int unsigned writes_before;
         key = key_of_laddr(Slice, tb_laddr_t'(dcmd_i.laddr));
+        reads_before = model_region_reads[Slice];
+        writes_before = model_region_writes[Slice];
         case (dcmd_i.kind)
           DcWrite: begin
             install_check_t install;
@@ -731,6 +735,8 @@ module cf_tb_slice_monitor
           default: begin
           end
         endcase
+        note_activity(Slice, model_region_reads[Slice] - reads_before,
+                      model_region_writes[Slice] - writes_before);
       end
 
       // COMPRESSOR ENTRIES
