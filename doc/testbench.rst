@@ -50,7 +50,12 @@ did (a few percent in the random profiles):
 * its install has not yet been checked against the reference
 * it comes within 200 cycles of an install of its line without a data command,
   because that install changes the size when it leaves T3, while a read
-  queued ahead of it may still wait in the command queue. A netlist run has no probes and skips the check.
+  queued ahead of it may still wait in the command queue.
+
+The enables of a command come a few cycles after it, and a scrub can still be
+running when a test ends, so the enables of the commands of the last eight
+cycles may be missing at the check. A netlist run has no probes and skips the
+check.
 
 Event counters in the random profiles
 -------------------------------------
