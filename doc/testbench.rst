@@ -61,7 +61,7 @@ Event counters in the random profiles
 -------------------------------------
 
 The profiles (``test_rand_*``) compare all fourteen counters of every slice
-exactly. They read them through APB at the end, after a whole-slice clean, and
+exactly, and none only as a bound. They read them through APB at the end, after a whole-slice clean, and
 at a few points inside the profile where the traffic has been stopped. Before
 each reading the downstream channels of every slice must have shown no valid
 for 64 cycles, so that no event is still on its way to a counter. The window
@@ -136,6 +136,10 @@ The monitor checks every counted event as it happens:
   reads accepted, and those of writes to the legal writes. Full-write installs
   equal the full writes sent to the compressor, and forwarded lines equal the
   forwarding allocations.
+
+A read hit is not checked against the tag shadow, because its command can
+leave the command queue after a later pass of the set has changed the tags.
+Its command must still match the placement of the line's last install.
 
 ``test_counter_events`` compares all fourteen counters exactly after each step
 of a directed sequence, where the interface note fixes every outcome.
