@@ -956,7 +956,7 @@ package cf_tb_pkg;
     end
     // A scrub can still be running when the test ends, and the enables of a command come
     // a few cycles after it, so the commands of the last cycles may be missing.
-    foreach (recent_activity[slice][index]) begin
+    for (int index = 0; index < recent_activity[slice].size(); index++) begin
       if (recent_activity[slice][index].cycle + ActivityLag >= cycle) begin
         in_flight_reads += recent_activity[slice][index].reads;
         in_flight_writes += recent_activity[slice][index].writes;
