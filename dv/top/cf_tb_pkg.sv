@@ -639,6 +639,18 @@ package cf_tb_pkg;
     return 0;
   endfunction
 
+  // Some version of the line, for a copy whose writes may have been acknowledged since.
+  function automatic bit line_was_held(key_t key, line_t line);
+    line_history entry;
+    entry = history(key);
+    foreach (entry.values[version]) begin
+      if (entry.values[version] == line) begin
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
   // Every downstream write carries bytes that its line held at some time.
   function automatic void on_memory_write(key_t key, line_t data, strb_t strb);
     line_history entry;
@@ -745,6 +757,24 @@ package cf_tb_pkg;
   int unsigned pass_kinds[Slices][4];  // requests, installs, maintenance, scrub
   int unsigned installs_checked[Slices];
 
+  // expected SRAM enables from the reference sizes of the lines
+  int unsigned model_region_reads[Slices];
+  int unsigned model_region_writes[Slices];
+  int unsigned model_size[Slices][key_t];  // reference size of the line as last installed
+  int unsigned size_pending[Slices][key_t];  // installs written and not yet checked
+  int unsigned size_fallbacks[Slices];  // line reads sized from their command
+  int unsigned zero_installed[Slices][key_t];  // cycle of the last install without a command
+  localparam int unsigned ZeroWindow = 200;
+
+  typedef struct {
+    int unsigned cycle;
+    int unsigned reads;
+    int unsigned writes;
+  } command_activity_t;
+
+  command_activity_t recent_activity[Slices][$];  // commands of the last few cycles
+  localparam int unsigned ActivityLag = 8;
+
   // RAM PROBES
   int unsigned probe_count;
   string probe_path[int unsigned];
@@ -849,6 +879,9 @@ package cf_tb_pkg;
     end
     expected_region_reads[slice] = 0;
     expected_region_writes[slice] = 0;
+    model_region_reads[slice] = 0;
+    model_region_writes[slice] = 0;
+    size_fallbacks[slice] = 0;
     scrub_commands[slice] = 0;
     tagpipe_passes[slice] = 0;
     pass_kinds[slice] = '{0, 0, 0, 0};
@@ -865,22 +898,27 @@ package cf_tb_pkg;
     return found;
   endfunction
 
-  // SRAM activity against the commands and passes seen on the slice wiring.
+  // SRAM activity against the reference sizes of the lines that the data commands install and
+  // read, the rows that scrub commands check and correct, and the tagpipe passes.
   function automatic void check_activity(int unsigned slice);
     int unsigned region_reads;
     int unsigned region_writes;
     int unsigned regions_found;
     int unsigned arrays_found;
+    int unsigned in_flight_reads;
+    int unsigned in_flight_writes;
 `ifdef CF_NETLIST
     // A netlist has no RAM wrappers or slice wiring to probe, so the SRAM activity is not
     // checked there.
     $display("activity slice %0d: not checked on a netlist", slice);
     return;
 `endif
-    region_reads  = 0;
+    region_reads = 0;
     region_writes = 0;
+    in_flight_reads = 0;
+    in_flight_writes = 0;
     regions_found = 0;
-    arrays_found  = 0;
+    arrays_found = 0;
     foreach (probe_slice[index]) begin
       if (probe_slice[index] == slice) begin
         if (is_data_region(index)) begin
@@ -916,31 +954,77 @@ package cf_tb_pkg;
            )
            ));
     end
-    if (scrub_commands[slice] == 0) begin
-      if (region_reads != expected_region_reads[slice]) begin
-        fail($sformatf(
-             "slice %0d region reads %0d, data commands need %0d",
-             slice,
-             region_reads,
-             expected_region_reads[slice]
-             ));
+    // A scrub can still be running when the test ends, and the enables of a command come
+    // a few cycles after it, so the commands of the last cycles may be missing.
+    for (int index = 0; index < recent_activity[slice].size(); index++) begin
+      if (recent_activity[slice][index].cycle + ActivityLag >= cycle) begin
+        in_flight_reads += recent_activity[slice][index].reads;
+        in_flight_writes += recent_activity[slice][index].writes;
       end
-      if (region_writes != expected_region_writes[slice]) begin
-        fail($sformatf(
-             "slice %0d region writes %0d, data commands need %0d",
-             slice,
-             region_writes,
-             expected_region_writes[slice]
-             ));
-      end
+    end
+    if (region_reads > model_region_reads[slice] ||
+        region_reads + in_flight_reads < model_region_reads[slice]) begin
+      fail($sformatf(
+           "slice %0d region reads %0d, the reference sizes need %0d",
+           slice,
+           region_reads,
+           model_region_reads[slice]
+           ));
+    end
+    if (region_writes > model_region_writes[slice] ||
+        region_writes + in_flight_writes < model_region_writes[slice]) begin
+      fail($sformatf(
+           "slice %0d region writes %0d, the reference sizes need %0d",
+           slice,
+           region_writes,
+           model_region_writes[slice]
+           ));
     end
     $display("passes slice %0d: %0d requests, %0d installs, %0d maintenance, %0d scrub", slice,
              pass_kinds[slice][0], pass_kinds[slice][1], pass_kinds[slice][2],
              pass_kinds[slice][3]);
     $display(
-        "activity slice %0d: passes %0d region reads %0d (commands %0d) writes %0d (commands %0d)",
-        slice, tagpipe_passes[slice], region_reads, expected_region_reads[slice], region_writes,
-        expected_region_writes[slice]);
+        "activity slice %0d: passes %0d region reads %0d (commands %0d, %0d sized by command) writes %0d (commands %0d)",
+        slice, tagpipe_passes[slice], region_reads, expected_region_reads[slice],
+        size_fallbacks[slice], region_writes, expected_region_writes[slice]);
+  endfunction
+
+  function automatic void note_activity(int unsigned slice, int unsigned reads,
+                                        int unsigned writes);
+    command_activity_t activity;
+    activity.cycle  = cycle;
+    activity.reads  = reads;
+    activity.writes = writes;
+    recent_activity[slice].push_back(activity);
+    while (recent_activity[slice][0].cycle + ActivityLag < cycle) begin
+      void'(recent_activity[slice].pop_front());
+    end
+  endfunction
+
+  function automatic void note_model_size(int unsigned slice, key_t key, int unsigned size);
+    model_region_writes[slice] += size;
+    model_size[slice][key] = size;
+    if (size_pending[slice].exists(key)) begin
+      size_pending[slice][key]--;
+      if (size_pending[slice][key] == 0) begin
+        size_pending[slice].delete(key);
+      end
+    end
+  endfunction
+
+  // A line read whose install has not been checked yet takes its size from the command. So
+  // does one shortly after an install without a command, because that install changed the
+  // size when it left T3 while a read queued before it may still be on its way.
+  function automatic void note_line_read(int unsigned slice, key_t key, int unsigned command_size);
+    bit recent_zero;
+    recent_zero = zero_installed[slice].exists(key) &&
+        cycle < zero_installed[slice][key] + ZeroWindow;
+    if (model_size[slice].exists(key) && !size_pending[slice].exists(key) && !recent_zero) begin
+      model_region_reads[slice] += model_size[slice][key];
+    end else begin
+      model_region_reads[slice] += command_size;
+      size_fallbacks[slice]++;
+    end
   endfunction
 
   // ARRAY SHADOW
@@ -1022,6 +1106,7 @@ package cf_tb_pkg;
           if (old_entry.state[line].valid === 1'b1 && !(new_entry.state[line].valid === 1'b1 &&
                                                          new_entry.tag === old_entry.tag)) begin
             array_removals[slice]++;
+            note_removal(slice, key_of_tag(slice, old_entry.tag, set, line));
           end
         end
         tag_shadow[slice][set][way] = new_entry;
@@ -1031,6 +1116,62 @@ package cf_tb_pkg;
       bptr_shadow[slice][set] = data[BptrRowBits-1:0];
       shadow_written[slice][set] = cycle;
     end
+  endfunction
+
+  // EVENTS SEEN ON THE SLICE WIRING
+  // The outcome of each pass, counted where it shows between the units, for the event counters.
+  typedef enum int {
+    SeenReadHit,      // read commands to a return slot
+    SeenReadMiss,     // MSHR allocations for reads
+    SeenReadMerge,    // reads that joined an MSHR entry
+    SeenWriteHit,     // partial writes sourced from the cache, full writes installed over the line
+    SeenWriteMiss,    // other partial write allocations, full writes installed as new lines
+    SeenWriteMerge,   // writes that joined an MSHR entry
+    SeenEviction,     // lines that left the tags in the array write of an install
+    SeenRemoval,      // lines that left the tags in any other array write
+    SeenForward,      // MSHR allocations sourced from the write-back buffer
+    SeenForwardData,  // lines handed from the write-back buffer to an MSHR entry
+    SeenFullWrite,    // full writes sent to the compressor
+    SeenFullInstall,  // installs of full writes leaving T3
+    SeenCount
+  } seen_e;
+
+  int unsigned seen[Slices][SeenCount];
+  int unsigned downstream_busy;  // last cycle with a valid on any downstream channel
+  key_t install_leaves[Slices][int unsigned];  // line of the install that left T3 in a cycle
+
+  function automatic key_t key_of_tag(int unsigned slice, logic [TagBits-1:0] tag, int unsigned set,
+                                      int unsigned line);
+    tb_laddr_t laddr;
+    laddr = {tag, TbSetWidth'(set), LineIndexWidth'(line)};
+    return key_of_laddr(slice, laddr);
+  endfunction
+
+  // The rows of an install pass are written in the cycle after it leaves T3. Its own older
+  // copy, dropped when the new one cannot be placed, is not a line removed to make room.
+  function automatic void note_removal(int unsigned slice, key_t key);
+    if (install_leaves[slice].exists(cycle - 1) && install_leaves[slice][cycle-1] != key) begin
+      seen[slice][SeenEviction]++;
+    end else begin
+      seen[slice][SeenRemoval]++;
+    end
+  endfunction
+
+  // A line is cached when a super-tag of its set holds its tag and its valid bit.
+  function automatic bit line_cached(int unsigned slice, key_t key);
+    tb_laddr_t   laddr;
+    int unsigned set;
+    int unsigned line;
+    laddr = {key[KeyWidth-1:SliceBits+LineIndexWidth], key[LineIndexWidth-1:0]};
+    set   = int'(laddr[LineIndexWidth+:TbSetWidth]);
+    line  = int'(laddr[LineIndexWidth-1:0]);
+    for (int unsigned way = 0; way < SuperTags; way++) begin
+      if (tag_shadow[slice][set][way].tag === laddr[TbLineAddrWidth-1-:TagBits] &&
+          tag_shadow[slice][set][way].state[line].valid === 1'b1) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
   endfunction
 
   // Every valid line owns exactly its size in slots, in distinct regions, and no slot is
