@@ -5,7 +5,11 @@ module cf_formal_ownership
   import cf_formal_ownership_pkg::*;
 #(
     parameter int unsigned Check = 0,  // the one property asserted, 0 for all
-    parameter bit [2:0] Census = 3'b111  // census rules assumed at T2 (see ASSUMPTIONS)
+    parameter bit [2:0] Census = 3'b111,  // census rules assumed at T2 (see ASSUMPTIONS)
+    parameter bit OneLine = 1'b0,  // size rule of one free line only (see ONE LINE)
+    parameter bit [15:0] Kinds = '1,  // pass kinds allowed, one bit per tp_kind_e value
+    parameter int unsigned Role = 0,  // picked line: 0 any, 1 the placed line, 2 any other
+    parameter bit AssumeNoMove = 1'b0  // take no_move_a, which its own job proves, as given
 ) (
     input logic clk_i,
 
@@ -24,7 +28,8 @@ module cf_formal_ownership
     input mshr_idx_t                                     mshr_free_idx_i,
     input wbuf_idx_t                                     wbuf_fwd_idx_i,
     input tag_row_t                                      tags_t2,
-    input op_t                                           op_t2
+    input op_t                                           op_t2,
+    input set_line_t                                     line_pick_i
 );
 
   localparam int unsigned LineAddrWidth = line_addr_width(Cfg);
@@ -39,6 +44,7 @@ module cf_formal_ownership
   tag_row_t tags;
   op_t op;
   region_mask_t regions_off;
+  set_line_t line_pick;
 
   // STEPS
   // Step 0 is T2 on a free state, step 1 is T3 of the same pass.
@@ -50,6 +56,7 @@ module cf_formal_ownership
       tags <= tags_t2;
       op <= op_t2;
       regions_off <= regions_off_i;
+      line_pick <= line_pick_i;
     end
   end
 
@@ -288,6 +295,34 @@ module cf_formal_ownership
     return ok;
   endfunction
 
+  // ONE LINE
+  // The size rule of a single line, picked freely at T2 and held into T3. A proof that
+  // holds for every pick holds for every line, and it assumes the rule at T2 for the picked
+  // line alone, which is weaker than assuming it for the whole set.
+  typedef struct packed {
+    region_mask_t regions;
+    logic doubled;
+  } line_census_t;
+
+  function automatic line_census_t line_census(bptr_row_t row, set_line_t line);
+    line_census_t result;
+    logic [RegionSlots-1:0] mask;
+    result = '0;
+    for (int unsigned region = 0; region < Regions; region++) begin
+      for (int unsigned slot = 0; slot < RegionSlots; slot++) begin
+        mask[slot] = row[region*RegionSlots+slot].valid &&
+            {row[region*RegionSlots+slot].way, row[region*RegionSlots+slot].line} == line;
+      end
+      result.regions[region] = |mask;
+      if ((mask & (mask - 1'b1)) != '0) result.doubled = 1'b1;
+    end
+    return result;
+  endfunction
+
+  function automatic logic line_size_ok(line_census_t owned, line_state_t state);
+    return !state.valid || (!owned.doubled && region_count(owned.regions) == count_t'(state.size));
+  endfunction
+
   function automatic logic regions_distinct(census_t rows);
     return rows.doubled == '0;
   endfunction
@@ -358,9 +393,14 @@ module cf_formal_ownership
   // out census rules (bit 0 no stale slot, bit 1 sizes, bit 2 distinct regions) that its
   // property does not need, which only widens the states checked.
   bptr_row_t row_t3_q;
-  census_t   census_t3;
+  census_t census_t3;
+  line_census_t pick_census_t2;
+  line_state_t pick_state_t2;
 
   assign census_t3 = census(u_bptr.row, tags_t2);
+  assign pick_census_t2 = line_census(u_bptr.row, line_pick_i);
+  assign pick_state_t2 = tags_t2[line_pick_i[LineIndexWidth+:WayWidth]]
+      .lines[line_pick_i[LineIndexWidth-1:0]];
 
   always_ff @(posedge clk_i) begin
     if (!t3_q) row_t3_q <= u_bptr.row;
@@ -369,7 +409,8 @@ module cf_formal_ownership
   always_comb begin
     if (!t3_q) begin
       if (Census[0]) assume (slots_add_up(census_t3));
-      if (Census[1]) assume (sizes_match(census_t3, tags_t2));
+      if (Census[1] && !OneLine) assume (sizes_match(census_t3, tags_t2));
+      if (Census[1] && OneLine) assume (line_size_ok(pick_census_t2, pick_state_t2));
       if (Census[2]) assume (regions_distinct(census_t3));
     end
     if (!t3_q) begin
@@ -385,6 +426,9 @@ module cf_formal_ownership
     assume (!op_t2.walk || op_t2.kind inside {TpClean, TpInvalidate, TpCleanInvalidate,
                                               TpEvictRegions});
     assume (op_t2.walk || op_t2.kind != TpEvictRegions);
+    assume (Kinds[op_t2.kind]);
+    if (t3_q && Role == 1) assume (line_pick == {target_way, op.laddr[LineIndexWidth-1:0]});
+    if (t3_q && Role == 2) assume (line_pick != {target_way, op.laddr[LineIndexWidth-1:0]});
   end
 
   // NEW ROWS
@@ -441,12 +485,29 @@ module cf_formal_ownership
     enough_free = 32'(region_count(free_regions & alloc_regions)) >= 32'(op.size);
   end
 
+  line_census_t pick_census_after;
+  line_state_t pick_state_after;
+  logic sizes_after;
+
+  assign pick_census_after = line_census(bptr_after, line_pick);
+  assign pick_state_after = tags_after[line_pick[LineIndexWidth+:WayWidth]]
+      .lines[line_pick[LineIndexWidth-1:0]];
+
+  always_comb begin
+    if (OneLine) sizes_after = line_size_ok(pick_census_after, pick_state_after);
+    else sizes_after = sizes_match(census_after, tags_after);
+  end
+
+  always_comb begin
+    if (AssumeNoMove && written) assume (moved_only_evicted);
+  end
+
   // PROPERTIES
   // Each job asserts one of them, so that every solver run carries a single goal.
   always_comb begin
     if (written) begin
       if (Check inside {0, 1}) slots_add_up_a : assert (slots_add_up(census_after));
-      if (Check inside {0, 2}) line_size_a : assert (sizes_match(census_after, tags_after));
+      if (Check inside {0, 2}) line_size_a : assert (sizes_after);
       if (Check inside {0, 3}) distinct_regions_a : assert (regions_distinct(census_after));
       if (Check inside {0, 4})
         zero_line_empty_a : assert (zero_lines_empty(census_after, tags_after));

@@ -27,6 +27,7 @@ package cf_formal_ownership_pkg;
   localparam int unsigned TagWidth = tag_width(Cfg);
 
   typedef logic [TagWidth-1:0] tag_t;
+  typedef logic [WayWidth+LineIndexWidth-1:0] set_line_t;  // super-tag and line in a set
 
   // Row and pass formats of the tag pipeline.
   typedef struct packed {
