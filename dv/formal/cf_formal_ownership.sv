@@ -6,7 +6,7 @@ module cf_formal_ownership
 #(
     parameter int unsigned Check = 0,  // the one property asserted, 0 for all
     parameter bit [2:0] Census = 3'b111,  // census rules assumed at T2 (see ASSUMPTIONS)
-    parameter bit OneLine = 1'b0,  // size rule of one free line only (see ONE LINE)
+    parameter bit OneLine = 1'b0,  // per-line rules of one free line only (see ONE LINE)
     parameter bit [15:0] Kinds = '1,  // pass kinds allowed, one bit per tp_kind_e value
     parameter int unsigned Role = 0,  // picked line: 0 any, 1 the placed line, 2 any other
     parameter bit AssumeNoMove = 1'b0  // take no_move_a, which its own job proves, as given
@@ -296,9 +296,10 @@ module cf_formal_ownership
   endfunction
 
   // ONE LINE
-  // The size rule of a single line, picked freely at T2 and held into T3. A proof that
-  // holds for every pick holds for every line, and it assumes the rule at T2 for the picked
-  // line alone, which is weaker than assuming it for the whole set.
+  // The per-line rules (sizes, distinct regions, zero lines) of a single line, picked
+  // freely at T2 and held into T3. A proof that holds for every pick holds for every line,
+  // and it assumes the rules at T2 for the picked line alone, which is weaker than assuming
+  // them for the whole set.
   typedef struct packed {
     region_mask_t regions;
     logic doubled;
@@ -411,7 +412,8 @@ module cf_formal_ownership
       if (Census[0]) assume (slots_add_up(census_t3));
       if (Census[1] && !OneLine) assume (sizes_match(census_t3, tags_t2));
       if (Census[1] && OneLine) assume (line_size_ok(pick_census_t2, pick_state_t2));
-      if (Census[2]) assume (regions_distinct(census_t3));
+      if (Census[2] && !OneLine) assume (regions_distinct(census_t3));
+      if (Census[2] && OneLine) assume (!pick_census_t2.doubled);
     end
     if (!t3_q) begin
       assume (tags_unique(tags_t2));
@@ -488,14 +490,24 @@ module cf_formal_ownership
   line_census_t pick_census_after;
   line_state_t pick_state_after;
   logic sizes_after;
+  logic distinct_after;
+  logic zero_after;
 
   assign pick_census_after = line_census(bptr_after, line_pick);
   assign pick_state_after = tags_after[line_pick[LineIndexWidth+:WayWidth]]
       .lines[line_pick[LineIndexWidth-1:0]];
 
   always_comb begin
-    if (OneLine) sizes_after = line_size_ok(pick_census_after, pick_state_after);
-    else sizes_after = sizes_match(census_after, tags_after);
+    if (OneLine) begin
+      sizes_after = line_size_ok(pick_census_after, pick_state_after);
+      distinct_after = !pick_census_after.doubled;
+      zero_after = !pick_state_after.valid || pick_state_after.size != '0 ||
+          pick_census_after.regions == '0;
+    end else begin
+      sizes_after = sizes_match(census_after, tags_after);
+      distinct_after = regions_distinct(census_after);
+      zero_after = zero_lines_empty(census_after, tags_after);
+    end
   end
 
   always_comb begin
@@ -508,9 +520,8 @@ module cf_formal_ownership
     if (written) begin
       if (Check inside {0, 1}) slots_add_up_a : assert (slots_add_up(census_after));
       if (Check inside {0, 2}) line_size_a : assert (sizes_after);
-      if (Check inside {0, 3}) distinct_regions_a : assert (regions_distinct(census_after));
-      if (Check inside {0, 4})
-        zero_line_empty_a : assert (zero_lines_empty(census_after, tags_after));
+      if (Check inside {0, 3}) distinct_regions_a : assert (distinct_after);
+      if (Check inside {0, 4}) zero_line_empty_a : assert (zero_after);
       if (Check inside {0, 5}) tags_unique_a : assert (tags_unique(tags_after));
       if (Check inside {0, 6})
         powered_regions_a : assert (none_in(bptr_after, regions_off) && placed_in_allowed);

@@ -57,6 +57,11 @@ run_job() {
   for property in ${properties//,/ }; do
     shown=$result
     shown_depth=$depth
+    case $result in
+      TIMEOUT) shown_depth="stopped at the time-out" ;;
+      UNDECIDED) shown_depth="not decided" ;;
+      ERROR) shown_depth="no result, see logfile.txt" ;;
+    esac
     if [[ $result == FAIL ]]; then
       step=$(sed -n "s/.*failed assertion [^ ]*\.$property at .* step \([0-9]*\).*/\1/p" "$log" |
         head -n 1)
