@@ -209,8 +209,9 @@ mutants:
 	@dv/mutants/run.sh dv/mutants/table.tsv dv/mutants/waivers.tsv $(BUILD_DIR)/mutants
 
 # FORMAL
-# Proofs of dv/formal/jobs.tsv with SymbiYosys. Outside CI, because the jobs take over ten
-# minutes one after another on a shared eight-core machine.
+# Proofs of dv/formal/jobs.tsv with SymbiYosys, FORMAL_JOBS side by side (all cores by
+# default). Outside CI, because on a shared machine the run follows the other load and
+# fails on time-outs when that load is high.
 formal:
 	@dv/formal/run.sh $(BUILD_DIR)/formal
 
