@@ -510,6 +510,9 @@ module cf_formal_ownership
     end
   end
 
+  // LEMMA
+  // ownership_move proves no_move_a from a wider set of states than any job here starts
+  // from, so a job may take it as given. It proves nothing alone once it does.
   always_comb begin
     if (AssumeNoMove && written) assume (moved_only_evicted);
   end
