@@ -14,6 +14,8 @@ slots=${FORMAL_JOBS:-$(nproc)}
 for tool in sby yosys yosys-abc yosys-smtbmc bitwuzla; do
   command -v "$tool" > /dev/null || { echo "formal: $tool is not on PATH"; exit 1; }
 done
+[[ $(yosys -p 'help read_slang' 2>&1) == *'read_slang [options]'* ]] ||
+  { echo "formal: yosys has no read_slang front end"; exit 1; }
 [[ $slots =~ ^[1-9][0-9]*$ ]] || { echo "formal: FORMAL_JOBS must be a positive count"; exit 1; }
 [[ $time_limit =~ ^[1-9][0-9]*$ ]] || { echo "formal: FORMAL_TIMEOUT must be seconds"; exit 1; }
 
