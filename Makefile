@@ -58,7 +58,7 @@ help:
 
 # Every check runs even when an earlier one fails, and the target fails if any did.
 ci:
-	@$(MAKE) --no-print-directory -k lint test coverage elab mutants
+	@$(MAKE) --no-print-directory -k lint test coverage elab mutants formal
 
 # LINT
 # A list named after a module is linted with that module as top. Others are libraries.
@@ -210,8 +210,8 @@ mutants:
 
 # FORMAL
 # Proofs of dv/formal/jobs.tsv with SymbiYosys, FORMAL_JOBS side by side (all cores by
-# default). Outside CI, because on a shared machine the run follows the other load and
-# fails on time-outs when that load is high.
+# default). CI runs it last, alone on the machine. Under other heavy load a job can reach
+# FORMAL_TIMEOUT, which then fails the target.
 formal:
 	@dv/formal/run.sh $(BUILD_DIR)/formal
 
