@@ -9,6 +9,7 @@ const
   IngressDepth: 2;
   DataDepth: 1;           -- reads of a bad line between T3 and their ECC request
   EccQueueDepth: 3;       -- one request per upstream ID and per place in the data path
+  EccSettle: 3;           -- offered cycles before the ECC line check counts
   AgeStale: 4;
   AgeBad: 5;
 
@@ -32,7 +33,7 @@ const
   NoEccIngressStop: false;  -- T0 grants ingress while the ECC queue offers a request
   NoEccBusyCheck: false;    -- T0 grants an ECC invalidation whose line is in T0..T3
   NoEccCleanCheck: false;   -- the ECC invalidation drops the line whatever its state
-  StrictOnePass: false;     -- also count an install behind the ECC invalidation of its line
+  NoEccInstallWait: false;  -- the ECC line check leaves out cf_comp and the MSHRs
 
 type
   Line: scalarset(LineCount);
@@ -131,7 +132,8 @@ var
   dataCount: 0..DataDepth;
   ecc: array [0..EccQueueDepth-1] of Line;
   eccCount: 0..EccQueueDepth;
-  eccClear: boolean;      -- registered: the head's line is in no stage
+  eccClear: boolean;      -- registered: the head's line is in no stage, cf_comp or MSHR
+  eccOffered: 0..EccSettle + 1;  -- cycles the head has been offered and not taken
 
 -- VERSION AGES
 -- Version age per line, 0 being the newest accepted write.
@@ -279,6 +281,7 @@ begin
   l := ingress[i].line;
   if i > 0 & ingress[0].line = l then return true; endif;
   if InStages(l) | InComp(l) then return true; endif;
+  if eccOffered > 0 & ecc[0] = l then return true; endif;
   return exists n: MshrIdx do
            mshr[n].valid & mshr[n].line = l & (Closing(n) | mshr[n].count = TargetCount)
          endexists;
@@ -661,6 +664,7 @@ startstate
   undefine ecc;
   eccCount := 0;
   eccClear := false;
+  eccOffered := 0;
 endstartstate;
 
 -- CLOCK CYCLE
@@ -673,6 +677,8 @@ procedure Cycle(arrival: Arrival; l: Line; event: Event; m: MshrIdx; e: WbIdx);
   var bubble: boolean;
   var install: boolean;
   var eccGrant: boolean;
+  var eccOffer: boolean;
+  var eccTaken: boolean;
   var dispatch: boolean;
   var pick: 0..IngressDepth-1;
   var stall: boolean;
@@ -710,7 +716,9 @@ procedure Cycle(arrival: Arrival; l: Line; event: Event; m: MshrIdx; e: WbIdx);
     endfor;
     -- While the ECC queue offers a request, T0 grants no ingress pass. The
     -- request itself waits for its registered line check.
-    eccGrant := eccCount > 0 & eccClear;
+    eccOffer := eccCount > 0;
+    eccGrant := eccOffer & eccClear;
+    eccTaken := false;
     dispatch := false;
     for i: 0..IngressDepth-1 do
       if !dispatch & i < ingressCount & !Held(i) & credit > 0 & (eccCount = 0 | NoEccIngressStop) then
@@ -769,6 +777,7 @@ procedure Cycle(arrival: Arrival; l: Line; event: Event; m: MshrIdx; e: WbIdx);
           endif;
         endfor;
       elsif !bubble & eccGrant then
+        eccTaken := true;
         entering.valid := true;
         entering.kind := OpEccInv;
         entering.line := ecc[0];
@@ -799,9 +808,20 @@ procedure Cycle(arrival: Arrival; l: Line; event: Event; m: MshrIdx; e: WbIdx);
       clearNext[m] := !busyLine[mshr[m].line];
     endif;
 
-    -- The head of the ECC queue is checked against the stages of the next cycle.
-    eccClear := eccCount > 0;
-    if eccCount > 0 & !NoEccBusyCheck then eccClear := !InStages(ecc[0]); endif;
+    -- ECC line check
+    if eccOffer & !eccTaken then
+      if eccOffered <= EccSettle then eccOffered := eccOffered + 1; endif;
+    else
+      eccOffered := 0;
+    endif;
+
+    -- T0 checks no line for an install, so the head also waits while its line is in
+    -- cf_comp or an MSHR, whose hand-off becomes an install. The RTL counts the check
+    -- from the fourth offered cycle because of full writes, which this model leaves
+    -- out. The count is kept so that the grant comes as late as in the RTL.
+    eccClear := eccCount > 0 & eccOffered > EccSettle;
+    if eccClear & !NoEccBusyCheck then eccClear := !InStages(ecc[0]); endif;
+    if eccClear & !NoEccInstallWait then eccClear := !InComp(ecc[0]) & !HasMshr(ecc[0]); endif;
 
     -- walk registers of the entries still present
     for n: MshrIdx do
@@ -890,13 +910,9 @@ endruleset;
 
 -- OWNERSHIP AND ORDER
 
--- T0 grants an install without a line check, so an install may follow the ECC
--- invalidation of its line into the stages. The interlock orders the two.
 invariant "one operation per line in T0..T3"
   forall s: Stage do forall t: Stage do
-    (s < t & stage[s].valid & stage[t].valid
-     & (StrictOnePass | !(stage[s].kind = OpInstall & stage[t].kind = OpEccInv)))
-      -> stage[s].line != stage[t].line
+    (s < t & stage[s].valid & stage[t].valid) -> stage[s].line != stage[t].line
   endforall endforall;
 
 invariant "one MSHR per line"

@@ -41,7 +41,7 @@ MODEL_MSG_SWITCHES := msg_requests-NoMshrFirst msg_requests-NoClosingWait \
 MODEL_PIPE_SWITCHES := pipe_fill-NoMshrFirst pipe_fill-NoClosingWait pipe_fill-NoFastPathCheck \
                        pipe_fill-NoClosingDelay pipe_fill-NoBubble pipe_fill-NoForwarding \
                        pipe_victims-NoDropOlder pipe_victims-NoForwardWait \
-                       pipe_ecc-NoEccBusyCheck pipe_ecc-NoEccCleanCheck pipe_ecc-StrictOnePass
+                       pipe_ecc-NoEccBusyCheck pipe_ecc-NoEccCleanCheck pipe_ecc-NoEccInstallWait
 
 MODEL_RUNS := $(MODEL_MSG_RUNS) $(MODEL_PIPE_RUNS)
 MODEL_PASS := $(addprefix $(MODEL_BUILD)/,$(addsuffix .pass,$(MODEL_RUNS)))
