@@ -156,11 +156,18 @@ start of the cycle:
   ``DataDepth`` (1) places between T3 and the data path output, where the ECC
   request is made. T3 holds while that place is taken. The request queue is
   offered to T0 from the cycle after its first request arrives, and from then
-  T0 grants no ingress request until it is empty. The head's line is compared
-  with the stages of the next cycle and the result registered, as in
-  ``cf_tagpipe_arb``, and T0 grants the invalidation only on a passed check.
-  The queue holds ``RequestCount`` + ``DataDepth`` requests, the passes that
-  can still ask once ingress stops.
+  T0 grants no ingress request until it is empty. The queue holds
+  ``RequestCount`` + ``DataDepth`` requests, the passes that can still ask
+  once ingress stops.
+- T0 takes installs with no line check, so the ECC invalidation waits until
+  its line is out of the way of an install. As in ``cf_tagpipe_arb``, the
+  head's line is compared at the end of each cycle with the stages of the
+  next cycle, the cf_comp entries (one pushed in that cycle by a hand-off or
+  a fast-path fill included) and the MSHR entries, and the result is
+  registered. The check counts from the fourth cycle of the offer
+  (``EccSettle`` = 3), so T0 grants the invalidation in the fifth cycle at
+  the earliest. Ingress holds the head's line from the second cycle of the
+  offer until the grant.
 - Outside events come at most one per cycle: first or last R beat, local data
   for an MSHR, MSHR hand-off to cf_comp, victim data for a write-back entry, a
   write-back completed, cf_comp done with a line, the uncorrectable error, or
@@ -197,9 +204,8 @@ Properties
    * - ownership
      - one MSHR per line, one cf_comp entry per line, a line is never cached
        while a fill of it is in an MSHR or cf_comp (a refetch after an
-       uncorrectable error excepted), one operation per line in T0 to T3 apart
-       from an install behind the ECC invalidation of its line (pipeline),
-       credits balance (message)
+       uncorrectable error excepted), one operation per line in T0 to T3
+       (pipeline), credits balance (message)
    * - data
      - no read returns a corrupt line, an acknowledged write always has a copy
        in the cache, an MSHR, cf_comp, the write-back buffer or memory, and a
@@ -245,13 +251,17 @@ Trial runs that did not finish show where the limits are:
 - pipe_victims with two requests in flight, stopped after 25 minutes at
   820,000 states
 - pipe_ecc with two upstream IDs, stopped at 1,230,000 states after 204 s, and
-  with one ID but two requests in flight, 1,630,000 states at the 300 s bound
+  with one ID but two requests in flight, 1,630,000 states at the 300 s bound,
+  both before the ECC line check covered cf_comp and the MSHRs and counted
+  from the fourth cycle, which together made pipe_ecc a third larger
 - msg_ecc with two upstream IDs, and with one ID but full writes, both past
   1,600,000 states at 126 s.
 
-``make model`` on two cores of the shared build machine gave the following,
-with the verifiers built in the same call, which took 12 minutes of wall time.
-The machine was loaded by other jobs.
+``make -j2 model`` on the shared build machine gave the following, with the
+message verifiers built in the same call, which took 12 minutes of wall time.
+The machine was loaded by other jobs (a load average of 30 to 58 on eight
+cores), so the times vary. An earlier run of pipe_ecc alone took 102 s for
+the same states.
 
 .. list-table::
    :header-rows: 1
@@ -261,44 +271,46 @@ The machine was loaded by other jobs.
      - time (s)
    * - msg_requests
      - 1,176,489
-     - 111
+     - 89
    * - msg_errors
      - 934,741
-     - 78
+     - 64
    * - msg_clean
      - 833,735
-     - 75
+     - 63
    * - msg_flush
      - 320,016
-     - 25
+     - 18
    * - msg_ecc
      - 1,406,746
-     - 112
+     - 76
    * - pipe_fill
      - 664,032
-     - 111
+     - 171
    * - pipe_victims
      - 154,399
-     - 22
+     - 39
    * - pipe_ecc
-     - 581,423
-     - 75
+     - 783,886
+     - 165
 
 Every run reported no error. ``make model`` fails on an error, an invariant,
 a deadlock, a liveness failure, a run over 300 s, a run over 1,500,000 states
 or a missing result line. The drop rule more than doubled the message runs,
 and msg_ecc is within 7% of the state bound, so a further rule in the message
-model needs another cut first.
+model needs another cut first. Under this load pipe_fill and pipe_ecc used more than half of
+the 300 s bound.
 
 Review findings
 ---------------
 
 Each finding is prevented by a rule that the models contain, and each rule has
 a constant that removes it. ``make model-switches`` sets one constant at a
-time and requires a counterexample. Every one appeared within two seconds, in
-two runs after at most 16,270 states. The verifier explores with two threads,
-so the first counterexample it reports, and its state count, can change from
-run to run. The counts below are from the last run.
+time and requires a counterexample. In the last run every one appeared, all
+but one within two seconds and after at most 12,249 states. The exception is
+``NoEccBusyCheck`` of the pipeline model (below). The verifier explores with
+two threads, so the first counterexample it reports, and its state count, can
+change from run to run. The counts below are from the last run.
 
 .. list-table::
    :header-rows: 1
@@ -381,34 +393,42 @@ are these:
      - NoClosingDelay
      - a read dispatched in the cycle in which a forwarded line arrives is
        not seen by the walk, and later returns data without the write it
-       should see (16,270 states)
+       should see (9,376 states)
    * - a new write-back drops the line's unissued entry
      - NoDropOlder
-     - the older of two write-backs reaches memory last (7,090 states)
+     - the older of two write-backs reaches memory last (5,706 states)
    * - a miss forwards only from an entry whose victim data has arrived
      - NoForwardWait
      - a read returns a line forwarded before its victim data arrived
-       (2,008 states)
+       (938 states)
    * - T0 grants an ECC invalidation only after a registered check that its
        line is in no stage
      - NoEccBusyCheck
-     - two passes of one line in T0 to T3 (380 states)
+     - a read of the line is in T2 behind an install that T3 holds for a
+       write-back entry, and the invalidation is granted, so two passes of
+       one line are in T0 to T3 (201,896 states, 21 s)
    * - an ECC invalidation drops its line only if it is still clean and bad
      - NoEccCleanCheck
-     - a write is lost (12,433 states)
-   * - an install may follow the ECC invalidation of its line into the
-       stages (case M1 below)
-     - StrictOnePass
-     - two passes of one line in T0 to T3 (2,291 states)
+     - the invalidation drops a line that a partial write made dirty, and
+       the write is lost (12,249 states)
+   * - T0 grants an ECC invalidation only when its line has no cf_comp or
+       MSHR entry (case M1 below)
+     - NoEccInstallWait
+     - the refetch of a partial write hit is installed behind the
+       invalidation of its line, so two passes of one line are in T0 to T3
+       (3,141 states)
 
-Each switch of the pipeline model gave its counterexample within two seconds.
+``NoEccBusyCheck`` needs far more states than before the settle count,
+because a pass of the line has to stay in the stages for four cycles of the
+offer, which takes a stall at T3.
+
 The ingress stop behind the ECC queue also has a constant in the pipeline
 model (``NoEccIngressStop``), but it is not in ``make model-switches``,
-because it gave no counterexample. A run with two requests in flight reached
-the 300 s bound at 1,630,000 states. With one bad line, T0 takes the
-invalidation ahead of ingress as soon as its line leaves the stages, so reads
-of that line cannot fill the queue. The message model, which leaves the T0
-order free, shows the overflow.
+because it gives no counterexample. With the pipe_ecc settings it completes
+with no error (866,525 states, 221 s, run by hand outside ``make``), and with
+two requests in flight it reached the 300 s bound at 1,630,000 states before
+the new ECC line check. With one request in flight the queue of two cannot
+fill. The message model, which leaves the T0 order free, shows the overflow.
 
 What the models found
 ---------------------
@@ -446,7 +466,7 @@ reads found no counterexample. The message model with the drop rule found
 none either.
 
 The pipeline model with the ECC invalidation found one case (M1), which the
-RTL shows too:
+RTL showed too and which is now fixed there:
 
 .. list-table::
    :header-rows: 1
@@ -457,24 +477,32 @@ RTL shows too:
        an ECC invalidation, and a new copy of X enters cf_comp before the
        invalidation is granted. In the model the copy is the merged line of
        the MSHR that refetched X after a partial write hit. In the test it is
-       a full write of X, which ingress sends to cf_comp once the failing
-       read has left T3, because ingress holds only the line of an
-       invalidation whose check has passed. The invalidation is granted, and
-       the install of X reaches T0 while the invalidation is still in T1 to
-       T3. T0 checks no line for an install, so two passes of X are in the
+       a full write of X, which ingress sent to cf_comp once the failing
+       read had left T3, because ingress held only the line of an
+       invalidation whose check had passed. The invalidation was granted, and
+       the install of X reached T0 while the invalidation was still in T1 to
+       T3. T0 checks no line for an install, so two passes of X were in the
        pipeline, which the architecture rules out and
-       ``one_pass_per_line_a`` asserts. The interlock orders the two passes,
-       so the data stays correct.
+       ``one_pass_per_line_a`` asserts. The interlock ordered the two
+       passes, so the data stayed correct.
      - test_model_ecc_pass_then_install
 
-The test reads three other bad lines first, so that the request of X waits
-in the queue, and sweeps the delay of the write from 0 to 13 cycles. In the
-simulator ``one_pass_per_line_a`` fails at a delay of 6 cycles, and every
-read and the final memory compare pass. The test stays in
-``dv/tests/tests.list`` as a known failure until either the install is held
-behind the invalidation of its line or the architecture allows this pair.
-The pipeline model allows the pair, so that its other rules are still
-checked, and ``StrictOnePass`` brings the case back.
+Before the fix, ``one_pass_per_line_a`` failed in the simulator at a write
+delay of 6 cycles behind three other bad lines, while every read and the
+final memory compare passed. The RTL now grants the invalidation only when
+its line was in no stage, cf_comp entry, cf_comp input or MSHR entry in the
+cycle before, counts that check from the fourth cycle of the offer and holds
+the line in ingress from the second. The pipeline model holds the same rule
+apart from the full-write path, which it does not have, and the strict
+invariant passes in pipe_ecc. ``NoEccInstallWait`` leaves
+cf_comp and the MSHRs out of the check and brings the case back, through the
+refetch path above.
+
+``test_model_ecc_pass_then_install`` reads up to three other bad lines first,
+so that the request of X waits in the queue, and sweeps the delay of the
+write from 0 to 23 cycles. Besides ``one_pass_per_line_a``, it fails on any
+ECC grant made while X was in the ingress offer stage, cf_comp or an MSHR.
+It is an ordinary test in ``dv/tests/tests.list``.
 
 One path that msg_ecc holds had no top-level test, so it got one as well:
 ``test_model_refetch_fill_error`` makes a partial write hit a clean line with
@@ -513,6 +541,9 @@ specification must state them:
 - While the ECC request queue is not empty, no ingress request enters T0, and
   an ECC invalidation drops its line only if it is still clean and holds the
   bad slots. A line placed again since the request is left alone.
+- T0 takes installs with no line check, so an ECC invalidation is granted
+  only when its line also has no cf_comp or MSHR entry. An invalidation that
+  waited behind an install of its line finds the line dirty and leaves it.
 - A full write sent to cf_comp takes no MSHR credit. A full write sent as a
   merge takes one, which T3 returns.
 - A line whose partial write hit is still in its MSHR may be chosen as a
@@ -551,6 +582,14 @@ Left out
   and freed in one step, so the pipeline model does not see DR4, DR6 or SR2.
 - The message model has no cycle timing, so it cannot see M1, which needs the
   registered line check of the ECC invalidation and the grant order of T0.
+- The pipeline model has no full writes, so the part of the ECC line check
+  that covers a full write on its way to cf_comp is not checked by a model.
+  That is also the only reason for the settle count of ``EccSettle`` cycles,
+  which the model keeps so that its grant comes as late as the RTL's. The
+  ingress hold of the head's line changes nothing in the checked runs,
+  because T0 already grants no ingress request while the queue holds one. It
+  matters only with ``NoEccIngressStop``. The test
+  ``test_model_ecc_pass_then_install`` covers the full-write path.
 - Each run leaves out a part: pipe_fill takes victim data at T3, pipe_victims
   has no fast path and one request in flight, and pipe_ecc takes victim data
   at T3 and has no fast path and one request or unmerged write in flight.
