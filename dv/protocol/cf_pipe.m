@@ -281,7 +281,7 @@ begin
   l := ingress[i].line;
   if i > 0 & ingress[0].line = l then return true; endif;
   if InStages(l) | InComp(l) then return true; endif;
-  if eccOffered > 0 & ecc[0] = l then return true; endif;
+  if eccOffered > 0 & ecc[0] = l then return true; endif;  -- offered ECC line, from its second cycle
   return exists n: MshrIdx do
            mshr[n].valid & mshr[n].line = l & (Closing(n) | mshr[n].count = TargetCount)
          endexists;
