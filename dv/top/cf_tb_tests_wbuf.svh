@@ -162,10 +162,13 @@ task automatic test_wb_offer_queue_stalled_leave();
     fill_dirty_small(set, 1, 2);
   end
   set_memory(60, 0, 40);
+  // Scrub rows hold the data path, so the passes with victim reads find the queue full.
+  scrub_start(1);
   victim_burst(4, 40);
   wait_idle();
   victim_burst(4, 41);
   wait_idle();
+  scrub_stop();
   set_memory(60);
   stall_expect("leaves with write-backs after a first cycle held by the queue", wb_late_leaves, 1);
   stall_expect("such leaves followed by allocations within two cycles", wb_late_followed, 1);
