@@ -244,17 +244,34 @@ module cf_wbuf
   // ALLOCATION REGISTER
   // The tagpipe's allocations take effect one cycle after its leave, which keeps its
   // decision off the entry updates. Meanwhile their entries count as taken. No victim data,
-  // response or lookup of their lines can arrive in that cycle.
+  // response or lookup of their lines can arrive in that cycle. The entry of each allocation
+  // is registered as a mask, so that no index decode sits in front of the next offer.
   logic [AllocPorts-1:0] alloc_valid_q;
   wb_alloc_t [AllocPorts-1:0] alloc_q;
-  entry_mask_t pending;
+  entry_mask_t [AllocPorts-1:0] port_new_q;
+  entry_mask_t alloc_new_q;
+  entry_mask_t [AllocPorts-1:0] port_entry;
+  entry_mask_t alloc_entries;
   entry_mask_t taken;
+
+  always_comb begin
+    alloc_entries = '0;
+    for (int unsigned port = 0; port < AllocPorts; port++) begin
+      port_entry[port] = '0;
+      if (alloc_valid_i[port]) port_entry[port][alloc_i[port].idx] = 1'b1;
+      alloc_entries |= port_entry[port];
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       alloc_valid_q <= '0;
+      port_new_q    <= '0;
+      alloc_new_q   <= '0;
     end else begin
       alloc_valid_q <= alloc_valid_i;
+      port_new_q    <= port_entry;
+      alloc_new_q   <= alloc_entries;
     end
   end
 
@@ -262,14 +279,7 @@ module cf_wbuf
     alloc_q <= alloc_i;
   end
 
-  always_comb begin
-    pending = '0;
-    for (int unsigned port = 0; port < AllocPorts; port++) begin
-      if (alloc_valid_q[port]) pending[alloc_q[port].idx] = 1'b1;
-    end
-  end
-
-  assign taken = valid | pending;
+  assign taken = valid | alloc_new_q;
 
   // FREE ENTRIES FOR THE TAGPIPE
   // The offer is registered a cycle ahead from the next state of the entries. The lowest
@@ -435,19 +445,16 @@ module cf_wbuf
   entry_mask_t [Entries-1:0] alloc_after;  // older write of the same line
   entry_mask_t later;
 
+  assign alloc_new = alloc_new_q;
+
   always_comb begin
-    alloc_new  = '0;
     alloc_drop = '0;
     drop_by    = '0;
     for (int unsigned port = 0; port < AllocPorts; port++) begin
-      port_new[port] = '0;
-      if (alloc_valid_q[port]) begin
-        port_new[port][alloc_q[port].idx] = 1'b1;
-      end
+      port_new[port] = port_new_q[port];
       for (int unsigned entry = 0; entry < Entries; entry++) begin
         port_line[port][entry] = valid[entry] && laddr_q[entry] == alloc_q[port].laddr;
       end
-      alloc_new |= port_new[port];
       if (alloc_valid_q[port]) begin
         alloc_drop |= port_line[port] & unissued & ~issue_pick;
         for (int unsigned entry = 0; entry < Entries; entry++) begin
