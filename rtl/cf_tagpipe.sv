@@ -162,17 +162,17 @@ module cf_tagpipe
 
   // T2 results of the tags, registered into T3.
   typedef struct packed {
-    logic                  match_found;    // the super-block has a super-tag
+    logic                  match_found;  // the super-block has a super-tag
     way_t                  match_way;
-    logic                  present;        // the line is valid
+    logic                  present;      // the line is valid
     line_state_t           line;
-    logic                  free_tag;       // a super-tag without valid lines exists
+    logic                  free_tag;     // a super-tag without valid lines exists
     way_t                  free_way;
-    way_t                  super_way;      // weighted cold-group victim
-    logic                  super_fail;     // no victim allowed at quota
+    way_t                  super_way;    // weighted cold-group victim
+    logic                  super_fail;   // no victim allowed at quota
     logic                  at_quota;
     way_t                  group_way;
-    logic [SuperLines-1:0] in_range;       // lines of a range walk inside its range
+    logic [SuperLines-1:0] in_range;     // lines of a range walk inside its range
   } lookup_t;
 
   // INITIALIZATION WALK
@@ -339,6 +339,9 @@ module cf_tagpipe
 
   // T2 TAG COMPARE AND SET STATE
   quota_t [Partitions-1:0] occupancy;
+  quota_t [Partitions-1:0] occupancy_held;
+  logic [Partitions-1:0][DeltaWidth-1:0] gained;
+  logic [Partitions-1:0][DeltaWidth-1:0] lost;
   lookup_t t2_look;
   line_idx_t t2_line;
   logic [SuperTags-1:0] tag_hit;
@@ -372,7 +375,9 @@ module cf_tagpipe
       .range_last_i(t2_op.range_last),
       .part_i(t2_op.part),
       .size_i(t2_op.size),
-      .occupancy_i(occupancy),
+      .occupancy_i(occupancy_held),
+      .gained_i(gained),
+      .lost_i(lost),
       .quota_i(quota_i),
       .look_o(t2_look),
       .tag_hit_o(tag_hit),
@@ -509,6 +514,9 @@ module cf_tagpipe
       .lru_write_o         (lru_write),
       .region_alloc_i      (region_alloc_i),
       .occupancy_o         (occupancy),
+      .occupancy_held_o    (occupancy_held),
+      .gained_o            (gained),
+      .lost_o              (lost),
       .mshr_free_valid_i   (mshr_free_valid_i),
       .mshr_free_idx_i     (mshr_free_idx_i),
       .mshr_req_valid_o    (mshr_req_valid_o),

@@ -63,12 +63,15 @@ module cf_tagpipe_decide
     // NEW ROWS
     output tag_row_t                  new_tags_o,
     output lru_t                      new_lru_o,
-    output logic     [BoundWidth-1:0] bound_o,          // write-backs at most, from registers alone
+    output logic     [BoundWidth-1:0] bound_o,       // write-backs at most, from registers alone
     output logic                      tags_write_o,
     output logic                      lru_write_o,
 
     input  region_mask_t                                  region_alloc_i,
     output logic         [Partitions-1:0][QuotaWidth-1:0] occupancy_o,
+    output logic         [Partitions-1:0][QuotaWidth-1:0] occupancy_held_o,  // before the terms
+    output logic         [Partitions-1:0][DeltaWidth-1:0] gained_o,
+    output logic         [Partitions-1:0][DeltaWidth-1:0] lost_o,
 
     // TRACKERS
     input  logic                          mshr_free_valid_i,
@@ -92,7 +95,6 @@ module cf_tagpipe_decide
 
   localparam int unsigned SetWidth = set_width(Cfg);
   localparam int unsigned TagWidth = tag_width(Cfg);
-  localparam int unsigned DeltaWidth = 6;  // sub-blocks freed by one pass, up to 40
   localparam int unsigned SetLsb = LineIndexWidth;
   localparam int unsigned SetMsb = SetWidth + LineIndexWidth - 1;
   localparam int unsigned TagLsb = SetWidth + LineIndexWidth;
@@ -440,8 +442,8 @@ module cf_tagpipe_decide
 
   // OCCUPANCY
   // The sub-blocks that a leaving pass gains and frees in each partition are registered and
-  // added to the occupancy in the next cycle. T2 reads the occupancy with them added, so its
-  // quota check stays exact.
+  // added to the occupancy in the next cycle. T2 takes the register and these terms apart
+  // and adds them inside its quota check, so the check stays exact.
   localparam int unsigned Losses = 1 + SuperLines + Regions;  // own line, group, victims
 
   typedef struct packed {
@@ -518,6 +520,9 @@ module cf_tagpipe_decide
   end
 
   assign occupancy_o = occupancy;
+  assign occupancy_held_o = occupancy_q;
+  assign gained_o = gained_q;
+  assign lost_o = lost_q;
 
   // TRACKER AND MSHR REQUESTS
   assign wbuf_fwd_laddr_o = op.laddr;

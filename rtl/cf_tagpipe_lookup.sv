@@ -23,7 +23,9 @@ module cf_tagpipe_lookup
     input logic      [LineAddrWidth-1:0]                 range_last_i,
     input part_t                                         part_i,
     input size_t                                         size_i,
-    input logic      [   Partitions-1:0][QuotaWidth-1:0] occupancy_i,
+    input logic      [   Partitions-1:0][QuotaWidth-1:0] occupancy_i,    // before the terms
+    input logic      [   Partitions-1:0][DeltaWidth-1:0] gained_i,
+    input logic      [   Partitions-1:0][DeltaWidth-1:0] lost_i,
     input logic      [   Partitions-1:0][QuotaWidth-1:0] quota_i,
 
     output lookup_t                     look_o,
@@ -47,6 +49,48 @@ module cf_tagpipe_lookup
     end
   end
 
+  // QUOTA CHECK
+  // Every partition is checked against every size of a present line while the tags are
+  // compared, and the compare only selects. The sum is split at bit 7 to keep the terms of
+  // the last leave off a long carry chain: the registered occupancy less the quota comes
+  // from registers alone, and only its low bits meet the terms and the install's size. That
+  // short sum can carry one into the high part or borrow one from it, so the high part is
+  // compared with -1, 0 and 1 ahead and the short sum selects.
+  localparam int unsigned LowWidth = 7;
+  localparam int unsigned MarginWidth = QuotaWidth + 2;
+  localparam int unsigned HighWidth = MarginWidth - LowWidth;
+  localparam int unsigned NearWidth = LowWidth + 2;
+  localparam int unsigned Sizes = 1 << SizeWidth;
+
+  logic [Partitions-1:0][MarginWidth-1:0] margin;  // registered occupancy less the quota
+  logic [Partitions-1:0][HighWidth-1:0] high;
+  logic [Partitions-1:0][NearWidth-1:0] near;  // low bits with the terms and the size
+  logic [Partitions-1:0][Sizes-1:0] over;  // over[p][s]: above the quota of p plus s
+
+  always_comb begin
+    for (int unsigned part = 0; part < Partitions; part++) begin
+      logic negative;
+      logic carry;
+      logic borrow;
+      margin[part] = MarginWidth'(occupancy_i[part]) - MarginWidth'(quota_i[part]);
+      high[part] = margin[part][MarginWidth-1:LowWidth];
+      near[part] = NearWidth'(margin[part][LowWidth-1:0]) + NearWidth'(gained_i[part]) -
+          NearWidth'(lost_i[part]) + NearWidth'(size_i);
+      negative = near[part][NearWidth-1];
+      for (int unsigned size = 0; size < Sizes; size++) begin
+        carry  = !negative && near[part] >= NearWidth'(size + (1 << LowWidth) + 1);
+        borrow = negative || near[part] <= NearWidth'(size);
+        if (carry) begin
+          over[part][size] = !high[part][HighWidth-1] || &high[part];
+        end else if (borrow) begin
+          over[part][size] = !high[part][HighWidth-1] && high[part] != '0;
+        end else begin
+          over[part][size] = !high[part][HighWidth-1];
+        end
+      end
+    end
+  end
+
   // SET STATE
   // The weighted victim is the member of the cold group that frees the most sub-blocks,
   // the lowest index on a tie. At quota only super-blocks wholly of the install's own
@@ -57,14 +101,14 @@ module cf_tagpipe_lookup
 
   logic [SuperTags-1:0][FreedWidth-1:0] freed;
   logic [SuperTags-1:0] mixed;  // holds a valid line of another partition
-  logic [Groups-1:0][SuperLines-1:0] eligible;
+  logic [Groups-1:0][SuperLines-1:0] eligible;  // at quota
   logic [Groups-1:0][SuperLines-1:0][SuperLines-1:0] beats;  // m is chosen over k
   logic [Groups-1:0][SuperLines-1:0] wins;
+  logic [Groups-1:0][SuperLines-1:0] wins_at_quota;
   line_idx_t [Groups-1:0] group_member;
-  logic [Groups-1:0] group_found;
+  line_idx_t [Groups-1:0] group_member_at_quota;
+  logic [Groups-1:0] group_found_at_quota;
   part_t charge_part;  // partition the install is charged to
-  logic [QuotaWidth:0] charge;
-  logic [QuotaWidth:0] limit;
   logic new_at_quota;  // the same check for a line without a super-tag
 
   always_comb begin
@@ -86,14 +130,11 @@ module cf_tagpipe_lookup
     end
 
     charge_part = look_o.present ? look_o.line.part : part_i;
-    charge = (QuotaWidth + 1)'(occupancy_i[charge_part]) + (QuotaWidth + 1)'(size_i);
-    limit = (QuotaWidth + 1)'(quota_i[charge_part]) + (QuotaWidth + 1)'(look_o.line.size);
-    look_o.at_quota = install_i && charge > limit;
+    look_o.at_quota = install_i && over[charge_part][look_o.line.size];
 
     // The super-block victim only serves an install whose line has no super-tag, which is
     // charged to its own partition. Its choice therefore need not wait for the tag compare.
-    new_at_quota = install_i && (QuotaWidth + 1)'(occupancy_i[part_i]) + (QuotaWidth + 1)'(size_i) >
-        (QuotaWidth + 1)'(quota_i[part_i]);
+    new_at_quota = install_i && over[part_i][0];
 
     // Freed sub-blocks per super-tag
     for (int unsigned way = 0; way < SuperTags; way++) begin
@@ -107,7 +148,7 @@ module cf_tagpipe_lookup
       end
     end
 
-    // Choice within each group
+    // Choice within each group, with and without the quota, which ends late and only selects
     for (int unsigned group = 0; group < Groups; group++) begin
       for (int unsigned member = 0; member < SuperLines; member++) begin
         for (int unsigned other = 0; other < SuperLines; other++) begin
@@ -115,26 +156,32 @@ module cf_tagpipe_lookup
               freed[group*SuperLines+member] >= freed[group*SuperLines+other] :
               freed[group*SuperLines+member] > freed[group*SuperLines+other];
         end
-        eligible[group][member] = !new_at_quota || !mixed[group*SuperLines+member];
+        eligible[group][member] = !mixed[group*SuperLines+member];
       end
       for (int unsigned member = 0; member < SuperLines; member++) begin
-        wins[group][member] = eligible[group][member];
+        wins[group][member] = 1'b1;
+        wins_at_quota[group][member] = eligible[group][member];
         for (int unsigned other = 0; other < SuperLines; other++) begin
-          if (other != member && eligible[group][other] && !beats[group][member][other]) begin
+          if (other != member && !beats[group][member][other]) begin
             wins[group][member] = 1'b0;
+            if (eligible[group][other]) wins_at_quota[group][member] = 1'b0;
           end
         end
       end
       group_member[group] = '0;
+      group_member_at_quota[group] = '0;
       for (int unsigned member = 0; member < SuperLines; member++) begin
         if (wins[group][member]) group_member[group] |= line_idx_t'(member);
+        if (wins_at_quota[group][member]) group_member_at_quota[group] |= line_idx_t'(member);
       end
-      group_found[group] = |eligible[group];
+      group_found_at_quota[group] = |eligible[group];
     end
 
     // Without an eligible member the way is never used, because the pass is blocked.
-    look_o.super_way  = {cold_group_o, group_member[cold_group_o]};
-    look_o.super_fail = !group_found[cold_group_o];
+    look_o.super_way = {
+      cold_group_o, new_at_quota ? group_member_at_quota[cold_group_o] : group_member[cold_group_o]
+    };
+    look_o.super_fail = new_at_quota && !group_found_at_quota[cold_group_o];
 
     if (walk_i) begin
       look_o.group_way = walk_way_i;
@@ -153,5 +200,22 @@ module cf_tagpipe_lookup
 
     charge_part_o = charge_part;
   end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  logic [Partitions-1:0][Sizes-1:0] over_direct;
+
+  always_comb begin
+    for (int unsigned part = 0; part < Partitions; part++) begin
+      for (int unsigned size = 0; size < Sizes; size++) begin
+        over_direct[part][size] = 32'(occupancy_i[part]) + 32'(gained_i[part]) + 32'(size_i) >
+            32'(quota_i[part]) + 32'(lost_i[part]) + size;
+      end
+    end
+    if (!$isunknown({occupancy_i, gained_i, lost_i, size_i, quota_i})) begin
+      quota_split_exact_a : assert final (over == over_direct);
+    end
+  end
+`endif
 
 endmodule

@@ -9,6 +9,7 @@ package cf_tagpipe_pkg;
   localparam int unsigned HoldDepth = 2;  // passes that left T1 while T2 was full
   localparam int unsigned MaxPasses = 4;  // granted and not yet left T3
   localparam int unsigned CommandDepth = 4;  // data command queue
+  localparam int unsigned DeltaWidth = 6;  // sub-blocks freed by one pass, up to 40
 
   // ECC invalidation requests that can still arrive once the first one waits: one from each
   // pass, queued command and command in the data path (handshake to decompressor output),
