@@ -923,7 +923,9 @@ T3 allocates without a lookup. The buffer offers T3 a count of free entries and
 the lowest eight free entries in index order, both held in registers. A
 leaving pass takes the lowest k of them for its k write-backs, and k is no more
 than the count offered. The new entries are written in the next cycle and are
-busy from the cycle after. Nothing can look up their lines in that cycle,
+busy from the cycle after. The buffer registers the allocations with a mask of
+entries for each port and one mask of every entry taken, so no index decode
+lies in front of the next offer. Nothing can look up their lines in that cycle,
 because a pass of the same set reaches T3 two cycles after the leave at the
 earliest.
 
@@ -954,6 +956,9 @@ offered.
    * - ``offer_count_q``
      - the count given to T3, the number of offered entries less one while
        a partial line waits, and never below zero
+   * - ``alloc_new_q``
+     - the entries that T3 took in the last cycle, which count as taken until
+       their state is written
 
 A partial line from ``cf_mshr`` waits in a cycle when its request was valid and
 not taken in the cycle before. Its first cycle therefore never waits, and a
