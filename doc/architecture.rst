@@ -653,22 +653,27 @@ or its partition at quota with no own victim) is written back with its merged
 data like any dirty line that is not installed.
 
 The ECC request queue is sized to the requests that can be outstanding at
-once. The head of the queue is offered to T0 from the cycle after the first
-request enters, and from then until the queue is empty T0 grants only installs
-and maintenance passes, neither of which reads a clean line. Only commands
-already in flight can therefore add requests:
+once. A request is registered in the queue's request stage before it is written
+to an entry, to keep the region reads and the check off the entry write. The
+head of the queue is therefore offered to T0 two cycles after the first request
+is made, and from then until the queue is empty T0 grants only installs and
+maintenance passes, neither of which reads a clean line. Only commands already
+in flight and the one pass that T0 grants in the cycle between can therefore
+add requests:
 
 * up to 4 passes granted and not yet out of T3 (``MaxPasses``)
 * up to 4 entries in the data command queue (``CommandDepth``), one per pass
 * up to 6 commands in ``cf_data`` between the command handshake and the
-  decompressor output, where the last request of a compressed read is made.
+  decompressor output, where the last request of a compressed read is made
+* one pass granted while the first request is in the request stage
+  (``EccStagedGrants``).
 
 Only the own command of a pass (a read for a return slot or an MSHR, or a scrub)
 can ask for an invalidation. The reads of dirty victims and of lines that a
 clean writes back go to the write-back buffer, which never asks, and an
-assertion checks that they are of dirty lines. Each of these 14 therefore makes
+assertion checks that they are of dirty lines. Each of these 15 therefore makes
 at most one request, except the one scrub command that can be outstanding, which
-makes up to four. This gives 17 entries (``EccQueueDepth``). An assertion checks
+makes up to four. This gives 18 entries (``EccQueueDepth``). An assertion checks
 that no request finds the queue full. If the command queue or the pass count
 grows, ``EccQueueDepth`` grows with them, because it is computed from the same
 constants. The queue is not a source of backpressure on purpose: a data path

@@ -30,6 +30,8 @@ module cf_inv_queue #(
   endfunction
 
   data_t [Depth-1:0] entries_q;
+  logic [Lanes-1:0] push_q;
+  data_t [Lanes-1:0] data_q;
   pointer_t head_q;
   pointer_t tail_q;
   count_t count_q;
@@ -37,12 +39,27 @@ module cf_inv_queue #(
   count_t pushes;
   logic pop;
 
+  // REQUEST STAGE
+  // Requests are registered before the entry write, so that the check stage that makes
+  // them ends on a flop. The depth covers the cycle they spend here.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      push_q <= '0;
+    end else begin
+      push_q <= push_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    data_q <= data_i;
+  end
+
   // Each lane writes behind the requests of the lanes below it.
   always_comb begin
     pushes = '0;
     for (int unsigned lane = 0; lane < Lanes; lane++) begin
       offset[lane] = pushes;
-      pushes = pushes + count_t'(push_i[lane]);
+      pushes = pushes + count_t'(push_q[lane]);
     end
   end
 
@@ -64,8 +81,8 @@ module cf_inv_queue #(
 
   always_ff @(posedge clk_i) begin
     for (int unsigned lane = 0; lane < Lanes; lane++) begin
-      if (push_i[lane]) begin
-        entries_q[advance(tail_q, offset[lane])] <= data_i[lane];
+      if (push_q[lane]) begin
+        entries_q[advance(tail_q, offset[lane])] <= data_q[lane];
       end
     end
   end

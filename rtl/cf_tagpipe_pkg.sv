@@ -13,10 +13,12 @@ package cf_tagpipe_pkg;
 
   // ECC invalidation requests that can still arrive once the first one waits: one from each
   // pass, queued command and command in the data path (handshake to decompressor output),
-  // and three more from the one scrub row in flight.
+  // one from the pass that T0 grants while the first request is in the queue's request
+  // stage, and three more from the one scrub row in flight.
   localparam int unsigned DataRequestStages = 6;
+  localparam int unsigned EccStagedGrants = 1;
   localparam int unsigned EccQueueDepth = MaxPasses + CommandDepth + DataRequestStages +
-      Regions - 1;
+      EccStagedGrants + Regions - 1;
 
   typedef logic [LineIndexWidth-1:0] line_idx_t;
   typedef logic [SlotWidth-1:0] slot_t;

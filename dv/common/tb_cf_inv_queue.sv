@@ -1,7 +1,7 @@
 // Testbench of cf_inv_queue at the ECC queue size against a queue model.
 module tb_cf_inv_queue;
 
-  localparam int unsigned Depth = 17;
+  localparam int unsigned Depth = 18;
   localparam int unsigned Lanes = 5;
   localparam int unsigned Cycles = 20000;
   localparam int unsigned WatchdogCycles = Cycles + 1000;
@@ -21,6 +21,7 @@ module tb_cf_inv_queue;
   logic out_ready;
   data_t out_data;
   data_t model[$];
+  data_t staged[$];  // pushed in the last cycle, held in the request stage
   int unsigned popped;
   int unsigned full_cycles;
 
@@ -93,7 +94,7 @@ module tb_cf_inv_queue;
     data = '0;
     out_ready = 1'b0;
     if (rst_n === 1'b1) begin
-      room = Depth - model.size();
+      room = Depth - model.size() - staged.size();
       for (int unsigned lane = 0; lane < Lanes; lane++) begin
         data[lane] = data_t'($urandom);
         if (room != 0 && $urandom_range(99) < (cycle % 400 < 200 ? 45 : 15)) begin
@@ -109,6 +110,7 @@ module tb_cf_inv_queue;
   always @(posedge clk) begin
     if (!rst_n) begin
       model.delete();
+      staged.delete();
     end else begin
       if (out_valid !== (model.size() > 0)) begin
         errors++;
@@ -125,9 +127,12 @@ module tb_cf_inv_queue;
         void'(model.pop_front());
         popped++;
       end
+      while (staged.size() > 0) begin
+        model.push_back(staged.pop_front());
+      end
       for (int unsigned lane = 0; lane < Lanes; lane++) begin
         if (push[lane]) begin
-          model.push_back(data[lane]);
+          staged.push_back(data[lane]);
         end
       end
     end
