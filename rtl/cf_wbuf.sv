@@ -296,6 +296,7 @@ module cf_wbuf
   entry_mask_t fwd_youngest;
   logic [CountWidth-1:0] free_count;
   entry_mask_t claimed;
+  entry_mask_t under_limit;  // fewer offered entries below it than the limit
 
   assign free_high = highest(free_q);
 
@@ -303,7 +304,8 @@ module cf_wbuf
     free_count = '0;
     for (int unsigned entry = 0; entry < Entries; entry++) begin
       free_count += CountWidth'(!taken[entry]);
-      claimed[entry] = free_q[entry] && 32'(free_rank_q[entry]) < 32'(alloc_limit_i);
+      under_limit[entry] = 32'(free_rank_q[entry]) < 32'(alloc_limit_i);
+      claimed[entry] = free_q[entry] && under_limit[entry];
     end
   end
 
@@ -512,28 +514,44 @@ module cf_wbuf
   assign leaving = freed | cleared;
 
   // NEXT OFFER
+  // The limit ends late, so the entries are ranked among the open ones alone and the limit
+  // only corrects the ranks. It withholds exactly its number of the lowest offered entries,
+  // all of them still open, so the rank of an entry drops by its own offered rank or by the
+  // limit, whichever is less. Both cases are matched apart and the limit selects.
   entry_mask_t open_next;  // free in the next state
   entry_mask_t free_next;
+  logic [Entries-1:0][CountWidth-1:0] open_below;  // open entries below each entry
   logic [Entries-1:0][CountWidth-1:0] free_rank_next;
   idx_t [Writebacks-1:0] free_list_next;
-  logic [CountWidth-1:0] free_total_next;
+  logic [CountWidth-1:0] open_total;
+  logic [CountWidth-1:0] open_short;  // one fewer, for a waiting partial line
   logic part_waiting_next;
 
   assign open_next = ~((valid & ~leaving) | alloc_new | part_new);
   assign free_next = open_next & ~claimed;
   assign part_waiting_next = part_valid_i && !part_ready_o;
+  assign open_short = open_total - 1'b1;
 
   always_comb begin
-    free_total_next = '0;
-    free_list_next  = '0;
+    open_total = '0;
     for (int unsigned entry = 0; entry < Entries; entry++) begin
-      free_rank_next[entry] = free_total_next;
+      open_below[entry] = open_total;
+      open_total += CountWidth'(open_next[entry]);
+    end
+  end
+
+  always_comb begin
+    free_list_next = '0;
+    for (int unsigned entry = 0; entry < Entries; entry++) begin
+      free_rank_next[entry] = open_below[entry] -
+          (under_limit[entry] ? free_rank_q[entry] : alloc_limit_i);
       for (int unsigned rank = 0; rank < Writebacks; rank++) begin
-        if (free_next[entry] && 32'(free_total_next) == rank) begin
+        if (free_next[entry] && (under_limit[entry] ?
+            32'(open_below[entry]) == 32'(free_rank_q[entry]) + rank :
+            32'(open_below[entry]) == 32'(alloc_limit_i) + rank)) begin
           free_list_next[rank] |= idx_t'(entry);
         end
       end
-      free_total_next += CountWidth'(free_next[entry]);
     end
   end
 
@@ -548,9 +566,9 @@ module cf_wbuf
       free_q <= free_next;
       free_rank_q <= free_rank_next;
       free_list_q <= free_list_next;
-      offer_count_q <= part_waiting_next && free_total_next != '0 ?
-          free_total_next - 1'b1 : free_total_next;
-      free_any_q <= free_total_next != '0;
+      offer_count_q <= part_waiting_next && open_total != alloc_limit_i ?
+          open_short - alloc_limit_i : open_total - alloc_limit_i;
+      free_any_q <= open_total != alloc_limit_i;
     end
   end
 
@@ -760,6 +778,20 @@ module cf_wbuf
 
   offered_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (free_q & taken) == '0);
+
+  for (genvar entry = 0; entry < Entries; entry++) begin : g_offered_rank
+    offered_rank :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(free_rank_q[entry]) == $countones(
+        free_q & entry_mask_t'((64'(1) << entry) - 1)
+    ));
+  end
+
+  for (genvar rank = 0; rank < Writebacks; rank++) begin : g_offered_list
+    offered_list :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) rank < $countones(
+        free_q
+    ) |-> free_q[free_list_q[rank]] && 32'(free_rank_q[free_list_q[rank]]) == rank);
+  end
 
   withheld_free_next :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (claimed & ~open_next) == '0);
