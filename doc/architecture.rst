@@ -945,6 +945,13 @@ Entries inside the limit that the pass did not take are missing from the offer
 for one cycle and are offered again in the next. At reset every entry is
 offered.
 
+The limit arrives late in the cycle, so the next offer is ranked among the
+entries open in the next state without it. The limit withholds exactly its
+number of the lowest offered entries, and every one of them is still open, so
+the rank of an entry drops by its offered rank or by the limit, whichever is
+less, and the count drops by the limit. The limit only selects between these
+two cases.
+
 .. list-table::
    :header-rows: 1
    :widths: 22 78
