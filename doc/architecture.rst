@@ -740,23 +740,28 @@ or its partition at quota with no own victim) is written back with its merged
 data like any dirty line that is not installed.
 
 The ECC request queue is sized to the requests that can be outstanding at
-once. The head of the queue is offered to T0 from the cycle after the first
-request enters, and from then until the queue is empty T0 grants only installs
-and maintenance passes, neither of which reads a clean line. This holds
-however long the head waits for its line (see `Tracker and hold rules`_), so
-only commands already in flight can add requests:
+once. A request is registered in the queue's request stage before it is written
+to an entry, to keep the region reads and the check off the entry write. The
+head of the queue is therefore offered to T0 two cycles after the first request
+is made, and from then until the queue is empty T0 grants only installs and
+maintenance passes, neither of which reads a clean line. This holds however
+long the head waits for its line (see `Tracker and hold rules`_), so only
+commands already in flight and the one pass that T0 grants in the cycle between
+can add requests:
 
 * up to 4 passes granted and not yet out of T3 (``MaxPasses``)
 * up to 4 entries in the data command queue (``CommandDepth``), one per pass
 * up to 6 commands in ``cf_data`` between the command handshake and the
-  decompressor output, where the last request of a compressed read is made.
+  decompressor output, where the last request of a compressed read is made
+* one pass granted while the first request is in the request stage
+  (``EccStagedGrants``).
 
 Only the own command of a pass (a read for a return slot or an MSHR, or a scrub)
 can ask for an invalidation. The reads of dirty victims and of lines that a
 clean writes back go to the write-back buffer, which never asks, and an
-assertion checks that they are of dirty lines. Each of these 14 therefore makes
+assertion checks that they are of dirty lines. Each of these 15 therefore makes
 at most one request, except the one scrub command that can be outstanding, which
-makes up to four. This gives 17 entries (``EccQueueDepth``). An assertion checks
+makes up to four. This gives 18 entries (``EccQueueDepth``). An assertion checks
 that no request finds the queue full. If the command queue or the pass count
 grows, ``EccQueueDepth`` grows with them, because it is computed from the same
 constants. The queue is not a source of backpressure on purpose: a data path
@@ -1187,7 +1192,9 @@ T3 allocates without a lookup. The buffer offers T3 a count of free entries and
 the lowest eight free entries in index order, both held in registers. A
 leaving pass takes the lowest k of them for its k write-backs, and k is no more
 than the count offered. The new entries are written in the next cycle and are
-busy from the cycle after. Nothing can look up their lines in that cycle,
+busy from the cycle after. The buffer registers the allocations with a mask of
+entries for each port and one mask of every entry taken, so no index decode
+lies in front of the next offer. Nothing can look up their lines in that cycle,
 because a pass of the same set reaches T3 two cycles after the leave at the
 earliest.
 
@@ -1201,6 +1208,13 @@ the offer's registers, and the leave compares the bound with a register.
 Entries inside the limit that the pass did not take are missing from the offer
 for one cycle and are offered again in the next. At reset every entry is
 offered.
+
+The limit arrives late in the cycle, so the next offer is ranked among the
+entries open in the next state without it. The limit withholds exactly its
+number of the lowest offered entries, and every one of them is still open, so
+the rank of an entry drops by its offered rank or by the limit, whichever is
+less, and the count drops by the limit. The limit only selects between these
+two cases.
 
 .. list-table::
    :header-rows: 1
@@ -1218,6 +1232,9 @@ offered.
    * - ``offer_count_q``
      - the count given to T3, the number of offered entries less one while
        a partial line waits, and never below zero
+   * - ``alloc_new_q``
+     - the entries that T3 took in the last cycle, which count as taken until
+       their state is written
 
 A partial line from ``cf_mshr`` waits in a cycle when its request was valid and
 not taken in the cycle before. Its first cycle therefore never waits, and a

@@ -244,17 +244,34 @@ module cf_wbuf
   // ALLOCATION REGISTER
   // The tagpipe's allocations take effect one cycle after its leave, which keeps its
   // decision off the entry updates. Meanwhile their entries count as taken. No victim data,
-  // response or lookup of their lines can arrive in that cycle.
+  // response or lookup of their lines can arrive in that cycle. The entry of each allocation
+  // is registered as a mask, so that no index decode sits in front of the next offer.
   logic [AllocPorts-1:0] alloc_valid_q;
   wb_alloc_t [AllocPorts-1:0] alloc_q;
-  entry_mask_t pending;
+  entry_mask_t [AllocPorts-1:0] port_new_q;
+  entry_mask_t alloc_new_q;
+  entry_mask_t [AllocPorts-1:0] port_entry;
+  entry_mask_t alloc_entries;
   entry_mask_t taken;
+
+  always_comb begin
+    alloc_entries = '0;
+    for (int unsigned port = 0; port < AllocPorts; port++) begin
+      port_entry[port] = '0;
+      if (alloc_valid_i[port]) port_entry[port][alloc_i[port].idx] = 1'b1;
+      alloc_entries |= port_entry[port];
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       alloc_valid_q <= '0;
+      port_new_q    <= '0;
+      alloc_new_q   <= '0;
     end else begin
       alloc_valid_q <= alloc_valid_i;
+      port_new_q    <= port_entry;
+      alloc_new_q   <= alloc_entries;
     end
   end
 
@@ -262,14 +279,7 @@ module cf_wbuf
     alloc_q <= alloc_i;
   end
 
-  always_comb begin
-    pending = '0;
-    for (int unsigned port = 0; port < AllocPorts; port++) begin
-      if (alloc_valid_q[port]) pending[alloc_q[port].idx] = 1'b1;
-    end
-  end
-
-  assign taken = valid | pending;
+  assign taken = valid | alloc_new_q;
 
   // FREE ENTRIES FOR THE TAGPIPE
   // The offer is registered a cycle ahead from the next state of the entries. The lowest
@@ -286,6 +296,7 @@ module cf_wbuf
   entry_mask_t fwd_youngest;
   logic [CountWidth-1:0] free_count;
   entry_mask_t claimed;
+  entry_mask_t under_limit;  // fewer offered entries below it than the limit
 
   assign free_high = highest(free_q);
 
@@ -293,7 +304,8 @@ module cf_wbuf
     free_count = '0;
     for (int unsigned entry = 0; entry < Entries; entry++) begin
       free_count += CountWidth'(!taken[entry]);
-      claimed[entry] = free_q[entry] && 32'(free_rank_q[entry]) < 32'(alloc_limit_i);
+      under_limit[entry] = 32'(free_rank_q[entry]) < 32'(alloc_limit_i);
+      claimed[entry] = free_q[entry] && under_limit[entry];
     end
   end
 
@@ -435,19 +447,16 @@ module cf_wbuf
   entry_mask_t [Entries-1:0] alloc_after;  // older write of the same line
   entry_mask_t later;
 
+  assign alloc_new = alloc_new_q;
+
   always_comb begin
-    alloc_new  = '0;
     alloc_drop = '0;
     drop_by    = '0;
     for (int unsigned port = 0; port < AllocPorts; port++) begin
-      port_new[port] = '0;
-      if (alloc_valid_q[port]) begin
-        port_new[port][alloc_q[port].idx] = 1'b1;
-      end
+      port_new[port] = port_new_q[port];
       for (int unsigned entry = 0; entry < Entries; entry++) begin
         port_line[port][entry] = valid[entry] && laddr_q[entry] == alloc_q[port].laddr;
       end
-      alloc_new |= port_new[port];
       if (alloc_valid_q[port]) begin
         alloc_drop |= port_line[port] & unissued & ~issue_pick;
         for (int unsigned entry = 0; entry < Entries; entry++) begin
@@ -505,28 +514,44 @@ module cf_wbuf
   assign leaving = freed | cleared;
 
   // NEXT OFFER
+  // The limit ends late, so the entries are ranked among the open ones alone and the limit
+  // only corrects the ranks. It withholds exactly its number of the lowest offered entries,
+  // all of them still open, so the rank of an entry drops by its own offered rank or by the
+  // limit, whichever is less. Both cases are matched apart and the limit selects.
   entry_mask_t open_next;  // free in the next state
   entry_mask_t free_next;
+  logic [Entries-1:0][CountWidth-1:0] open_below;  // open entries below each entry
   logic [Entries-1:0][CountWidth-1:0] free_rank_next;
   idx_t [Writebacks-1:0] free_list_next;
-  logic [CountWidth-1:0] free_total_next;
+  logic [CountWidth-1:0] open_total;
+  logic [CountWidth-1:0] open_short;  // one fewer, for a waiting partial line
   logic part_waiting_next;
 
   assign open_next = ~((valid & ~leaving) | alloc_new | part_new);
   assign free_next = open_next & ~claimed;
   assign part_waiting_next = part_valid_i && !part_ready_o;
+  assign open_short = open_total - 1'b1;
 
   always_comb begin
-    free_total_next = '0;
-    free_list_next  = '0;
+    open_total = '0;
     for (int unsigned entry = 0; entry < Entries; entry++) begin
-      free_rank_next[entry] = free_total_next;
+      open_below[entry] = open_total;
+      open_total += CountWidth'(open_next[entry]);
+    end
+  end
+
+  always_comb begin
+    free_list_next = '0;
+    for (int unsigned entry = 0; entry < Entries; entry++) begin
+      free_rank_next[entry] = open_below[entry] -
+          (under_limit[entry] ? free_rank_q[entry] : alloc_limit_i);
       for (int unsigned rank = 0; rank < Writebacks; rank++) begin
-        if (free_next[entry] && 32'(free_total_next) == rank) begin
+        if (free_next[entry] && (under_limit[entry] ?
+            32'(open_below[entry]) == 32'(free_rank_q[entry]) + rank :
+            32'(open_below[entry]) == 32'(alloc_limit_i) + rank)) begin
           free_list_next[rank] |= idx_t'(entry);
         end
       end
-      free_total_next += CountWidth'(free_next[entry]);
     end
   end
 
@@ -541,9 +566,9 @@ module cf_wbuf
       free_q <= free_next;
       free_rank_q <= free_rank_next;
       free_list_q <= free_list_next;
-      offer_count_q <= part_waiting_next && free_total_next != '0 ?
-          free_total_next - 1'b1 : free_total_next;
-      free_any_q <= free_total_next != '0;
+      offer_count_q <= part_waiting_next && open_total != alloc_limit_i ?
+          open_short - alloc_limit_i : open_total - alloc_limit_i;
+      free_any_q <= open_total != alloc_limit_i;
     end
   end
 
@@ -753,6 +778,20 @@ module cf_wbuf
 
   offered_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (free_q & taken) == '0);
+
+  for (genvar entry = 0; entry < Entries; entry++) begin : g_offered_rank
+    offered_rank :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(free_rank_q[entry]) == $countones(
+        free_q & entry_mask_t'((64'(1) << entry) - 1)
+    ));
+  end
+
+  for (genvar rank = 0; rank < Writebacks; rank++) begin : g_offered_list
+    offered_list :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) rank < $countones(
+        free_q
+    ) |-> free_q[free_list_q[rank]] && 32'(free_rank_q[free_list_q[rank]]) == rank);
+  end
 
   withheld_free_next :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (claimed & ~open_next) == '0);
