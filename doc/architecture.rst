@@ -756,6 +756,10 @@ can add requests:
 * one pass granted while the first request is in the request stage
   (``EccStagedGrants``).
 
+The request stage registers the requests of all five lanes of a cycle and never
+refuses one, and the assertion on the queue's room counts them when they are
+written to entries.
+
 Only the own command of a pass (a read for a return slot or an MSHR, or a scrub)
 can ask for an invalidation. The reads of dirty victims and of lines that a
 clean writes back go to the write-back buffer, which never asks, and an
@@ -992,14 +996,19 @@ was not in any of these:
   cycle
 * a ``cf_comp`` entry (the install register holds one of these), or the write
   or fill offered to ``cf_comp`` in that cycle
+* a full write in the ingress offer register or in its write data read, on its
+  way to ``cf_comp``
 * an MSHR entry, whose hand-off to ``cf_comp`` becomes an install.
 
-Ingress holds the line from the second cycle in which ``cf_maint`` offers the
-invalidation until it is granted, and the tagpipe holds it after that. A full
-write that ingress sent to ``cf_comp`` just before is invisible for two cycles
-(the offer and the write data read) and is offered to ``cf_comp`` from the
-third. The check is therefore counted only from the fourth cycle of the offer,
-and T0 grants the invalidation in the fifth cycle at the earliest. A new MSHR
+``cf_maint`` offers the head of the request queue in every cycle until T0
+takes it, because an offer that is not taken stays selected, and no walk pass
+comes between. Ingress holds the line from the second cycle of the offer until
+it is granted, and the tagpipe holds it after that. A full write that ingress
+picked before its hold began reaches the offer register a cycle later, and can
+wait there and in its data read for the read port that ingress shares with
+``cf_mshr``. Both stages are in the check, and the check is counted only from
+the fourth cycle of the offer, so T0 grants the invalidation in the fifth cycle
+at the earliest. A new MSHR
 entry of the line needs a pass of the line in T3, which the check sees. Once
 the check has passed, no install of the line can start until the invalidation
 has left T3.
@@ -1454,7 +1463,9 @@ the request that installs it from a miss, or of a full write that finds it
 absent. Hits keep the line's partition. Each partition has a quota in
 sub-blocks (``QUOTA0`` to ``QUOTA3``) and an occupancy, the number of sub-blocks
 its lines own. Occupancy changes at T3 whenever a pass writes the set, by the
-sizes of every line placed, replaced, evicted or dropped.
+sizes of every line placed, replaced, evicted or dropped. The passes that can
+change it are installs, invalidations and clean-and-invalidations, region
+eviction walks and ECC invalidations.
 
 An install of n sub-blocks for partition p, replacing its own old size s, is at
 quota when occupancy(p) - s + n > quota(p). At quota:

@@ -38,6 +38,14 @@ architecture note and the changed plan. Seven findings were reported, and the
 rows group them by the rule they concern. The tests of these rows were run in
 the simulator.
 
+UR28 to UR30 come from a second review, of the wait of an ECC invalidation
+behind every source of an install of its line, of the request stage in front
+of the ECC request queue, and of the write-back buffer offer ranked over the
+open entries. It was done the same way, by one reviewer who had no part in
+these changes, got the requirements, the architecture note and the changed
+passages, worked cases by reading only and ran nothing. UR27 was found by the
+pipeline model before that review.
+
 UR25 and UR26 were found by reading ``cf_mshr`` and the port list of
 ``cf_bptr`` against the architecture note, not by a review of a plan. UR27 was
 found by the pipeline model in its ``pipe_ecc`` run (``make model``) and then
@@ -584,3 +592,38 @@ known issues of the README. Checks marked "not run" have not been done.
        swept), test_model_refetch_fill_error (an MSHR entry of the line).
        Both count invalidations granted beside a source of an install.
        ``one_pass_per_line_a`` is asserted in every top-level test.
+   * - UR28
+     - An ECC invalidation counted its line check from the fourth cycle of its
+       offer, on the assumption that a full write picked just before the
+       ingress hold reaches ``cf_comp`` by then. The write can wait in the
+       ingress offer register and in its data read for the read port that
+       ingress shares with ``cf_mshr``, and the plan did not say that the
+       offer of the invalidation is never broken by a walk pass.
+     - medium
+     - The check also covers a full write of the line in the ingress offer
+       register and in its data read. The note states that ``cf_maint`` keeps
+       an offer that is not taken selected, so no walk pass comes between.
+     - test_model_ecc_pass_then_install, test_model_refetch_fill_error (each
+       counts invalidations granted while the line is on its way to an
+       install). No test holds the shared read port during the wait.
+   * - UR29
+     - The plan spoke of "a request" in the stage in front of the ECC request
+       queue, which takes up to five in a cycle, and did not define the rank
+       of an entry of the write-back buffer that is not offered.
+     - low
+     - The note states that the stage registers every lane and never refuses
+       one, and that the room assertion counts them at the entry write. The
+       rank is defined for every entry as the number of offered entries
+       below it, and the assertions ``offered_rank`` and ``offered_list``
+       hold it.
+     - inv_queue (fills all 18 entries), test_ecc_invalidation_burst,
+       test_wb_offer_partial_lines
+   * - UR30
+     - The interlock that costs an install one cycle behind a pass that can
+       change occupancy did not name the passes, and an ECC invalidation in
+       T3 ahead of an install of the same partition is a common pair under
+       the new wait.
+     - low
+     - The note lists the passes that change occupancy, the ECC invalidation
+       among them, as the RTL already does.
+     - test_model_ecc_pass_then_install

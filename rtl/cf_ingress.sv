@@ -72,9 +72,11 @@ module cf_ingress
     input logic [MshrViews-1:0]                    mshr_closing_i,
     input logic [MshrViews-1:0]                    mshr_full_i,
 
-    output logic     comp_valid_o,
-    input  logic     comp_ready_i,
-    output comp_in_t comp_o,
+    output logic                              comp_valid_o,
+    input  logic                              comp_ready_i,
+    output comp_in_t                          comp_o,
+    output logic     [1:0]                    write_path_valid_o,
+    output logic     [1:0][LineAddrWidth-1:0] write_path_laddr_o,
 
     input logic                  wr_ack_valid_i,
     input logic [WslotWidth-1:0] wr_ack_wslot_i,
@@ -281,6 +283,8 @@ module cf_ingress
       .comp_valid_o        (comp_valid_o),
       .comp_ready_i        (comp_ready_i),
       .comp_o              (comp_o),
+      .write_path_valid_o  (write_path_valid_o),
+      .write_path_laddr_o  (write_path_laddr_o),
       .comp_release_valid_o(comp_release_valid),
       .comp_release_slot_o (comp_release_slot)
   );

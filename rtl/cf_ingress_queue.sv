@@ -66,6 +66,9 @@ module cf_ingress_queue
     input  logic     comp_ready_i,
     output comp_in_t comp_o,
 
+    output logic [1:0]                    write_path_valid_o,  // full writes bound for the
+    output logic [1:0][LineAddrWidth-1:0] write_path_laddr_o,  // compressor, not yet at it
+
     output logic                  comp_release_valid_o,
     output logic [WslotWidth-1:0] comp_release_slot_o
 );
@@ -400,6 +403,11 @@ module cf_ingress_queue
 
   // COMPRESSOR STAGE
   assign comp_fire = comp_valid_q && comp_ready_i;
+
+  // A full write in the offer register or in its data read can wait there for the shared
+  // read port, so the ECC line check sees both stages, not a fixed number of cycles.
+  assign write_path_valid_o = {comp_read_q, offer_valid_q && offer_comp_q};
+  assign write_path_laddr_o = {comp_laddr_q, offer_q.laddr};
   assign comp_valid_o = comp_valid_q;
   assign comp_release_valid_o = comp_fire;
   assign comp_release_slot_o = comp_wslot_q;

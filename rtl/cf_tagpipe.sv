@@ -54,12 +54,12 @@ module cf_tagpipe
     output logic                                        grant_valid_o,  // T0 may grant this line
     output logic [LineAddrWidth-1:0]                    grant_laddr_o,  // to an ECC invalidation
 
-    input logic [Cfg.CompEntries-1:0]                    comp_busy_valid_i,
+    input logic [Cfg.CompEntries-1:0] comp_busy_valid_i,
     input logic [Cfg.CompEntries-1:0][LineAddrWidth-1:0] comp_busy_laddr_i,
-    input logic [                1:0]                    comp_in_valid_i,    // write and fill
-    input logic [                1:0][LineAddrWidth-1:0] comp_in_laddr_i,
-    input logic [      Cfg.Mshrs-1:0]                    mshr_valid_i,
-    input logic [      Cfg.Mshrs-1:0][LineAddrWidth-1:0] mshr_laddr_i,
+    input logic [3:0] comp_in_valid_i,  // write, fill and write path
+    input logic [3:0][LineAddrWidth-1:0] comp_in_laddr_i,
+    input logic [Cfg.Mshrs-1:0] mshr_valid_i,
+    input logic [Cfg.Mshrs-1:0][LineAddrWidth-1:0] mshr_laddr_i,
 
     output logic                  wr_ack_valid_o,
     output logic [WslotWidth-1:0] wr_ack_wslot_o,

@@ -19,12 +19,12 @@ module cf_tagpipe_arb
     input logic [TpStages-1:0]                    busy_valid_i,
     input logic [TpStages-1:0][LineAddrWidth-1:0] busy_laddr_i,
 
-    input logic [Cfg.CompEntries-1:0]                    comp_busy_valid_i,
+    input logic [Cfg.CompEntries-1:0] comp_busy_valid_i,
     input logic [Cfg.CompEntries-1:0][LineAddrWidth-1:0] comp_busy_laddr_i,
-    input logic [                1:0]                    comp_in_valid_i,    // write and fill
-    input logic [                1:0][LineAddrWidth-1:0] comp_in_laddr_i,
-    input logic [      Cfg.Mshrs-1:0]                    mshr_valid_i,
-    input logic [      Cfg.Mshrs-1:0][LineAddrWidth-1:0] mshr_laddr_i,
+    input logic [3:0] comp_in_valid_i,  // write, fill and write path
+    input logic [3:0][LineAddrWidth-1:0] comp_in_laddr_i,
+    input logic [Cfg.Mshrs-1:0] mshr_valid_i,
+    input logic [Cfg.Mshrs-1:0][LineAddrWidth-1:0] mshr_laddr_i,
 
     input  logic                                   req_valid_i,
     output logic                                   req_ready_o,
@@ -182,7 +182,7 @@ module cf_tagpipe_arb
         ecc_line_busy = 1'b1;
       end
     end
-    for (int unsigned port = 0; port < 2; port++) begin
+    for (int unsigned port = 0; port < 4; port++) begin
       if (comp_in_valid_i[port] && comp_in_laddr_i[port] == maint_i.laddr) begin
         ecc_line_busy = 1'b1;
       end
