@@ -20,6 +20,18 @@ set_clock_latency -source $port_latency [get_clocks clk_port]
 set_clock_uncertainty -setup 60 [get_clocks clk_port]
 set_clock_uncertainty -hold 20 [get_clocks clk_port]
 
+# The outputs are captured against a second virtual clock with the latency that the
+# receivers' trees have at BC, where their buffers are about 2.2 times faster than at WC
+# (435 to 573 ps at WC, so about 200 to 260 ps at BC). Against the WC latency of clk_port,
+# every output needed about 200 ps of hold padding at BC, a chain of buffers whose delay
+# came out up to 47 ps shorter after routing. At WC the lower latency only tightens the
+# output setup check.
+set port_latency_out 250
+create_clock -name clk_port_out -period $clock_period
+set_clock_latency -source $port_latency_out [get_clocks clk_port_out]
+set_clock_uncertainty -setup 60 [get_clocks clk_port_out]
+set_clock_uncertainty -hold 20 [get_clocks clk_port_out]
+
 # PORT BUDGETS
 # The fabric, memory controller and APB master take about 30% of the period on their side
 # of every port.
@@ -27,8 +39,8 @@ set io_max [expr {0.3 * $clock_period}]
 set io_min 40
 set_input_delay -clock clk_port -max $io_max [all_inputs -no_clocks]
 set_input_delay -clock clk_port -min $io_min [all_inputs -no_clocks]
-set_output_delay -clock clk_port -max $io_max [all_outputs]
-set_output_delay -clock clk_port -min [expr {-$io_min}] [all_outputs]
+set_output_delay -clock clk_port_out -max $io_max [all_outputs]
+set_output_delay -clock clk_port_out -min [expr {-$io_min}] [all_outputs]
 
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs -no_clocks]
 set_load 4 [all_outputs]

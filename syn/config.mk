@@ -25,4 +25,12 @@ export BC_LIB_FILES    = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION = 50
 export PLACE_DENSITY    = 0.60
 export MACRO_PLACE_HALO = 2 2
+
+# TIMING REPAIR
+# Hold is repaired after CTS and after global routing, never after detailed routing, and
+# padded output paths lost up to 47 ps at BC between the global-route estimate and the
+# extracted wires. The margin covers most of that, and the outputs now need about half the
+# padding.
+export HOLD_SLACK_MARGIN = 40
+
 export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))signoff_report.tcl
