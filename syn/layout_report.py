@@ -126,20 +126,24 @@ def antenna_count(logs):
     return int(nets[-1]), int(pins[-1])
 
 
+def slack_figures(found, check, corner):
+    name = f"{check}_{corner}"
+    worst = worst_slack(section(found, name), name)
+    total, failing = total_negative_slack(section(found, f"{name}_failing"), f"{name}_failing")
+    return worst, total, failing
+
+
 def main():
     if len(sys.argv) != 3:
         print(__doc__, file=sys.stderr)
         return 2
     reports = Path(sys.argv[1])
     logs = Path(sys.argv[2])
-    failures = []
     try:
         found = sections(read(reports / "6_signoff.rpt"))
-        setup_wns = worst_slack(section(found, "setup_wc"), "setup_wc")
-        setup_tns, setup_failing = total_negative_slack(section(found, "setup_wc_failing"), "setup_wc_failing")
-        hold_wns = worst_slack(section(found, "hold_bc"), "hold_bc")
-        hold_tns, hold_failing = total_negative_slack(section(found, "hold_bc_failing"), "hold_bc_failing")
-        worst_slack(section(found, "reset_release"), "reset_release")
+        slacks = {(check, corner): slack_figures(found, check, corner)
+                  for check in ("setup", "hold") for corner in ("wc", "bc")}
+        reset_release = worst_slack(section(found, "reset_release"), "reset_release")
         core_area = single_number(section(found, "core"), "core_area_um2", "core")
         macros = int(single_number(section(found, "core"), "macros", "core"))
         design_area, used = utilization(section(found, "area"))
@@ -150,11 +154,16 @@ def main():
         print(f"layout report: {error}")
         return 1
 
+    setup_wns, setup_tns, setup_failing = slacks["setup", "wc"]
+    hold_wns, hold_tns, hold_failing = slacks["hold", "bc"]
     rows = [
         ("Setup WNS, WC", f"{setup_wns:.1f} ps"),
         ("Setup TNS, WC", f"{setup_tns:.1f} ps ({setup_failing} endpoints)"),
         ("Hold WNS, BC", f"{hold_wns:.1f} ps"),
         ("Hold TNS, BC", f"{hold_tns:.1f} ps ({hold_failing} endpoints)"),
+        ("Setup WNS, BC", f"{slacks['setup', 'bc'][0]:.1f} ps"),
+        ("Hold WNS, WC", f"{slacks['hold', 'wc'][0]:.1f} ps"),
+        ("Reset release WNS", f"{reset_release:.1f} ps"),
         ("Router DRC violations", str(drc)),
         ("Antenna violations", f"{antenna_nets} nets, {antenna_pins} pins"),
         ("Core area", f"{core_area:.0f} um2"),
@@ -165,10 +174,13 @@ def main():
     for name, value in rows:
         print(f"{name:24s} {value}")
 
-    if setup_wns < 0:
-        failures.append("negative setup slack at WC")
-    if hold_wns < 0:
-        failures.append("negative hold slack at BC")
+    # A failing endpoint counts even where the worst path of its section shows none.
+    failures = []
+    for (check, corner), (worst, _, failing) in slacks.items():
+        if worst < 0 or failing:
+            failures.append(f"negative {check} slack at {corner.upper()}")
+    if reset_release < 0:
+        failures.append("negative recovery or removal slack")
     if drc:
         failures.append(f"{drc} router DRC violations")
     if antenna_nets or antenna_pins:

@@ -16,13 +16,17 @@ puts $signoff "macros $macros"
 close $signoff
 
 # SLACK BY CORNER
-# Setup at the slow corner, hold at the fast one. The failing lists give the total negative
-# slack, one line for each endpoint.
+# Setup and hold at both corners. The failing lists give the total negative slack, one line
+# for each endpoint.
 set sections {
   {setup_wc max WC full}
   {setup_wc_failing max WC end}
   {hold_bc min BC full}
   {hold_bc_failing min BC end}
+  {setup_bc max BC full}
+  {setup_bc_failing max BC end}
+  {hold_wc min WC full}
+  {hold_wc_failing min WC end}
 }
 foreach section $sections {
   lassign $section name delay scene format
