@@ -27,7 +27,7 @@ PNR_LOGS        = $(PNR_DIR)/flow/logs/asap7/$(PNR_TOP)/base
 PNR_NETLIST     = $(PNR_DIR)/flow/results/asap7/$(PNR_TOP)/base/6_final.v
 EQCHECK_DIR     = $(BUILD_DIR)/eqcheck
 # Gate-level runs: top-level tests on the routed netlist as TEST:SEED, and the reset check
-# from unknown state on the synthesized one.
+# from unknown state on the synthesized and the routed one.
 GATE_TESTS     ?= test_read_hit_raw:1 test_read_miss_fill:1 test_full_write_hit:1 \
                   test_partial_write_miss:1 test_size_grow:1 test_random:1
 GATE_DIR        = $(BUILD_DIR)/gate
@@ -175,8 +175,9 @@ eqcheck-layout:
 	@$(call EQCHECK,$(PNR_TOP),$(PNR_LIST),$(PNR_NETLIST),$(PNR_DIR)/synth/stages,$(EQCHECK_DIR)/layout)
 
 # GATE LEVEL
-# Each test runs in all four slices of tb_cf_top on the routed netlist. Both parts run, and
-# the target fails if any run fails. Both need a finished make pnr.
+# Each test runs in all four slices of tb_cf_top on the routed netlist, and the reset check
+# on both netlists. Both parts run, and the target fails if any run fails. Both need a
+# finished make pnr.
 gate:
 	@$(MAKE) --no-print-directory -k gate-tests gate-reset
 
@@ -198,11 +199,20 @@ gate-tests:
 
 gate-reset:
 	@test -f $(PNR_DIR)/synth/$(PNR_TOP).v || { echo "gate: $(PNR_DIR)/synth/$(PNR_TOP).v is missing, run make pnr first"; exit 1; }
-	@mkdir -p $(GATE_DIR)/reset
-	@( $(call GATE_SIM_RUN,dv/gate/tb_cf_gate_reset.f,tb_cf_gate_reset,1,$(GATE_DIR)/reset,reset,$(PNR_DIR)/synth/$(PNR_TOP).v) ) \
-	  > $(GATE_DIR)/reset/run.log 2>&1 && grep -q "^TEST PASSED" $(GATE_DIR)/reset/run.log \
-	  && echo "gate: PASS reset from X on the synthesized netlist" \
-	  || { tail -n 20 $(GATE_DIR)/reset/run.log; echo "gate: FAIL reset from X"; exit 1; }
+	@test -f $(PNR_NETLIST) || { echo "gate: $(PNR_NETLIST) is missing, run make pnr first"; exit 1; }
+	@failed=0; \
+	for netlist in synthesized:$(PNR_DIR)/synth/$(PNR_TOP).v routed:$(PNR_NETLIST); do \
+	  kind=$${netlist%%:*}; file=$${netlist#*:}; \
+	  mkdir -p $(GATE_DIR)/reset_$$kind; \
+	  if ( $(call GATE_SIM_RUN,dv/gate/tb_cf_gate_reset.f,tb_cf_gate_reset,1,$(GATE_DIR)/reset_$$kind,reset,$$file) ) \
+	       > $(GATE_DIR)/reset_$$kind/run.log 2>&1 && grep -q "^TEST PASSED" $(GATE_DIR)/reset_$$kind/run.log; then \
+	    echo "gate: PASS reset from X on the $$kind netlist"; \
+	  else \
+	    tail -n 20 $(GATE_DIR)/reset_$$kind/run.log; \
+	    echo "gate: FAIL reset from X on the $$kind netlist, log in $(GATE_DIR)/reset_$$kind/run.log"; failed=1; \
+	  fi; \
+	done; \
+	exit $$failed
 
 # MUTANTS
 mutants:
