@@ -1,7 +1,8 @@
 #!/usr/bin/env bash
 # Usage: tools/eqcheck.sh TOP FILELIST NETLIST STAGES RUNDIR
 # Proves NETLIST equal to the RTL of FILELIST with eqcheck. Liberty files come from
-# EQCHECK_LIBS, standard cells first, and the wall-clock budget from EQCHECK_WALL.
+# EQCHECK_LIBS, standard cells first, the wall-clock budget from EQCHECK_WALL, the memory
+# budget in GB from EQCHECK_RSS and the thread count from EQCHECK_THREADS.
 set -euo pipefail
 
 if [[ $# -ne 5 ]]; then
@@ -14,7 +15,7 @@ netlist=$3
 stages=$4
 run_dir=$5
 
-for name in EQCHECK_LIBS EQCHECK_WALL; do
+for name in EQCHECK_LIBS EQCHECK_WALL EQCHECK_RSS EQCHECK_THREADS; do
   if [[ -z ${!name:-} ]]; then
     echo "eqcheck: $name is not set" >&2
     exit 2
@@ -60,19 +61,22 @@ golden_x: free
 coarse_cells: true
 clock: ['clk_i']
 hints: ['in/stages']
-threads: 4
+threads: $EQCHECK_THREADS
 budget_wall_s: $EQCHECK_WALL
+budget_rss_gb: $EQCHECK_RSS
 report_json: 'report.json'
 log_file: 'eqcheck.log'
 JOB
 
 # PROOF
 cd "$run_dir"
+start=$(date +%s)
 status=0
 eqcheck --config job.yaml > run.log 2>&1 || status=$?
+seconds=$(($(date +%s) - start))
 tail -n 5 run.log
 if [[ $status -ne 0 ]]; then
-  echo "eqcheck: $top is not proved equal (exit $status), see $run_dir/report.json"
+  echo "eqcheck: $top is not proved equal (exit $status after $seconds s), see $run_dir/report.json"
   exit 1
 fi
-echo "eqcheck: $top proved equal to its RTL"
+echo "eqcheck: $top proved equal to its RTL in $seconds s"
