@@ -151,6 +151,131 @@ module cf_slice
   assign scrub_valid = 1'b0;
   assign scrub_ready = 1'b0;
 
+  // WRITE-BACK AND MSHR HANDSHAKES
+  localparam int unsigned PassWritebacks = 2 * SuperLines;
+  logic mshr_req_valid;
+  mshr_req_t mshr_req;
+  logic [Cfg.Mshrs-1:0] mshr_lines_closing;
+  laddr_t [Cfg.Mshrs-1:0] mshr_lines_laddr;
+  logic [PassWritebacks:0] wb_alloc_valid;
+  wb_alloc_t [PassWritebacks:0] wb_alloc;
+  logic data_wbuf_valid;
+  wbuf_data_t data_wbuf;
+  logic wb_req_valid;
+  logic wb_req_ready;
+  wb_req_t wb_req;
+  logic wb_rsp_valid;
+  wb_rsp_t wb_rsp;
+
+  assign mshr_req_valid = 1'b0;
+  assign mshr_req = '0;
+  assign mshr_lines_closing = '0;
+  assign mshr_lines_laddr = '0;
+  assign wb_alloc_valid = '0;
+  assign wb_alloc = '0;
+  assign data_wbuf_valid = 1'b0;
+  assign data_wbuf = '0;
+  assign wb_req_valid = 1'b0;
+  assign wb_req_ready = 1'b0;
+  assign wb_req = '0;
+  assign wb_rsp_valid = 1'b0;
+  assign wb_rsp = '0;
+
+  // UNIT SCOPES
+  // The white-box tests reach into these units by name. They are not run on a netlist, but
+  // the testbench has to compile, so each name is an idle signal in a block of the unit's
+  // instance name.
+  localparam int unsigned ReturnSlots = Cfg.ReturnSlots;
+  localparam int unsigned SlotWidth = index_width(Cfg.ReturnSlots);
+
+  if (1) begin : u_ingress
+    logic [15:0] queue_free;
+    assign queue_free = '1;
+
+    if (1) begin : u_queue
+      logic withdraw;
+      logic offer_valid_q;
+      logic [index_width(16)-1:0] offer_entry_q;
+      assign withdraw = 1'b0;
+      assign offer_valid_q = 1'b0;
+      assign offer_entry_q = '0;
+    end
+
+    if (1) begin : u_rbuf
+      logic ret_valid_i;
+      ret_t ret_i;
+      logic [ReturnSlots-1:0] valid_q;
+      logic [ReturnSlots-1:0] upper_q;
+      logic [ReturnSlots-1:0] illegal_q;
+      logic [ReturnSlots-1:0][1:0] ready_q;
+      logic [7:0] len_q[ReturnSlots];
+      logic [ReturnSlots-1:0] head;
+      logic [ReturnSlots-1:0] eligible;
+      logic [SlotWidth-1:0] ret_slot;
+      logic [SlotWidth-1:0] grant_slot;
+      logic cur_valid_q;
+      logic pick_valid_q;
+      logic pick_start;
+      logic pick_load;
+      logic pick_retire_q;
+      logic pick_illegal_q;
+      logic pick_error_q;
+      logic inflight_q;
+      logic [1:0] count_q;
+      assign ret_valid_i = 1'b0;
+      assign ret_i = '0;
+      assign valid_q = '0;
+      assign upper_q = '0;
+      assign illegal_q = '0;
+      assign ready_q = '0;
+      assign len_q = '{default: '0};
+      assign head = '0;
+      assign eligible = '0;
+      assign ret_slot = '0;
+      assign grant_slot = '0;
+      assign cur_valid_q = 1'b0;
+      assign pick_valid_q = 1'b0;
+      assign pick_start = 1'b0;
+      assign pick_load = 1'b0;
+      assign pick_retire_q = 1'b0;
+      assign pick_illegal_q = 1'b0;
+      assign pick_error_q = 1'b0;
+      assign inflight_q = 1'b0;
+      assign count_q = '0;
+    end
+  end
+
+  if (1) begin : u_mshr
+    logic [Cfg.Mshrs-1:0] read_grant;
+    logic [Cfg.Mshrs-1:0] lookup_mask_q;
+    logic pick_valid_q;
+    logic pick_load;
+    logic lookup_valid_q;
+    logic lookup_load;
+    logic lookup_drop;
+    assign read_grant = '0;
+    assign lookup_mask_q = '0;
+    assign pick_valid_q = 1'b0;
+    assign pick_load = 1'b0;
+    assign lookup_valid_q = 1'b0;
+    assign lookup_load = 1'b0;
+    assign lookup_drop = 1'b0;
+  end
+
+  if (1) begin : u_tagpipe
+    logic t3_valid;
+    logic cmd_room;
+    assign t3_valid = 1'b0;
+    assign cmd_room = 1'b1;
+  end
+
+  if (1) begin : u_data
+    if (1) begin : u_inv_queue
+      logic [7:0] count_q;
+      assign count_q = '0;
+    end
+  end
+
   // NETLIST
   cf_slice_layout u_netlist (.*);
 

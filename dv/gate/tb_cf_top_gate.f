@@ -2,6 +2,7 @@
 +incdir+${CF_ROOT}/rtl
 +incdir+${CF_ROOT}/dv/top
 ${CF_ROOT}/rtl/cf_pkg.sv
+${CF_ROOT}/rtl/cf_tagpipe_pkg.sv
 ${CF_ROOT}/rtl/cf_ram_1r1w.sv
 ${CF_ROOT}/rtl/cf_ram_1rw.sv
 ${CF_NETLIST}
