@@ -95,7 +95,8 @@ LAYOUT           = command -v $(LAYOUT_TOOL) > /dev/null \
 
 # EQUIVALENCE
 # $(1) top, $(2) RTL file list, $(3) netlist, $(4) stages folder of its synthesis, $(5) run
-# folder. tools/eqcheck.sh writes the reference and the job and passes on exit 0 only.
+# folder, $(6) for a routed netlist the synthesized one. tools/eqcheck.sh writes the
+# reference and the jobs and passes on exit 0 only.
 # The memory budget stops a run that would otherwise take the machine's last memory, and
 # such a stop fails like any run without a verdict.
 EQCHECK_WALL    ?= 3600
@@ -103,7 +104,7 @@ EQCHECK_RSS     ?= 8
 EQCHECK_THREADS ?= 4
 EQCHECK          = EQCHECK_LIBS="$(SYNTH_LIBS) $(SYNTH_MACRO_LIBS)" EQCHECK_WALL=$(EQCHECK_WALL) \
                    EQCHECK_RSS=$(EQCHECK_RSS) EQCHECK_THREADS=$(EQCHECK_THREADS) \
-                   tools/eqcheck.sh $(1) $(2) $(3) $(4) $(5)
+                   tools/eqcheck.sh $(1) $(2) $(3) $(4) $(5) $(6)
 
 # MODEL CHECKING
 RUMUR           ?= rumur
