@@ -172,7 +172,7 @@ eqcheck-full:
 eqcheck-layout:
 	@test -f $(PNR_NETLIST) || { echo "eqcheck: $(PNR_NETLIST) is missing, run make pnr first"; exit 1; }
 	@echo "eqcheck: routed $(PNR_TOP)"
-	@$(call EQCHECK,$(PNR_TOP),$(PNR_LIST),$(PNR_NETLIST),$(PNR_DIR)/synth/stages,$(EQCHECK_DIR)/layout)
+	@$(call EQCHECK,$(PNR_TOP),$(PNR_LIST),$(PNR_NETLIST),$(PNR_DIR)/synth/stages,$(EQCHECK_DIR)/layout,$(PNR_DIR)/synth/$(PNR_TOP).v)
 
 # GATE LEVEL
 # Each test runs in all four slices of tb_cf_top on the routed netlist, and the reset check
