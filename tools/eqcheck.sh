@@ -1,10 +1,11 @@
 #!/usr/bin/env bash
 # Usage: tools/eqcheck.sh TOP FILELIST NETLIST STAGES RUNDIR [SYNTHESIZED]
 # Proves NETLIST equal to the RTL of FILELIST with eqcheck. For a routed NETLIST, SYNTHESIZED
-# names the netlist that went into the layout, and a second job pairs the two register by
-# register with the control rule on. Liberty files come from EQCHECK_LIBS, standard cells
-# first, the wall-clock budget from EQCHECK_WALL, the memory budget in GB from EQCHECK_RSS
-# and the thread count from EQCHECK_THREADS.
+# names the netlist that went into the layout. The proof then takes two jobs: the routed
+# netlist against the synthesized one, register by register with the control rule on, and
+# the synthesized netlist against the RTL. Liberty files come from EQCHECK_LIBS, standard
+# cells first, the wall-clock budget from EQCHECK_WALL, the memory budget in GB from
+# EQCHECK_RSS and the thread count from EQCHECK_THREADS.
 set -euo pipefail
 
 if [[ $# -ne 5 && $# -ne 6 ]]; then
@@ -40,7 +41,11 @@ fi
 rm -rf "$run_dir"
 mkdir -p "$run_dir/rtl/in"
 run_dir=$(realpath "$run_dir")
-cp "$netlist" "$run_dir/rtl/in/net.v"
+
+# The synthesis stages lead to the synthesized netlist. Climbing them to the routed netlist
+# used up the ladder's share of a one-hour budget in 14 minutes, and the layout changes
+# nothing but buffers and cell sizes, which the paired job proves.
+cp "${synthesized:-$netlist}" "$run_dir/rtl/in/net.v"
 cp -r "$stages" "$run_dir/rtl/in/stages"
 
 lib_options=()
@@ -76,7 +81,7 @@ gatesyn ref --top "$top" "${lib_options[@]}" -o "$run_dir/rtl/in/ref.v" \
 # reference only as a complement, and the rule wants a partner of the same polarity for the
 # reset synchronizer that drives the clears. It stops with "control-hazard ... has no
 # partner of its own" on every netlist of the kit, even on a two-flop synchronizer alone.
-# For a routed netlist the controls job below keeps the rule.
+# For a routed netlist the paired job below keeps the rule.
 cat > "$run_dir/rtl/job.yaml" <<JOB
 input_paths:
   - ['in/ref.v', 'in/ref.v.boxes']
@@ -97,7 +102,7 @@ report_json: 'report.json'
 log_file: 'eqcheck.log'
 JOB
 
-# AGAINST THE SYNTHESIZED NETLIST
+# ROUTED AGAINST SYNTHESIZED
 # The layout adds and sizes buffers but keeps every register and its name, so the two
 # netlists pair one to one. With the same cells on both sides, polarity: either and plain
 # controls are allowed, and the control rule then holds: clocks pass buffers alone and every
@@ -127,7 +132,10 @@ fi
 # PROOFS
 failed=0
 if [[ -n $synthesized ]]; then
-  prove "$run_dir/controls" "$top against its synthesized netlist, controls plain" || failed=1
+  prove "$run_dir/controls" "routed $top against its synthesized netlist, controls plain" \
+    || failed=1
+  prove "$run_dir/rtl" "synthesized $top against its RTL" || failed=1
+else
+  prove "$run_dir/rtl" "$top against its RTL" || failed=1
 fi
-prove "$run_dir/rtl" "$top against its RTL" || failed=1
 exit $failed
