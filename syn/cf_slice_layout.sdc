@@ -20,12 +20,12 @@ set_clock_latency -source $port_latency [get_clocks clk_port]
 set_clock_uncertainty -setup 60 [get_clocks clk_port]
 set_clock_uncertainty -hold 20 [get_clocks clk_port]
 
-# The outputs are captured against a second virtual clock with the latency that the
-# receivers' trees have at BC, where their buffers are about 2.2 times faster than at WC
-# (435 to 573 ps at WC, so about 200 to 260 ps at BC). Against the WC latency of clk_port,
-# every output needed about 200 ps of hold padding at BC, a chain of buffers whose delay
-# came out up to 47 ps shorter after routing. At WC the lower latency only tightens the
-# output setup check.
+# The outputs are captured against a second virtual clock with less latency, because hold
+# is checked at BC, where the receivers' trees are faster than the 400 ps above. Against
+# 400 ps the outputs needed long hold padding at BC and lost up to 47 ps of it after
+# routing. 250 ps is a chosen value. This block's own tree reaches its flops at up to
+# 341 ps at BC, so the value takes the receivers' trees to be shallower than ours. At WC the
+# lower latency only tightens the output setup check.
 set port_latency_out 250
 create_clock -name clk_port_out -period $clock_period
 set_clock_latency -source $port_latency_out [get_clocks clk_port_out]

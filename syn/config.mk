@@ -28,9 +28,8 @@ export MACRO_PLACE_HALO = 2 2
 
 # TIMING REPAIR
 # Hold is repaired after CTS and after global routing, never after detailed routing, and
-# padded output paths lost up to 47 ps at BC between the global-route estimate and the
-# extracted wires. The margin covers most of that, and the outputs now need about half the
-# padding.
+# short paths lose slack at BC between the global-route estimate and the extracted wires
+# (up to 47 ps at the outputs in an earlier run). The margin keeps that in hand.
 export HOLD_SLACK_MARGIN = 40
 
 export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))signoff_report.tcl
