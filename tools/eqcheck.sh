@@ -81,7 +81,8 @@ gatesyn ref --top "$top" "${lib_options[@]}" -o "$run_dir/rtl/in/ref.v" \
 # reference only as a complement, and the rule wants a partner of the same polarity for the
 # reset synchronizer that drives the clears. It stops with "control-hazard ... has no
 # partner of its own" on every netlist of the kit, even on a two-flop synchronizer alone.
-# For a routed netlist the paired job below keeps the rule.
+# For a routed netlist the paired job below keeps the rule. The reset is named, because
+# without it the search found no relation between the registers of a 64-set netlist.
 cat > "$run_dir/rtl/job.yaml" <<JOB
 input_paths:
   - ['in/ref.v', 'in/ref.v.boxes']
@@ -93,6 +94,8 @@ mode: replace
 golden_x: free
 coarse_cells: true
 clock: ['clk_i']
+reset: {rst_ni: 0}
+reset_cycles: 4
 control_rule: off
 hints: ['in/stages']
 threads: $EQCHECK_THREADS
