@@ -117,10 +117,11 @@ the mutants and the formal proofs. `make help` lists every target. Build product
 | `make model` | the Murphi models of the protocol (not part of CI) |
 | `make synth` | full-size synthesis and timing of `cf_slice` |
 | `make pnr` | synthesis and layout of the slice at 64 sets to GDS, and its sign-off figures (not part of CI) |
-| `make eqcheck` | equivalence of the full-size synthesized netlist and of the routed 64-set netlist with the RTL (not part of CI) |
-| `make gate` | top-level tests on the routed 64-set netlist and a reset from unknown state of its synthesized netlist (not part of CI) |
+| `make eqcheck` | equivalence of the full-size synthesized netlist with the RTL, and of the routed 64-set netlist with its synthesized netlist and through it with the RTL (not part of CI) |
+| `make gate` | top-level tests on the routed 64-set netlist and a reset from unknown state of its synthesized and routed netlists (not part of CI) |
 
-`make ci` took @CITIME@ on eight cores here (`.ci/run` on a clean clone). The mutant table
+`.ci/run` took 27 minutes on a clean clone here, on eight cores shared with synthesis,
+layout and equivalence runs, and the formal proofs took 2.4 minutes of it. The mutant table
 holds 31 rows across the units: 29 are caught by their tests and 2 are waived with their
 reasons in `dv/mutants/waivers.tsv`. Rows 20, 22, 23, 29 and 31 left the table when the
 lines they named were removed from the RTL.
@@ -130,33 +131,45 @@ The tools, their versions and the step that each one runs are listed in
 
 ## Layout
 
-The layout figures below were measured on the RTL as it stood before the ingress offer
-register, the registered picks, the queued victim reads and the scrub invalidation were
-merged. `make pnr` has not been run on the current RTL.
+The layout, equivalence and gate-level figures below were measured by `make pnr`, `make
+eqcheck` and `make gate` on the RTL before the changes of this release (the registered
+write-back buffer offer, the pipelined decompressor, the MSHR split and the wait of an ECC
+invalidation behind an install of its line). They have not been run on the release RTL.
 
 The layout takes `cf_slice_layout` (`syn/cf_slice_layout.sv`), which is the slice at 64 sets
 with every other size the product's and the two slice-select bits of the four-slice
-testbench, so that the routed netlist also runs in `tb_cf_top`. It synthesizes to 266,011
-cells, 148 of them macros. Each region SRAM is 20 `fakeram7_256x32` macros, and the tags,
-back pointers and the line buffers of the ingress, MSHRs and write-back buffer are 1R1W
-`fakeregfile` macros. The LRU bits (960) and the MSHR targets (3,328) are under the 4,096-bit
-limit at this size and stay flops.
+testbench, so that the routed netlist also runs in `tb_cf_top`. Each region SRAM is 20
+`fakeram7_256x32` macros, and the tags, back pointers and the line buffers of the ingress,
+MSHRs and write-back buffer are 1R1W `fakeregfile` macros, 148 macros in all. The LRU bits
+(960) and the MSHR targets (3,328) are under the 4,096-bit limit at this size and stay flops.
 
 `make pnr` synthesizes this top and runs the stock OpenROAD flow from floorplan to GDS with
-`syn/config.mk` and `syn/cf_slice_layout.sdc`. `syn/layout_report.py` then prints the
-figures and fails on a negative setup slack at WC, a negative hold slack at BC, a router DRC
-or antenna violation left, or a report or section that it cannot read. It is not part of
-CI. It took 65 minutes here, 2.5 minutes of synthesis and 62 minutes of layout on four cores
-of a shared machine with little free memory, and the flow's peak memory was 5.7 GB. The
-constraints are the following:
+`syn/config.mk` and `syn/cf_slice_layout.sdc`. `syn/layout_report.py` then prints the figures
+and fails on a negative setup or hold slack at WC or BC, a negative recovery or removal
+slack, a router DRC or antenna violation left, or a report or section that it cannot read.
+It is not part of CI. It took 32 minutes here on four cores of a shared machine, and the
+flow's peak memory was 6.6 GB, in detailed routing. The constraints are the following:
 
 - One 3,125 ps clock, with 60 ps of setup and 20 ps of hold uncertainty.
-- Every port has a maximum delay of 30% of the period and a minimum of 40 ps, against a
+- Every input has a maximum delay of 30% of the period and a minimum of 40 ps, against a
   virtual clock with a source latency of 400 ps that stands for the clock trees of the
   neighbouring blocks.
+- Every output has a maximum delay of 30% of the period and a minimum of -40 ps, against a
+  second virtual clock with 250 ps of latency, because hold is checked at BC, where the
+  receivers' trees are faster. The value is chosen. Our own tree reaches its flops at up to
+  341 ps at BC, so the figure holds for receivers whose trees are shallower than ours.
+- Hold is repaired with a margin of 40 ps (`HOLD_SLACK_MARGIN`), because the flow does no
+  hold repair after detailed routing, and paths lose slack between the global-route
+  estimate and the extracted wires. The repair added 56,374 hold buffers.
 - The reset port and the power acknowledge are false paths. Recovery and removal of the
-  synchronized reset are timed from the clock tree on (`syn/cts_reset.tcl`), once placement
-  has buffered the reset.
+  synchronized reset are timed from the clock tree on (`syn/cts_reset.tcl`).
+
+`make eqcheck` proves a routed netlist in two jobs. The routed netlist is compared with its
+synthesized netlist register by register, with the check of clocks and clears for pulses
+on, and the synthesized netlist with the RTL, with that check off. The check cannot pair the
+PDK's flip-flop with asynchronous reset, which stores the complement of its data, with a
+reference register of the same polarity, and stops at the reset synchronizer otherwise
+(`tools/eqcheck.sh`).
 
 `make gate` runs top-level tests in the simulator on the routed netlist, with the PDK's cell
 models and our own macro models (`dv/gate/cf_gate_macros.sv`). The build defines
@@ -164,53 +177,70 @@ models and our own macro models (`dv/gate/cf_gate_macros.sv`). The build defines
 place of `cf_slice`. A netlist has none of the internal signals that the testbench watches,
 so the SRAM activity checks are skipped and the monitor's data-command checks see no
 traffic in this build. The port checks against the reference model run as usual.
-`make gate` also starts the synthesized netlist from unknown values and checks that every
-control output (valid, ready, `pd_req_o`, `irq_o`, `pready` and `pslverr`) is known from
-the second cycle of reset onward.
+`make gate` also starts the synthesized and the routed netlist from unknown values and
+checks that every control output (valid, ready, `pd_req_o`, `irq_o`, `pready` and
+`pslverr`) is known from the second cycle of reset onward.
 
 ## Measured results
 
-Each figure below comes from the make target and test named in its row, run on the current
-RTL. The targets are those of the specification.
+Each figure below comes from the make target and test named in its row, run on the release
+RTL, except those marked "earlier RTL", which come from the runs named under Layout. The
+targets are those of the specification.
 
 | Target | Required | Measured | Make target | Test |
 | --- | --- | --- | --- | --- |
 | Idle read hit, raw or zero line, AR handshake to first R beat | 8 cycles or less | 7 | `make test` | `test_dr9_idle_hit_latency` |
 | Idle read hit, compressed line, lower half first | 11 cycles or less | 10 | `make test` | `test_dr9_idle_hit_latency` |
 | Idle read hit, compressed line, upper half first | 11 cycles or less | 11 | `make test` | `test_dr9_idle_hit_latency` |
-| Upstream R beats on random two-beat hits from 16 IDs, over 4,000 cycles | 90% | @DR12@ | `make test` | `test_dr12_line_read_utilization` |
-| Downstream R beats on streaming misses, 60-cycle memory with backpressure | 85% | @DR11@ | `make test` | `test_dr11_streaming_miss_utilization` |
-| Downstream R beats on streaming misses whose every fill evicts dirty data, compressed lines of one sub-block | 85% | @DIRTYC@ (missed) | `make test` | `test_dr11_streaming_dirty_utilization` |
-| The same with raw lines | 85% | @DIRTYR@ (missed) | `make test` | `test_dr11_streaming_dirty_utilization` |
-| Effective capacity at steady state, 16 sets, sizes of one and two sub-blocks | 2.2x | @CAP@ | `make test` | `test_capacity_dense_super_blocks` |
+| Upstream R beats on random two-beat hits from 16 IDs, over 4,000 cycles | 90% | 92% | `make test` | `test_dr12_line_read_utilization` |
+| Downstream R beats on streaming misses, 60-cycle memory with backpressure | 85% | 87% | `make test` | `test_dr11_streaming_miss_utilization` |
+| Downstream R beats on streaming misses whose every fill evicts dirty data, compressed lines of one sub-block | 85% | 49% (missed) | `make test` | `test_dr11_streaming_dirty_utilization` |
+| The same with raw lines | 85% | 80% (missed) | `make test` | `test_dr11_streaming_dirty_utilization` |
+| Effective capacity at steady state, 16 sets, sizes of one and two sub-blocks | 2.2x | 2.83x (45.2 valid lines per set) | `make test` | `test_capacity_dense_super_blocks` |
 | SRAM activity: tag and back-pointer arrays read once per pass, region reads and writes as the line sizes of the reference model and the data commands name them | exact | no difference | `make test` | the end-of-test check of every `tb_cf_top` test of `dv/tests/tests.list` (`doc/testbench.rst`) |
 | Compressor rate, two engines at 4 words per cycle | one line per two cycles | one line per two cycles | `make test` | `comp_roundtrip` |
 | Decompressor rate | 8 words per cycle | 8 words per cycle in each of two stages, so one line per cycle | `make test` | `comp_roundtrip` |
 | Round trip through the compressor and decompressor | 100,000 generated lines | 100,000 lines, no mismatch, seeds 1 and 2 | `make test` | `comp_roundtrip`, `comp_roundtrip_s2` |
-| Line and branch coverage of the RTL of `cf_slice` | 90% and 90% | @COV@ | `make coverage` | the Verilator runs of `make test` |
-| Mutants caught | 30 rows, at most 2 waived | @MUT@ | `make mutants` | `dv/mutants/table.tsv` |
-| Formal proofs of ownership and tracker uniqueness, depth stated | decided | @FORMAL@ | `make formal` | `dv/formal/jobs.tsv` |
-| Worst setup slack, full size, slow corner, 3,125 ps | 0 ps or more | @WNS@ | `make synth` | |
-| Cells and area of `cf_slice`, full size | | @CELLS@ | `make synth` | |
-| Layout at 64 sets, setup WNS and TNS at WC | 0 ps or more | @PNRSETUP@ | `make pnr` | |
-| Layout at 64 sets, hold WNS and TNS at BC | 0 ps or more | @PNRHOLD@ | `make pnr` | |
-| Layout at 64 sets, router DRC and antenna violations | 0 | @PNRDRC@ | `make pnr` | |
-| Layout at 64 sets, core area, utilization, macros, cells | | @PNRAREA@ | `make pnr` | |
-| Equivalence of the routed 64-set netlist and of the full-size synthesized netlist with the RTL | proved | @EQ@ | `make eqcheck` | |
-| Top-level tests on the routed 64-set netlist | pass | @GATE@ | `make gate` | `test_read_hit_raw`, `test_read_miss_fill`, `test_full_write_hit`, `test_partial_write_miss`, `test_size_grow`, `test_random` (seed 1) |
-| Synthesized and routed 64-set netlists from unknown values, control outputs known from reset on | known | @GATERESET@ | `make gate` | `tb_cf_gate_reset` |
+| Line and branch coverage of the RTL of `cf_slice` | 90% and 90% | 97.2% line, 99.4% branch, 105 of 105 covergroup bins | `make coverage` | the Verilator runs of `make test` |
+| Mutants caught | 30 rows, at most 2 waived | 29 of 31 rows caught, 2 waived, none undecided | `make mutants` | `dv/mutants/table.tsv` |
+| Formal proofs of ownership and tracker uniqueness, depth stated | decided | every property of 16 jobs proved: the 8 ownership properties by one-step induction (2 cycles from a free state, `line_size_a` split in three jobs by pass kind), MSHR uniqueness and R and B order by induction (abc pdr), the counters by k-induction, the write-back buffer bounded at 12 cycles | `make formal` | `dv/formal/jobs.tsv` |
+| Worst setup slack, full size, slow corner, 3,125 ps | 0 ps or more | -150.6 ps (total -1,550 ps, 30 endpoints) | `make synth` | |
+| Cells and area of `cf_slice`, full size | | 321,180 cells, 995,291 um2 | `make synth` | |
+| Layout at 64 sets, setup WNS and TNS at WC | 0 ps or more | +340.5 ps, 0 ps (earlier RTL) | `make pnr` | |
+| Layout at 64 sets, hold WNS and TNS at BC | 0 ps or more | +26.3 ps, 0 ps (earlier RTL) | `make pnr` | |
+| Layout at 64 sets, router DRC and antenna violations | 0 | 0 and 0 (earlier RTL) | `make pnr` | |
+| Layout at 64 sets, core area, utilization, macros, cells | | 161,932 um2, 56.0%, 148, 916,054 instances (422,513 without tap and fill cells) (earlier RTL) | `make pnr` | |
+| Equivalence of the routed 64-set netlist with its synthesized netlist, register by register | proved | proved in 14 to 34 s (earlier RTL) | `make eqcheck` | |
+| Equivalence of the synthesized 64-set netlist with the RTL | proved | no verdict, 210,529 compare points undecided when the 2,700 s budget ran out (earlier RTL) | `make eqcheck` | |
+| Equivalence of the full-size synthesized netlist with the RTL | proved | no verdict, stopped after 8 minutes for memory (earlier RTL) | `make eqcheck` | |
+| Top-level tests on the routed 64-set netlist | pass | pass (earlier RTL) | `make gate` | `test_read_hit_raw`, `test_read_miss_fill`, `test_full_write_hit`, `test_partial_write_miss`, `test_size_grow`, `test_random` (seed 1) |
+| Synthesized and routed 64-set netlists from unknown values, control outputs known from reset on | known | known (earlier RTL) | `make gate` | `tb_cf_gate_reset` |
 
-One-beat hit reads of compressed lines reach @ONEBEAT@ of the R beats
+One-beat hit reads of compressed lines reach 45% of the R beats
 (`test_dr12_line_read_utilization`), because such a read holds the return port for two
 cycles. This is reported, not held to the target. Seeds 1 to 4 of the two-beat stream gave
 91% to 92% before the current RTL, so the margin is small.
 
 ## Known issues
 
-- @SYNTHISSUE@
+- `make synth` at full size misses the clock: worst setup slack -150.6 ps (total negative
+  slack -1,550 ps, 30 failing endpoints). The failing paths run from the address of the
+  partial line that `cf_mshr` offers to the write-back buffer (`u_mshr.u_walker.walk_laddr_q`)
+  into the count of the buffer's next offer to T3, and from the back-pointer victim register
+  (`u_tagpipe.u_bptr.victim_q`). Four attempts were made. Offering ingress requests to T0
+  from a register, with per-array read selects and registered return-buffer and MSHR read
+  picks, took the slack from -419.7 ps to -192.9 ps. Computing the freed sub-blocks of every
+  super-tag before the late cold-group select took it to -121.7 ps. Offering T3 the buffer's
+  free entries from registers computed a cycle ahead gave -151.5 ps, and registering the
+  buffer's allocations as entry masks, splitting the T2 quota check and registering ECC
+  invalidation requests ahead of their queue gave -126.9 ps on that RTL and -72.1 ps once
+  merged with the other changes of the release. The final change of the release, which
+  lets the ECC line check see full writes on their way to the compressor, adds no failing
+  path of its own, yet the figure moved to the present one. Small RTL changes move the
+  worst slack by up to about 170 ps, while runs of the same RTL give the same figures.
 - `test_dr11_streaming_dirty_utilization` fails. Streaming misses whose every fill evicts
-  dirty data reach @DIRTYC@ of the downstream R beats with compressed lines of one sub-block
-  and @DIRTYR@ with raw lines, against 85%. Two attempts were made. Queuing the victim reads
+  dirty data reach 49% of the downstream R beats with compressed lines of one sub-block
+  and 80% with raw lines, against 85%. Two attempts were made. Queuing the victim reads
   with their pass, so that T3 no longer holds a cycle per dirty victim, gave 52% and 74%.
   A decompressor that takes a line every cycle then took the raw stream to 80%, and left
   the compressed one bound as before. Both streams are now bound by the 16 write-back
@@ -225,7 +255,17 @@ cycles. This is reported, not held to the target. Seeds 1 to 4 of the two-beat s
   lack of command queue room is then never followed within two cycles by a pass that takes
   write-back entries. The late leave itself is reached, and the write-back buffer's
   assertions check every cycle that no entry is taken twice.
-@PNRISSUES@
+- `make pnr`, `make eqcheck` and `make gate` have not been run on the release RTL. Their
+  figures under Layout are those of the RTL before this release's changes.
+- `make eqcheck` gives no verdict against the RTL. The synthesized 64-set netlist ran out
+  of its 2,700 s budget with 210,529 compare points undecided, and the full-size run was
+  stopped after 8 minutes for memory. Only the routed 64-set netlist against its
+  synthesized netlist is proved. A run without a verdict counts as a failure. The full size
+  unit by unit would need hierarchical synthesis, which was not tried.
+- The 250 ps latency of the output port clock is a chosen value. Against receivers whose
+  trees are as deep as ours at BC (up to 341 ps), output hold would miss by 5.2 ps at
+  330 ps and by 25.2 ps at 350 ps, worst on `s_axi_bresp_o[1]`. Input hold at BC is judged
+  against a 400 ps sending clock, which is optimistic for senders near our BC tree.
 - In the gate-level build the SRAM activity checks are skipped and the data command checks
   of the monitor see no traffic, because a netlist has none of the signals they watch.
 - The layout skips the A-to-Y timing groups of `XOR2x1`, `XOR2x2`, `XNOR2x1` and `XNOR2x2`
