@@ -181,6 +181,41 @@ module cf_slice
   assign wb_rsp_valid = 1'b0;
   assign wb_rsp = '0;
 
+  // COMPRESSOR, FORWARD AND PARTIAL-LINE HANDSHAKES
+  install_t install;
+  logic install_done_valid;
+  install_done_t install_done;
+  logic ing_comp_valid;
+  logic ing_comp_ready;
+  logic mshr_comp_valid;
+  logic mshr_comp_ready;
+  comp_in_t mshr_comp;
+  logic fwd_req_valid;
+  fwd_req_t fwd_req;
+  logic wbuf_fwd_valid;
+  logic wbuf_fwd_ready;
+  mshr_data_t wbuf_fwd;
+  logic wb_part_valid;
+  logic wb_part_ready;
+  wb_part_t wb_part;
+
+  assign install = '0;
+  assign install_done_valid = 1'b0;
+  assign install_done = '0;
+  assign ing_comp_valid = 1'b0;
+  assign ing_comp_ready = 1'b0;
+  assign mshr_comp_valid = 1'b0;
+  assign mshr_comp_ready = 1'b0;
+  assign mshr_comp = '0;
+  assign fwd_req_valid = 1'b0;
+  assign fwd_req = '0;
+  assign wbuf_fwd_valid = 1'b0;
+  assign wbuf_fwd_ready = 1'b0;
+  assign wbuf_fwd = '0;
+  assign wb_part_valid = 1'b0;
+  assign wb_part_ready = 1'b0;
+  assign wb_part = '0;
+
   // UNIT SCOPES
   // The white-box tests reach into these units by name. They are not run on a netlist, but
   // the testbench has to compile, so each name is an idle signal in a block of the unit's

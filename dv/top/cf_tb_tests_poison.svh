@@ -20,6 +20,8 @@ task automatic poison_watch_start();
   poison_watch = 1'b1;
 endtask
 
+// The netlist has none of the signals watched here.
+`ifndef CF_NETLIST
 always @(posedge clk) begin
   if (rst_n === 1'b1 && poison_watch) begin
     if (g_slice[0].u_slice.u_mshr.req_valid_i === 1'b1) begin
@@ -47,6 +49,7 @@ always @(posedge clk) begin
     end
   end
 end
+`endif
 
 // DIRECTED TESTS
 // A dirty line gets an uncorrectable error, a partial write hit opens an MSHR entry for it, and

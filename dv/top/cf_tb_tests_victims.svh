@@ -461,6 +461,7 @@ endtask
 // beats of every read, and the good lines and victims stay intact.
 int unsigned dec_mixed[2];  // bad first half beside a good line, and the reverse
 
+`ifndef CF_NETLIST
 always @(posedge clk) begin
   if (rst_n && g_slice[0].u_slice.dec_out_valid === 1'b1 &&
       g_slice[0].u_slice.dec_line_valid === 1'b1) begin
@@ -472,6 +473,7 @@ always @(posedge clk) begin
     if (!bad_first && bad_line) dec_mixed[1]++;
   end
 end
+`endif
 
 task automatic test_victims_decomp_error_beside_line();
   addr_t bad;

@@ -131,10 +131,11 @@ The tools, their versions and the step that each one runs are listed in
 
 ## Layout
 
-The layout, equivalence and gate-level figures below were measured by `make pnr`, `make
-eqcheck` and `make gate` on the RTL before the changes of this release (the registered
-write-back buffer offer, the pipelined decompressor, the MSHR split and the wait of an ECC
-invalidation behind an install of its line). They have not been run on the release RTL.
+The layout and gate-level figures below were measured by `make pnr` and `make gate` on the
+release RTL. The equivalence figures come from `make eqcheck` on the RTL before the changes
+of this release (the registered write-back buffer offer, the pipelined decompressor, the
+MSHR split and the wait of an ECC invalidation behind an install of its line), and it has
+not been run on the release RTL.
 
 The layout takes `cf_slice_layout` (`syn/cf_slice_layout.sv`), which is the slice at 64 sets
 with every other size the product's and the two slice-select bits of the four-slice
@@ -147,8 +148,8 @@ MSHRs and write-back buffer are 1R1W `fakeregfile` macros, 148 macros in all. Th
 `syn/config.mk` and `syn/cf_slice_layout.sdc`. `syn/layout_report.py` then prints the figures
 and fails on a negative setup or hold slack at WC or BC, a negative recovery or removal
 slack, a router DRC or antenna violation left, or a report or section that it cannot read.
-It is not part of CI. It took 32 minutes here on four cores of a shared machine, and the
-flow's peak memory was 6.6 GB, in detailed routing. The constraints are the following:
+It is not part of CI. It took 14 minutes here on four cores of an otherwise quiet machine
+(32 minutes on a loaded one), and the flow's peak memory was 6.6 GB, in detailed routing. The constraints are the following:
 
 - One 3,125 ps clock, with 60 ps of setup and 20 ps of hold uncertainty.
 - Every input has a maximum delay of 30% of the period and a minimum of 40 ps, against a
@@ -160,7 +161,7 @@ flow's peak memory was 6.6 GB, in detailed routing. The constraints are the foll
   341 ps at BC, so the figure holds for receivers whose trees are shallower than ours.
 - Hold is repaired with a margin of 40 ps (`HOLD_SLACK_MARGIN`), because the flow does no
   hold repair after detailed routing, and paths lose slack between the global-route
-  estimate and the extracted wires. The repair added 56,374 hold buffers.
+  estimate and the extracted wires. On the earlier RTL the repair added 56,374 hold buffers.
 - The reset port and the power acknowledge are false paths. Recovery and removal of the
   synchronized reset are timed from the clock tree on (`syn/cts_reset.tcl`).
 
@@ -206,15 +207,16 @@ targets are those of the specification.
 | Formal proofs of ownership and tracker uniqueness, depth stated | decided | every property of 16 jobs proved: the 8 ownership properties by one-step induction (2 cycles from a free state, `line_size_a` split in three jobs by pass kind), MSHR uniqueness and R and B order by induction (abc pdr), the counters by k-induction, the write-back buffer bounded at 12 cycles | `make formal` | `dv/formal/jobs.tsv` |
 | Worst setup slack, full size, slow corner, 3,125 ps | 0 ps or more | -150.6 ps (total -1,550 ps, 30 endpoints) | `make synth` | |
 | Cells and area of `cf_slice`, full size | | 321,180 cells, 995,291 um2 | `make synth` | |
-| Layout at 64 sets, setup WNS and TNS at WC | 0 ps or more | +340.5 ps, 0 ps (earlier RTL) | `make pnr` | |
-| Layout at 64 sets, hold WNS and TNS at BC | 0 ps or more | +26.3 ps, 0 ps (earlier RTL) | `make pnr` | |
-| Layout at 64 sets, router DRC and antenna violations | 0 | 0 and 0 (earlier RTL) | `make pnr` | |
-| Layout at 64 sets, core area, utilization, macros, cells | | 161,932 um2, 56.0%, 148, 916,054 instances (422,513 without tap and fill cells) (earlier RTL) | `make pnr` | |
+| Layout at 64 sets, setup WNS and TNS at WC | 0 ps or more | +331.0 ps, 0 ps | `make pnr` | |
+| Layout at 64 sets, hold WNS and TNS at BC | 0 ps or more | +29.6 ps, 0 ps | `make pnr` | |
+| Layout at 64 sets, setup at BC, hold at WC, recovery and removal of the reset | 0 ps or more | +696.4 ps, +34.6 ps, +74.5 ps | `make pnr` | |
+| Layout at 64 sets, router DRC and antenna violations | 0 | 0 and 0 | `make pnr` | |
+| Layout at 64 sets, core area, utilization, macros, cells | | 163,479 um2, 56.0%, 148, 921,972 instances (426,682 without tap and fill cells) | `make pnr` | |
 | Equivalence of the routed 64-set netlist with its synthesized netlist, register by register | proved | proved in 14 to 34 s (earlier RTL) | `make eqcheck` | |
 | Equivalence of the synthesized 64-set netlist with the RTL | proved | no verdict, 210,529 compare points undecided when the 2,700 s budget ran out (earlier RTL) | `make eqcheck` | |
 | Equivalence of the full-size synthesized netlist with the RTL | proved | no verdict, stopped after 8 minutes for memory (earlier RTL) | `make eqcheck` | |
-| Top-level tests on the routed 64-set netlist | pass | pass (earlier RTL) | `make gate` | `test_read_hit_raw`, `test_read_miss_fill`, `test_full_write_hit`, `test_partial_write_miss`, `test_size_grow`, `test_random` (seed 1) |
-| Synthesized and routed 64-set netlists from unknown values, control outputs known from reset on | known | known (earlier RTL) | `make gate` | `tb_cf_gate_reset` |
+| Top-level tests on the routed 64-set netlist | pass | pass | `make gate` | `test_read_hit_raw`, `test_read_miss_fill`, `test_full_write_hit`, `test_partial_write_miss`, `test_size_grow`, `test_random` (seed 1) |
+| Synthesized and routed 64-set netlists from unknown values, control outputs known from reset on | known | known | `make gate` | `tb_cf_gate_reset` |
 
 One-beat hit reads of compressed lines reach 45% of the R beats
 (`test_dr12_line_read_utilization`), because such a read holds the return port for two
@@ -255,8 +257,8 @@ cycles. This is reported, not held to the target. Seeds 1 to 4 of the two-beat s
   lack of command queue room is then never followed within two cycles by a pass that takes
   write-back entries. The late leave itself is reached, and the write-back buffer's
   assertions check every cycle that no entry is taken twice.
-- `make pnr`, `make eqcheck` and `make gate` have not been run on the release RTL. Their
-  figures under Layout are those of the RTL before this release's changes.
+- `make eqcheck` has not been run on the release RTL. Its figures under Layout are those
+  of the RTL before this release's changes.
 - `make eqcheck` gives no verdict against the RTL. The synthesized 64-set netlist ran out
   of its 2,700 s budget with 210,529 compare points undecided, and the full-size run was
   stopped after 8 minutes for memory. Only the routed 64-set netlist against its
