@@ -120,8 +120,8 @@ the mutants and the formal proofs. `make help` lists every target. Build product
 | `make eqcheck` | equivalence of the full-size synthesized netlist with the RTL, and of the routed 64-set netlist with its synthesized netlist and through it with the RTL (not part of CI) |
 | `make gate` | top-level tests on the routed 64-set netlist and a reset from unknown state of its synthesized and routed netlists (not part of CI) |
 
-`.ci/run` took 27 minutes on a clean clone here, on eight cores shared with synthesis,
-layout and equivalence runs, and the formal proofs took 2.4 minutes of it. The mutant table
+`.ci/run` took 23 minutes on a clean clone here, on eight cores, and the formal proofs
+took under 3 minutes of it. The mutant table
 holds 31 rows across the units: 29 are caught by their tests and 2 are waived with their
 reasons in `dv/mutants/waivers.tsv`. Rows 20, 22, 23, 29 and 31 left the table when the
 lines they named were removed from the RTL.
