@@ -399,30 +399,33 @@ which it leaves.
   entries in index order, both straight from registers. A pass with k
   write-backs takes the k lowest offered entries, one per write-back in item
   order, in the cycle it leaves, so no lookup and no extra cycle is spent per
-  write-back. The allocations take effect in the buffer one cycle later. While
-  a partial line of ``cf_mshr`` waits, one entry fewer is offered (see
+  write-back. The allocations take effect in the buffer one cycle later. The
+  entry reserved for a partial line of ``cf_mshr`` is never offered (see
   `Write-back buffer`_). A pass that stays in T3 because its bound, and from
   its second cycle also its k, exceeds the count offered makes the buffer
   drain.
-* In the cycle it leaves, the pass also gives the buffer a limit on k, taken
-  from the same registers as the leave: its bound when it leaves in its first
-  cycle, and its registered k when it leaves later. The limit is zero when no
-  pass leaves and never exceeds the count offered. The buffer leaves the lowest
-  offered entries up to the limit out of the next offer, so the allocator never
-  reaches the buffer's registers.
-* A pass leaves in its first cycle when a bound on k, taken from the T3
-  registers without the allocator, is no more than the count offered. The bound
-  of a pass that cannot write back is zero, so such a pass never waits for the
-  buffer. The bound counts the dirty lines of the pass's
-  group that it may write back, the dirty victim candidates of the regions once
-  per line, and an install's own dirty line. Every pass registers its exact k
-  in its first cycle. A pass that stays in T3, for lack of entries or of
-  command queue room, holds the allocatable regions and the free MSHR that its
-  decision reads, and leaves from its second cycle once its bound or its k is
-  no more than the count offered.
-* The leave of T3 therefore depends only on registered state: the T3 registers
-  through the bound, the registered k, the registered queue room and the
-  registered offer of the write-back buffer. The allocator never reaches it.
+* Every pass carries a bound on k into T3 in a register. The bound is computed
+  at T2 from the set state that the pass leaves T2 with: the dirty lines of
+  each group that the pass may write back, counted per group and selected by
+  the cold-group choice, the dirty victim candidates of the regions counted once
+  per line, and an install's own dirty line. The bound of a pass that cannot
+  write back is zero, so such a pass never waits for the buffer. Every pass
+  also registers its exact k in its first cycle in T3.
+* A pass leaves in its first cycle when its registered bound is no more than
+  the count offered, and from its second cycle when its bound or its registered
+  k is. A pass that stays in T3, for lack of entries or of command queue room,
+  holds the allocatable regions and the free MSHR that its decision reads.
+* In the cycle it leaves, the pass also gives the buffer a limit on k: its
+  bound when it leaves in its first cycle, and its registered k when it leaves
+  later. The limit is zero when no pass leaves and never exceeds the count
+  offered. The buffer leaves the lowest offered entries up to the limit out of
+  the next offer. Entries inside the limit that the pass does not take come
+  back one cycle later.
+* The leave of T3 and the limit therefore depend only on registers: the bound
+  register, the registered k, the registered queue room and the registered
+  offer of the write-back buffer. Neither the decision of T3 nor the allocator
+  reaches them, and from them to the buffer's offer registers there is one
+  compare per entry and the final select.
 * Victim reads read dirty lines only, so they never ask for an ECC
   invalidation. Only the pass's own command can read a clean line.
 * MSHR requests, forward requests, write acknowledgements and install done
@@ -1170,60 +1173,99 @@ reads the same way.
 Write-back buffer
 -----------------
 
-The write-back buffer holds full lines, and strobed partial lines from failed
-fills. Entries are allocated at T3 (victims, lines not installed, maintenance)
-or by ``cf_mshr`` (partial lines). The rules for one line are:
+The write-back buffer holds lines on their way to memory in two parts. Sixteen
+data entries hold full lines, and strobed partial lines from failed fills,
+until the downstream master takes them. Sixteen write trackers
+(``Cfg.WbufTrackers``) hold only the line address and partition of a write that
+has been sent and wait for its B. Data entries are allocated at T3 (victims,
+lines not installed, maintenance) or by ``cf_mshr`` (partial lines). A tracker
+is taken when an entry is issued and freed when its B returns. An entry's data
+is freed in the cycle that the downstream master takes the line into its write
+queue, which holds it until the last W beat has been accepted. The data of a
+line therefore occupies an entry only from the leave of T3 until its write
+starts, and the 20 cycles of the memory's response are spent in a tracker.
 
-* A line has at most one entry that has not been issued downstream. A new
-  write-back of a line that has an unissued entry takes a new entry, and the
-  older entry is dropped in the same cycle. Every write-back from T3 is a whole
-  line, so the older entry holds nothing that the new one lacks.
+Entry states are free, awaiting (victim data due), queued and issued. An entry
+counts as issued from the cycle in which its data is read out for the
+downstream write. In that cycle it takes the lowest free tracker, which copies
+its line address and partition. The tracker index is the write's AWID. An entry
+is issued only while a tracker is free, so the trackers hold back the issue and
+never a downstream response.
+
+The rules for one line are:
+
+* A line has at most one entry that has not been issued. A new write-back of a
+  line that has an unissued entry takes a new entry, and the older entry is
+  dropped in the same cycle. Every write-back from T3 is a whole line, so the
+  older entry holds nothing that the new one lacks.
 * A dropped entry is never issued or forwarded. Its victim data, if still due
   from ``cf_data``, is written into it and never used, so late victim data
   never replaces a newer line, and T3 never waits for it.
-* A dropped entry stays allocated until its data has arrived and the entry that
-  replaced it has been freed. A maintenance completion or a power-down drain
-  that waits for the dropped entry therefore waits for the newer write too.
-* If the line's older entry has been issued, or is picked for issue in the cycle
-  of the new write-back, it is not dropped. A new entry is never issued before
-  the B of the line's issued entry, also when it replaces an entry that waited
-  for the same B.
+* A dropped entry stays allocated until its data has arrived and the write that
+  replaced it has received its B. The dropped entry follows its successor into
+  the successor's tracker when the successor is issued. A maintenance completion
+  or a power-down drain that waits for the dropped entry therefore waits for
+  the newer write too.
+* At most one write of a line is outstanding downstream. An entry is not issued
+  while a tracker of its line is busy. The dependency is registered when the
+  entry is allocated: an entry of the line that is issued, or is picked for
+  issue in the same cycle, has a tracker, and the new entry waits for that
+  tracker's B.
 * An entry that waits for victim data is neither issued nor forwarded until the
   data has arrived.
-* At most one write of a line is outstanding downstream. An entry that is not
-  dropped is freed when its B returns.
 
-An entry that an MSHR is being forwarded from is never dropped. Its line is
-absent from the tags until that MSHR hands off, which is after the forward, so
-the line cannot be a victim or a maintenance target in between.
+An entry that an MSHR is being forwarded from is never dropped, and its data is
+not freed until the forward has read it, even when the master has already
+taken its line. Its line is absent from the tags until that MSHR hands off,
+which is after the forward, so the line cannot be a victim or a maintenance
+target in between.
+
+A miss on a line looks the buffer up. If the line's youngest entry holds a full
+line whose data is still in the buffer, the MSHR is sourced from it
+(forwarding). If the youngest entry is partial or still waits for its victim
+data, or the line has only a tracker, the MSHR waits until the line has no entry
+and no tracker left and then reads memory. Any entry or tracker of the line
+blocks the MSHR's memory read, so a downstream read never passes a write of the
+same line. A read or a partial write that misses on a line whose write has been
+sent therefore waits for that write's B and reads memory, and a maintenance
+operation by address counts the tracker like an entry (see `Maintenance`_).
+
+Sizing the trackers. A tracker lives from the issue of its entry until the
+cycle after its B: one cycle for the data read, one in the output register, at
+most four behind the two lines of the master's write queue, two W beats, the 20
+cycles of the memory model's response and one cycle for the registered B. That
+is at most about 30 cycles, and at the 0.425 lines per cycle of the streaming
+target 13 trackers are busy, so 16 cover it with room for W backpressure. Every
+AWID of the master then fits in four bits. The data entries now live from the
+leave of T3 until the master takes the line, about 15 cycles for raw victims and
+19 for compressed ones (command queue wait, victim read, issue wait and two
+cycles out), so 7 to 8 of the 16 are taken at the target rate.
 
 T3 allocates without a lookup. The buffer offers T3 a count of free entries and
-the lowest eight free entries in index order, both held in registers. A
-leaving pass takes the lowest k of them for its k write-backs, and k is no more
-than the count offered. The new entries are written in the next cycle and are
-busy from the cycle after. The buffer registers the allocations with a mask of
+the lowest eight free entries in index order, both held in registers. A leaving
+pass takes the lowest k of them for its k write-backs, and k is no more than
+the count offered. The new entries are written in the next cycle and are busy
+from the cycle after. The buffer registers the allocations with a mask of
 entries for each port and one mask of every entry taken, so no index decode
 lies in front of the next offer. Nothing can look up their lines in that cycle,
 because a pass of the same set reaches T3 two cycles after the leave at the
 earliest.
 
-The offer is registered a cycle ahead, so it must already leave out what is
+The offer is registered a cycle ahead, so it must already leave out what can be
 taken in the current cycle. At the end of every cycle the buffer registers the
 entries that will be free in the next cycle, less the lowest offered entries up
-to the limit that a leaving pass gives (see `T3 outputs`_). Entries freed now by
-a B or by a dropped entry leaving are included, and the entry that the
-partial-line port takes now is not. The allocations of T3 therefore never reach
-the offer's registers, and the leave compares the bound with a register.
-Entries inside the limit that the pass did not take are missing from the offer
-for one cycle and are offered again in the next. At reset every entry is
-offered.
+to the limit that a leaving pass gives (see `T3 outputs`_), and less the entry
+reserved for a partial line. Entries freed now by the master taking a line or
+by a dropped entry leaving are included. The limit is computed from registers
+only, so it reaches the offer's registers through one compare per entry and
+the final select. Entries inside the limit that the pass did not take are
+missing from the offer for one cycle and are offered again in the next. At
+reset every entry is offered.
 
-The limit arrives late in the cycle, so the next offer is ranked among the
-entries open in the next state without it. The limit withholds exactly its
-number of the lowest offered entries, and every one of them is still open, so
-the rank of an entry drops by its offered rank or by the limit, whichever is
-less, and the count drops by the limit. The limit only selects between these
-two cases.
+The limit withholds exactly its number of the lowest offered entries, and every
+one of them is still open, so the rank of an entry drops by its offered rank or
+by the limit, whichever is less, and the count drops by the limit. The limit
+only selects between these two cases.
 
 .. list-table::
    :header-rows: 1
@@ -1239,33 +1281,36 @@ two cases.
    * - ``free_list_q``
      - the indices of the lowest eight offered entries, given to T3
    * - ``offer_count_q``
-     - the count given to T3, the number of offered entries less one while
-       a partial line waits, and never below zero
+     - the count given to T3, the number of offered entries
    * - ``alloc_new_q``
      - the entries that T3 took in the last cycle, which count as taken until
        their state is written
+   * - ``part_resv_q``
+     - the entry reserved for the partial line that ``cf_mshr`` presents, with
+       its valid bit
+   * - ``part_block_q``
+     - the partial line's line has an unissued entry, from the compare made a
+       cycle ahead
 
-A partial line from ``cf_mshr`` waits in a cycle when its request was valid and
-not taken in the cycle before. Its first cycle therefore never waits, and a
-request presented right after a taken one starts again at its first cycle. In
-every cycle in which a partial line waits, the count given to T3 is one less
-than the offered entries, and the partial-line port is ready when at least one
-entry is offered. It then takes the highest entry of the offered mask, which
-the lowest k of T3 can never reach, so the two never take the same entry and T3
-can never keep the port waiting. The port is also not ready while victim data
-is written, or while the line has an unissued entry.
+Partial lines from ``cf_mshr``. The walker that collects a failed fill's writes
+gives the buffer the line address of its partial line one cycle before it can
+present the request, as the next value of its own line register. The buffer
+compares that address with every entry and with the allocations of the current
+cycle and registers the result in ``part_block_q``, which is kept up to date in
+the cycles that follow from the registered allocations and issues. In any cycle
+in which a partial line is announced or waiting and no entry is reserved, the
+highest entry of the next offer is reserved in ``part_resv_q`` and left out of
+that offer. The partial-line port is ready when an entry is reserved, victim
+data is not being written and ``part_block_q`` is clear, and the line takes the
+reserved entry. No compare of the request's line and no choice of an entry lies
+between the port and the next offer. A reservation that was not used is
+returned to the offer in the cycle after the walker withdraws its
+announcement. The reserved entry is never in the offer, so T3 and the partial
+line never take the same entry, and T3 can never keep the port waiting longer
+than one drain of the buffer.
 
-An entry counts as issued from the cycle in which its data is read out for the
-downstream write, which is before its AWVALID and first WVALID are raised, and
-its data is frozen from that cycle. Neither the issue choice nor the downstream
-AW and W ready signals reach T3.
-
-A miss on a line looks the buffer up. If the youngest entry of the line holds a
-full line, the MSHR is sourced from it (forwarding). If the youngest entry is
-partial, or still waits for its victim data, the MSHR waits until the line has
-no entry left in the buffer and then reads memory. Any entry of the line blocks
-the MSHR's memory read, so a downstream read never passes a write of the same
-line.
+An entry's data is read out for the downstream write in the cycle of its issue.
+Neither the issue choice nor the downstream AW and W ready signals reach T3.
 
 The buffer issues entries oldest first. It drains when:
 
@@ -1282,11 +1327,17 @@ An entry that an MSHR or a maintenance operation waits on is issued at once,
 ahead of older ones. An entry older than ``WB_AGE`` cycles, counted from its
 allocation, is issued at once (0 disables the bound).
 
-An error response on a write-back is counted and logged with its address, and
-it raises the interrupt. The entry is freed as if the write had succeeded, so
-the data it held is lost. A later read that misses gets memory's contents, while
-a line that is still cached (after a clean, or installed again from the entry
-by forwarding) keeps its data and is written back again if it is dirty.
+The buffer reports every busy entry and every busy tracker with its line address
+and partition, and the cycle in which an entry is issued together with the
+tracker it takes. A maintenance operation or a power-down drain that waits for
+an entry waits for its tracker too (see `Maintenance`_).
+
+An error response on a write-back is counted and logged with the line address
+held by its tracker, and it raises the interrupt. The tracker is freed as if
+the write had succeeded, so the data it carried is lost. A later read that
+misses gets memory's contents, while a line that is still cached (after a
+clean, or installed again from the entry by forwarding) keeps its data and is
+written back again if it is dirty.
 
 Compression engines
 -------------------
@@ -1380,6 +1431,9 @@ partition.
 
 Completion is reported only when every write-back buffer entry within the
 operation's scope that existed when its last pass left T3 has received its B.
+``cf_maint`` registers the busy entries and trackers in scope at that point, and
+when a registered entry is issued its mark moves to the tracker that the entry
+takes in the same cycle. The wait ends when no marked entry or tracker is busy.
 This includes entries that ordinary evictions created before or during the
 operation. The scope of an entry is judged by its line address for address and
 range operations, by the partition recorded with the entry for a partition
@@ -1442,8 +1496,8 @@ Powering down a set of regions works as follows:
    written back. Installs after step 1 never use the regions, and an install
    of a line that the walk removed places it as a new line, so the regions are
    empty when the walk ends.
-3. The write-back buffer drains until every entry present at the end of the
-   walk has received its B, and ``cf_data`` has executed every command that
+3. The write-back buffer drains until every entry and tracker present at the
+   end of the walk has received its B, and ``cf_data`` has executed every command that
    was queued before the walk's last pass left T3. A read of a region that is
    about to lose power can therefore no longer be waiting in the command
    queue.
@@ -1568,14 +1622,17 @@ Miss path:
   line, so a waiting pick is still valid when it moves on. The pick register
   adds one cycle between allocation and the downstream AR.
 * A strobed partial line from a failed fill never merges into an unissued
-  entry. It takes an entry of its own, which waits for the older entry's B.
+  entry. It waits until the line has no unissued entry, takes an entry of its
+  own, and is issued only after the B of the line's busy tracker.
 * The write-back buffer issues first the entries that an MSHR or a partial line
   waits on, then entries past the age bound, then the oldest entry while
   draining. The age counts cycles from allocation and saturates.
 * A miss forwards from the buffer only when the line's youngest entry holds a
-  full line. Otherwise the MSHR waits for the B of every entry of the line.
+  full line whose data is still in the buffer. Otherwise the MSHR waits until
+  the line has no entry and no tracker, that is, for the B of every write of
+  the line, and reads memory.
 * Downstream reads and writes use AxLEN 1, AxSIZE 5, INCR, AxCACHE 0011 and
-  AxPROT 000. The read ID is the MSHR index and the write ID the buffer index.
+  AxPROT 000. The read ID is the MSHR index and the write ID the tracker index.
 
 Data path:
 

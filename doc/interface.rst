@@ -227,7 +227,7 @@ Downstream AXI4 master
    * - ``m_axi_awid_o``
      - out
      - ``DnIdWidth`` (6)
-     - write-back buffer entry index
+     - write tracker index (0 to 15)
    * - ``m_axi_awaddr_o``
      - out
      - ``AddrWidth`` (40)
@@ -506,6 +506,12 @@ Requests to the same line take effect in the order the slice accepts them.
      - The read returns the queued line. If the queued entry is a strobed
        partial line, the read waits for its write to complete and then reads
        memory.
+   * - read or partial write of a line whose write-back has been sent and
+       has no B yet
+     - The request waits for the B and then reads memory, which holds the
+       written line. A partial write is acknowledged when it joins the miss,
+       as usual. A clean by address of the line completes only after that
+       B.
    * - fill that returns an error (SLVERR or DECERR on either beat)
      - Every read waiting on the fill answers SLVERR on every beat. Writes
        waiting on it were already acknowledged OKAY, and their bytes reach
@@ -582,12 +588,14 @@ beat. Exclusive access is never used.
 
 * Reads use the MSHR entry index as ARID, so at most 32 reads are outstanding
   and IDs are never reused before their last R beat.
-* Writes use the write-back buffer entry index as AWID, at most 16 outstanding.
+* Writes use the write tracker index as AWID, at most 16 outstanding. A
+  tracker is taken when the slice starts a write and freed when its B
+  arrives, so an AWID is never reused before its B.
   W beats follow AW order.
 * Responses may return in any order across IDs.
 * At most one write of a line is outstanding, and no read of a line is issued
-  while the write-back buffer holds any entry for it, so no read passes a
-  queued or outstanding write of the same line.
+  while the write-back buffer holds any entry or busy tracker for it, so no
+  read passes a queued or outstanding write of the same line.
 * WSTRB is all ones for a full line. A partial entry from a failed fill carries
   the merged strobes of its writes, so memory keeps every other byte.
 * RREADY and BREADY can be low for some cycles.

@@ -69,7 +69,7 @@ module cf_axim
 
   localparam int unsigned LineAddrWidth = line_addr_width(Cfg);
   localparam int unsigned MshrWidth = index_width(Cfg.Mshrs);
-  localparam int unsigned WbufWidth = index_width(Cfg.WbufEntries);
+  localparam int unsigned TrackerWidth = index_width(Cfg.WbufTrackers);
   localparam int unsigned BeatQueue = 2;
   localparam int unsigned WriteQueue = 2;
   localparam int unsigned ReadCountWidth = $clog2(Cfg.ReadQueue + 1);
@@ -235,7 +235,7 @@ module cf_axim
   end
 
   assign m_axi_awvalid_o = write_head_valid && !address_sent_q;
-  assign m_axi_awid_o = DnIdWidth'(write_head.wbuf);
+  assign m_axi_awid_o = DnIdWidth'(write_head.tracker);
   assign m_axi_awaddr_o = system_address(write_head.laddr, slice_id_i);
   assign m_axi_awlen_o = LineBurstLen;
   assign m_axi_awsize_o = SizeBeat;
@@ -263,7 +263,7 @@ module cf_axim
     end else begin
       rsp_valid_q <= m_axi_bvalid_i && m_axi_bready_o;
       if (m_axi_bvalid_i && m_axi_bready_o) begin
-        rsp_q.wbuf  <= WbufWidth'(m_axi_bid_i);
+        rsp_q.tracker <= TrackerWidth'(m_axi_bid_i);
         rsp_q.error <= m_axi_bresp_i[1];
       end
     end
@@ -363,7 +363,7 @@ module cf_axim
 
   ids_fit :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    DnIdWidth >= MshrWidth && DnIdWidth >= WbufWidth);
+    DnIdWidth >= MshrWidth && DnIdWidth >= TrackerWidth);
 `endif
 
 endmodule

@@ -14,6 +14,7 @@ package cf_pkg;
     int unsigned Mshrs;
     int unsigned MshrTargets;       // targets per MSHR entry
     int unsigned WbufEntries;
+    int unsigned WbufTrackers;      // sent writes waiting for their B
     int unsigned ReadQueue;         // downstream read queue depth
     int unsigned CompEntries;       // lines held by the compressor
     int unsigned ScrubStarveLimit;  // cycles a scrub pass may wait at T0
@@ -31,6 +32,7 @@ package cf_pkg;
       Mshrs: 32,
       MshrTargets: 8,
       WbufEntries: 16,
+      WbufTrackers: 16,
       ReadQueue: 32,
       CompEntries: 8,
       ScrubStarveLimit: 64
@@ -49,6 +51,7 @@ package cf_pkg;
       Mshrs: 32,
       MshrTargets: 8,
       WbufEntries: 16,
+      WbufTrackers: 16,
       ReadQueue: 32,
       CompEntries: 8,
       ScrubStarveLimit: 64

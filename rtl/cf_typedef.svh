@@ -13,6 +13,7 @@
   typedef logic [cf_pkg::index_width(CFG.WriteSlots)-1:0] wslot_t; \
   typedef logic [cf_pkg::index_width(CFG.Mshrs)-1:0] mshr_idx_t; \
   typedef logic [cf_pkg::index_width(CFG.WbufEntries)-1:0] wbuf_idx_t; \
+  typedef logic [cf_pkg::index_width(CFG.WbufTrackers)-1:0] wtrk_idx_t; \
   typedef logic [cf_pkg::index_width(CFG.CompEntries)-1:0] comp_idx_t;
 
 `define CF_TYPEDEF_ALL(CFG) \
@@ -165,14 +166,14 @@
   } fill_beat_t; \
   \
   typedef struct packed { \
-    wbuf_idx_t wbuf; \
+    wtrk_idx_t tracker; \
     laddr_t laddr; \
     cf_pkg::line_t line; \
     cf_pkg::strb_t strb; \
   } wb_req_t; \
   \
   typedef struct packed { \
-    wbuf_idx_t wbuf; \
+    wtrk_idx_t tracker; \
     logic error; \
   } wb_rsp_t; \
   \

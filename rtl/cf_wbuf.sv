@@ -416,7 +416,7 @@ module cf_wbuf
 
   always_ff @(posedge clk_i) begin
     if (issue_inflight_q) begin
-      wr_q.wbuf  <= read_idx_q;
+      wr_q.tracker <= read_idx_q;
       wr_q.laddr <= laddr_q[read_idx_q];
       wr_q.line  <= ram_rdata[LineBits-1:0];
       wr_q.strb  <= ram_rdata[LineBits+:LineBytes];
@@ -498,7 +498,7 @@ module cf_wbuf
       unpinned[fwd_entry_q] = 1'b1;
     end
     if (rsp_valid_i) begin
-      responded[rsp_i.wbuf] = 1'b1;
+      responded[rsp_i.tracker] = 1'b1;
     end
   end
 
@@ -721,7 +721,7 @@ module cf_wbuf
       err_valid_q <= rsp_valid_i && rsp_i.error;
       if (rsp_valid_i && rsp_i.error) begin
         err_q.kind  <= ErrWriteBack;
-        err_q.laddr <= laddr_q[rsp_i.wbuf];
+        err_q.laddr <= laddr_q[rsp_i.tracker];
       end
       writeback_q <= wr_done;
     end
@@ -758,7 +758,7 @@ module cf_wbuf
   end
 
   response_for_issued :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_valid_i |-> issued[rsp_i.wbuf]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_valid_i |-> issued[rsp_i.tracker]);
 
   data_for_awaiting :
   assert property (@(posedge clk_i) disable iff (!rst_ni) data_valid_i |-> awaiting[data_i.wbuf]);

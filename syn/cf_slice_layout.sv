@@ -16,6 +16,7 @@ module cf_slice_layout
         Mshrs: 32,
         MshrTargets: 8,
         WbufEntries: 16,
+        WbufTrackers: 16,
         ReadQueue: 32,
         CompEntries: 8,
         ScrubStarveLimit: 64

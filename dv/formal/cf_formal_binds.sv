@@ -40,10 +40,10 @@ bind cf_wbuf cf_sva_wbuf #(
     .unissued_i (unissued),
     .laddr_i    (laddr_q),
     .wr_take_i  (wr_valid_o && wr_ready_i),
-    .wr_idx_i   (wr_o.wbuf),
+    .wr_idx_i   (wr_o.tracker),
     .wr_laddr_i (wr_o.laddr),
     .rsp_valid_i(rsp_valid_i),
-    .rsp_idx_i  (rsp_i.wbuf)
+    .rsp_idx_i  (rsp_i.tracker)
 );
 
 bind cf_ingress_order cf_sva_order #(

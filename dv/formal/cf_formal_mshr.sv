@@ -14,6 +14,7 @@ module cf_formal_mshr
         Mshrs: 2,
         MshrTargets: 2,
         WbufEntries: 2,
+        WbufTrackers: 2,
         ReadQueue: 2,
         CompEntries: 2,
         ScrubStarveLimit: 4

@@ -16,6 +16,7 @@ package cf_formal_ownership_pkg;
       Mshrs: 4,
       MshrTargets: 2,
       WbufEntries: 4,
+      WbufTrackers: 4,
       ReadQueue: 4,
       CompEntries: 2,
       ScrubStarveLimit: 4

@@ -15,6 +15,7 @@ module cf_formal_wbuf
         Mshrs: 2,
         MshrTargets: 2,
         WbufEntries: 4,
+        WbufTrackers: 4,
         ReadQueue: 2,
         CompEntries: 2,
         ScrubStarveLimit: 4

@@ -22,6 +22,7 @@ package cf_tb_pkg;
       Mshrs: CfTestCfg.Mshrs,
       MshrTargets: CfTestCfg.MshrTargets,
       WbufEntries: CfTestCfg.WbufEntries,
+      WbufTrackers: CfTestCfg.WbufTrackers,
       ReadQueue: CfTestCfg.ReadQueue,
       CompEntries: CfTestCfg.CompEntries,
       ScrubStarveLimit: CfTestCfg.ScrubStarveLimit

@@ -87,14 +87,14 @@ always @(posedge clk or negedge rst_n) begin
     if (g_slice[0].u_slice.wb_req_valid === 1'b1 && g_slice[0].u_slice.wb_req_ready === 1'b1) begin
       logic [63:0] laddr;
       laddr = 64'(g_slice[0].u_slice.wb_req.laddr);
-      shadow_state[g_slice[0].u_slice.wb_req.wbuf] = ShadowIssued;
+      shadow_state[g_slice[0].u_slice.wb_req.tracker] = ShadowIssued;
       writes_out[laddr] = writes_out.exists(laddr) ? writes_out[laddr] + 1 : 1;
       if (writes_out[laddr] > writes_out_max) writes_out_max = writes_out[laddr];
     end
     if (g_slice[0].u_slice.wb_rsp_valid === 1'b1) begin
       logic [63:0] laddr;
-      laddr = shadow_laddr[g_slice[0].u_slice.wb_rsp.wbuf];
-      shadow_state[g_slice[0].u_slice.wb_rsp.wbuf] = ShadowFree;
+      laddr = shadow_laddr[g_slice[0].u_slice.wb_rsp.tracker];
+      shadow_state[g_slice[0].u_slice.wb_rsp.tracker] = ShadowFree;
       if (writes_out.exists(laddr) && writes_out[laddr] != 0) writes_out[laddr]--;
     end
 
