@@ -509,9 +509,11 @@ Requests to the same line take effect in the order the slice accepts them.
    * - read or partial write of a line whose write-back has been sent and
        has no B yet
      - The request waits for the B and then reads memory, which holds the
-       written line. A partial write is acknowledged when it joins the miss,
-       as usual. A clean by address of the line completes only after that
-       B.
+       written line unless the write got an error response. A partial write is
+       acknowledged when it joins the miss, as usual. A clean by address of
+       the line completes only after that B. A read that meets the line close
+       to a write-back that ends in an error may return either the written
+       line or memory's old contents, and the order is free.
    * - fill that returns an error (SLVERR or DECERR on either beat)
      - Every read waiting on the fill answers SLVERR on every beat. Writes
        waiting on it were already acknowledged OKAY, and their bytes reach
@@ -574,9 +576,9 @@ following for the lines in its scope:
 * After a clean-and-invalidate, both hold, and dirty data was written back
   first.
 
-In every case the write-back buffer holds no entry in the scope that existed
-when the last pass finished, so a reset after completion loses no written-back
-data.
+In every case no write-back in the scope that existed when the last pass
+finished is still queued or waiting for its B, so a reset after completion
+loses no written-back data.
 
 Downstream master
 -----------------
@@ -603,8 +605,8 @@ beat. Exclusive access is never used.
 An error response (SLVERR or DECERR) on R fails the fill as described above. It
 is counted in ``CNT_DOWN_READ_ERROR`` once per fill, logged and raises
 ``FILL_ERROR``. An error response on B is counted in ``CNT_DOWN_WRITE_ERROR``,
-logged with the line address and raises ``WB_ERROR``. The entry is freed and the
-data is not retried. A later read that misses gets memory's contents, and a
+logged with the line address and raises ``WB_ERROR``. The write's tracker is
+freed and the data is not retried. A later read that misses gets memory's contents, and a
 line still cached keeps its data. The error does not make a cached line dirty
 again. A line that a clean left cached stays clean, so memory keeps its old
 contents and the data is lost when the line is later evicted or invalidated.
@@ -622,8 +624,9 @@ slice then powers a region down in this order:
 2. Once any maintenance operation in progress has completed, a walk evicts
    every line that owns a sub-block in the region. Dirty lines are written
    back.
-3. The slice waits until every write-back buffer entry present at the end of
-   the walk has received its B, and until no read of the region is queued.
+3. The slice waits until every write-back buffer entry and every sent write
+   present at the end of the walk has received its B, and until no read of
+   the region is queued.
 4. ``pd_req_o[r]`` rises. The switch may remove power only after this, and
    raises ``pd_ack_i[r]`` once the region is off. The region counts as
    powered down (``POWER_STATUS.OFF[r]``) when the synchronized acknowledge
