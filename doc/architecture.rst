@@ -260,7 +260,8 @@ T2
    region the preferred victim line with its slot mask. The LRU bits arrive
    late through the forward from T3, so they only select the cold group's
    victim, and the group way then selects the group's slot masks and super-tag
-   for T3. The MSHR lookup of the line, registered into T3.
+   for T3. The bound on the pass's write-backs (see `T3 outputs`_). The MSHR
+   lookup of the line, registered into T3.
 T3
    Decision. Hit or miss, the write-back buffer lookup,
    removal of the line's own slots and of excluded victims, one merge of the
@@ -411,6 +412,23 @@ which it leaves.
   per line, and an install's own dirty line. The bound of a pass that cannot
   write back is zero, so such a pass never waits for the buffer. Every pass
   also registers its exact k in its first cycle in T3.
+* The group way and the quota check end late in T2. The dirty lines of every
+  super-tag are therefore counted from the tag row alone, and the dirty victim
+  lines of the regions are counted for both outcomes of the quota check. The
+  bound is summed for both outcomes, and the quota check selects last. The
+  bound equals the one that the T3 registers of the pass would give, because
+  T2 recomputes from the forwarded rows before the pass moves (see
+  `Same-set forwarding and the interlock`_) and a pass that waits in T3 keeps
+  its bound register.
+* The bound counts the victim candidates of all four regions, whether or not a
+  region is allocatable, and an install's own dirty line whether or not the
+  line will be installed. T3 decides with the allocatable regions of its own
+  cycle, which can differ from those of the pass's last T2 cycle. For example,
+  a region that finishes powering up between the two cycles lets T3 place a
+  raw install that T2 would have left uninstalled, and that placement can
+  evict a dirty victim in every region. A bound taken from the regions seen at
+  T2 would then be below k, and entries that the pass takes would be offered
+  again in the next cycle.
 * A pass leaves in its first cycle when its registered bound is no more than
   the count offered, and from its second cycle when its bound or its registered
   k is. A pass that stays in T3, for lack of entries or of command queue room,
@@ -876,8 +894,8 @@ the outputs follow them in the same cycle.
        otherwise the line's own super-tag
      - T2
      - the super-block victim is a member of ``cold_group_i``
-   * - ``line_valid_i``, ``line_part_i``
-     - valid bit and partition of every line of the set
+   * - ``line_valid_i``, ``line_dirty_i``, ``line_part_i``
+     - valid bit, dirty bit and partition of every line of the set
      - T2
      - taken from the same forwarded tag rows as the rest of the pass
    * - ``at_quota_i``, ``charge_part_i``
@@ -952,6 +970,10 @@ The outputs are the following.
    * - ``scrub_owner_o``
      - per region, the back pointer of the scrub row's slot
      - T3
+   * - ``dirty_victims_o``
+     - dirty lines among the victim lines of the regions, each line counted
+       once, without (index 0) and with (index 1) the quota check
+     - T2
    * - ``placed_o``
      - the line got ``size_i`` slots in distinct allocatable regions. It is low
        without ``place_i`` and with ``block_i``.

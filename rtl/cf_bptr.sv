@@ -20,15 +20,17 @@ module cf_bptr
     input logic        [SetWidth-1:0] commit_set_i,
 
     // T2 CONTEXT FROM THE TAGS
-    input line_idx_t                                   line_i,
-    input logic        [SuperTags-1:0]                 tag_hit_i,
-    input way_t                                        group_way_i,
-    input logic        [SuperTags-1:0][SuperLines-1:0] line_valid_i,
-    input part_t       [SuperTags-1:0][SuperLines-1:0] line_part_i,
-    input logic                                        at_quota_i,
-    input part_t                                       charge_part_i,
-    input cold_group_t                                 cold_group_i,
-    input slot_t                                       scrub_slot_i,
+    input  line_idx_t                                   line_i,
+    input  logic        [SuperTags-1:0]                 tag_hit_i,
+    input  way_t                                        group_way_i,
+    input  logic        [SuperTags-1:0][SuperLines-1:0] line_valid_i,
+    input  logic        [SuperTags-1:0][SuperLines-1:0] line_dirty_i,
+    input  part_t       [SuperTags-1:0][SuperLines-1:0] line_part_i,
+    input  logic                                        at_quota_i,
+    input  part_t                                       charge_part_i,
+    input  cold_group_t                                 cold_group_i,
+    input  slot_t                                       scrub_slot_i,
+    output count_t      [          1:0]                 dirty_victims_o, // without, at quota
 
     // T3 VIEW OF THE SET
     output location_t                  own_o,
@@ -135,6 +137,8 @@ module cf_bptr
     end
   end
 
+  victim_t [Regions-1:0][1:0] choice;
+
   for (genvar region = 0; region < Regions; region++) begin : g_victim
     victim_t [1:0] choice_of;  // without and with the quota check
 
@@ -163,7 +167,31 @@ module cf_bptr
       end
     end
 
+    assign choice[region] = choice_of;
     assign victim[region] = choice_of[at_quota_i];
+  end
+
+  // T2 DIRTY VICTIMS
+  // Dirty victim lines of the regions for both outcomes of the quota check, each line
+  // counted once, so that the check only selects the count of the T3 bound.
+  always_comb begin
+    for (int unsigned quota = 0; quota < 2; quota++) begin
+      dirty_victims_o[quota] = '0;
+      for (int unsigned region = 0; region < Regions; region++) begin
+        logic repeated;
+        repeated = 1'b0;
+        for (int unsigned lower = 0; lower < region; lower++) begin
+          if (choice[lower][quota].valid && choice[lower][quota].way == choice[region][quota].way &&
+              choice[lower][quota].line == choice[region][quota].line) begin
+            repeated = 1'b1;
+          end
+        end
+        if (choice[region][quota].valid && !repeated &&
+            line_dirty_i[choice[region][quota].way][choice[region][quota].line]) begin
+          dirty_victims_o[quota] = dirty_victims_o[quota] + 1'b1;
+        end
+      end
+    end
   end
 
   // T3 REGISTERS

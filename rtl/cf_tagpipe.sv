@@ -361,7 +361,9 @@ module cf_tagpipe
   cold_group_t cold_group;
   part_t charge_part;
   logic [SuperTags-1:0][SuperLines-1:0] line_valid;
+  logic [SuperTags-1:0][SuperLines-1:0] line_dirty;
   part_t [SuperTags-1:0][SuperLines-1:0] line_part;
+  way_t [1:0] super_ways;
 
   assign t2_line = t2_op.laddr[LineIndexWidth-1:0];
 
@@ -395,13 +397,15 @@ module cf_tagpipe
       .look_o(t2_look),
       .tag_hit_o(tag_hit),
       .charge_part_o(charge_part),
-      .cold_group_o(cold_group)
+      .cold_group_o(cold_group),
+      .super_ways_o(super_ways)
   );
 
   always_comb begin
     for (int unsigned way = 0; way < SuperTags; way++) begin
       for (int unsigned line = 0; line < SuperLines; line++) begin
         line_valid[way][line] = t2_tags[way].lines[line].valid;
+        line_dirty[way][line] = t2_tags[way].lines[line].dirty;
         line_part[way][line]  = t2_tags[way].lines[line].part;
       end
     end
@@ -412,6 +416,7 @@ module cf_tagpipe
   location_t [SuperLines-1:0] group;
   victim_t [Regions-1:0] victim;
   bptr_t [Regions-1:0] scrub_owner;
+  count_t [1:0] dirty_victims;
   logic place;
   logic block;
   logic restrict_victims;
@@ -428,43 +433,45 @@ module cf_tagpipe
   cf_bptr #(
       .Cfg(Cfg)
   ) u_bptr (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .read_i        (array_read[BptrCopy]),
-      .read_set_i    (array_read_set[BptrCopy]),
-      .stage_i       (stage),
-      .clear_i       (clearing),
-      .clear_set_i   (init_set_q),
-      .commit_i      (commit),
-      .write_i       (bptr_write),
-      .commit_set_i  (t3_set),
-      .line_i        (t2_line),
-      .tag_hit_i     (tag_hit),
-      .group_way_i   (t2_look.group_way),
-      .line_valid_i  (line_valid),
-      .line_part_i   (line_part),
-      .at_quota_i    (t2_look.at_quota),
-      .charge_part_i (charge_part),
-      .cold_group_i  (cold_group),
-      .scrub_slot_i  (t2_op.scrub_slot),
-      .own_o         (own),
-      .group_o       (group),
-      .victim_o      (victim),
-      .scrub_owner_o (scrub_owner),
-      .place_i       (place),
-      .block_i       (block),
-      .size_i        (t3_op.size),
-      .region_alloc_i(alloc_regions),
-      .restrict_i    (restrict_victims),
-      .own_free_i    (own_free),
-      .evict_group_i (evict_group),
-      .super_victim_i(super_victim),
-      .owner_way_i   (target_way),
-      .owner_line_i  (t3_op.laddr[LineIndexWidth-1:0]),
-      .placed_o      (placed),
-      .alloc_o       (alloc),
-      .victim_evict_o(victim_evict),
-      .new_row_o     (new_bptr)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .read_i         (array_read[BptrCopy]),
+      .read_set_i     (array_read_set[BptrCopy]),
+      .stage_i        (stage),
+      .clear_i        (clearing),
+      .clear_set_i    (init_set_q),
+      .commit_i       (commit),
+      .write_i        (bptr_write),
+      .commit_set_i   (t3_set),
+      .line_i         (t2_line),
+      .tag_hit_i      (tag_hit),
+      .group_way_i    (t2_look.group_way),
+      .line_valid_i   (line_valid),
+      .line_dirty_i   (line_dirty),
+      .line_part_i    (line_part),
+      .at_quota_i     (t2_look.at_quota),
+      .charge_part_i  (charge_part),
+      .cold_group_i   (cold_group),
+      .scrub_slot_i   (t2_op.scrub_slot),
+      .dirty_victims_o(dirty_victims),
+      .own_o          (own),
+      .group_o        (group),
+      .victim_o       (victim),
+      .scrub_owner_o  (scrub_owner),
+      .place_i        (place),
+      .block_i        (block),
+      .size_i         (t3_op.size),
+      .region_alloc_i (alloc_regions),
+      .restrict_i     (restrict_victims),
+      .own_free_i     (own_free),
+      .evict_group_i  (evict_group),
+      .super_victim_i (super_victim),
+      .owner_way_i    (target_way),
+      .owner_line_i   (t3_op.laddr[LineIndexWidth-1:0]),
+      .placed_o       (placed),
+      .alloc_o        (alloc),
+      .victim_evict_o (victim_evict),
+      .new_row_o      (new_bptr)
   );
 
   // T3 DECISION
@@ -490,11 +497,14 @@ module cf_tagpipe
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
       .t2_move_i           (stage.t2_move),
+      .t2_op_i             (t2_op),
       .t2_look_i           (t2_look),
       .t2_tags_i           (t2_tags),
       .t2_lru_i            (t2_lru),
       .mshr_lookup_hit_i   (mshr_lookup_hit_i),
       .mshr_lookup_idx_i   (mshr_lookup_idx_i),
+      .t2_super_ways_i     (super_ways),
+      .t2_dirty_victims_i  (dirty_victims),
       .t3_valid_i          (t3_valid),
       .t3_op_i             (t3_op),
       .leave_i             (leave),

@@ -24,11 +24,14 @@ module cf_tagpipe_decide
 
     // T2 TO T3
     input logic                     t2_move_i,
+    input op_t                      t2_op_i,
     input lookup_t                  t2_look_i,
     input tag_row_t                 t2_tags_i,
     input lru_t                     t2_lru_i,
     input logic                     mshr_lookup_hit_i,
     input logic     [MshrWidth-1:0] mshr_lookup_idx_i,
+    input way_t     [          1:0] t2_super_ways_i,    // without, at quota
+    input count_t   [          1:0] t2_dirty_victims_i,
 
     input logic t3_valid_i,
     input op_t  t3_op_i,
@@ -63,7 +66,7 @@ module cf_tagpipe_decide
     // NEW ROWS
     output tag_row_t                  new_tags_o,
     output lru_t                      new_lru_o,
-    output logic     [BoundWidth-1:0] bound_o,       // write-backs at most, from registers alone
+    output logic     [BoundWidth-1:0] bound_o,       // write-backs at most, registered at T2
     output logic                      tags_write_o,
     output logic                      lru_write_o,
 
@@ -316,33 +319,63 @@ module cf_tagpipe_decide
   end
 
   // WRITE-BACK BOUND
-  // The group lines that the pass may write back, the dirty victim candidates of the
-  // regions counted once per line, and the install's own line. None of it waits for the
-  // allocator, so the leave can use it in the first cycle.
+  // Every pass brings a bound on its write-backs from T2, so the leave of T3 and the limit
+  // it gives the buffer start at registers. The bound counts the dirty lines of the group
+  // that the pass may write back, the dirty victim candidates of the regions once per line,
+  // and an install's own line. The group's way and the quota check end late at T2, so the
+  // dirty lines of every super-tag are counted from the row alone, both outcomes of the
+  // quota check are summed, and the check selects last. A super-block victim is only needed
+  // without a super-tag, where the install is charged to its own partition and the quota
+  // check of the victims is the one of the super-block choice.
+  typedef logic [BoundWidth-1:0] bound_t;
+
+  count_t [SuperTags-1:0] way_dirty;
+  bound_t [1:0] bound_of;
+  bound_t bound_next;
+  bound_t bound_q;
+  logic t2_install;
+  logic t2_writeback;
+  logic t2_super;
+  way_t t2_own_way;
+
+  // Only the kind, the walk and the own line's dirty bit of the T2 pass are read here.
+  logic unused_t2_op;
+  assign unused_t2_op = ^t2_op_i;
+
+  assign t2_install = t2_op_i.kind == TpInstall;
+  assign t2_writeback = t2_op_i.kind == TpClean || t2_op_i.kind == TpCleanInvalidate ||
+      t2_op_i.kind == TpEvictRegions;
+  assign t2_super = t2_install && !t2_look_i.match_found && !t2_look_i.free_tag;
+  assign t2_own_way = t2_op_i.walk ? t2_op_i.way : t2_look_i.match_way;
+
   always_comb begin
-    bound_o = '0;
-    for (int unsigned line = 0; line < SuperLines; line++) begin
-      if (group_tag.lines[line].dirty && (writeback_kind || super_needed)) begin
-        bound_o = bound_o + 1'b1;
+    for (int unsigned way = 0; way < SuperTags; way++) begin
+      way_dirty[way] = '0;
+      for (int unsigned line = 0; line < SuperLines; line++) begin
+        way_dirty[way] = way_dirty[way] + count_t'(t2_tags_i[way].lines[line].dirty);
       end
     end
-    for (int unsigned region = 0; region < Regions; region++) begin
-      logic repeated;
-      repeated = 1'b0;
-      for (int unsigned lower = 0; lower < region; lower++) begin
-        if (victim_i[lower].valid && victim_i[lower].way == victim_i[region].way &&
-            victim_i[lower].line == victim_i[region].line) begin
-          repeated = 1'b1;
-        end
-      end
-      if (is_install && victim_i[region].valid && victim_state[region].dirty && !repeated) begin
-        bound_o = bound_o + 1'b1;
+    for (int unsigned quota = 0; quota < 2; quota++) begin
+      if (t2_install) begin
+        bound_of[quota] = bound_t'(t2_dirty_victims_i[quota]) +
+            bound_t'(t2_op_i.dirty || t2_look_i.line.dirty) +
+            (t2_super ? bound_t'(way_dirty[t2_super_ways_i[quota]]) : '0);
+      end else begin
+        bound_of[quota] = t2_writeback ? bound_t'(way_dirty[t2_own_way]) : '0;
       end
     end
-    if (is_install && (op.dirty || look.line.dirty)) begin
-      bound_o = bound_o + 1'b1;
+    bound_next = bound_of[t2_look_i.at_quota];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bound_q <= '0;
+    end else if (t2_move_i) begin
+      bound_q <= bound_next;
     end
   end
+
+  assign bound_o = bound_q;
 
   // FINAL COMMAND
   always_comb begin
@@ -616,6 +649,37 @@ module cf_tagpipe_decide
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         item_need_o[item] |-> t3_tags_q[item_way].lines[item_cmd_o[item].laddr[LineIndexWidth-1:0]].dirty);
   end
+
+  // The registered bound is the one that the T3 registers give.
+  logic [BoundWidth-1:0] bound_t3;
+
+  always_comb begin
+    bound_t3 = '0;
+    for (int unsigned line = 0; line < SuperLines; line++) begin
+      if (group_tag.lines[line].dirty && (writeback_kind || super_needed)) begin
+        bound_t3 = bound_t3 + 1'b1;
+      end
+    end
+    for (int unsigned region = 0; region < Regions; region++) begin
+      logic repeated;
+      repeated = 1'b0;
+      for (int unsigned lower = 0; lower < region; lower++) begin
+        if (victim_i[lower].valid && victim_i[lower].way == victim_i[region].way &&
+            victim_i[lower].line == victim_i[region].line) begin
+          repeated = 1'b1;
+        end
+      end
+      if (is_install && victim_i[region].valid && victim_state[region].dirty && !repeated) begin
+        bound_t3 = bound_t3 + 1'b1;
+      end
+    end
+    if (is_install && (op.dirty || look.line.dirty)) begin
+      bound_t3 = bound_t3 + 1'b1;
+    end
+  end
+
+  bound_registered_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) t3_valid_i |-> bound_o == bound_t3);
 
   lru_known_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) leave_i && lru_write_o |-> !$isunknown(

@@ -31,7 +31,8 @@ module cf_tagpipe_lookup
     output lookup_t                     look_o,
     output logic        [SuperTags-1:0] tag_hit_o,
     output part_t                       charge_part_o,
-    output cold_group_t                 cold_group_o
+    output cold_group_t                 cold_group_o,
+    output way_t        [          1:0] super_ways_o    // without, at quota
 );
 
   // TAG COMPARE
@@ -182,6 +183,8 @@ module cf_tagpipe_lookup
       cold_group_o, new_at_quota ? group_member_at_quota[cold_group_o] : group_member[cold_group_o]
     };
     look_o.super_fail = new_at_quota && !group_found_at_quota[cold_group_o];
+    super_ways_o[0] = {cold_group_o, group_member[cold_group_o]};
+    super_ways_o[1] = {cold_group_o, group_member_at_quota[cold_group_o]};
 
     if (walk_i) begin
       look_o.group_way = walk_way_i;

@@ -17,7 +17,7 @@ module cf_tagpipe_seq
 
     input logic                  t3_load_i,      // a pass enters T3
     input logic                  t3_valid_i,
-    input logic  [RankWidth-1:0] bound_i,        // write-backs at most, without the allocator
+    input logic  [RankWidth-1:0] bound_i,        // write-backs at most, registered at T2
     input logic  [    Items-1:0] item_need_i,
     input dcmd_t [    Items-1:0] item_cmd_i,
     input logic                  final_valid_i,

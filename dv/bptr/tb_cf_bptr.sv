@@ -26,6 +26,7 @@ module tb_cf_bptr;
     cold_group_t cold_group;
     slot_t scrub_slot;
     line_mask_t line_valid;
+    line_mask_t line_dirty;
     part_map_t line_part;
     part_t part;  // partition charged for the line
     logic place;
@@ -50,6 +51,7 @@ module tb_cf_bptr;
     region_mask_t victim_evict;
     bptr_row_t    new_row;
     logic         written;               // the row changes, so the pass writes it
+    count_t       dirty_victims[2];      // without and at quota
   } result_t;
 
   logic clk;
@@ -67,6 +69,9 @@ module tb_cf_bptr;
   int unsigned dropped_passes;  // present lines not placed, whose old slots are cleared
   int unsigned evict_passes;  // maintenance passes that removed group lines
   int unsigned rewrite_passes;  // lines rewritten in place
+  int unsigned dirty_victim_passes;  // passes with two or more dirty victim lines
+  int unsigned shared_dirty_passes;  // a dirty line is the victim of two regions
+  int dirty_seed;  // dirty bits have their own generator, so the passes drawn stay the same
 
   bptr_row_t rows[int unsigned];
   line_mask_t zero_lines[int unsigned];
@@ -85,6 +90,7 @@ module tb_cf_bptr;
   logic [SuperTags-1:0] tag_hit;
   way_t group_way;
   line_mask_t line_valid;
+  line_mask_t line_dirty;
   part_map_t line_part;
   logic at_quota;
   part_t charge_part;
@@ -94,6 +100,8 @@ module tb_cf_bptr;
   location_t [SuperLines-1:0] group;
   victim_t [Regions-1:0] victim;
   bptr_t [Regions-1:0] scrub_owner;
+  count_t [1:0] dirty_victims;
+  count_t [1:0] dirty_victims_t3;  // taken as the pass moves into T3
   logic place;
   logic block;
   size_t size;
@@ -112,48 +120,56 @@ module tb_cf_bptr;
   cf_bptr #(
       .Cfg(Cfg)
   ) u_dut (
-      .clk_i         (clk),
-      .rst_ni        (rst_n),
-      .read_i        (read),
-      .read_set_i    (read_set),
-      .stage_i       (stage),
-      .clear_i       (clear),
-      .clear_set_i   (clear_set),
-      .commit_i      (commit),
-      .write_i       (write),
-      .commit_set_i  (commit_set),
-      .line_i        (line),
-      .tag_hit_i     (tag_hit),
-      .group_way_i   (group_way),
-      .line_valid_i  (line_valid),
-      .line_part_i   (line_part),
-      .at_quota_i    (at_quota),
-      .charge_part_i (charge_part),
-      .cold_group_i  (cold_group),
-      .scrub_slot_i  (scrub_slot),
-      .own_o         (own),
-      .group_o       (group),
-      .victim_o      (victim),
-      .scrub_owner_o (scrub_owner),
-      .place_i       (place),
-      .block_i       (block),
-      .size_i        (size),
-      .region_alloc_i(region_alloc),
-      .restrict_i    (restrict_alloc),
-      .own_free_i    (own_free),
-      .evict_group_i (evict_group),
-      .super_victim_i(super_victim),
-      .owner_way_i   (owner_way),
-      .owner_line_i  (owner_line),
-      .placed_o      (placed),
-      .alloc_o       (alloc),
-      .victim_evict_o(victim_evict),
-      .new_row_o     (new_row)
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .read_i         (read),
+      .read_set_i     (read_set),
+      .stage_i        (stage),
+      .clear_i        (clear),
+      .clear_set_i    (clear_set),
+      .commit_i       (commit),
+      .write_i        (write),
+      .commit_set_i   (commit_set),
+      .line_i         (line),
+      .tag_hit_i      (tag_hit),
+      .group_way_i    (group_way),
+      .line_valid_i   (line_valid),
+      .line_dirty_i   (line_dirty),
+      .line_part_i    (line_part),
+      .at_quota_i     (at_quota),
+      .charge_part_i  (charge_part),
+      .cold_group_i   (cold_group),
+      .scrub_slot_i   (scrub_slot),
+      .dirty_victims_o(dirty_victims),
+      .own_o          (own),
+      .group_o        (group),
+      .victim_o       (victim),
+      .scrub_owner_o  (scrub_owner),
+      .place_i        (place),
+      .block_i        (block),
+      .size_i         (size),
+      .region_alloc_i (region_alloc),
+      .restrict_i     (restrict_alloc),
+      .own_free_i     (own_free),
+      .evict_group_i  (evict_group),
+      .super_victim_i (super_victim),
+      .owner_way_i    (owner_way),
+      .owner_line_i   (owner_line),
+      .placed_o       (placed),
+      .alloc_o        (alloc),
+      .victim_evict_o (victim_evict),
+      .new_row_o      (new_row)
   );
 
   initial begin
     clk = 1'b0;
     forever #5 clk = !clk;
+  end
+
+  always @(posedge clk) begin
+    if (stage.t2_move) begin
+      dirty_victims_t3 <= dirty_victims;
+    end
   end
 
   initial begin
@@ -232,6 +248,42 @@ module tb_cf_bptr;
     return chosen;
   endfunction
 
+  // Dirty lines among the victims of the regions for one outcome of the quota check, each line
+  // once.
+  function automatic count_t dirty_victim_count(bptr_row_t row, pass_t pass, logic quota);
+    line_mask_t counted;
+    count_t count;
+    pass.at_quota = quota;
+    counted = '0;
+    count = '0;
+    for (int unsigned region = 0; region < Regions; region++) begin
+      victim_t chosen;
+      chosen = region_victim(row, pass, region);
+      if (chosen.valid && pass.line_dirty[chosen.way][chosen.line] &&
+          !counted[chosen.way][chosen.line]) begin
+        counted[chosen.way][chosen.line] = 1'b1;
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
+  function automatic logic shared_dirty_victim(bptr_row_t row, pass_t pass);
+    line_mask_t seen;
+    seen = '0;
+    for (int unsigned region = 0; region < Regions; region++) begin
+      victim_t chosen;
+      chosen = region_victim(row, pass, region);
+      if (chosen.valid && pass.line_dirty[chosen.way][chosen.line]) begin
+        if (seen[chosen.way][chosen.line]) begin
+          return 1'b1;
+        end
+        seen[chosen.way][chosen.line] = 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
   function automatic bptr_row_t drop_line(bptr_row_t row, way_t way, line_idx_t line_index);
     for (int unsigned slot = 0; slot < SetSlots; slot++) begin
       if (row[slot].valid && row[slot].way == way && row[slot].line == line_index) begin
@@ -257,6 +309,9 @@ module tb_cf_bptr;
     for (int unsigned region = 0; region < Regions; region++) begin
       result.victim[region] = region_victim(row, pass, region);
       result.scrub_owner[region] = row[slot_index(region, pass.scrub_slot)];
+    end
+    for (int unsigned quota = 0; quota < 2; quota++) begin
+      result.dirty_victims[quota] = dirty_victim_count(row, pass, quota);
     end
 
     // MAINTENANCE
@@ -438,6 +493,16 @@ module tb_cf_bptr;
               expected.scrub_owner[region].way, expected.scrub_owner[region].line}));
       end
     end
+    for (int unsigned quota = 0; quota < 2; quota++) begin
+      check($sformatf("dirty_victims_o[%0d]", quota), 512'(dirty_victims_t3[quota]),
+            512'(expected.dirty_victims[quota]));
+    end
+    if (expected.dirty_victims[pass.at_quota] >= 2) begin
+      dirty_victim_passes++;
+    end
+    if (shared_dirty_victim(row, pass)) begin
+      shared_dirty_passes++;
+    end
     check("placed_o", 512'(placed), 512'(expected.placed));
     if (expected.placed) begin
       check("alloc_o", 512'(held(alloc)), 512'(expected.alloc));
@@ -488,6 +553,7 @@ module tb_cf_bptr;
   function automatic pass_t with_line_state(pass_t pass);
     pass.line_valid = valid_lines(pass.set);
     pass.line_valid[pass.way][pass.line] = pass.hit;
+    pass.line_dirty = line_mask_t'({$random(dirty_seed), $random(dirty_seed)}) & pass.line_valid;
     pass.line_part = parts_of(pass.set);
     if (pass.hit) begin
       pass.part = pass.line_part[pass.way][pass.line];
@@ -552,6 +618,7 @@ module tb_cf_bptr;
     tag_hit = pass.hit ? SuperTags'(1) << pass.way : '0;
     group_way = pass.group_way;
     line_valid = pass.line_valid;
+    line_dirty = pass.line_dirty;
     line_part = pass.line_part;
     at_quota = pass.at_quota;
     charge_part = pass.part;
@@ -1055,12 +1122,16 @@ module tb_cf_bptr;
     refused_passes = 0;
     dropped_passes = 0;
     evict_passes = 0;
+    dirty_victim_passes = 0;
+    shared_dirty_passes = 0;
+    dirty_seed = 1;
     if ($value$plusargs("seed=%d", seed)) begin
       void'($urandom(seed));
+      dirty_seed = int'(seed);
     end
     {read, clear, commit, write, place, block, restrict_alloc, own_free, at_quota} = '0;
     {stage, read_set, clear_set, commit_set, line, tag_hit, group_way, cold_group} = '0;
-    {line_valid, line_part, charge_part} = '0;
+    {line_valid, line_dirty, line_part, charge_part} = '0;
     {scrub_slot, size, region_alloc, evict_group, super_victim, owner_way, owner_line} = '0;
     rst_n = 1'b0;
     repeat (3) @(posedge clk);
@@ -1095,9 +1166,12 @@ module tb_cf_bptr;
              block_passes, rewrite_passes);
     $display("%0d refused with block_i, %0d present lines not placed, %0d maintenance evictions",
              refused_passes, dropped_passes, evict_passes);
+    $display("%0d passes with two or more dirty victim lines, %0d with a dirty line shared",
+             dirty_victim_passes, shared_dirty_passes);
     if (multi_victim_passes == 0 || quota_victim_passes == 0 || unplaced_passes == 0 ||
         held_passes == 0 || block_passes == 0 || rewrite_passes == 0 || refused_passes == 0 ||
-        dropped_passes == 0 || evict_passes == 0) begin
+        dropped_passes == 0 || evict_passes == 0 || dirty_victim_passes == 0 ||
+        shared_dirty_passes == 0) begin
       errors++;
       $error("a kind of placement never happened");
     end
