@@ -415,7 +415,9 @@ which it leaves.
 * The group way and the quota check end late in T2. The dirty lines of every
   super-tag are therefore counted from the tag row alone, and the dirty victim
   lines of the regions are counted for both outcomes of the quota check. The
-  bound is summed for both outcomes, and the quota check selects last. The
+  victim lines are known last, so the other terms are summed with every
+  victim count from zero to four ahead, and the count only selects. The bound
+  is formed for both outcomes, and the quota check selects last. The
   bound equals the one that the T3 registers of the pass would give, because
   T2 recomputes from the forwarded rows before the pass moves (see
   `Same-set forwarding and the interlock`_) and a pass that waits in T3 keeps
@@ -971,8 +973,8 @@ The outputs are the following.
      - per region, the back pointer of the scrub row's slot
      - T3
    * - ``dirty_victims_o``
-     - dirty lines among the victim lines of the regions, each line counted
-       once, without (index 0) and with (index 1) the quota check
+     - regions whose victim line is dirty and is not the victim of a lower
+       region, without (index 0) and with (index 1) the quota check
      - T2
    * - ``placed_o``
      - the line got ``size_i`` slots in distinct allocatable regions. It is low

@@ -20,17 +20,17 @@ module cf_bptr
     input logic        [SetWidth-1:0] commit_set_i,
 
     // T2 CONTEXT FROM THE TAGS
-    input  line_idx_t                                   line_i,
-    input  logic        [SuperTags-1:0]                 tag_hit_i,
-    input  way_t                                        group_way_i,
-    input  logic        [SuperTags-1:0][SuperLines-1:0] line_valid_i,
-    input  logic        [SuperTags-1:0][SuperLines-1:0] line_dirty_i,
-    input  part_t       [SuperTags-1:0][SuperLines-1:0] line_part_i,
-    input  logic                                        at_quota_i,
-    input  part_t                                       charge_part_i,
-    input  cold_group_t                                 cold_group_i,
-    input  slot_t                                       scrub_slot_i,
-    output count_t      [          1:0]                 dirty_victims_o, // without, at quota
+    input  line_idx_t                                    line_i,
+    input  logic         [SuperTags-1:0]                 tag_hit_i,
+    input  way_t                                         group_way_i,
+    input  logic         [SuperTags-1:0][SuperLines-1:0] line_valid_i,
+    input  logic         [SuperTags-1:0][SuperLines-1:0] line_dirty_i,
+    input  part_t        [SuperTags-1:0][SuperLines-1:0] line_part_i,
+    input  logic                                         at_quota_i,
+    input  part_t                                        charge_part_i,
+    input  cold_group_t                                  cold_group_i,
+    input  slot_t                                        scrub_slot_i,
+    output region_mask_t [          1:0]                 dirty_victims_o, // without, at quota
 
     // T3 VIEW OF THE SET
     output location_t                  own_o,
@@ -119,6 +119,7 @@ module cf_bptr
   // victim is chosen both with and without it and the check only selects.
   victim_t [Regions-1:0] victim;
   slot_mask_t owner_valid;
+  slot_mask_t owner_dirty;
   part_t [SetSlots-1:0] owner_part;
 
   function automatic logic [RegionSlots-1:0] lowest_set(logic [RegionSlots-1:0] mask);
@@ -133,14 +134,28 @@ module cf_bptr
   always_comb begin
     for (int unsigned slot = 0; slot < SetSlots; slot++) begin
       owner_valid[slot] = line_valid_i[row[slot].way][row[slot].line];
+      owner_dirty[slot] = line_dirty_i[row[slot].way][row[slot].line];
       owner_part[slot]  = line_part_i[row[slot].way][row[slot].line];
     end
   end
 
-  victim_t [Regions-1:0][1:0] choice;
+  // The dirty-victim count takes the lowest cold candidate and the lowest candidate apart
+  // and selects between them only at the end (index 1 from the cold group).
+  typedef struct packed {
+    logic      dirty;
+    way_t      way;
+    line_idx_t line;
+  } pick_line_t;
+
+  logic [Regions-1:0][1:0] found;  // a candidate, per quota outcome
+  logic [Regions-1:0][1:0] cold_found;
+  pick_line_t [Regions-1:0][1:0][1:0] pick_line;  // region, quota outcome, from the cold group
 
   for (genvar region = 0; region < Regions; region++) begin : g_victim
     victim_t [1:0] choice_of;  // without and with the quota check
+    logic [1:0] found_of;
+    logic [1:0] cold_found_of;
+    pick_line_t [1:0][1:0] pick_line_of;
 
     always_comb begin
       for (int unsigned quota = 0; quota < 2; quota++) begin
@@ -156,6 +171,20 @@ module cf_bptr
               row[region*RegionSlots+slot].way[WayWidth-1-:ColdGroupWidth] == cold_group_i;
         end
         pick = lowest_set((|cold) ? cold : candidate);
+        found_of[quota] = |candidate;
+        cold_found_of[quota] = |cold;
+        for (int unsigned from_cold = 0; from_cold < 2; from_cold++) begin
+          logic [RegionSlots-1:0] lowest;
+          lowest = lowest_set(from_cold == 1 ? cold : candidate);
+          pick_line_of[quota][from_cold] = '0;
+          for (int unsigned slot = 0; slot < RegionSlots; slot++) begin
+            if (lowest[slot]) begin
+              pick_line_of[quota][from_cold].dirty |= owner_dirty[region*RegionSlots+slot];
+              pick_line_of[quota][from_cold].way |= row[region*RegionSlots+slot].way;
+              pick_line_of[quota][from_cold].line |= row[region*RegionSlots+slot].line;
+            end
+          end
+        end
         choice_of[quota] = '0;
         choice_of[quota].valid = |candidate;
         for (int unsigned slot = 0; slot < RegionSlots; slot++) begin
@@ -167,29 +196,40 @@ module cf_bptr
       end
     end
 
-    assign choice[region] = choice_of;
+    assign found[region] = found_of;
+    assign cold_found[region] = cold_found_of;
+    assign pick_line[region] = pick_line_of;
     assign victim[region] = choice_of[at_quota_i];
   end
 
   // T2 DIRTY VICTIMS
-  // Dirty victim lines of the regions for both outcomes of the quota check, each line
-  // counted once, so that the check only selects the count of the T3 bound.
+  // Regions whose victim line is dirty and is not the victim of a lower region, for both
+  // outcomes of the quota check. The lines of a region pair are compared for each of the
+  // four ways the two regions can choose, beside the choice, which then only selects.
   always_comb begin
     for (int unsigned quota = 0; quota < 2; quota++) begin
-      dirty_victims_o[quota] = '0;
       for (int unsigned region = 0; region < Regions; region++) begin
         logic repeated;
+        logic dirty;
+        dirty = pick_line[region][quota][cold_found[region][quota]].dirty;
         repeated = 1'b0;
         for (int unsigned lower = 0; lower < region; lower++) begin
-          if (choice[lower][quota].valid && choice[lower][quota].way == choice[region][quota].way &&
-              choice[lower][quota].line == choice[region][quota].line) begin
+          logic [1:0][1:0] same;  // lower from the cold group, region from the cold group
+          for (int unsigned lower_cold = 0; lower_cold < 2; lower_cold++) begin
+            for (int unsigned region_cold = 0; region_cold < 2; region_cold++) begin
+              same[lower_cold][region_cold] =
+                  pick_line[lower][quota][lower_cold].way ==
+                  pick_line[region][quota][region_cold].way &&
+                  pick_line[lower][quota][lower_cold].line ==
+                  pick_line[region][quota][region_cold].line;
+            end
+          end
+          if (found[lower][quota] &&
+              same[cold_found[lower][quota]][cold_found[region][quota]]) begin
             repeated = 1'b1;
           end
         end
-        if (choice[region][quota].valid && !repeated &&
-            line_dirty_i[choice[region][quota].way][choice[region][quota].line]) begin
-          dirty_victims_o[quota] = dirty_victims_o[quota] + 1'b1;
-        end
+        dirty_victims_o[quota][region] = found[region][quota] && dirty && !repeated;
       end
     end
   end

@@ -416,7 +416,7 @@ module cf_tagpipe
   location_t [SuperLines-1:0] group;
   victim_t [Regions-1:0] victim;
   bptr_t [Regions-1:0] scrub_owner;
-  count_t [1:0] dirty_victims;
+  region_mask_t [1:0] dirty_victims;
   logic place;
   logic block;
   logic restrict_victims;

@@ -23,15 +23,15 @@ module cf_tagpipe_decide
     input logic rst_ni,
 
     // T2 TO T3
-    input logic                     t2_move_i,
-    input op_t                      t2_op_i,
-    input lookup_t                  t2_look_i,
-    input tag_row_t                 t2_tags_i,
-    input lru_t                     t2_lru_i,
-    input logic                     mshr_lookup_hit_i,
-    input logic     [MshrWidth-1:0] mshr_lookup_idx_i,
-    input way_t     [          1:0] t2_super_ways_i,    // without, at quota
-    input count_t   [          1:0] t2_dirty_victims_i,
+    input logic                         t2_move_i,
+    input op_t                          t2_op_i,
+    input lookup_t                      t2_look_i,
+    input tag_row_t                     t2_tags_i,
+    input lru_t                         t2_lru_i,
+    input logic                         mshr_lookup_hit_i,
+    input logic         [MshrWidth-1:0] mshr_lookup_idx_i,
+    input way_t         [          1:0] t2_super_ways_i,    // without, at quota
+    input region_mask_t [          1:0] t2_dirty_victims_i, // regions whose victim line counts
 
     input logic t3_valid_i,
     input op_t  t3_op_i,
@@ -348,6 +348,13 @@ module cf_tagpipe_decide
   assign t2_super = t2_install && !t2_look_i.match_found && !t2_look_i.free_tag;
   assign t2_own_way = t2_op_i.walk ? t2_op_i.way : t2_look_i.match_way;
 
+  // The dirty victims come last. Every sum of the base and a victim count is formed ahead,
+  // and the count of the victim bits, decoded one-hot, only selects among them, because an
+  // adder behind the victim choice would not fit in T2.
+  bound_t [1:0] base;
+  bound_t [1:0][Regions:0] sum_of;  // base plus each victim count
+  logic [1:0][Regions:0] victims_are;  // one-hot count of the victim bits
+
   always_comb begin
     for (int unsigned way = 0; way < SuperTags; way++) begin
       way_dirty[way] = '0;
@@ -357,11 +364,26 @@ module cf_tagpipe_decide
     end
     for (int unsigned quota = 0; quota < 2; quota++) begin
       if (t2_install) begin
-        bound_of[quota] = bound_t'(t2_dirty_victims_i[quota]) +
-            bound_t'(t2_op_i.dirty || t2_look_i.line.dirty) +
+        base[quota] = bound_t'(t2_op_i.dirty || t2_look_i.line.dirty) +
             (t2_super ? bound_t'(way_dirty[t2_super_ways_i[quota]]) : '0);
       end else begin
-        bound_of[quota] = t2_writeback ? bound_t'(way_dirty[t2_own_way]) : '0;
+        base[quota] = t2_writeback ? bound_t'(way_dirty[t2_own_way]) : '0;
+      end
+      victims_are[quota] = '0;
+      for (int unsigned value = 0; value < 2 ** Regions; value++) begin
+        if (t2_dirty_victims_i[quota] == region_mask_t'(value)) begin
+          victims_are[quota][$countones(value)] = 1'b1;
+        end
+      end
+      if (!t2_install) begin
+        victims_are[quota] = (Regions + 1)'(1);
+      end
+      bound_of[quota] = '0;
+      for (int unsigned count = 0; count <= Regions; count++) begin
+        sum_of[quota][count] = base[quota] + bound_t'(count);
+        if (victims_are[quota][count]) begin
+          bound_of[quota] = bound_of[quota] | sum_of[quota][count];
+        end
       end
     end
     bound_next = bound_of[t2_look_i.at_quota];

@@ -124,8 +124,16 @@ module cf_tagpipe_lookup
         look_o.free_way = way_t'(way);
       end
     end
-    look_o.line = tags_i[look_o.match_way].lines[line_i];
-    look_o.present = look_o.match_found && look_o.line.valid;
+    // The line is selected by the one-hot tag match rather than by the encoded way, which
+    // ends later. The charged partition and the quota check behind it feed the victim choice
+    // and the write-back bound, the longest paths of T2.
+    look_o.line = '0;
+    for (int unsigned way = 0; way < SuperTags; way++) begin
+      if (tag_hit_o[way]) begin
+        look_o.line = look_o.line | tags_i[way].lines[line_i];
+      end
+    end
+    look_o.present = look_o.line.valid;
     if (!look_o.present) begin
       look_o.line = '0;
     end
@@ -217,6 +225,9 @@ module cf_tagpipe_lookup
     end
     if (!$isunknown({occupancy_i, gained_i, lost_i, size_i, quota_i})) begin
       quota_split_exact_a : assert final (over == over_direct);
+    end
+    if (!$isunknown(tag_hit_o)) begin
+      tag_hit_unique_a : assert final ($onehot0(tag_hit_o));
     end
   end
 `endif

@@ -51,7 +51,7 @@ module tb_cf_bptr;
     region_mask_t victim_evict;
     bptr_row_t    new_row;
     logic         written;               // the row changes, so the pass writes it
-    count_t       dirty_victims[2];      // without and at quota
+    region_mask_t dirty_victims[2];      // without and at quota
   } result_t;
 
   logic clk;
@@ -100,8 +100,8 @@ module tb_cf_bptr;
   location_t [SuperLines-1:0] group;
   victim_t [Regions-1:0] victim;
   bptr_t [Regions-1:0] scrub_owner;
-  count_t [1:0] dirty_victims;
-  count_t [1:0] dirty_victims_t3;  // taken as the pass moves into T3
+  region_mask_t [1:0] dirty_victims;
+  region_mask_t [1:0] dirty_victims_t3;  // taken as the pass moves into T3
   logic place;
   logic block;
   size_t size;
@@ -248,24 +248,24 @@ module tb_cf_bptr;
     return chosen;
   endfunction
 
-  // Dirty lines among the victims of the regions for one outcome of the quota check, each line
-  // once.
-  function automatic count_t dirty_victim_count(bptr_row_t row, pass_t pass, logic quota);
-    line_mask_t counted;
-    count_t count;
+  // Regions whose victim line is dirty and not the victim of a lower region, for one outcome of
+  // the quota check.
+  function automatic region_mask_t dirty_victim_regions(bptr_row_t row, pass_t pass, logic quota);
+    line_mask_t   counted;
+    region_mask_t regions;
     pass.at_quota = quota;
     counted = '0;
-    count = '0;
+    regions = '0;
     for (int unsigned region = 0; region < Regions; region++) begin
       victim_t chosen;
       chosen = region_victim(row, pass, region);
       if (chosen.valid && pass.line_dirty[chosen.way][chosen.line] &&
           !counted[chosen.way][chosen.line]) begin
         counted[chosen.way][chosen.line] = 1'b1;
-        count++;
+        regions[region] = 1'b1;
       end
     end
-    return count;
+    return regions;
   endfunction
 
   function automatic logic shared_dirty_victim(bptr_row_t row, pass_t pass);
@@ -311,7 +311,7 @@ module tb_cf_bptr;
       result.scrub_owner[region] = row[slot_index(region, pass.scrub_slot)];
     end
     for (int unsigned quota = 0; quota < 2; quota++) begin
-      result.dirty_victims[quota] = dirty_victim_count(row, pass, quota);
+      result.dirty_victims[quota] = dirty_victim_regions(row, pass, quota);
     end
 
     // MAINTENANCE
@@ -497,7 +497,7 @@ module tb_cf_bptr;
       check($sformatf("dirty_victims_o[%0d]", quota), 512'(dirty_victims_t3[quota]),
             512'(expected.dirty_victims[quota]));
     end
-    if (expected.dirty_victims[pass.at_quota] >= 2) begin
+    if ($countones(expected.dirty_victims[pass.at_quota]) >= 2) begin
       dirty_victim_passes++;
     end
     if (shared_dirty_victim(row, pass)) begin
