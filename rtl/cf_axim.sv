@@ -264,7 +264,7 @@ module cf_axim
       rsp_valid_q <= m_axi_bvalid_i && m_axi_bready_o;
       if (m_axi_bvalid_i && m_axi_bready_o) begin
         rsp_q.tracker <= TrackerWidth'(m_axi_bid_i);
-        rsp_q.error <= m_axi_bresp_i[1];
+        rsp_q.error   <= m_axi_bresp_i[1];
       end
     end
   end
@@ -341,7 +341,7 @@ module cf_axim
 
   b_id_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    m_axi_bvalid_i |-> 32'(m_axi_bid_i) < Cfg.WbufEntries);
+    m_axi_bvalid_i |-> 32'(m_axi_bid_i) < Cfg.WbufTrackers);
 
   rd_req_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

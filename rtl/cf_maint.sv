@@ -7,7 +7,9 @@ module cf_maint
     parameter type maint_op_t = logic,
     parameter type scrub_op_t = logic,
     localparam int unsigned LineAddrWidth = line_addr_width(Cfg),
-    localparam int unsigned SliceIdWidth = slice_width_min1(Cfg)
+    localparam int unsigned SliceIdWidth = slice_width_min1(Cfg),
+    localparam int unsigned WbufWidth = index_width(Cfg.WbufEntries),
+    localparam int unsigned TrackerWidth = index_width(Cfg.WbufTrackers)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -34,13 +36,19 @@ module cf_maint
     output logic      ecc_inv_ready_o,
     input  maint_op_t ecc_inv_i,
 
-    input  logic [      Cfg.Mshrs-1:0]                    mshr_busy_i,
-    input  logic [Cfg.CompEntries-1:0]                    comp_busy_i,
-    input  logic [Cfg.WbufEntries-1:0]                    wbuf_busy_i,
-    input  logic [Cfg.WbufEntries-1:0][LineAddrWidth-1:0] wbuf_busy_laddr_i,
-    input  logic [Cfg.WbufEntries-1:0][    PartWidth-1:0] wbuf_busy_part_i,
-    output logic                                          wbuf_drain_o,
-    input  logic                                          data_idle_i,
+    input  logic [       Cfg.Mshrs-1:0]                    mshr_busy_i,
+    input  logic [ Cfg.CompEntries-1:0]                    comp_busy_i,
+    input  logic [ Cfg.WbufEntries-1:0]                    wbuf_busy_i,
+    input  logic [ Cfg.WbufEntries-1:0][LineAddrWidth-1:0] wbuf_busy_laddr_i,
+    input  logic [ Cfg.WbufEntries-1:0][    PartWidth-1:0] wbuf_busy_part_i,
+    input  logic [Cfg.WbufTrackers-1:0]                    wbuf_tracker_busy_i,
+    input  logic [Cfg.WbufTrackers-1:0][LineAddrWidth-1:0] wbuf_tracker_laddr_i,
+    input  logic [Cfg.WbufTrackers-1:0][    PartWidth-1:0] wbuf_tracker_part_i,
+    input  logic                                           wbuf_issue_valid_i,
+    input  logic [       WbufWidth-1:0]                    wbuf_issue_entry_i,
+    input  logic [    TrackerWidth-1:0]                    wbuf_issue_tracker_i,
+    output logic                                           wbuf_drain_o,
+    input  logic                                           data_idle_i,
 
     output region_mask_t region_alloc_o,
     output region_mask_t region_off_o,
@@ -163,6 +171,7 @@ module cf_maint
   logic [Cfg.Mshrs-1:0] mshr_wait_q;
   logic [Cfg.CompEntries-1:0] comp_wait_q;
   logic [Cfg.WbufEntries-1:0] wbuf_wait_q;
+  logic [Cfg.WbufTrackers-1:0] tracker_wait_q;
   logic [PendingWidth-1:0] pending_q;
   logic maint_start;
   logic evict_start;
@@ -176,6 +185,9 @@ module cf_maint
   logic inv_fire;
   logic walk_done;
   logic [Cfg.WbufEntries-1:0] wbuf_scope;
+  logic [Cfg.WbufTrackers-1:0] tracker_scope;
+  logic [Cfg.WbufEntries-1:0] issued_entry;
+  logic [Cfg.WbufTrackers-1:0] issued_tracker;
   tp_kind_e walk_kind;
 
   // The eviction walk of the power sequencer, started below.
@@ -264,21 +276,49 @@ module cf_maint
     end
   end
 
-  // Write-back entries within the operation's scope.
+  // Write-back entries and trackers within the operation's scope.
+  logic scope_every;
+  logic scope_part;
+
+  assign scope_every = job_q == JobEvict || scope_q == ScopeAll;
+  assign scope_part  = scope_q == ScopePartition;
+
   always_comb begin
     for (int unsigned entry = 0; entry < Cfg.WbufEntries; entry++) begin
-      if (job_q == JobEvict || scope_q == ScopeAll) begin
+      if (scope_every) begin
         wbuf_scope[entry] = 1'b1;
-      end else if (scope_q == ScopePartition) begin
+      end else if (scope_part) begin
         wbuf_scope[entry] = wbuf_busy_part_i[entry] == part_q;
       end else begin
         wbuf_scope[entry] = !empty_q && wbuf_busy_laddr_i[entry] >= first_q &&
             wbuf_busy_laddr_i[entry] <= last_q;
       end
     end
+    for (int unsigned tracker = 0; tracker < Cfg.WbufTrackers; tracker++) begin
+      if (scope_every) begin
+        tracker_scope[tracker] = 1'b1;
+      end else if (scope_part) begin
+        tracker_scope[tracker] = wbuf_tracker_part_i[tracker] == part_q;
+      end else begin
+        tracker_scope[tracker] = !empty_q && wbuf_tracker_laddr_i[tracker] >= first_q &&
+            wbuf_tracker_laddr_i[tracker] <= last_q;
+      end
+    end
   end
 
-  assign walk_done = walk_state_q == WalkWbuf && (wbuf_wait_q & wbuf_busy_i) == '0;
+  // An entry that is issued hands its mark to the tracker that it takes. The buffer reports
+  // the issue once both show busy.
+  always_comb begin
+    issued_entry   = '0;
+    issued_tracker = '0;
+    if (wbuf_issue_valid_i) begin
+      issued_entry[wbuf_issue_entry_i]     = 1'b1;
+      issued_tracker[wbuf_issue_tracker_i] = 1'b1;
+    end
+  end
+
+  assign walk_done = walk_state_q == WalkWbuf && (wbuf_wait_q & wbuf_busy_i) == '0 &&
+      (tracker_wait_q & wbuf_tracker_busy_i) == '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -297,6 +337,7 @@ module cf_maint
       mshr_wait_q <= '0;
       comp_wait_q <= '0;
       wbuf_wait_q <= '0;
+      tracker_wait_q <= '0;
     end else begin
       case (walk_state_q)
         WalkIdle: begin
@@ -353,12 +394,16 @@ module cf_maint
         end
         WalkPasses: begin
           if (pending_q == '0) begin
-            wbuf_wait_q  <= wbuf_busy_i & wbuf_scope;
+            wbuf_wait_q <= wbuf_busy_i & wbuf_scope & ~issued_entry;
+            tracker_wait_q <= (wbuf_tracker_busy_i & tracker_scope) |
+                ((wbuf_busy_i & wbuf_scope & issued_entry) != '0 ? issued_tracker : '0);
             walk_state_q <= WalkWbuf;
           end
         end
         WalkWbuf: begin
-          wbuf_wait_q <= wbuf_wait_q & wbuf_busy_i;
+          wbuf_wait_q <= wbuf_wait_q & wbuf_busy_i & ~issued_entry;
+          tracker_wait_q <= (tracker_wait_q & wbuf_tracker_busy_i) |
+              ((wbuf_wait_q & issued_entry) != '0 ? issued_tracker : '0);
           if (walk_done) walk_state_q <= WalkIdle;
         end
         default: walk_state_q <= WalkIdle;

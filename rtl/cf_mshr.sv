@@ -72,9 +72,11 @@ module cf_mshr
     output logic                  wslot_release_valid_o,
     output logic [WslotWidth-1:0] wslot_release_o,
 
-    output logic     wb_part_valid_o,
-    input  logic     wb_part_ready_i,
-    output wb_part_t wb_part_o,
+    output logic                         wb_part_next_valid_o,
+    output logic     [LineAddrWidth-1:0] wb_part_next_laddr_o,
+    output logic                         wb_part_valid_o,
+    input  logic                         wb_part_ready_i,
+    output wb_part_t                     wb_part_o,
 
     output logic [Cfg.Mshrs-1:0] busy_o,
 
@@ -441,6 +443,8 @@ module cf_mshr
       .wdb_rd_data_i        (wdb_rd_data_i),
       .wslot_release_valid_o(wslot_release_valid_o),
       .wslot_release_o      (wslot_release_o),
+      .wb_part_next_valid_o (wb_part_next_valid_o),
+      .wb_part_next_laddr_o (wb_part_next_laddr_o),
       .wb_part_valid_o      (wb_part_valid_o),
       .wb_part_ready_i      (wb_part_ready_i),
       .wb_part_o            (wb_part_o)

@@ -79,9 +79,11 @@ module cf_mshr_walker
     output logic                  wslot_release_valid_o,
     output logic [WslotWidth-1:0] wslot_release_o,
 
-    output logic     wb_part_valid_o,
-    input  logic     wb_part_ready_i,
-    output wb_part_t wb_part_o
+    output logic                         wb_part_next_valid_o,  // a partial line is held next cycle
+    output logic     [LineAddrWidth-1:0] wb_part_next_laddr_o,
+    output logic                         wb_part_valid_o,
+    input  logic                         wb_part_ready_i,
+    output wb_part_t                     wb_part_o
 );
 
   localparam int unsigned Entries = Cfg.Mshrs;
@@ -297,9 +299,25 @@ module cf_mshr_walker
     end
   end
 
+  // PARTIAL-LINE ANNOUNCEMENT
+  // The write-back buffer compares the partial line a cycle ahead, so it gets the next value
+  // of the line register. Only a normal start begins a partial line, because the fast path
+  // takes clean lines alone. A chosen entry is announced whether or not it starts now, which
+  // keeps the start decision off the buffer's registers and at worst holds a reservation
+  // for a cycle.
+  logic start_partial;
+  logic keep_partial;
+
+  assign start_partial = !run && next_valid_q && entry_error_i[next_idx_q] &&
+      !entry_poison_i[next_idx_q] && entry_write_end_i[next_idx_q] != '0;
+  assign keep_partial = run && !walk_done && walk_fill_error && walk_write_end_q != '0 &&
+      !handed_q && !handoff_take;
+  assign wb_part_next_valid_o = start_partial || keep_partial;
+  assign wb_part_next_laddr_o = run ? walk_laddr_q : entry_laddr_i[next_idx_q];
+
   assign walk_start_idx = normal_start ? next_idx_q : low_idx_q;
-  assign buffer_read_o  = normal_start;
-  assign buffer_idx_o   = next_idx_q;
+  assign buffer_read_o = normal_start;
+  assign buffer_idx_o = next_idx_q;
 
   always_comb begin
     target_read_o = 1'b0;

@@ -25,6 +25,8 @@ ${CF_ROOT}/rtl/cf_data.sv
 ${CF_ROOT}/rtl/cf_mshr_lines.sv
 ${CF_ROOT}/rtl/cf_mshr_walker.sv
 ${CF_ROOT}/rtl/cf_mshr.sv
+${CF_ROOT}/rtl/cf_wbuf_tracker.sv
+${CF_ROOT}/rtl/cf_wbuf_offer.sv
 ${CF_ROOT}/rtl/cf_wbuf.sv
 ${CF_ROOT}/rtl/cf_axim.sv
 ${CF_ROOT}/rtl/cf_maint.sv

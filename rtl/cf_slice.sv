@@ -218,6 +218,12 @@ module cf_slice
   logic [Cfg.WbufEntries-1:0] wbuf_busy;
   logic [Cfg.WbufEntries-1:0][LineAddrWidth-1:0] wbuf_busy_laddr;
   logic [Cfg.WbufEntries-1:0][PartWidth-1:0] wbuf_busy_part;
+  logic [Cfg.WbufTrackers-1:0] wbuf_tracker_busy;
+  logic [Cfg.WbufTrackers-1:0][LineAddrWidth-1:0] wbuf_tracker_laddr;
+  logic [Cfg.WbufTrackers-1:0][PartWidth-1:0] wbuf_tracker_part;
+  logic wbuf_issue_valid;
+  wbuf_idx_t wbuf_issue_entry;
+  wtrk_idx_t wbuf_issue_tracker;
 
   // tagpipe to mshr
   laddr_t tp_mshr_laddr;
@@ -291,6 +297,8 @@ module cf_slice
   logic wbuf_fwd_valid;
   logic wbuf_fwd_ready;
   mshr_data_t wbuf_fwd;
+  logic wb_part_next_valid;
+  laddr_t wb_part_next_laddr;
   logic wb_part_valid;
   logic wb_part_ready;
   wb_part_t wb_part;
@@ -633,6 +641,8 @@ module cf_slice
       .wdb_rd_data_i        (wdb_rd_data),
       .wslot_release_valid_o(wslot_release_valid),
       .wslot_release_o      (wslot_release),
+      .wb_part_next_valid_o (wb_part_next_valid),
+      .wb_part_next_laddr_o (wb_part_next_laddr),
       .wb_part_valid_o      (wb_part_valid),
       .wb_part_ready_i      (wb_part_ready),
       .wb_part_o            (wb_part),
@@ -675,6 +685,8 @@ module cf_slice
       .mshr_lookup_valid_i(mshr_wbuf_lookup_valid),
       .mshr_lookup_laddr_i(mshr_wbuf_lookup_laddr),
       .mshr_lookup_hit_o  (mshr_wbuf_lookup_hit),
+      .part_next_valid_i  (wb_part_next_valid),
+      .part_next_laddr_i  (wb_part_next_laddr),
       .part_valid_i       (wb_part_valid),
       .part_ready_o       (wb_part_ready),
       .part_i             (wb_part),
@@ -691,6 +703,12 @@ module cf_slice
       .busy_o             (wbuf_busy),
       .busy_laddr_o       (wbuf_busy_laddr),
       .busy_part_o        (wbuf_busy_part),
+      .tracker_busy_o     (wbuf_tracker_busy),
+      .tracker_laddr_o    (wbuf_tracker_laddr),
+      .tracker_part_o     (wbuf_tracker_part),
+      .issue_valid_o      (wbuf_issue_valid),
+      .issue_entry_o      (wbuf_issue_entry),
+      .issue_tracker_o    (wbuf_issue_tracker),
       .err_valid_o        (err_valid[2]),
       .err_o              (err_log[2]),
       .events_o           (events[4])
@@ -762,41 +780,47 @@ module cf_slice
       .maint_op_t (maint_op_t),
       .scrub_op_t (scrub_op_t)
   ) u_maint (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_n),
-      .slice_id_i       (slice_id_i),
-      .init_done_i      (init_done),
-      .ctrl_i           (ctrl),
-      .req_valid_o      (maint_req_valid),
-      .req_ready_i      (maint_req_ready),
-      .req_o            (maint_req),
-      .op_valid_o       (maint_op_valid),
-      .op_ready_i       (maint_op_ready),
-      .op_o             (maint_op),
-      .scrub_valid_o    (scrub_valid),
-      .scrub_ready_i    (scrub_ready),
-      .scrub_o          (scrub_op),
-      .scrub_done_i     (scrub_done),
-      .tp_done_i        (tp_maint_done),
-      .ecc_inv_valid_i  (ecc_inv_valid),
-      .ecc_inv_ready_o  (ecc_inv_ready),
-      .ecc_inv_i        (ecc_inv),
-      .mshr_busy_i      (mshr_busy),
-      .comp_busy_i      (comp_busy_valid),
-      .wbuf_busy_i      (wbuf_busy),
-      .wbuf_busy_laddr_i(wbuf_busy_laddr),
-      .wbuf_busy_part_i (wbuf_busy_part),
-      .wbuf_drain_o     (wbuf_drain),
-      .data_idle_i      (data_idle),
-      .region_alloc_o   (region_alloc),
-      .region_off_o     (region_off),
-      .pd_req_o         (pd_req_o),
-      .pd_ack_i         (pd_ack),
-      .maint_busy_o     (status.maint_busy),
-      .maint_done_o     (status.maint_done),
-      .power_busy_o     (status.power_busy),
-      .power_done_o     (status.power_done),
-      .regions_off_o    (status.regions_off)
+      .clk_i               (clk_i),
+      .rst_ni              (rst_n),
+      .slice_id_i          (slice_id_i),
+      .init_done_i         (init_done),
+      .ctrl_i              (ctrl),
+      .req_valid_o         (maint_req_valid),
+      .req_ready_i         (maint_req_ready),
+      .req_o               (maint_req),
+      .op_valid_o          (maint_op_valid),
+      .op_ready_i          (maint_op_ready),
+      .op_o                (maint_op),
+      .scrub_valid_o       (scrub_valid),
+      .scrub_ready_i       (scrub_ready),
+      .scrub_o             (scrub_op),
+      .scrub_done_i        (scrub_done),
+      .tp_done_i           (tp_maint_done),
+      .ecc_inv_valid_i     (ecc_inv_valid),
+      .ecc_inv_ready_o     (ecc_inv_ready),
+      .ecc_inv_i           (ecc_inv),
+      .mshr_busy_i         (mshr_busy),
+      .comp_busy_i         (comp_busy_valid),
+      .wbuf_busy_i         (wbuf_busy),
+      .wbuf_busy_laddr_i   (wbuf_busy_laddr),
+      .wbuf_busy_part_i    (wbuf_busy_part),
+      .wbuf_tracker_busy_i (wbuf_tracker_busy),
+      .wbuf_tracker_laddr_i(wbuf_tracker_laddr),
+      .wbuf_tracker_part_i (wbuf_tracker_part),
+      .wbuf_issue_valid_i  (wbuf_issue_valid),
+      .wbuf_issue_entry_i  (wbuf_issue_entry),
+      .wbuf_issue_tracker_i(wbuf_issue_tracker),
+      .wbuf_drain_o        (wbuf_drain),
+      .data_idle_i         (data_idle),
+      .region_alloc_o      (region_alloc),
+      .region_off_o        (region_off),
+      .pd_req_o            (pd_req_o),
+      .pd_ack_i            (pd_ack),
+      .maint_busy_o        (status.maint_busy),
+      .maint_done_o        (status.maint_done),
+      .power_busy_o        (status.power_busy),
+      .power_done_o        (status.power_done),
+      .regions_off_o       (status.regions_off)
   );
 
   assign status.init_done = init_done;

@@ -1,4 +1,4 @@
-// Write-back buffer with line CAM, forwarding and watermark drain.
+// Write-back buffer with line CAM, write trackers, forwarding and watermark drain.
 module cf_wbuf
   import cf_pkg::*;
 #(
@@ -13,6 +13,7 @@ module cf_wbuf
     parameter type err_log_t = logic,
     localparam int unsigned LineAddrWidth = line_addr_width(Cfg),
     localparam int unsigned WbufWidth = index_width(Cfg.WbufEntries),
+    localparam int unsigned TrackerWidth = index_width(Cfg.WbufTrackers),
     localparam int unsigned FreeWidth = $clog2(Cfg.WbufEntries + 1),
     localparam int unsigned Writebacks = 2 * SuperLines,  // most write-backs of one pass
     localparam int unsigned AllocPorts = Writebacks + 1
@@ -43,9 +44,11 @@ module cf_wbuf
     input  logic [LineAddrWidth-1:0] mshr_lookup_laddr_i,
     output logic                     mshr_lookup_hit_o,
 
-    input  logic     part_valid_i,
-    output logic     part_ready_o,
-    input  wb_part_t part_i,
+    input  logic                         part_next_valid_i,  // a partial line is held next cycle
+    input  logic     [LineAddrWidth-1:0] part_next_laddr_i,
+    input  logic                         part_valid_i,
+    output logic                         part_ready_o,
+    input  wb_part_t                     part_i,
 
     output logic    wr_valid_o,
     input  logic    wr_ready_i,
@@ -59,9 +62,15 @@ module cf_wbuf
     input logic                     drain_all_i,
     input logic                     read_queue_empty_i,
 
-    output logic [Cfg.WbufEntries-1:0]                    busy_o,
-    output logic [Cfg.WbufEntries-1:0][LineAddrWidth-1:0] busy_laddr_o,
-    output logic [Cfg.WbufEntries-1:0][    PartWidth-1:0] busy_part_o,
+    output logic [ Cfg.WbufEntries-1:0]                    busy_o,
+    output logic [ Cfg.WbufEntries-1:0][LineAddrWidth-1:0] busy_laddr_o,
+    output logic [ Cfg.WbufEntries-1:0][    PartWidth-1:0] busy_part_o,
+    output logic [Cfg.WbufTrackers-1:0]                    tracker_busy_o,
+    output logic [Cfg.WbufTrackers-1:0][LineAddrWidth-1:0] tracker_laddr_o,
+    output logic [Cfg.WbufTrackers-1:0][    PartWidth-1:0] tracker_part_o,
+    output logic                                           issue_valid_o,
+    output logic [       WbufWidth-1:0]                    issue_entry_o,
+    output logic [    TrackerWidth-1:0]                    issue_tracker_o,
 
     output logic       err_valid_o,
     output err_log_t   err_o,
@@ -69,20 +78,25 @@ module cf_wbuf
 );
 
   localparam int unsigned Entries = Cfg.WbufEntries;
+  localparam int unsigned Trackers = Cfg.WbufTrackers;
   localparam int unsigned MshrWidth = index_width(Cfg.Mshrs);
   localparam int unsigned CountWidth = $clog2(Entries + 1);
   localparam int unsigned StoreWidth = LineBits + LineBytes;  // line and its strobes
+  localparam int unsigned PartLookup = AllocPorts;  // tracker lookups after the ports
+  localparam int unsigned MshrLookup = AllocPorts + 1;
 
   typedef enum logic [1:0] {
     EntryFree,
     EntryAwaiting,  // allocated, victim data not yet arrived
     EntryQueued,
-    EntryIssued
+    EntryIssued     // data read out, kept until the master takes it
   } entry_state_e;
 
   typedef logic [Entries-1:0] entry_mask_t;
+  typedef logic [Trackers-1:0] tracker_mask_t;
   typedef logic [LineAddrWidth-1:0] laddr_t;
   typedef logic [WbufWidth-1:0] idx_t;
+  typedef logic [TrackerWidth-1:0] tracker_t;
 
   function automatic idx_t encode(entry_mask_t mask);
     idx_t index;
@@ -99,55 +113,25 @@ module cf_wbuf
     return mask & (~mask + 1'b1);
   endfunction
 
-  function automatic entry_mask_t highest(entry_mask_t mask);
-    entry_mask_t pick;
-    pick = '0;
-    for (int entry = Entries - 1; entry >= 0; entry--) begin
-      if (mask[entry] && pick == '0) begin
-        pick[entry] = 1'b1;
-      end
-    end
-    return pick;
-  endfunction
-
-  // An empty buffer offers every entry.
-  function automatic logic [Entries-1:0][CountWidth-1:0] ranks_in_order();
-    logic [Entries-1:0][CountWidth-1:0] ranks;
-    for (int unsigned entry = 0; entry < Entries; entry++) begin
-      ranks[entry] = CountWidth'(entry);
-    end
-    return ranks;
-  endfunction
-
-  function automatic idx_t [Writebacks-1:0] lowest_entries();
-    idx_t [Writebacks-1:0] list;
-    list = '0;
-    for (int unsigned rank = 0; rank < Writebacks && rank < Entries; rank++) begin
-      list[rank] = idx_t'(rank);
-    end
-    return list;
-  endfunction
-
-  localparam logic [Entries-1:0][CountWidth-1:0] ResetRanks = ranks_in_order();
-  localparam idx_t [Writebacks-1:0] ResetList = lowest_entries();
-
   // ENTRY STATE
   entry_state_e [Entries-1:0] state_q;
   laddr_t [Entries-1:0] laddr_q;
   part_t [Entries-1:0] part_q;
   entry_mask_t full_q;  // every byte strobed
   entry_mask_t urgent_q;  // an MSHR or a partial line waits on it
-  entry_mask_t acked_q;  // B returned while pinned
+  entry_mask_t sent_q;  // taken by the master, data kept for a forward
   entry_mask_t pin_q;  // forward not yet sent
   entry_mask_t pin_read_q;
   logic [Entries-1:0][MshrWidth-1:0] pin_mshr_q;
-  entry_mask_t dep_valid_q;  // waits for the B of an older entry of its line
-  idx_t [Entries-1:0] dep_idx_q;
+  entry_mask_t dep_valid_q;  // waits for the B of a tracker of its line
+  tracker_t [Entries-1:0] dep_tracker_q;
   logic [Entries-1:0][AgeWidth-1:0] age_q;
   entry_mask_t [Entries-1:0] older_q;  // older_q[i][j]: entry i was allocated before j
   entry_mask_t dropped_q;  // replaced by a newer write-back of its line
-  entry_mask_t drop_wait_q;  // the entry that replaced it is still allocated
+  entry_mask_t drop_wait_q;  // the write that replaced it has no B yet
+  entry_mask_t follow_q;  // the successor was issued, so its tracker is followed
   idx_t [Entries-1:0] successor_q;
+  tracker_t [Entries-1:0] successor_tracker_q;
 
   entry_mask_t valid;
   entry_mask_t awaiting;
@@ -169,13 +153,11 @@ module cf_wbuf
   // LINE MATCHES
   entry_mask_t fwd_match;
   entry_mask_t mshr_match;
-  entry_mask_t part_match;
 
   always_comb begin
     for (int unsigned entry = 0; entry < Entries; entry++) begin
       fwd_match[entry]  = valid[entry] && laddr_q[entry] == fwd_laddr_i;
       mshr_match[entry] = valid[entry] && laddr_q[entry] == mshr_lookup_laddr_i;
-      part_match[entry] = valid[entry] && laddr_q[entry] == part_i.laddr;
     end
   end
 
@@ -199,6 +181,7 @@ module cf_wbuf
   idx_t                         read_idx_q;
   logic                         wr_valid_q;
   logic                         fwd_valid_q;
+  logic                         tracker_free;
 
   always_comb begin
     unissued_count = '0;
@@ -236,9 +219,11 @@ module cf_wbuf
   end
 
   // The data RAM has one read port. Forwards take it first, because an MSHR waits on them.
+  // An entry is issued only with a free tracker, so a downstream response never waits.
   assign fwd_pick = lowest(pin_q & ~pin_read_q);
   assign fwd_go = fwd_pick != '0 && !fwd_inflight_q && (!fwd_valid_q || fwd_ready_i);
-  assign issue_go = oldest != '0 && !fwd_go && !issue_inflight_q && (!wr_valid_q || wr_ready_i);
+  assign issue_go = oldest != '0 && tracker_free && !fwd_go && !issue_inflight_q &&
+      (!wr_valid_q || wr_ready_i);
   assign issue_pick = issue_go ? oldest : '0;
 
   // ALLOCATION REGISTER
@@ -281,56 +266,92 @@ module cf_wbuf
 
   assign taken = valid | alloc_new_q;
 
-  // FREE ENTRIES FOR THE TAGPIPE
-  // The offer is registered a cycle ahead from the next state of the entries. The lowest
-  // offered entries up to the limit of a leaving pass are left out of it, so the tagpipe's
-  // allocations never reach these registers. A partial line takes the highest offered entry,
-  // only from the second cycle of its request, and the tagpipe is offered one entry fewer in
-  // those cycles, so the two never take the same entry.
-  entry_mask_t free_q;
-  logic [Entries-1:0][CountWidth-1:0] free_rank_q;  // offered entries below each entry
-  idx_t [Writebacks-1:0] free_list_q;
-  logic [CountWidth-1:0] offer_count_q;
-  logic free_any_q;
-  entry_mask_t free_high;
-  entry_mask_t fwd_youngest;
-  logic [CountWidth-1:0] free_count;
-  entry_mask_t claimed;
-  entry_mask_t under_limit;  // fewer offered entries below it than the limit
-
-  assign free_high = highest(free_q);
+  // WRITE TRACKERS
+  laddr_t issue_laddr;
+  part_t issue_part;
+  tracker_t tracker_pick;
+  tracker_mask_t tracker_freed;
+  tracker_mask_t tracker_busy;
+  laddr_t [Trackers-1:0] tracker_laddr;
+  part_t [Trackers-1:0] tracker_part;
+  laddr_t [MshrLookup:0] lookup_laddr;
+  logic [MshrLookup:0] lookup_hit;
+  tracker_t [MshrLookup:0] lookup_tracker;
 
   always_comb begin
-    free_count = '0;
+    issue_laddr = '0;
+    issue_part  = '0;
     for (int unsigned entry = 0; entry < Entries; entry++) begin
-      free_count += CountWidth'(!taken[entry]);
-      under_limit[entry] = 32'(free_rank_q[entry]) < 32'(alloc_limit_i);
-      claimed[entry] = free_q[entry] && under_limit[entry];
+      issue_laddr |= oldest[entry] ? laddr_q[entry] : '0;
+      issue_part |= oldest[entry] ? part_q[entry] : '0;
     end
+    for (int unsigned port = 0; port < AllocPorts; port++) begin
+      lookup_laddr[port] = alloc_q[port].laddr;
+    end
+    lookup_laddr[PartLookup] = part_i.laddr;
+    lookup_laddr[MshrLookup] = mshr_lookup_laddr_i;
   end
 
-  assign free_count_o = offer_count_q;
-  assign free_list_o = free_list_q;
+  cf_wbuf_tracker #(
+      .Cfg    (Cfg),
+      .Lookups(MshrLookup + 1)
+  ) u_tracker (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .take_i        (issue_go),
+      .take_laddr_i  (issue_laddr),
+      .take_part_i   (issue_part),
+      .free_any_o    (tracker_free),
+      .take_idx_o    (tracker_pick),
+      .rsp_valid_i   (rsp_valid_i),
+      .rsp_idx_i     (rsp_i.tracker),
+      .lookup_laddr_i(lookup_laddr),
+      .lookup_hit_o  (lookup_hit),
+      .lookup_idx_o  (lookup_tracker),
+      .freed_o       (tracker_freed),
+      .busy_o        (tracker_busy),
+      .laddr_o       (tracker_laddr),
+      .part_o        (tracker_part)
+  );
+
+  // FORWARDING AND MSHR LOOKUP
+  // Only the youngest entry of a line forwards, and only while it holds the full line. An
+  // entry whose data leaves now does not, so a forward request never meets a freed entry.
+  // A line with only a tracker keeps the MSHR waiting for the B.
+  entry_mask_t fwd_youngest;
+  entry_mask_t data_freed;
 
   assign fwd_youngest = (fwd_match & unissued) != '0 ? fwd_match & unissued : fwd_match & issued;
-  assign fwd_hit_o = (fwd_youngest & full_q & ~awaiting) != '0;
+  assign fwd_hit_o = (fwd_youngest & full_q & ~awaiting & ~data_freed) != '0;
   assign fwd_idx_o = encode(fwd_youngest);
 
-  // MSHR LOOKUP
-  assign mshr_lookup_hit_o = mshr_lookup_valid_i && mshr_match != '0;
+  assign mshr_lookup_hit_o = mshr_lookup_valid_i && (mshr_match != '0 || lookup_hit[MshrLookup]);
 
   logic        data_valid_q;
   wbuf_data_t  data_q;
 
   // PARTIAL LINES
-  entry_mask_t part_blocker;
-  entry_mask_t part_after;
+  // The walker gives the partial line's address a cycle ahead, so the port meets only
+  // registers: the line's compare with the unissued entries and the reserved entry.
+  logic        part_hold_q;  // the walker holds a partial line
+  logic        part_block_q;
+  entry_mask_t part_blocker_q;
+  logic        part_resv_valid_q;
+  entry_mask_t part_resv_q;
+  idx_t        part_resv_idx_q;
   logic        part_take;
+  logic        part_release;
+  logic        part_reserve;
+  logic        part_reserved;
+  entry_mask_t part_reserve_entry;
+  idx_t        part_reserve_idx;
+  entry_mask_t part_kept;  // reserved entry held on
 
-  assign part_blocker = part_match & unissued;
-  assign part_after = part_match & (issued | issue_pick);
-  assign part_ready_o = part_waiting_q && !data_valid_q && free_any_q && part_blocker == '0;
+  assign part_ready_o = part_resv_valid_q && !data_valid_q && !part_block_q;
   assign part_take = part_valid_i && part_ready_o;
+  assign part_release = part_resv_valid_q && !part_hold_q;
+  assign part_reserve = part_hold_q && !part_resv_valid_q;
+  assign part_kept = part_resv_valid_q && part_hold_q ? part_resv_q : '0;
 
   // VICTIM DATA
 
@@ -357,7 +378,7 @@ module cf_wbuf
   logic [StoreWidth-1:0] ram_rdata;
 
   assign ram_we = data_valid_q || part_take;
-  assign ram_waddr = data_valid_q ? data_q.wbuf : encode(free_high);
+  assign ram_waddr = data_valid_q ? data_q.wbuf : part_resv_idx_q;
   assign ram_wdata = data_valid_q ? {{LineBytes{1'b1}}, data_q.line} : {part_i.strb, part_i.line};
   assign ram_re = fwd_go || issue_go;
   assign ram_raddr = fwd_go ? encode(fwd_pick) : encode(issue_pick);
@@ -378,6 +399,8 @@ module cf_wbuf
 
   // OUTPUT STAGES
   wb_req_t    wr_q;
+  idx_t       wr_entry_q;
+  tracker_t   issue_tracker_q;
   mshr_data_t fwd_q;
   idx_t       fwd_entry_q;
   logic       wr_done;
@@ -391,7 +414,9 @@ module cf_wbuf
       issue_inflight_q <= 1'b0;
       fwd_inflight_q   <= 1'b0;
       read_idx_q       <= '0;
+      issue_tracker_q  <= '0;
       wr_valid_q       <= 1'b0;
+      wr_entry_q       <= '0;
       fwd_valid_q      <= 1'b0;
       fwd_entry_q      <= '0;
     end else begin
@@ -400,8 +425,12 @@ module cf_wbuf
       if (ram_re) begin
         read_idx_q <= ram_raddr;
       end
+      if (issue_go) begin
+        issue_tracker_q <= tracker_pick;
+      end
       if (issue_inflight_q) begin
         wr_valid_q <= 1'b1;
+        wr_entry_q <= read_idx_q;
       end else if (wr_done) begin
         wr_valid_q <= 1'b0;
       end
@@ -416,10 +445,10 @@ module cf_wbuf
 
   always_ff @(posedge clk_i) begin
     if (issue_inflight_q) begin
-      wr_q.tracker <= read_idx_q;
-      wr_q.laddr <= laddr_q[read_idx_q];
-      wr_q.line  <= ram_rdata[LineBits-1:0];
-      wr_q.strb  <= ram_rdata[LineBits+:LineBytes];
+      wr_q.tracker <= issue_tracker_q;
+      wr_q.laddr   <= laddr_q[read_idx_q];
+      wr_q.line    <= ram_rdata[LineBits-1:0];
+      wr_q.strb    <= ram_rdata[LineBits+:LineBytes];
     end
     if (fwd_inflight_q) begin
       fwd_q.mshr  <= pin_mshr_q[read_idx_q];
@@ -435,16 +464,16 @@ module cf_wbuf
 
   // ALLOCATION BY THE TAGPIPE
   // A new write-back replaces the unissued entry of its line, which is dropped. An entry
-  // picked for issue in the same cycle is kept, and the new entry waits for its B.
-  // A dropped entry stays allocated until the entry that replaced it is freed, so that a
-  // maintenance or power-down snapshot that holds it waits for the newer write.
+  // picked for issue in the same cycle is kept. A new entry waits for the B of its line's
+  // busy tracker, or of the tracker that the entry issued now takes.
   idx_t [Entries-1:0] drop_by;  // port entry that replaces each dropped entry
   entry_mask_t [AllocPorts-1:0] port_new;
   entry_mask_t [AllocPorts-1:0] port_line;
   entry_mask_t alloc_new;
   entry_mask_t alloc_drop;
   entry_mask_t [Entries-1:0] alloc_younger;  // taken in the same cycle by a later port
-  entry_mask_t [Entries-1:0] alloc_after;  // older write of the same line
+  logic [Entries-1:0] alloc_dep;
+  tracker_t [Entries-1:0] alloc_dep_tracker;
   entry_mask_t later;
 
   assign alloc_new = alloc_new_q;
@@ -468,13 +497,15 @@ module cf_wbuf
     end
 
     alloc_younger = '0;
-    alloc_after = '0;
+    alloc_dep = '0;
+    alloc_dep_tracker = '0;
     later = '0;
     for (int port = AllocPorts - 1; port >= 0; port--) begin
       for (int unsigned entry = 0; entry < Entries; entry++) begin
         if (port_new[port][entry]) begin
           alloc_younger[entry] = later;
-          alloc_after[entry]   = port_line[port] & (issued | issue_pick);
+          alloc_dep[entry] = lookup_hit[port] || (port_line[port] & issue_pick) != '0;
+          alloc_dep_tracker[entry] = lookup_hit[port] ? lookup_tracker[port] : tracker_pick;
         end
       end
       later |= port_new[port];
@@ -482,114 +513,140 @@ module cf_wbuf
   end
 
   // ENTRY UPDATES
+  // The data of an issued entry leaves when the master has taken it, unless a forward from
+  // it is pending.
   entry_mask_t part_new;
-  entry_mask_t freed;
   entry_mask_t unpinned;
-  entry_mask_t responded;
+  entry_mask_t sent_now;
+  logic        part_dep;
+  tracker_t    part_dep_tracker;
 
   always_comb begin
-    part_new  = '0;
-    unpinned  = '0;
-    responded = '0;
-    if (part_take) begin
-      part_new = free_high;
-    end
+    part_new = part_take ? part_resv_q : '0;
+    unpinned = '0;
+    sent_now = '0;
     if (fwd_done) begin
       unpinned[fwd_entry_q] = 1'b1;
     end
-    if (rsp_valid_i) begin
-      responded[rsp_i.tracker] = 1'b1;
+    if (wr_done) begin
+      sent_now[wr_entry_q] = 1'b1;
     end
   end
 
-  assign freed = ((responded | acked_q) & ~(pin_q & ~unpinned));
+  assign data_freed = (sent_now | sent_q) & issued & ~(pin_q & ~unpinned);
+  assign part_dep = lookup_hit[PartLookup] || (issue_go && issue_laddr == part_i.laddr);
+  assign part_dep_tracker = lookup_hit[PartLookup] ? lookup_tracker[PartLookup] : tracker_pick;
 
   // DROPPED ENTRIES
-  // They leave without a write once their data has arrived and the entry that replaced them
-  // has left.
+  // They leave without a write once their data has arrived and the write that replaced
+  // them has its B. A dropped entry follows its successor into the tracker it takes.
   entry_mask_t cleared;
   entry_mask_t leaving;
 
   assign cleared = dropped_q & ~drop_wait_q & queued;
-  assign leaving = freed | cleared;
+  assign leaving = data_freed | cleared;
 
   // NEXT OFFER
-  // The limit ends late, so the entries are ranked among the open ones alone and the limit
-  // only corrects the ranks. It withholds exactly its number of the lowest offered entries,
-  // all of them still open, so the rank of an entry drops by its own offered rank or by the
-  // limit, whichever is less. Both cases are matched apart and the limit selects.
   entry_mask_t open_next;  // free in the next state
-  entry_mask_t free_next;
-  logic [Entries-1:0][CountWidth-1:0] open_below;  // open entries below each entry
-  logic [Entries-1:0][CountWidth-1:0] free_rank_next;
-  idx_t [Writebacks-1:0] free_list_next;
-  logic [CountWidth-1:0] open_total;
-  logic [CountWidth-1:0] open_short;  // one fewer, for a waiting partial line
-  logic part_waiting_next;
+  entry_mask_t free_q;
+  entry_mask_t claimed;
+  logic [CountWidth-1:0] free_count;
 
-  assign open_next = ~((valid & ~leaving) | alloc_new | part_new);
-  assign free_next = open_next & ~claimed;
-  assign part_waiting_next = part_valid_i && !part_ready_o;
-  assign open_short = open_total - 1'b1;
+  assign open_next = ~((valid & ~leaving) | alloc_new | part_new | part_kept);
+
+  cf_wbuf_offer #(
+      .Entries   (Entries),
+      .Writebacks(Writebacks)
+  ) u_offer (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .open_next_i    (open_next),
+      .alloc_limit_i  (alloc_limit_i),
+      .reserve_i      (part_reserve),
+      .free_o         (free_q),
+      .count_o        (free_count_o),
+      .list_o         (free_list_o),
+      .claimed_o      (claimed),
+      .reserved_o     (part_reserved),
+      .reserve_entry_o(part_reserve_entry),
+      .reserve_idx_o  (part_reserve_idx)
+  );
 
   always_comb begin
-    open_total = '0;
+    free_count = '0;
     for (int unsigned entry = 0; entry < Entries; entry++) begin
-      open_below[entry] = open_total;
-      open_total += CountWidth'(open_next[entry]);
+      free_count += CountWidth'(!taken[entry] && !(part_resv_valid_q && part_resv_q[entry]));
     end
   end
 
+  // PARTIAL-LINE RESERVATION AND BLOCK
+  // The block is the next state of the unissued entries, the allocations of the next cycle
+  // included, compared with the line that the walker holds in the next cycle.
+  entry_mask_t part_blocker_next;
+
   always_comb begin
-    free_list_next = '0;
     for (int unsigned entry = 0; entry < Entries; entry++) begin
-      free_rank_next[entry] = open_below[entry] -
-          (under_limit[entry] ? free_rank_q[entry] : alloc_limit_i);
-      for (int unsigned rank = 0; rank < Writebacks; rank++) begin
-        if (free_next[entry] && (under_limit[entry] ?
-            32'(open_below[entry]) == 32'(free_rank_q[entry]) + rank :
-            32'(open_below[entry]) == 32'(alloc_limit_i) + rank)) begin
-          free_list_next[rank] |= idx_t'(entry);
-        end
+      part_blocker_next[entry] = unissued[entry] && !issue_pick[entry] && !alloc_drop[entry] &&
+          laddr_q[entry] == part_next_laddr_i;
+    end
+    for (int unsigned port = 0; port < AllocPorts; port++) begin
+      if (alloc_valid_q[port] && alloc_q[port].laddr == part_next_laddr_i) begin
+        part_blocker_next |= port_new_q[port];
+      end
+      if (alloc_i[port].laddr == part_next_laddr_i) begin
+        part_blocker_next |= port_entry[port];
+      end
+    end
+    if (part_i.laddr == part_next_laddr_i) begin
+      part_blocker_next |= part_new;
+    end
+    if (!part_next_valid_i) begin
+      part_blocker_next = '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      part_hold_q       <= 1'b0;
+      part_block_q      <= 1'b0;
+      part_blocker_q    <= '0;
+      part_resv_valid_q <= 1'b0;
+      part_resv_q       <= '0;
+      part_resv_idx_q   <= '0;
+    end else begin
+      part_hold_q    <= part_next_valid_i;
+      part_block_q   <= part_blocker_next != '0;
+      part_blocker_q <= part_blocker_next;
+      if (part_take || part_release) begin
+        part_resv_valid_q <= 1'b0;
+      end else if (part_reserved) begin
+        part_resv_valid_q <= 1'b1;
+        part_resv_q       <= part_reserve_entry;
+        part_resv_idx_q   <= part_reserve_idx;
       end
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      free_q        <= '1;
-      free_rank_q   <= ResetRanks;
-      free_list_q   <= ResetList;
-      offer_count_q <= CountWidth'(Entries);
-      free_any_q    <= 1'b1;
-    end else begin
-      free_q <= free_next;
-      free_rank_q <= free_rank_next;
-      free_list_q <= free_list_next;
-      offer_count_q <= part_waiting_next && open_total != alloc_limit_i ?
-          open_short - alloc_limit_i : open_total - alloc_limit_i;
-      free_any_q <= open_total != alloc_limit_i;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      state_q     <= '{default: EntryFree};
-      laddr_q     <= '0;
-      part_q      <= '0;
-      full_q      <= '0;
-      urgent_q    <= '0;
-      acked_q     <= '0;
-      pin_q       <= '0;
-      pin_read_q  <= '0;
-      pin_mshr_q  <= '0;
-      dep_valid_q <= '0;
-      dep_idx_q   <= '0;
-      age_q       <= '0;
-      older_q     <= '0;
-      dropped_q   <= '0;
-      drop_wait_q <= '0;
-      successor_q <= '0;
+      state_q             <= '{default: EntryFree};
+      laddr_q             <= '0;
+      part_q              <= '0;
+      full_q              <= '0;
+      urgent_q            <= '0;
+      sent_q              <= '0;
+      pin_q               <= '0;
+      pin_read_q          <= '0;
+      pin_mshr_q          <= '0;
+      dep_valid_q         <= '0;
+      dep_tracker_q       <= '0;
+      age_q               <= '0;
+      older_q             <= '0;
+      dropped_q           <= '0;
+      drop_wait_q         <= '0;
+      follow_q            <= '0;
+      successor_q         <= '0;
+      successor_tracker_q <= '0;
     end else begin
       for (int unsigned entry = 0; entry < Entries; entry++) begin
         // ages
@@ -608,14 +665,14 @@ module cf_wbuf
           older_q[entry] <= older_q[entry] | alloc_new | part_new;
         end
 
-        // waiting for an older write of the line
+        // waiting for the B of the line's tracker
         if (alloc_new[entry]) begin
-          dep_valid_q[entry] <= (alloc_after[entry] & ~freed) != '0;
-          dep_idx_q[entry]   <= encode(alloc_after[entry]);
+          dep_valid_q[entry]   <= alloc_dep[entry];
+          dep_tracker_q[entry] <= alloc_dep_tracker[entry];
         end else if (part_new[entry]) begin
-          dep_valid_q[entry] <= (part_after & ~freed) != '0;
-          dep_idx_q[entry]   <= encode(part_after);
-        end else if (freed[dep_idx_q[entry]]) begin
+          dep_valid_q[entry]   <= part_dep;
+          dep_tracker_q[entry] <= part_dep_tracker;
+        end else if (tracker_freed[dep_tracker_q[entry]]) begin
           dep_valid_q[entry] <= 1'b0;
         end
 
@@ -623,7 +680,7 @@ module cf_wbuf
         if (issue_pick[entry] || alloc_new[entry] || part_new[entry] || cleared[entry]) begin
           urgent_q[entry] <= 1'b0;
         end else if ((mshr_lookup_valid_i && mshr_match[entry]) ||
-                     (part_valid_i && part_blocker[entry])) begin
+                     (part_valid_i && part_blocker_q[entry])) begin
           urgent_q[entry] <= 1'b1;
         end
 
@@ -641,24 +698,32 @@ module cf_wbuf
           end
         end
 
-        // responses
-        if (freed[entry]) begin
-          acked_q[entry] <= 1'b0;
-        end else if (responded[entry]) begin
-          acked_q[entry] <= 1'b1;
+        // taken by the master
+        if (data_freed[entry]) begin
+          sent_q[entry] <= 1'b0;
+        end else if (sent_now[entry]) begin
+          sent_q[entry] <= 1'b1;
         end
 
         // dropped entries
         if (alloc_drop[entry]) begin
           dropped_q[entry]   <= 1'b1;
           drop_wait_q[entry] <= 1'b1;
+          follow_q[entry]    <= 1'b0;
           successor_q[entry] <= drop_by[entry];
         end else begin
           if (cleared[entry]) begin
             dropped_q[entry] <= 1'b0;
           end
-          if (leaving[successor_q[entry]]) begin
+          if (follow_q[entry]) begin
+            if (tracker_freed[successor_tracker_q[entry]]) begin
+              drop_wait_q[entry] <= 1'b0;
+            end
+          end else if (cleared[successor_q[entry]]) begin
             drop_wait_q[entry] <= 1'b0;
+          end else if (issue_pick[successor_q[entry]]) begin
+            follow_q[entry] <= 1'b1;
+            successor_tracker_q[entry] <= tracker_pick;
           end
         end
 
@@ -684,7 +749,7 @@ module cf_wbuf
           full_q[entry]  <= 1'b1;
         end else if (issue_pick[entry]) begin
           state_q[entry] <= EntryIssued;
-        end else if (freed[entry]) begin
+        end else if (data_freed[entry]) begin
           state_q[entry] <= EntryFree;
         end
       end
@@ -721,7 +786,7 @@ module cf_wbuf
       err_valid_q <= rsp_valid_i && rsp_i.error;
       if (rsp_valid_i && rsp_i.error) begin
         err_q.kind  <= ErrWriteBack;
-        err_q.laddr <= laddr_q[rsp_i.tracker];
+        err_q.laddr <= tracker_laddr[rsp_i.tracker];
       end
       writeback_q <= wr_done;
     end
@@ -735,9 +800,17 @@ module cf_wbuf
     events_o.writeback = writeback_q;
   end
 
+  // BUSY ENTRIES AND TRACKERS
+  // An issue is reported a cycle late, when both its entry and its tracker show busy.
   assign busy_o = valid;
   assign busy_laddr_o = laddr_q;
   assign busy_part_o = part_q;
+  assign tracker_busy_o = tracker_busy;
+  assign tracker_laddr_o = tracker_laddr;
+  assign tracker_part_o = tracker_part;
+  assign issue_valid_o = issue_inflight_q;
+  assign issue_entry_o = read_idx_q;
+  assign issue_tracker_o = issue_tracker_q;
 
   // The uncorrectable flag of victim data was logged by the data path.
   logic unused_data_error;
@@ -757,16 +830,39 @@ module cf_wbuf
     end
   end
 
-  response_for_issued :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_valid_i |-> issued[rsp_i.tracker]);
+  issue_with_free_tracker :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) issue_go |-> tracker_free);
+
+  issue_without_dependency :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    issue_go |-> (issue_pick & dep_valid_q) == '0);
+
+  issue_reported :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    issue_valid_o |-> issued[issue_entry_o] && tracker_busy[issue_tracker_o] &&
+        tracker_laddr[issue_tracker_o] == laddr_q[issue_entry_o]);
 
   data_for_awaiting :
   assert property (@(posedge clk_i) disable iff (!rst_ni) data_valid_i |-> awaiting[data_i.wbuf]);
+
+  sent_from_issued :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (sent_now & ~issued) == '0);
+
+  data_kept_while_pinned :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (leaving & pin_q & ~unpinned) == '0);
 
   for (genvar port = 0; port < AllocPorts; port++) begin : g_ports
     new_alloc_on_free :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       alloc_valid_i[port] |-> !taken[alloc_i[port].idx]);
+
+    alloc_not_reserved :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      alloc_valid_i[port] |-> !(part_resv_valid_q && part_resv_q[alloc_i[port].idx]));
+
+    alloc_claimed :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      alloc_valid_i[port] |-> claimed[alloc_i[port].idx]);
 
     for (genvar other = port + 1; other < AllocPorts; other++) begin : g_other
       alloc_distinct :
@@ -779,50 +875,43 @@ module cf_wbuf
   offered_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (free_q & taken) == '0);
 
-  for (genvar entry = 0; entry < Entries; entry++) begin : g_offered_rank
-    offered_rank :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(free_rank_q[entry]) == $countones(
-        free_q & entry_mask_t'((64'(1) << entry) - 1)
-    ));
-  end
-
-  for (genvar rank = 0; rank < Writebacks; rank++) begin : g_offered_list
-    offered_list :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) rank < $countones(
-        free_q
-    ) |-> free_q[free_list_q[rank]] && 32'(free_rank_q[free_list_q[rank]]) == rank);
-  end
-
-  withheld_free_next :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (claimed & ~open_next) == '0);
-
-  offer_counted :
+  reservation_never_offered :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    32'(offer_count_q) + 32'(part_waiting_q && free_q != '0) == 32'($countones(
-      free_q
-  )));
+    part_resv_valid_q |-> (free_q & part_resv_q) == '0 && (taken & part_resv_q) == '0);
 
-  for (genvar port = 0; port < AllocPorts; port++) begin : g_partial_apart
-    partial_apart_from_tagpipe :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      part_take && alloc_valid_i[port] |-> !free_high[alloc_i[port].idx]);
-  end
+  reservation_one_entry :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) part_resv_valid_q |-> $onehot(
+      part_resv_q
+  ) && part_resv_q[part_resv_idx_q]);
+
+  partial_apart_from_tagpipe :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (part_new & alloc_new) == '0);
+
+  partial_announced :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) part_valid_i |-> part_hold_q);
+
+  // The entry state goes in as arguments, so the assertion sees its sampled value.
+  function automatic logic line_unissued(entry_mask_t open, laddr_t [Entries-1:0] laddrs,
+                                         logic [AllocPorts-1:0] ports,
+                                         wb_alloc_t [AllocPorts-1:0] allocs, laddr_t laddr);
+    for (int unsigned entry = 0; entry < Entries; entry++) begin
+      if (open[entry] && laddrs[entry] == laddr) return 1'b1;
+    end
+    for (int unsigned port = 0; port < AllocPorts; port++) begin
+      if (ports[port] && allocs[port].laddr == laddr) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  partial_line_unblocked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) part_take |-> !line_unissued(
+      unissued & ~issue_pick & ~alloc_drop, laddr_q, alloc_valid_q, alloc_q, part_i.laddr
+  ));
 
   limit_offered :
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'($countones(
       alloc_valid_i
   )) <= 32'(alloc_limit_i) && alloc_limit_i <= free_count_o);
-
-  for (genvar port = 0; port < AllocPorts; port++) begin : g_claimed
-    alloc_claimed :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      alloc_valid_i[port] |-> claimed[alloc_i[port].idx]);
-  end
-
-  offered_entries_only :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'($countones(
-      alloc_valid_i
-  )) <= 32'(free_count_o));
 
   dropped_not_pinned :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (alloc_drop & pin_q) == '0);
@@ -833,18 +922,20 @@ module cf_wbuf
   for (genvar entry = 0; entry < Entries; entry++) begin : g_dropped
     dropped_has_successor :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      dropped_q[entry] && drop_wait_q[entry] |-> valid[successor_q[entry]] &&
-          laddr_q[successor_q[entry]] == laddr_q[entry]);
-  end
+      dropped_q[entry] && drop_wait_q[entry] && !follow_q[entry] |->
+          valid[successor_q[entry]] && laddr_q[successor_q[entry]] == laddr_q[entry]);
 
-  partial_not_allocated :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    part_take |-> (free_high & alloc_new) == '0);
+    dropped_follows_tracker :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      dropped_q[entry] && drop_wait_q[entry] && follow_q[entry] |->
+          tracker_busy[successor_tracker_q[entry]] &&
+          tracker_laddr[successor_tracker_q[entry]] == laddr_q[entry]);
+  end
 
   forward_has_data :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     fwd_req_valid_i |-> (queued[fwd_req_i.wbuf] || issued[fwd_req_i.wbuf]) &&
-        full_q[fwd_req_i.wbuf] && !pin_q[fwd_req_i.wbuf]);
+        full_q[fwd_req_i.wbuf] && !pin_q[fwd_req_i.wbuf] && !leaving[fwd_req_i.wbuf]);
 
   wr_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -863,10 +954,6 @@ module cf_wbuf
     part_valid_i && !part_ready_o |=> part_valid_i && $stable(
       part_i
   ));
-
-  issue_without_dependency :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    issue_go |-> (issue_pick & dep_valid_q) == '0);
 `endif
 
 endmodule
