@@ -579,7 +579,8 @@ lines per cycle the budget per line is as follows.
   reads takes 11 cycles.
 * A pass that may write back leaves T3 in its first cycle only when the bound on
   its write-backs fits in the entries offered. Otherwise it leaves once its
-  exact count fits, which may take several B responses.
+  exact count fits, which may take several lines taken by the downstream
+  master.
 * An MSHR credit may live 75 cycles (32 credits), and a compressor entry 18.8
   cycles (8 entries).
 * The data path takes one victim read and one write per line, in order. The
@@ -589,77 +590,84 @@ lines per cycle the budget per line is as follows.
   dirty victim reads and writes each region once.
 * The downstream W channel takes two beats per line, and with WREADY low one
   cycle in eight it carries 0.4375 lines per cycle, 97% busy at the target.
-* A write-back buffer entry lives from the leave of T3 until the cycle after
-  its B: the wait in the command queue, the victim read (3 cycles raw, 7
-  compressed), the wait for its issue, the downstream write and the 20 cycles
-  of the memory model's response. That is about 35 cycles for raw victims and 40
-  for compressed ones, so at 0.425 lines per cycle 15 and 17 of the 16 entries
-  would be taken.
+* A write-back buffer entry lives from the leave of T3 until the downstream
+  master takes its line: the wait in the command queue, the victim read (3
+  cycles raw, 7 compressed), the wait for its issue and two cycles out. Its
+  write tracker then lives until the cycle after the B, about 26 cycles behind
+  the 20 cycles of the memory model's response. At 0.425 lines per cycle about
+  11 of the 16 trackers are busy.
 
-So the target is not reached when every evicted line is dirty. The write-back
-buffer's 16 entries bound both streams, and compressed victims need more
-entries than the buffer holds. T3 loses the rest of its allowance to the
-interlock on same-set runs and to the passes that wait for write-back entries.
+With the write trackers the buffer no longer holds T3 back in these streams.
+Raw victims reach the target. Compressed victims stay below it, because T3 is
+empty for too many cycles. Most of those cycles follow the interlock on
+same-set passes that can change occupancy, and the rest have nothing in T2
+while about 27 of the 32 MSHR credits are taken. Neither depends on the
+buffer.
 
-The simulator run of ``test_dr11_streaming_dirty_utilization`` gave the figures
-below in its 350-cycle windows, before and after the decompressor took a line
-per cycle.
+The simulator run of ``test_dr11_streaming_dirty_utilization``, which ``make
+test`` runs, gave the figures below in its two 350-cycle windows. The first row
+is the test's own count. The other rows were counted for that run by a probe
+bound into slice 0, which is not part of the repository. The release figures
+are those of the 16-entry buffer without trackers.
 
 .. list-table::
    :header-rows: 1
    :widths: 40 15 15 15 15
 
    * - cycles of the window
-     - size one, before
-     - size one, after
-     - raw, before
-     - raw, after
+     - size one, release
+     - size one, trackers
+     - raw, release
+     - raw, trackers
    * - downstream R beats
-     - 182 (52%)
      - 172 (49%)
-     - 260 (74%)
+     - 268 (76%)
      - 280 (80%)
+     - 310 (88%)
    * - T3 empty after an interlock
-     - 97
      - 86
-     - 72
+     - 47
      - 30
-   * - T3 empty with nothing in T2
-     - 6
-     - 28
-     - 13
-     - 23
-   * - T3 holding a pass for the command queue
-     - 20
      - 0
+   * - T3 empty with nothing in T2
+     - 28
+     - 30
+     - 23
+     - 45
+   * - T3 holding a pass for the command queue
+     - 0
+     - 1
      - 0
      - 0
    * - T3 holding a pass for write-back entries
-     - 34
      - 51
-     - 3
+     - 0
      - 10
-   * - data path holding a victim read for the decompressor
-     - 69
      - 0
-     - 0
-     - 0
-   * - mean MSHR credit life, dispatch to hand-off
-     - 81
+   * - mean MSHR busy, allocation to free
      - 79
-     - 73
+     - 70
      - 72
-   * - mean write-back entry life, leave of T3 to B
+     - 69
+   * - mean entry life, leave of T3 to the master's take
+     - 39 (to B)
+     - 18
+     - 34 (to B)
+     - 11
+   * - mean tracker life, issue to the cycle after B
+     - none
+     - 26
+     - none
+     - 26
+   * - mean busy entries, trackers and MSHRs
      - not measured
-     - 39
+     - 6.5, 9.8, 26.6
      - not measured
-     - 34
+     - 4.4, 11.4, 29.5
 
-Of the 97 interlock cycles of the first window, 44 followed a pass of the same
-set that could also change occupancy, 42 followed a pass of the same set only
-and 11 followed an occupancy change in another set. The buffer drained in 88%
-and 96% of the cycles of those windows, because the downstream read queue was
-empty, so a drain that starts earlier does not shorten the entries' life.
+The release column of MSHR life gives the credit life from dispatch to hand-off,
+and the trackers column the time from the MSHR request at T3 to the cycle its
+entry is freed, so the two rows are close but not the same measure.
 
 Data path
 ---------
@@ -1222,9 +1230,10 @@ target in between.
 
 A miss on a line looks the buffer up. If the line's youngest entry holds a full
 line whose data is still in the buffer, the MSHR is sourced from it
-(forwarding). If the youngest entry is partial or still waits for its victim
-data, or the line has only a tracker, the MSHR waits until the line has no entry
-and no tracker left and then reads memory. Any entry or tracker of the line
+(forwarding). An entry whose data is freed in the current cycle gives no hit, so
+a forward request never names a freed entry. If the youngest entry is partial or
+still waits for its victim data, or the line has only a tracker, the MSHR waits
+until the line has no entry and no tracker left and then reads memory. Any entry or tracker of the line
 blocks the MSHR's memory read, so a downstream read never passes a write of the
 same line. A read or a partial write that misses on a line whose write has been
 sent therefore waits for that write's B and reads memory, and a maintenance
@@ -1294,20 +1303,29 @@ only selects between these two cases.
 
 Partial lines from ``cf_mshr``. The walker that collects a failed fill's writes
 gives the buffer the line address of its partial line one cycle before it can
-present the request, as the next value of its own line register. The buffer
-compares that address with every entry and with the allocations of the current
-cycle and registers the result in ``part_block_q``, which is kept up to date in
-the cycles that follow from the registered allocations and issues. In any cycle
-in which a partial line is announced or waiting and no entry is reserved, the
-highest entry of the next offer is reserved in ``part_resv_q`` and left out of
-that offer. The partial-line port is ready when an entry is reserved, victim
-data is not being written and ``part_block_q`` is clear, and the line takes the
-reserved entry. No compare of the request's line and no choice of an entry lies
-between the port and the next offer. A reservation that was not used is
-returned to the offer in the cycle after the walker withdraws its
-announcement. The reserved entry is never in the offer, so T3 and the partial
-line never take the same entry, and T3 can never keep the port waiting longer
-than one drain of the buffer.
+present the request, as the next value of its own line register. While it is
+idle it announces the entry that it has chosen to walk next, whether or not the
+walk starts in that cycle, so the start decision stays off the buffer. The
+buffer compares the announced address with every unissued entry, with the
+allocations that take effect in the current cycle and with those of a pass
+leaving T3 now, and registers the result in ``part_block_q``. The compare is
+made again in every cycle from the next state of the entries, so it is exact in
+every cycle in which the walker presents the line.
+
+The announcement is registered too. In a cycle in which the registered
+announcement is valid and no entry is reserved, the highest entry of the next
+offer is reserved in ``part_resv_q`` and left out of that offer. No offered
+entry lies above it, so the ranks of the offered entries stay exact and only
+the count and the mask leave it out. A walk starts at least three cycles before
+its partial line can be presented, so the reservation costs the port no cycle.
+The partial-line port is ready when an entry is reserved, victim data is not
+being written and ``part_block_q`` is clear, and the line takes the reserved
+entry. No compare of the request's line and no choice of an entry lies between
+the port and the next offer. A reservation that was not used is returned to the
+offer two cycles after the walker withdraws its announcement. The reserved
+entry is never in the offer, so T3 and the partial line never take the same
+entry, and T3 can never keep the port waiting longer than one drain of the
+buffer.
 
 An entry's data is read out for the downstream write in the cycle of its issue.
 Neither the issue choice nor the downstream AW and W ready signals reach T3.
@@ -1328,8 +1346,8 @@ ahead of older ones. An entry older than ``WB_AGE`` cycles, counted from its
 allocation, is issued at once (0 disables the bound).
 
 The buffer reports every busy entry and every busy tracker with its line address
-and partition, and the cycle in which an entry is issued together with the
-tracker it takes. A maintenance operation or a power-down drain that waits for
+and partition. It reports each issue with its entry and the tracker it takes one
+cycle after the data read, when both show busy. A maintenance operation or a power-down drain that waits for
 an entry waits for its tracker too (see `Maintenance`_).
 
 An error response on a write-back is counted and logged with the line address
@@ -1432,8 +1450,9 @@ partition.
 Completion is reported only when every write-back buffer entry within the
 operation's scope that existed when its last pass left T3 has received its B.
 ``cf_maint`` registers the busy entries and trackers in scope at that point, and
-when a registered entry is issued its mark moves to the tracker that the entry
-takes in the same cycle. The wait ends when no marked entry or tracker is busy.
+when the buffer reports the issue of a registered entry, its mark moves to the
+tracker that the entry took. The wait ends when no marked entry or tracker is
+busy.
 This includes entries that ordinary evictions created before or during the
 operation. The scope of an entry is judged by its line address for address and
 range operations, by the partition recorded with the entry for a partition
