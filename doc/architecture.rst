@@ -1211,14 +1211,19 @@ The rules for one line are:
   never replaces a newer line, and T3 never waits for it.
 * A dropped entry stays allocated until its data has arrived and the write that
   replaced it has received its B. The dropped entry follows its successor into
-  the successor's tracker when the successor is issued. A maintenance completion
-  or a power-down drain that waits for the dropped entry therefore waits for
-  the newer write too.
+  the successor's tracker when the successor is issued. A dropped entry whose
+  successor is dropped in turn waits until that successor leaves, so every
+  dropped entry of a line waits, directly or along the chain, for the B of the
+  newest write. A maintenance completion or a power-down drain that waits for
+  the dropped entry therefore waits for the newer write too.
 * At most one write of a line is outstanding downstream. An entry is not issued
   while a tracker of its line is busy. The dependency is registered when the
-  entry is allocated: an entry of the line that is issued, or is picked for
-  issue in the same cycle, has a tracker, and the new entry waits for that
-  tracker's B.
+  entry is allocated (T3 ports in their registered cycle, and partial lines):
+  the new line is compared with every busy tracker that no B frees in that
+  cycle, and with the tracker taken in the same cycle by an entry of the line
+  that is picked for issue. The entry waits for the B of the tracker found and
+  is cleared by it. A new entry that drops an older one finds the older entry's
+  tracker the same way, so it inherits its dependency.
 * An entry that waits for victim data is neither issued nor forwarded until the
   data has arrived.
 
@@ -1228,11 +1233,13 @@ taken its line. Its line is absent from the tags until that MSHR hands off,
 which is after the forward, so the line cannot be a victim or a maintenance
 target in between.
 
-A miss on a line looks the buffer up. If the line's youngest entry holds a full
-line whose data is still in the buffer, the MSHR is sourced from it
-(forwarding). An entry whose data is freed in the current cycle gives no hit, so
-a forward request never names a freed entry. If the youngest entry is partial or
-still waits for its victim data, or the line has only a tracker, the MSHR waits
+A miss on a line looks the buffer up. If the line's unissued entry holds a full
+line, the MSHR is sourced from it (forwarding). The forward request pins the
+entry at the end of its cycle, and an entry's data is never freed while it is
+pinned. An issue takes at least two cycles before the master can take the
+line, so the pin is always registered in time, and T3's forward request never
+reaches the free mask. If the unissued entry is partial or still waits for its
+victim data, or the line has only an issued entry or a tracker, the MSHR waits
 until the line has no entry and no tracker left and then reads memory. Any entry or tracker of the line
 blocks the MSHR's memory read, so a downstream read never passes a write of the
 same line. A read or a partial write that misses on a line whose write has been
@@ -1314,9 +1321,12 @@ every cycle in which the walker presents the line.
 
 The announcement is registered too. In a cycle in which the registered
 announcement is valid and no entry is reserved, the highest entry of the next
-offer is reserved in ``part_resv_q`` and left out of that offer. No offered
-entry lies above it, so the ranks of the offered entries stay exact and only
-the count and the mask leave it out. A walk starts at least three cycles before
+offer is reserved in ``part_resv_q`` and left out of that offer. It is chosen
+after the limit, among the entries that the limit does not withhold, so it is
+never an entry that a pass leaving in that cycle takes, and nothing is
+reserved when the limit withholds every offered entry. No offered entry lies
+above it, so the ranks of the offered entries stay exact and only the count
+and the mask leave it out. A walk starts at least three cycles before
 its partial line can be presented, so the reservation costs the port no cycle.
 The partial-line port is ready when an entry is reserved, victim data is not
 being written and ``part_block_q`` is clear, and the line takes the reserved
@@ -1449,10 +1459,14 @@ partition.
 
 Completion is reported only when every write-back buffer entry within the
 operation's scope that existed when its last pass left T3 has received its B.
-``cf_maint`` registers the busy entries and trackers in scope at that point, and
-when the buffer reports the issue of a registered entry, its mark moves to the
-tracker that the entry took. The wait ends when no marked entry or tracker is
-busy.
+``cf_maint`` registers the busy entries and trackers in scope two cycles after
+that leave, when the pass's own new entries show busy, and when the buffer
+reports the issue of a registered entry, its mark moves to the tracker that the
+entry took. An entry issued in the cycle of the snapshot is still busy then,
+and its issue is reported in the cycle after. A mark is cleared in the first
+cycle in which its entry or tracker is not busy, and a tracker that a B frees
+is not busy for at least one cycle before it is taken again, so a reused
+tracker never carries an old mark. The wait ends when no mark is left.
 This includes entries that ordinary evictions created before or during the
 operation. The scope of an entry is judged by its line address for address and
 range operations, by the partition recorded with the entry for a partition
@@ -1646,10 +1660,9 @@ Miss path:
 * The write-back buffer issues first the entries that an MSHR or a partial line
   waits on, then entries past the age bound, then the oldest entry while
   draining. The age counts cycles from allocation and saturates.
-* A miss forwards from the buffer only when the line's youngest entry holds a
-  full line whose data is still in the buffer. Otherwise the MSHR waits until
-  the line has no entry and no tracker, that is, for the B of every write of
-  the line, and reads memory.
+* A miss forwards from the buffer only when the line's unissued entry holds a
+  full line. Otherwise the MSHR waits until the line has no entry and no
+  tracker, that is, for the B of every write of the line, and reads memory.
 * Downstream reads and writes use AxLEN 1, AxSIZE 5, INCR, AxCACHE 0011 and
   AxPROT 000. The read ID is the MSHR index and the write ID the tracker index.
 
