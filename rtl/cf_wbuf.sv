@@ -315,14 +315,15 @@ module cf_wbuf
   );
 
   // FORWARDING AND MSHR LOOKUP
-  // Only the youngest entry of a line forwards, and only while it holds the full line. An
-  // entry whose data leaves now does not, so a forward request never meets a freed entry.
-  // A line with only a tracker keeps the MSHR waiting for the B.
+  // Only the line's unissued entry forwards, and only while it holds the full line. The
+  // pin is registered before its issue can hand the line to the master, so the data of a
+  // forwarded entry is never freed before the forward has read it. A miss that finds only
+  // an issued entry or a tracker waits for the B.
   entry_mask_t fwd_youngest;
   entry_mask_t data_freed;
 
-  assign fwd_youngest = (fwd_match & unissued) != '0 ? fwd_match & unissued : fwd_match & issued;
-  assign fwd_hit_o = (fwd_youngest & full_q & ~awaiting & ~data_freed) != '0;
+  assign fwd_youngest = fwd_match & unissued;
+  assign fwd_hit_o = (fwd_youngest & full_q & ~awaiting) != '0;
   assign fwd_idx_o = encode(fwd_youngest);
 
   assign mshr_lookup_hit_o = mshr_lookup_valid_i && (mshr_match != '0 || lookup_hit[MshrLookup]);
@@ -934,8 +935,15 @@ module cf_wbuf
 
   forward_has_data :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    fwd_req_valid_i |-> (queued[fwd_req_i.wbuf] || issued[fwd_req_i.wbuf]) &&
-        full_q[fwd_req_i.wbuf] && !pin_q[fwd_req_i.wbuf] && !leaving[fwd_req_i.wbuf]);
+    fwd_req_valid_i |-> queued[fwd_req_i.wbuf] && !dropped_q[fwd_req_i.wbuf] &&
+        full_q[fwd_req_i.wbuf] && !pin_q[fwd_req_i.wbuf]);
+
+  pinned_data_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fwd_req_valid_i |=> valid[$past(
+      fwd_req_i.wbuf
+  )] && pin_q[$past(
+      fwd_req_i.wbuf
+  )]);
 
   wr_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
