@@ -1313,11 +1313,14 @@ gives the buffer the line address of its partial line one cycle before it can
 present the request, as the next value of its own line register. While it is
 idle it announces the entry that it has chosen to walk next, whether or not the
 walk starts in that cycle, so the start decision stays off the buffer. The
-buffer compares the announced address with every unissued entry, with the
-allocations that take effect in the current cycle and with those of a pass
-leaving T3 now, and registers the result in ``part_block_q``. The compare is
-made again in every cycle from the next state of the entries, so it is exact in
-every cycle in which the walker presents the line.
+buffer compares the announced address with every unissued entry and with the
+allocations that take effect in the current cycle, and registers the result in
+``part_block_q``. The compare is made again in every cycle from the next state
+of the entries. A pass leaving T3 is left out of it, so that the decision of T3
+never reaches these registers. If such a pass writes back the partial line's
+own line, its allocation takes effect in the cycle in which the port takes the
+partial line, and the partial line is dropped for it as the older write of the
+two, as if the allocation had come a cycle later.
 
 The announcement is registered too. In a cycle in which the registered
 announcement is valid and no entry is reserved, the highest entry of the next
