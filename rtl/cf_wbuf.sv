@@ -535,7 +535,23 @@ module cf_wbuf
   end
 
   assign data_freed = (sent_now | sent_q) & issued & ~(pin_q & ~unpinned);
-  assign part_dep = lookup_hit[PartLookup] || (issue_go && issue_laddr == part_i.laddr);
+  assign part_dep   = lookup_hit[PartLookup] || (issue_go && issue_laddr == part_i.laddr);
+
+  // An allocation of the partial line's own line that takes effect in the cycle of the take
+  // is the younger write of the two, so the partial line is dropped for it.
+  logic part_dropped;
+  idx_t part_drop_by;
+
+  always_comb begin
+    part_dropped = 1'b0;
+    part_drop_by = '0;
+    for (int unsigned port = 0; port < AllocPorts; port++) begin
+      if (alloc_valid_q[port] && alloc_q[port].laddr == part_i.laddr) begin
+        part_dropped = 1'b1;
+        part_drop_by = alloc_q[port].idx;
+      end
+    end
+  end
   assign part_dep_tracker = lookup_hit[PartLookup] ? lookup_tracker[PartLookup] : tracker_pick;
 
   // DROPPED ENTRIES
@@ -581,8 +597,10 @@ module cf_wbuf
   end
 
   // PARTIAL-LINE RESERVATION AND BLOCK
-  // The block is the next state of the unissued entries, the allocations of the next cycle
-  // included, compared with the line that the walker holds in the next cycle.
+  // The block is the next state of the unissued entries compared with the line that the
+  // walker holds in the next cycle. A pass leaving T3 now is left out, so that its decision
+  // stays off these registers. If it allocates the same line, its entry takes effect in the
+  // cycle of the take and drops the partial line instead.
   entry_mask_t part_blocker_next;
 
   always_comb begin
@@ -593,9 +611,6 @@ module cf_wbuf
     for (int unsigned port = 0; port < AllocPorts; port++) begin
       if (alloc_valid_q[port] && alloc_q[port].laddr == part_next_laddr_i) begin
         part_blocker_next |= port_new_q[port];
-      end
-      if (alloc_i[port].laddr == part_next_laddr_i) begin
-        part_blocker_next |= port_entry[port];
       end
     end
     if (part_i.laddr == part_next_laddr_i) begin
@@ -712,6 +727,11 @@ module cf_wbuf
           drop_wait_q[entry] <= 1'b1;
           follow_q[entry]    <= 1'b0;
           successor_q[entry] <= drop_by[entry];
+        end else if (part_new[entry]) begin
+          dropped_q[entry]   <= part_dropped;
+          drop_wait_q[entry] <= part_dropped;
+          follow_q[entry]    <= 1'b0;
+          successor_q[entry] <= part_drop_by;
         end else begin
           if (cleared[entry]) begin
             dropped_q[entry] <= 1'b0;
@@ -893,20 +913,16 @@ module cf_wbuf
 
   // The entry state goes in as arguments, so the assertion sees its sampled value.
   function automatic logic line_unissued(entry_mask_t open, laddr_t [Entries-1:0] laddrs,
-                                         logic [AllocPorts-1:0] ports,
-                                         wb_alloc_t [AllocPorts-1:0] allocs, laddr_t laddr);
+                                         laddr_t laddr);
     for (int unsigned entry = 0; entry < Entries; entry++) begin
       if (open[entry] && laddrs[entry] == laddr) return 1'b1;
-    end
-    for (int unsigned port = 0; port < AllocPorts; port++) begin
-      if (ports[port] && allocs[port].laddr == laddr) return 1'b1;
     end
     return 1'b0;
   endfunction
 
   partial_line_unblocked :
   assert property (@(posedge clk_i) disable iff (!rst_ni) part_take |-> !line_unissued(
-      unissued & ~issue_pick & ~alloc_drop, laddr_q, alloc_valid_q, alloc_q, part_i.laddr
+      unissued & ~issue_pick & ~alloc_drop, laddr_q, part_i.laddr
   ));
 
   limit_offered :
