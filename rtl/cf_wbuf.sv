@@ -126,6 +126,7 @@ module cf_wbuf
   entry_mask_t dep_valid_q;  // waits for the B of a tracker of its line
   tracker_t [Entries-1:0] dep_tracker_q;
   logic [Entries-1:0][AgeWidth-1:0] age_q;
+  entry_mask_t aged_q;  // past the age bound, registered from the next age
   entry_mask_t [Entries-1:0] older_q;  // older_q[i][j]: entry i was allocated before j
   entry_mask_t dropped_q;  // replaced by a newer write-back of its line
   entry_mask_t drop_wait_q;  // the write that replaced it has no B yet
@@ -168,7 +169,6 @@ module cf_wbuf
   logic                         part_waiting_q;
   logic                         free_short_q;
   logic                         drain;
-  entry_mask_t                  aged;
   entry_mask_t                  eligible;
   entry_mask_t                  candidates;
   entry_mask_t                  oldest;
@@ -187,7 +187,6 @@ module cf_wbuf
     unissued_count = '0;
     for (int unsigned entry = 0; entry < Entries; entry++) begin
       unissued_count += CountWidth'(unissued[entry]);
-      aged[entry] = age_limit_i != '0 && age_q[entry] >= age_limit_i;
     end
   end
 
@@ -201,8 +200,8 @@ module cf_wbuf
   always_comb begin
     if ((eligible & urgent_q) != '0) begin
       candidates = eligible & urgent_q;
-    end else if ((eligible & aged) != '0) begin
-      candidates = eligible & aged;
+    end else if ((eligible & aged_q) != '0) begin
+      candidates = eligible & aged_q;
     end else if (drain) begin
       candidates = eligible;
     end else begin
@@ -535,7 +534,16 @@ module cf_wbuf
   end
 
   assign data_freed = (sent_now | sent_q) & issued & ~(pin_q & ~unpinned);
-  assign part_dep   = lookup_hit[PartLookup] || (issue_go && issue_laddr == part_i.laddr);
+
+  entry_mask_t part_line;
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < Entries; entry++) begin
+      part_line[entry] = laddr_q[entry] == part_i.laddr;
+    end
+  end
+
+  assign part_dep = lookup_hit[PartLookup] || (part_line & issue_pick) != '0;
 
   // An allocation of the partial line's own line that takes effect in the cycle of the take
   // is the younger write of the two, so the partial line is dropped for it.
@@ -569,7 +577,9 @@ module cf_wbuf
   entry_mask_t claimed;
   logic [CountWidth-1:0] free_count;
 
-  assign open_next = ~((valid & ~leaving) | alloc_new | part_new | part_kept);
+  // The reserved entry is held while the walker holds its line, so a take never reaches
+  // the next offer.
+  assign open_next = ~((valid & ~leaving) | alloc_new | part_kept);
 
   cf_wbuf_offer #(
       .Entries   (Entries),
@@ -657,6 +667,7 @@ module cf_wbuf
       dep_valid_q         <= '0;
       dep_tracker_q       <= '0;
       age_q               <= '0;
+      aged_q              <= '0;
       older_q             <= '0;
       dropped_q           <= '0;
       drop_wait_q         <= '0;
@@ -667,9 +678,13 @@ module cf_wbuf
       for (int unsigned entry = 0; entry < Entries; entry++) begin
         // ages
         if (alloc_new[entry] || part_new[entry]) begin
-          age_q[entry] <= '0;
+          age_q[entry]  <= '0;
+          aged_q[entry] <= 1'b0;
         end else if (unissued[entry] && age_q[entry] != '1) begin
-          age_q[entry] <= age_q[entry] + 1'b1;
+          age_q[entry]  <= age_q[entry] + 1'b1;
+          aged_q[entry] <= age_limit_i != '0 && age_q[entry] + 1'b1 >= age_limit_i;
+        end else begin
+          aged_q[entry] <= age_limit_i != '0 && age_q[entry] >= age_limit_i;
         end
 
         // order, a partial line counting as older than an allocation in the same cycle

@@ -125,11 +125,15 @@ module cf_wbuf_offer
   end
 
   // RESERVATION
-  // The highest entry of the next offer is reserved. No offered entry lies above it, so the
-  // ranks below stay exact and only the count and the mask leave it out. Its own slot of
-  // the list lies at the count and is never taken.
-  assign reserve_now  = reserve_i && open_total != alloc_limit_i;
-  assign reserve_pick = highest(free_next);
+  // The highest entry open in the next cycle is reserved, unless the limit withholds it,
+  // which leaves it for the next cycle. No open entry lies above it, so the ranks below stay
+  // exact and only the count and the mask leave it out. Its own slot of the list lies at
+  // the count and is never taken. The limit meets the choice in one compare.
+  entry_mask_t open_top;
+
+  assign open_top = highest(open_next_i);
+  assign reserve_now = reserve_i && open_top != '0 && (open_top & claimed) == '0;
+  assign reserve_pick = open_top;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
