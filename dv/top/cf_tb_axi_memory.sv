@@ -82,6 +82,7 @@ module cf_tb_axi_memory
   b_t responses[$];
   int unsigned outstanding[key_t];  // accepted writes without B
   bit r_active;  // a read is being returned
+  int unsigned b_index;  // response on B
   int unsigned r_index;
   int unsigned r_beat;
 
@@ -90,6 +91,24 @@ module cf_tb_axi_memory
       return cycle % 8 == 7;
     end
     return percent != 0 && $urandom_range(99) < percent;
+  endfunction
+
+  // The first response that is due, and past held lines when any are held.
+  function automatic int due_response();
+    if (mem_hold_b[Slice]) begin
+      return -1;
+    end
+    if (mem_hold_b_line.num() == 0) begin
+      return responses.size() != 0 && responses[0].ready_cycle <= cycle + 1 ? 0 : -1;
+    end
+    foreach (responses[index]) begin
+      if (responses[index].ready_cycle <= cycle + 1 && !(mem_hold_b_line.exists(
+              responses[index].key
+          ) && mem_hold_b_line[responses[index].key])) begin
+        return index;
+      end
+    end
+    return -1;
   endfunction
 
   function automatic void check_address(string channel, logic [AddrWidth-1:0] address,
@@ -129,8 +148,10 @@ module cf_tb_axi_memory
       rvalid_o  <= 1'b0;
       bvalid_o  <= 1'b0;
       r_active = 1'b0;
-      r_beat   = 0;
-      r_index  = 0;
+      r_beat = 0;
+      r_index = 0;
+      b_index = 0;
+      mem_writes_out[Slice] = 0;
     end else begin
       // READ REQUESTS
       if (arvalid_i && arready_o) begin
@@ -155,6 +176,7 @@ module cf_tb_axi_memory
         end
         reads.push_back(read);
         mem_reads[Slice]++;
+        mem_ar_cycle[key] = cycle;
         last_progress = cycle;
       end
       arready_o <= !stall(mem_ar_stall_pct[Slice]);
@@ -226,6 +248,10 @@ module cf_tb_axi_memory
         end
         outstanding[write.key] = outstanding.exists(write.key) ? outstanding[write.key] + 1 : 1;
         writes.push_back(write);
+        mem_writes_out[Slice]++;
+        if (mem_writes_out[Slice] > mem_writes_out_max[Slice]) begin
+          mem_writes_out_max[Slice] = mem_writes_out[Slice];
+        end
         last_progress = cycle;
       end
       awready_o <= !stall(mem_aw_stall_pct[Slice]);
@@ -270,25 +296,31 @@ module cf_tb_axi_memory
         end
         responses.push_back(response);
         mem_writes[Slice]++;
+        mem_write_done[write.key] = cycle;
       end
 
       // WRITE RESPONSES
       if (bvalid_o && bready_i) begin
         b_t response;
-        response = responses.pop_front();
+        response = responses[b_index];
+        responses.delete(b_index);
         outstanding[response.key]--;
+        mem_writes_out[Slice]--;
+        mem_b_cycle[response.key] = cycle;
         last_progress = cycle;
         // A line that stays cached keeps its data, so only a dropped line restarts from memory.
         if (response.resp != RespOkay && !mem_error_kept.exists(response.key)) begin
           forget_line(response.key);
         end
       end
-      // The accepted response was popped above, so the next one is at the front.
+      // The accepted response was removed above, so the next one is in order at the front.
       if (!bvalid_o || bready_i) begin
-        if (responses.size() != 0 && responses[0].ready_cycle <= cycle + 1 && !mem_hold_b[Slice])
-        begin
-          bid_o    <= responses[0].id;
-          bresp_o  <= responses[0].resp;
+        int due;
+        due = due_response();
+        if (due >= 0) begin
+          b_index = due;
+          bid_o    <= responses[due].id;
+          bresp_o  <= responses[due].resp;
           bvalid_o <= 1'b1;
         end else begin
           bvalid_o <= 1'b0;

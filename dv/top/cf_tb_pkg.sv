@@ -117,6 +117,7 @@ package cf_tb_pkg;
   bit mem_fixed_stalls[Slices] = '{0, 0, 0, 0};  // one cycle in eight
   bit mem_in_order[Slices] = '{1, 1, 1, 1};
   bit mem_hold_b[Slices] = '{0, 0, 0, 0};  // no B while set
+  bit mem_hold_b_line[key_t];  // no B for writes of these lines, other B may pass them
   int unsigned mem_read_errors[key_t];  // error on the next n reads of a line
   int unsigned mem_write_errors[key_t];  // error on the next n writes of a line
   bit mem_error_kept[key_t];  // the line stays cached across its failed write-back
@@ -127,6 +128,11 @@ package cf_tb_pkg;
   int unsigned mem_writes[Slices];
   int unsigned mem_reads[Slices];
   int unsigned mem_r_beats[Slices];
+  int unsigned mem_writes_out[Slices];  // AW accepted, B not yet
+  int unsigned mem_writes_out_max[Slices];
+  int unsigned mem_write_done[key_t];  // cycle in which the last write of the line had AW and W
+  int unsigned mem_b_cycle[key_t];  // cycle of the last B of the line
+  int unsigned mem_ar_cycle[key_t];  // cycle of the last AR of the line
 
   // Upstream activity
   int unsigned up_r_beats[Slices];
