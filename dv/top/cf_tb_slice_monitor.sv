@@ -17,6 +17,7 @@ module cf_tb_slice_monitor
     parameter type fwd_req_t = logic,
     parameter type wb_alloc_t = logic,
     parameter type wb_part_t = logic,
+    parameter type wb_req_t = logic,
     localparam int unsigned WbAllocPorts = 2 * SuperLines + 1,
     localparam int unsigned WbAllocBits = $bits(wb_alloc_t)
 ) (
@@ -64,7 +65,9 @@ module cf_tb_slice_monitor
     input logic [5:0] m_bid_i,
     input logic m_bvalid_i,
     input logic m_bready_i,
+    input logic [TbAddrWidth-1:0] m_araddr_i,
     input logic m_arvalid_i,
+    input logic m_arready_i,
     input logic [5:0] m_rid_i,
     input logic [1:0] m_rresp_i,
     input logic m_rlast_i,
@@ -104,6 +107,9 @@ module cf_tb_slice_monitor
     input logic wb_part_valid_i,
     input logic wb_part_ready_i,
     input wb_part_t wb_part_i,
+    input logic wb_req_valid_i,
+    input logic wb_req_ready_i,
+    input wb_req_t wb_req_i,
     input logic maint_op_valid_i,
     input logic maint_op_ready_i,
     input logic scrub_valid_i,
@@ -121,19 +127,35 @@ module cf_tb_slice_monitor
     line_t line;
   } install_check_t;
 
+  // An entry is live until the master takes its line, and sent from then until its B. A
+  // live entry replaced by a newer one of its line is dropped, unless it was already picked
+  // for issue, which the wiring does not show. The next line taken for the line then names
+  // either of them, so the newer entry is left as unknown and no check relies on it.
+  typedef enum int {
+    EntryLive,
+    EntrySent,
+    EntryDropped,
+    EntryUnknown
+  } wb_entry_state_e;
+
   typedef struct {
-    int index;   // buffer entry, -1 for a partial line until its downstream write names it
-    bit issued;
+    int index;  // buffer entry, -1 for a partial line
+    wb_entry_state_e state;
+    int unsigned cycle;  // allocation, or the take by the master once sent
   } wb_entry_t;
 
   typedef struct {
-    int unsigned id;
-    int unsigned cycle;
-  } wb_free_t;
+    int unsigned tracker;
+    key_t key;
+  } wb_sent_t;
 
   localparam int unsigned ReleaseTimeout = 200;
   localparam int unsigned DownIds = 64;
-  localparam int unsigned FreeLag = 1;
+`ifdef CF_NETLIST
+  localparam bit WiringVisible = 1'b0;
+`else
+  localparam bit WiringVisible = 1'b1;
+`endif
 
   install_check_t installs[$];
   logic init_done_q;
@@ -147,9 +169,12 @@ module cf_tb_slice_monitor
   bit install_full[TbCfg.CompEntries];  // the install of a full write from ingress
   key_t wb_line[TbCfg.WbufEntries];
   bit wb_valid[TbCfg.WbufEntries];
-  key_t wb_issued_line[DownIds];
-  wb_entry_t wb_entries[key_t][$];  // live entries of each line, oldest first
-  wb_free_t wb_frees[$];  // B seen, entry not yet freed
+  wb_entry_t wb_entries[key_t][$];  // entries of each line, oldest first
+  wb_sent_t wb_sent[$];  // lines taken by the master, AW not yet accepted
+  bit tracker_busy[DownIds];  // from the take by the master to the B
+  key_t tracker_line[DownIds];
+  bit down_write_busy[DownIds];  // AWID from AW to B
+  key_t down_write_line[DownIds];
   int unsigned damage_before[int unsigned];
 
   function automatic int unsigned popcount(region_mask_t mask);
@@ -330,7 +355,11 @@ module cf_tb_slice_monitor
            ));
     end else if (!wb_entries.exists(key) || wb_entries[key].size() == 0) begin
       fail($sformatf(
-           "slice %0d miss of %h forwarded from a dropped buffer entry %0d", Slice, key, entry));
+           "slice %0d miss of %h forwarded from buffer entry %0d, which the line no longer has",
+           Slice,
+           key,
+           entry
+           ));
     end else if (wb_entries[key][$].index != int'(entry)) begin
       fail($sformatf(
            "slice %0d miss of %h forwarded from buffer entry %0d, the youngest is %s",
@@ -341,6 +370,17 @@ module cf_tb_slice_monitor
                "entry %0d", wb_entries[key][$].index
            )
            ));
+    end else if (wb_entries[key][$].state == EntrySent) begin
+      fail($sformatf(
+           "slice %0d miss of %h forwarded from buffer entry %0d, whose line the master took in cycle %0d",
+           Slice,
+           key,
+           entry,
+           wb_entries[key][$].cycle
+           ));
+    end else if (wb_entries[key][$].state == EntryDropped) begin
+      fail($sformatf(
+           "slice %0d miss of %h forwarded from dropped buffer entry %0d", Slice, key, entry));
     end
   endfunction
 
@@ -363,21 +403,22 @@ module cf_tb_slice_monitor
   endfunction
 
   // WRITE-BACK BUFFER ENTRIES
-  // A new whole-line entry drops the older unissued entry of its line.
+  // A new whole-line entry drops the older live entry of its line.
   function automatic void on_wb_alloc(wb_alloc_t alloc);
     key_t key;
     wb_entry_t entry;
     key = key_of_laddr(Slice, tb_laddr_t'(alloc.laddr));
-    retire_reused(int'(alloc.idx));
     if (wb_entries.exists(key)) begin
-      for (int index = wb_entries[key].size() - 1; index >= 0; index--) begin
-        if (!wb_entries[key][index].issued) begin
-          wb_entries[key].delete(index);
+      for (int index = 0; index < wb_entries[key].size(); index++) begin
+        if (wb_entries[key][index].state == EntryLive ||
+            wb_entries[key][index].state == EntryUnknown) begin
+          wb_entries[key][index].state = EntryDropped;
         end
       end
     end
-    entry.index  = int'(alloc.idx);
-    entry.issued = 1'b0;
+    entry.index = int'(alloc.idx);
+    entry.state = EntryLive;
+    entry.cycle = cycle;
     wb_entries[key].push_back(entry);
     wb_line[int'(alloc.idx)]  = key;
     wb_valid[int'(alloc.idx)] = 1'b1;
@@ -385,76 +426,182 @@ module cf_tb_slice_monitor
 
   function automatic void on_wb_part(key_t key);
     wb_entry_t entry;
-    entry.index  = -1;
-    entry.issued = 1'b0;
+    entry.index = -1;
+    entry.state = EntryLive;
+    entry.cycle = cycle;
     wb_entries[key].push_back(entry);
     close_mshr(key, "partial line of a failed fill");
   endfunction
 
+  function automatic bit tracker_of_line(key_t key);
+    for (int unsigned tracker = 0; tracker < DownIds; tracker++) begin
+      if (tracker_busy[tracker] && tracker_line[tracker] == key) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // The master takes the line of the oldest live entry, since a line has one live entry at
+  // most, or of an entry that was dropped while it was already picked.
+  function automatic void on_wb_take(int unsigned tracker, key_t key);
+    int live;
+    bit dropped;
+    wb_sent_t sent;
+    if (tracker >= TbCfg.WbufTrackers) begin
+      fail($sformatf(
+           "slice %0d write of %h takes tracker %0d of %0d", Slice, key, tracker, TbCfg.WbufTrackers
+           ));
+    end else if (tracker_busy[tracker]) begin
+      fail($sformatf(
+           "slice %0d write of %h takes tracker %0d, still busy with %h without its B",
+           Slice,
+           key,
+           tracker,
+           tracker_line[tracker]
+           ));
+    end
+    if (tracker_of_line(key)) begin
+      fail($sformatf("slice %0d second write of line %h sent before the B of the first", Slice, key
+           ));
+    end
+    tracker_busy[tracker%DownIds] = 1'b1;
+    tracker_line[tracker%DownIds] = key;
+    sent.tracker = tracker;
+    sent.key = key;
+    wb_sent.push_back(sent);
+    live = -1;
+    dropped = 1'b0;
+    if (wb_entries.exists(key)) begin
+      for (int index = wb_entries[key].size() - 1; index >= 0; index--) begin
+        if (wb_entries[key][index].state == EntryDropped) begin
+          dropped = 1'b1;
+          wb_entries[key].delete(index);
+        end
+      end
+      foreach (wb_entries[key][index]) begin
+        if (live < 0 && (wb_entries[key][index].state == EntryLive ||
+                         wb_entries[key][index].state == EntryUnknown)) begin
+          live = index;
+        end
+      end
+    end
+    if (live < 0) begin
+      if (!dropped) begin
+        fail($sformatf("slice %0d master took a write of %h, which has no buffer entry", Slice, key
+             ));
+      end
+    end else if (dropped) begin
+      wb_entries[key][live].state = EntryUnknown;
+    end else begin
+      wb_entries[key][live].state = EntrySent;
+      wb_entries[key][live].cycle = cycle;
+    end
+    if (wb_entries.exists(key) && wb_entries[key].size() == 0) begin
+      wb_entries.delete(key);
+    end
+  endfunction
+
+  // The AW names the tracker that the master's oldest line took.
   function automatic void on_down_aw(int unsigned id, key_t key);
-    wb_issued_line[id] = key;
-    if (!wb_entries.exists(key)) begin
-      return;
+    if (id >= TbCfg.WbufTrackers) begin
+      fail($sformatf(
+           "slice %0d AWID %0d on the write of %h, only %0d trackers",
+           Slice,
+           id,
+           key,
+           TbCfg.WbufTrackers
+           ));
     end
-    for (int index = 0; index < wb_entries[key].size(); index++) begin
-      if (wb_entries[key][index].index == int'(id)) begin
-        wb_entries[key][index].issued = 1'b1;
-        return;
+    if (down_write_busy[id]) begin
+      fail($sformatf(
+           "slice %0d AWID %0d reused for %h before the B of its write of %h",
+           Slice,
+           id,
+           key,
+           down_write_line[id]
+           ));
+    end
+    for (int unsigned other = 0; other < DownIds; other++) begin
+      if (down_write_busy[other] && down_write_line[other] == key) begin
+        fail($sformatf(
+             "slice %0d AW of %h while its write with AWID %0d has no B", Slice, key, other));
       end
     end
-    for (int index = 0; index < wb_entries[key].size(); index++) begin
-      if (wb_entries[key][index].index < 0 && !wb_entries[key][index].issued) begin
-        wb_entries[key][index].index  = int'(id);
-        wb_entries[key][index].issued = 1'b1;
-        return;
+    down_write_busy[id] = 1'b1;
+    down_write_line[id] = key;
+    if (!WiringVisible) begin
+      return;
+    end
+    if (wb_sent.size() == 0) begin
+      fail($sformatf("slice %0d AW of %h with no line taken by the master", Slice, key));
+    end else begin
+      wb_sent_t sent;
+      sent = wb_sent.pop_front();
+      if (sent.tracker != id || sent.key != key) begin
+        fail($sformatf(
+             "slice %0d AW of %h with AWID %0d, the master took %h with tracker %0d",
+             Slice,
+             key,
+             id,
+             sent.key,
+             sent.tracker
+             ));
       end
     end
   endfunction
 
-  // The buffer frees an entry a cycle after its B, and a miss leaving T3 in that cycle may
-  // still be sourced from it.
+  // A tracker and the AWID it names are freed by the B, and the sent entry with them.
   function automatic void on_down_b(int unsigned id);
-    wb_free_t free;
-    free.id = id;
-    free.cycle = cycle;
-    wb_frees.push_back(free);
-  endfunction
-
-  function automatic void retire_frees();
-    while (wb_frees.size() != 0 && wb_frees[0].cycle + FreeLag < cycle) begin
-      free_entry(wb_frees[0].id);
-      void'(wb_frees.pop_front());
-    end
-  endfunction
-
-  // An entry taken again has been freed, whatever the lag.
-  function automatic void retire_reused(int unsigned id);
-    for (int index = 0; index < wb_frees.size(); index++) begin
-      if (wb_frees[index].id == id) begin
-        free_entry(id);
-        wb_frees.delete(index);
-        return;
-      end
-    end
-  endfunction
-
-  function automatic void free_entry(int unsigned id);
     key_t key;
-    key = wb_issued_line[id];
-    if (id < TbCfg.WbufEntries && wb_line[id] == key) begin
-      wb_valid[id] = 1'b0;
+    if (!down_write_busy[id]) begin
+      fail($sformatf("slice %0d B with ID %0d, which has no outstanding write", Slice, id));
+      return;
     end
+    key = down_write_line[id];
+    down_write_busy[id] = 1'b0;
+    if (!WiringVisible) begin
+      return;
+    end
+    tracker_busy[id] = 1'b0;
     if (!wb_entries.exists(key)) begin
       return;
     end
     for (int index = 0; index < wb_entries[key].size(); index++) begin
-      if (wb_entries[key][index].index == int'(id)) begin
+      if (wb_entries[key][index].state == EntrySent) begin
         wb_entries[key].delete(index);
         break;
       end
     end
     if (wb_entries[key].size() == 0) begin
       wb_entries.delete(key);
+    end
+  endfunction
+
+  // No read of a line while the buffer holds a live or sent entry or a busy tracker of it.
+  function automatic void on_down_ar(key_t key);
+    for (int unsigned id = 0; id < DownIds; id++) begin
+      if (down_write_busy[id] && down_write_line[id] == key) begin
+        fail(
+            $sformatf(
+            "slice %0d AR of %h between the AW and the B of its write with AWID %0d", Slice, key, id
+            ));
+      end
+    end
+    if (tracker_of_line(key)) begin
+      fail($sformatf("slice %0d AR of %h while a tracker of the line is busy", Slice, key));
+    end
+    if (wb_entries.exists(key)) begin
+      foreach (wb_entries[key][index]) begin
+        if (wb_entries[key][index].state == EntryLive) begin
+          fail($sformatf(
+               "slice %0d AR of %h while buffer entry %0d of the line is queued",
+               Slice,
+               key,
+               wb_entries[key][index].index
+               ));
+        end
+      end
     end
   endfunction
 
@@ -499,8 +646,12 @@ module cf_tb_slice_monitor
     for (int unsigned index = 0; index < TbCfg.CompEntries; index++) begin
       install_full[index] = 1'b0;
     end
+    for (int unsigned index = 0; index < DownIds; index++) begin
+      tracker_busy[index] = 1'b0;
+      down_write_busy[index] = 1'b0;
+    end
     wb_entries.delete();
-    wb_frees.delete();
+    wb_sent.delete();
     install_leaves[Slice].delete();
   endfunction
 
@@ -566,7 +717,6 @@ module cf_tb_slice_monitor
           pass_kinds[Slice][3];
 
       // MSHR AND WRITE-BACK BUFFER
-      retire_frees();
       if (mshr_req_valid_i === 1'b1) begin
         on_mshr_request(mshr_req_i, fwd_req_valid_i === 1'b1, fwd_req_i);
       end else if (fwd_req_valid_i === 1'b1) begin
@@ -579,6 +729,13 @@ module cf_tb_slice_monitor
       if (wbuf_fwd_valid_i === 1'b1 && wbuf_fwd_ready_i === 1'b1) begin
         on_forward_data(wbuf_fwd_i);
       end
+      // a take by the master never names an entry allocated in the same cycle
+      if (m_bvalid_i === 1'b1 && m_bready_i === 1'b1) begin
+        on_down_b(int'(m_bid_i));
+      end
+      if (wb_req_valid_i === 1'b1 && wb_req_ready_i === 1'b1) begin
+        on_wb_take(int'(wb_req_i.tracker), key_of_laddr(Slice, tb_laddr_t'(wb_req_i.laddr)));
+      end
       for (int unsigned port = 0; port < WbAllocPorts; port++) begin
         if (wb_alloc_valid_i[port] === 1'b1) begin
           on_wb_alloc(wb_alloc_t'(wb_alloc_i[port*WbAllocBits+:WbAllocBits]));
@@ -590,8 +747,8 @@ module cf_tb_slice_monitor
       if (m_awvalid_i === 1'b1 && m_awready_i === 1'b1) begin
         on_down_aw(int'(m_awid_i), key_of(m_awaddr_i));
       end
-      if (m_bvalid_i === 1'b1 && m_bready_i === 1'b1) begin
-        on_down_b(int'(m_bid_i));
+      if (m_arvalid_i === 1'b1 && m_arready_i === 1'b1) begin
+        on_down_ar(key_of(m_araddr_i));
       end
       if (m_rvalid_i === 1'b1 && m_rready_i === 1'b1) begin
         fill_error[m_rid_i] |= m_rresp_i != RespOkay;

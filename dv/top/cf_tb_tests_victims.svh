@@ -1,13 +1,13 @@
 // Victim reads queued with their pass, and streaming misses that evict dirty lines.
 
 // WRITE-BACK OBSERVATION
-// A shadow of the write-back buffer entries of slice 0, kept from the wiring between its units:
-// allocations at the leave of T3, victim data, downstream writes and their B.
+// A shadow of the write-back buffer entries and trackers of slice 0, kept from the wiring
+// between its units: allocations at the leave of T3, victim data, lines taken by the master
+// and their B. An entry is free once the master has taken its line.
 typedef enum int {
   ShadowFree,
   ShadowAwaiting,
   ShadowQueued,
-  ShadowIssued,
   ShadowDropped
 } shadow_state_e;
 
@@ -17,6 +17,8 @@ localparam int unsigned CommandEntries = 4;
 shadow_state_e shadow_state[TbCfg.WbufEntries];
 logic [63:0] shadow_laddr[TbCfg.WbufEntries];
 int unsigned shadow_pass[TbCfg.WbufEntries];  // cycle of the leave that allocated it
+bit tracker_busy[TbCfg.WbufTrackers];
+logic [63:0] tracker_laddr[TbCfg.WbufTrackers];
 int unsigned reads_due[int unsigned];  // victim reads not yet taken, per pass
 bit own_due;  // the pass whose last victim read was taken still waits for its own command
 int unsigned victim_passes_max;  // passes with victim reads in the command queue at once
@@ -37,16 +39,34 @@ task automatic victims_watch_clear();
 endtask
 
 function automatic bit line_issued(logic [63:0] laddr);
-  for (int unsigned entry = 0; entry < TbCfg.WbufEntries; entry++) begin
-    if (shadow_state[entry] == ShadowIssued && shadow_laddr[entry] == laddr) return 1'b1;
+  for (int unsigned tracker = 0; tracker < TbCfg.WbufTrackers; tracker++) begin
+    if (tracker_busy[tracker] && tracker_laddr[tracker] == laddr) return 1'b1;
   end
   return 1'b0;
+endfunction
+
+// The line taken is the queued entry's, or a dropped one's that had been picked already.
+function automatic void shadow_take(logic [63:0] laddr);
+  for (int unsigned entry = 0; entry < TbCfg.WbufEntries; entry++) begin
+    if (shadow_state[entry] == ShadowQueued && shadow_laddr[entry] == laddr) begin
+      shadow_state[entry] = ShadowFree;
+      return;
+    end
+  end
+  for (int unsigned entry = 0; entry < TbCfg.WbufEntries; entry++) begin
+    if (shadow_state[entry] == ShadowDropped && shadow_laddr[entry] == laddr) begin
+      shadow_state[entry] = ShadowFree;
+    end
+  end
 endfunction
 
 always @(posedge clk or negedge rst_n) begin
   if (!rst_n) begin
     for (int unsigned entry = 0; entry < TbCfg.WbufEntries; entry++) begin
       shadow_state[entry] = ShadowFree;
+    end
+    for (int unsigned tracker = 0; tracker < TbCfg.WbufTrackers; tracker++) begin
+      tracker_busy[tracker] = 1'b0;
     end
     reads_due.delete();
     writes_out.delete();
@@ -79,23 +99,29 @@ always @(posedge clk or negedge rst_n) begin
       end
     end
 
-    // victim data, downstream writes and B
+    // victim data, lines taken by the master and B
     if (g_slice[0].u_slice.data_wbuf_valid === 1'b1 &&
         shadow_state[g_slice[0].u_slice.data_wbuf.wbuf] == ShadowAwaiting) begin
       shadow_state[g_slice[0].u_slice.data_wbuf.wbuf] = ShadowQueued;
     end
-    if (g_slice[0].u_slice.wb_req_valid === 1'b1 && g_slice[0].u_slice.wb_req_ready === 1'b1) begin
-      logic [63:0] laddr;
-      laddr = 64'(g_slice[0].u_slice.wb_req.laddr);
-      shadow_state[g_slice[0].u_slice.wb_req.tracker] = ShadowIssued;
-      writes_out[laddr] = writes_out.exists(laddr) ? writes_out[laddr] + 1 : 1;
-      if (writes_out[laddr] > writes_out_max) writes_out_max = writes_out[laddr];
-    end
     if (g_slice[0].u_slice.wb_rsp_valid === 1'b1) begin
       logic [63:0] laddr;
-      laddr = shadow_laddr[g_slice[0].u_slice.wb_rsp.tracker];
-      shadow_state[g_slice[0].u_slice.wb_rsp.tracker] = ShadowFree;
+      int unsigned tracker;
+      tracker = int'(g_slice[0].u_slice.wb_rsp.tracker);
+      laddr = tracker_laddr[tracker];
+      tracker_busy[tracker] = 1'b0;
       if (writes_out.exists(laddr) && writes_out[laddr] != 0) writes_out[laddr]--;
+    end
+    if (g_slice[0].u_slice.wb_req_valid === 1'b1 && g_slice[0].u_slice.wb_req_ready === 1'b1) begin
+      logic [63:0] laddr;
+      int unsigned tracker;
+      laddr   = 64'(g_slice[0].u_slice.wb_req.laddr);
+      tracker = int'(g_slice[0].u_slice.wb_req.tracker);
+      shadow_take(laddr);
+      tracker_busy[tracker] = 1'b1;
+      tracker_laddr[tracker] = laddr;
+      writes_out[laddr] = writes_out.exists(laddr) ? writes_out[laddr] + 1 : 1;
+      if (writes_out[laddr] > writes_out_max) writes_out_max = writes_out[laddr];
     end
 
     // allocations at the leave of T3

@@ -382,7 +382,8 @@ module tb_cf_top;
         .mshr_data_t   (mshr_data_t),
         .fwd_req_t     (fwd_req_t),
         .wb_alloc_t    (wb_alloc_t),
-        .wb_part_t     (wb_part_t)
+        .wb_part_t     (wb_part_t),
+        .wb_req_t      (wb_req_t)
     ) u_monitor (
         .clk_i               (clk),
         .rst_ni              (rst_n),
@@ -424,7 +425,9 @@ module tb_cf_top;
         .m_bid_i             (m_bid),
         .m_bvalid_i          (m_bvalid),
         .m_bready_i          (m_bready),
+        .m_araddr_i          (m_araddr),
         .m_arvalid_i         (m_arvalid),
+        .m_arready_i         (m_arready),
         .m_rid_i             (m_rid),
         .m_rresp_i           (m_rresp),
         .m_rlast_i           (m_rlast),
@@ -462,6 +465,9 @@ module tb_cf_top;
         .wb_part_valid_i     (u_slice.wb_part_valid),
         .wb_part_ready_i     (u_slice.wb_part_ready),
         .wb_part_i           (u_slice.wb_part),
+        .wb_req_valid_i      (u_slice.wb_req_valid),
+        .wb_req_ready_i      (u_slice.wb_req_ready),
+        .wb_req_i            (u_slice.wb_req),
         .maint_op_valid_i    (u_slice.maint_op_valid),
         .maint_op_ready_i    (u_slice.maint_op_ready),
         .scrub_valid_i       (u_slice.scrub_valid),
