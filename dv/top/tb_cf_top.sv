@@ -574,5 +574,6 @@ module tb_cf_top;
   `include "cf_tb_tests_wbuf.svh"
   `include "cf_tb_tests_coverage.svh"
   `include "cf_tb_tests_model.svh"
+  `include "cf_tb_tests_tracker.svh"
 
 endmodule
