@@ -129,9 +129,9 @@ The monitor checks every counted event as it happens:
   line allocates a new entry, and a merge into it in between is not caught.
 * A forward names the youngest write-back buffer entry of its line, which
   holds a whole line, and comes with the forward request for the same entry
-  pair. The forwarded data equals a version of the line in the model. An
-  entry is taken as freed one cycle after its B, because a miss that leaves
-  T3 in that cycle can still be sourced from it.
+  pair. The entry must still hold its data, so a forward in a cycle after the
+  downstream master took the entry's line fails. The forwarded data equals a
+  version of the line in the model.
 * At each comparison, hits, misses and merges of reads add up to the legal
   reads accepted, and those of writes to the legal writes. Full-write installs
   equal the full writes sent to the compressor, and forwarded lines equal the
@@ -143,3 +143,71 @@ Its command must still match the placement of the line's last install.
 
 ``test_counter_events`` compares all fourteen counters exactly after each step
 of a directed sequence, where the interface note fixes every outcome.
+
+Downstream writes and trackers
+------------------------------
+
+The monitor keeps a shadow of the write-back buffer of each slice from the
+wiring between its units. An entry is queued from its allocation at the leave
+of T3, or from the partial-line handshake, until the downstream master takes
+its line, and it is sent from then until the B of its tracker. A new entry of
+a line drops the line's queued entry. When the wiring cannot tell whether a
+dropped entry had already been picked for issue, the newer entry is marked
+unknown and is left out of the checks below. The monitor checks:
+
+* The master takes a line with a tracker below ``WbufTrackers`` that is not
+  busy, and the AW that follows carries that tracker as AWID and the same line.
+* An AWID is busy from its AW to its B and is not reused in between. A B
+  names a busy AWID.
+* A line has at most one sent write, and no AW of a line is accepted while
+  another write of it has no B.
+* No AR of a line is accepted while the line has a queued or sent entry, a
+  busy tracker or a write without B.
+
+The memory model checks the last two again on its own port. It can hold the B
+of the whole slice (``mem_hold_b``) or only of chosen lines
+(``mem_hold_b_line``), in which case other B pass the held ones, and it records
+the writes outstanding, their maximum, and the cycles of the last complete
+write, B and AR of every line. With no line held the B order is unchanged.
+The gate-level build has no wiring to watch, so there only the port checks run.
+
+The tests of the trackers (``test_tracker_*``) hold the B of one line once its
+write has been sent, that is once the memory model has its AW and both W
+beats. Lines leave either by a full write of partition 1 at a quota of zero,
+which is never placed and goes straight to the buffer, or by a
+clean-and-invalidate by address. Each test prints how often its case was met
+and fails below the count given.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - test
+     - what it checks
+   * - ``test_tracker_read_sent_line``
+     - A read of the line is not answered and reads nothing downstream while
+       the B is held. After the B it reads memory, its AR comes after the B,
+       and no forward is counted.
+   * - ``test_tracker_partial_write_sent_line``
+     - A partial write of the line is acknowledged while the B is held, reads
+       memory only after the B, and a clean then puts the merged line in
+       memory.
+   * - ``test_tracker_clean_waits_for_b``
+     - ``MAINT_STATUS.DONE`` stays low while the B is held, for a clean that
+       sends the line's write-back and for a clean that finds only the sent
+       write of an evicted line.
+   * - ``test_tracker_writeback_error``
+     - A B with SLVERR, released while three other writes keep their B held,
+       is counted, logged with its line and raises ``WB_ERROR``. An evicted
+       line then reads memory's old contents. A line that a clean left cached
+       keeps its data, is not written back again while clean, and reaches
+       memory after a new write.
+   * - ``test_tracker_all_busy``
+     - With every B held, exactly 16 writes are outstanding. At least eight
+       later write-backs are allocated and read hits are answered meanwhile,
+       and the data entries hold 16 lines at most. Everything drains once B
+       resumes.
+   * - ``test_tracker_reset_busy``
+     - A reset with ten writes outstanding. A read and a write presented
+       through the reset are accepted within five cycles of the end of
+       initialization, and later write-backs start from free trackers.
