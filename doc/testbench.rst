@@ -208,6 +208,7 @@ and fails below the count given.
        and the data entries hold 16 lines at most. Everything drains once B
        resumes.
    * - ``test_tracker_reset_busy``
-     - A reset with ten writes outstanding. A read and a write presented
-       through the reset are accepted within five cycles of the end of
-       initialization, and later write-backs start from free trackers.
+     - A reset with at least eight writes outstanding. A read and a write
+       presented through the reset are accepted 18 to 23 edges after its
+       release at 16 sets, as in ``test_first_access_after_init``, and later
+       write-backs start from free trackers.
