@@ -1252,6 +1252,22 @@ task automatic test_scrub_starvation_under_traffic();
   flush_and_compare();
 endtask
 
+// Full writes of partition 1 at a quota of zero are never placed and leave through the
+// write-back buffer at once. With AW stalled they fill the master's write queue and the
+// buffer's output register, so that a later write-back keeps its data in its entry and can
+// be forwarded.
+localparam int unsigned WritePathLines = 4;
+
+task automatic occupy_write_path(input int unsigned avoid_set);
+  set_quota(0, 1, 0);
+  for (int unsigned index = 0; index < WritePathLines; index++) begin
+    write_line(line_at((avoid_set + 1 + index) % TbSets, 90, index % SuperLines), make_line(1),
+               10 + index, 1);
+  end
+  wait_idle();
+  set_quota(0, 1, 64 * TbSets);
+endtask
+
 // COUNTER TEST
 typedef struct {
   int unsigned read_hit;
@@ -1390,15 +1406,16 @@ task automatic test_counter_events();
   end
   expected.write_miss += 16;
   mem_aw_stall_pct[0] = 100;
+  occupy_write_path(4);
   write_line(line_at(4, 17), '0, 1);
   wait_idle();
   read_line(line_at(4, 1), 2);
   wait_idle();
   mem_aw_stall_pct[0] = 0;
   clocks(300);
-  expected.write_miss += 1;
+  expected.write_miss += 1 + WritePathLines;
   expected.eviction += 2;
-  expected.write_back += 2;
+  expected.write_back += 2 + WritePathLines;
   expected.read_miss += 1;
   expected.forward += 1;
   expect_counters(expected, "after hits, misses, merges and evictions");
@@ -1788,9 +1805,9 @@ task automatic test_writeback_error_line_stays_cached();
   flush_and_compare();
 endtask
 
-// A dirty line is evicted while downstream writes are held, read back by forwarding from its
-// queued entry, and then its write-back fails. The line installed from the entry keeps its
-// data, and as a clean line it is not written back again.
+// A dirty line is evicted while downstream writes are held behind others, read back by
+// forwarding from its queued entry, and then its write-back fails. The line installed from
+// the entry keeps its data, and as a clean line it is not written back again.
 task automatic test_writeback_error_forwarded_line();
   addr_t line;
   line_t old_memory;
@@ -1805,6 +1822,7 @@ task automatic test_writeback_error_forwarded_line();
   // zero lines of fifteen other super-blocks fill the super-tags, and the sixteenth takes
   // the one super-block that frees sub-blocks
   mem_aw_stall_pct[0] = 100;
+  occupy_write_path(11);
   for (int unsigned tag = 2; tag <= SuperTags + 1; tag++) begin
     write_line(line_at(11, tag, 0), make_line(0), 2 + tag % 6);
   end
