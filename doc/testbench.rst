@@ -194,8 +194,10 @@ and fails below the count given.
        memory.
    * - ``test_tracker_clean_waits_for_b``
      - ``MAINT_STATUS.DONE`` stays low while the B is held, for a clean that
-       sends the line's write-back and for a clean that finds only the sent
-       write of an evicted line.
+       sends the line's write-back, for a clean that finds only the sent
+       write of an evicted line, and for an evicted line written again while
+       its first write has no B. The newer write-back must wait for that B,
+       and memory holds it at DONE.
    * - ``test_tracker_writeback_error``
      - A B with SLVERR, released while three other writes keep their B held,
        is counted, logged with its line and raises ``WB_ERROR``. An evicted

@@ -222,32 +222,45 @@ task automatic test_tracker_partial_write_sent_line();
 endtask
 
 // CLEAN OF A SENT LINE
-// MAINT_STATUS.DONE stays low while the B is held, for a dirty cached line whose own
-// write-back the clean sends (round 0) and for a line already evicted whose write was sent
-// before the clean started (round 1).
+// MAINT_STATUS.DONE stays low while the B is held: for a dirty cached line whose own
+// write-back the clean sends, for a line already evicted whose write was sent before the
+// clean started, and for an evicted line written again while its first write has no B, whose
+// newer write-back must wait for that B and then reach memory before DONE.
 task automatic test_tracker_clean_waits_for_b();
   int unsigned reached;
+  int unsigned second_writes;
   reached = 0;
+  second_writes = 0;
   set_quota(0, 1, 0);
-  for (int unsigned round = 0; round < 4; round++) begin
+  for (int unsigned round = 0; round < 6; round++) begin
     addr_t address;
     int unsigned since;
     int unsigned held_until;
     logic [31:0] status;
     address = line_at(10 + round, 30 + round, round % SuperLines);
     hold_line_b(address, 1);
-    if (round % 2 == 0) begin
-      write_line(address, make_line(1 + round), 1);
-      wait_idle();
-      since = cycle;
-      maint_start(0, MaintClean, ScopeAddress, address, address);
-      wait_line_sent(address, since);
-    end else begin
-      since = cycle;
-      write_past_quota(address, make_line(1 + round), 1);
-      wait_line_sent(address, since);
-      maint_start(0, MaintClean, ScopeAddress, address, address);
-    end
+    since = cycle;
+    case (round % 3)
+      0: begin
+        write_line(address, make_line(1 + round % 3), 1);
+        wait_idle();
+        since = cycle;
+        maint_start(0, MaintClean, ScopeAddress, address, address);
+        wait_line_sent(address, since);
+      end
+      1: begin
+        write_past_quota(address, make_line(1 + round % 3), 1);
+        wait_line_sent(address, since);
+        maint_start(0, MaintClean, ScopeAddress, address, address);
+      end
+      default: begin
+        write_past_quota(address, make_line(2), 1);
+        wait_line_sent(address, since);
+        write_past_quota(address, make_line(RawSize), 2);
+        wait_idle();
+        maint_start(0, MaintClean, ScopeAddress, address, address);
+      end
+    endcase
     held_until = cycle + TrackerHold;
     while (cycle < held_until) begin
       reg_read(0, RegMaintStatus, status);
@@ -259,16 +272,31 @@ task automatic test_tracker_clean_waits_for_b();
         reached++;
       end
     end
+    if (round % 3 == 2 && mem_line_writes[key_of(address)] != 1) begin
+      fail($sformatf(
+           "%0d writes of %h reached memory while the first had no B",
+           mem_line_writes[key_of(
+               address
+           )],
+           key_of(
+               address
+           )
+           ));
+    end
     hold_line_b(address, 0);
     wait_maint_done(0);
     if (!line_b_since(key_of(address), since)) begin
       fail($sformatf("clean of %h reported DONE before the B of its write", key_of(address)));
     end
+    if (round % 3 == 2) begin
+      second_writes += mem_line_writes[key_of(address)] - 1;
+    end
     if (memory_line(key_of(address)) != current_line(key_of(address))) begin
       fail($sformatf("memory lacks %h after its clean", key_of(address)));
     end
   end
-  stall_expect("polls of a clean waiting for a held B", reached, 4);
+  stall_expect("polls of a clean waiting for a held B", reached, 6);
+  stall_expect("newer write-backs sent after the held B", second_writes, 2);
   set_quota(0, 1, 64 * TbSets);
   flush_and_compare();
 endtask
