@@ -166,6 +166,10 @@ module cf_slice
   wb_req_t wb_req;
   logic wb_rsp_valid;
   wb_rsp_t wb_rsp;
+  logic wbuf_issue_valid;
+  wbuf_idx_t wbuf_issue_entry;
+  wtrk_idx_t wbuf_issue_tracker;
+  logic [Cfg.WbufEntries-1:0][line_addr_width(Cfg)-1:0] wbuf_busy_laddr;
 
   assign mshr_req_valid = 1'b0;
   assign mshr_req = '0;
@@ -180,6 +184,10 @@ module cf_slice
   assign wb_req = '0;
   assign wb_rsp_valid = 1'b0;
   assign wb_rsp = '0;
+  assign wbuf_issue_valid = 1'b0;
+  assign wbuf_issue_entry = '0;
+  assign wbuf_issue_tracker = '0;
+  assign wbuf_busy_laddr = '0;
 
   // COMPRESSOR, FORWARD AND PARTIAL-LINE HANDSHAKES
   install_t install;

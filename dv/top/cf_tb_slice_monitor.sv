@@ -110,6 +110,10 @@ module cf_tb_slice_monitor
     input logic wb_req_valid_i,
     input logic wb_req_ready_i,
     input wb_req_t wb_req_i,
+    input logic wb_issue_valid_i,
+    input logic [index_width(TbCfg.WbufEntries)-1:0] wb_issue_entry_i,
+    input logic [index_width(TbCfg.WbufTrackers)-1:0] wb_issue_tracker_i,
+    input logic [TbCfg.WbufEntries-1:0][line_addr_width(TbCfg)-1:0] wb_busy_laddr_i,
     input logic maint_op_valid_i,
     input logic maint_op_ready_i,
     input logic scrub_valid_i,
@@ -127,21 +131,21 @@ module cf_tb_slice_monitor
     line_t line;
   } install_check_t;
 
-  // An entry is live until the master takes its line, and sent from then until its B. A
-  // live entry replaced by a newer one of its line is dropped, unless it was already picked
-  // for issue, which the wiring does not show. The next line taken for the line then names
-  // either of them, so the newer entry is left as unknown and no check relies on it.
+  // An entry is live from its allocation until its issue, which takes a tracker, issued
+  // until the master takes its line, and sent from then until the B of its tracker. A live
+  // entry replaced by a newer one of its line is dropped.
   typedef enum int {
     EntryLive,
+    EntryIssued,
     EntrySent,
-    EntryDropped,
-    EntryUnknown
+    EntryDropped
   } wb_entry_state_e;
 
   typedef struct {
-    int index;  // buffer entry, -1 for a partial line
+    int index;  // buffer entry, -1 for a partial line until its issue names it
     wb_entry_state_e state;
-    int unsigned cycle;  // allocation, or the take by the master once sent
+    int unsigned tracker;
+    int unsigned cycle;  // of the last change of state
   } wb_entry_t;
 
   typedef struct {
@@ -151,6 +155,9 @@ module cf_tb_slice_monitor
 
   localparam int unsigned ReleaseTimeout = 200;
   localparam int unsigned DownIds = 64;
+  // T3 allocations are written into the buffer a cycle after the leave, and an entry picked
+  // for issue in that cycle is not dropped.
+  localparam int unsigned DropLag = 1;
 `ifdef CF_NETLIST
   localparam bit WiringVisible = 1'b0;
 `else
@@ -169,6 +176,7 @@ module cf_tb_slice_monitor
   bit install_full[TbCfg.CompEntries];  // the install of a full write from ingress
   key_t wb_line[TbCfg.WbufEntries];
   bit wb_valid[TbCfg.WbufEntries];
+  bit wb_used[TbCfg.WbufEntries];  // allocated since the reset
   wb_entry_t wb_entries[key_t][$];  // entries of each line, oldest first
   wb_sent_t wb_sent[$];  // lines taken by the master, AW not yet accepted
   bit tracker_busy[DownIds];  // from the take by the master to the B
@@ -370,12 +378,14 @@ module cf_tb_slice_monitor
                "entry %0d", wb_entries[key][$].index
            )
            ));
-    end else if (wb_entries[key][$].state == EntrySent) begin
+    end else if (wb_entries[key][$].state == EntryIssued ||
+                 wb_entries[key][$].state == EntrySent) begin
       fail($sformatf(
-           "slice %0d miss of %h forwarded from buffer entry %0d, whose line the master took in cycle %0d",
+           "slice %0d miss of %h forwarded from buffer entry %0d, %s in cycle %0d",
            Slice,
            key,
            entry,
+           wb_entries[key][$].state == EntryIssued ? "issued" : "taken by the master",
            wb_entries[key][$].cycle
            ));
     end else if (wb_entries[key][$].state == EntryDropped) begin
@@ -403,32 +413,69 @@ module cf_tb_slice_monitor
   endfunction
 
   // WRITE-BACK BUFFER ENTRIES
+  // An entry allocated again has been freed, so a dropped line that it held is gone. It must
+  // not hold a line that the master has not taken.
+  function automatic void forget_entry(int unsigned entry, key_t key);
+    key_t old;
+    if (!wb_used[entry]) begin
+      return;
+    end
+    old = wb_line[entry];
+    if (!wb_entries.exists(old)) begin
+      return;
+    end
+    for (int index = wb_entries[old].size() - 1; index >= 0; index--) begin
+      if (wb_entries[old][index].index == int'(entry)) begin
+        if (wb_entries[old][index].state == EntryLive ||
+            wb_entries[old][index].state == EntryIssued) begin
+          fail($sformatf(
+               "slice %0d entry %0d allocated for %h while it holds a line of %h",
+               Slice,
+               entry,
+               key,
+               old
+               ));
+        end
+        if (wb_entries[old][index].state != EntrySent) begin
+          wb_entries[old].delete(index);
+        end
+      end
+    end
+    if (wb_entries[old].size() == 0) begin
+      wb_entries.delete(old);
+    end
+  endfunction
+
   // A new whole-line entry drops the older live entry of its line.
   function automatic void on_wb_alloc(wb_alloc_t alloc);
     key_t key;
     wb_entry_t entry;
     key = key_of_laddr(Slice, tb_laddr_t'(alloc.laddr));
+    forget_entry(int'(alloc.idx), key);
     if (wb_entries.exists(key)) begin
       for (int index = 0; index < wb_entries[key].size(); index++) begin
-        if (wb_entries[key][index].state == EntryLive ||
-            wb_entries[key][index].state == EntryUnknown) begin
+        if (wb_entries[key][index].state == EntryLive) begin
           wb_entries[key][index].state = EntryDropped;
+          wb_entries[key][index].cycle = cycle;
         end
       end
     end
-    entry.index = int'(alloc.idx);
-    entry.state = EntryLive;
-    entry.cycle = cycle;
+    entry.index   = int'(alloc.idx);
+    entry.state   = EntryLive;
+    entry.tracker = 0;
+    entry.cycle   = cycle;
     wb_entries[key].push_back(entry);
     wb_line[int'(alloc.idx)]  = key;
     wb_valid[int'(alloc.idx)] = 1'b1;
+    wb_used[int'(alloc.idx)]  = 1'b1;
   endfunction
 
   function automatic void on_wb_part(key_t key);
     wb_entry_t entry;
-    entry.index = -1;
-    entry.state = EntryLive;
-    entry.cycle = cycle;
+    entry.index   = -1;
+    entry.state   = EntryLive;
+    entry.tracker = 0;
+    entry.cycle   = cycle;
     wb_entries[key].push_back(entry);
     close_mshr(key, "partial line of a failed fill");
   endfunction
@@ -442,63 +489,110 @@ module cf_tb_slice_monitor
     return 1'b0;
   endfunction
 
-  // The master takes the line of the oldest live entry, since a line has one live entry at
-  // most, or of an entry that was dropped while it was already picked.
-  function automatic void on_wb_take(int unsigned tracker, key_t key);
-    int live;
-    bit dropped;
-    wb_sent_t sent;
+  // An issue takes a free tracker, and only while no tracker of its line is busy. It names
+  // the line's live entry, or a partial line, or an entry dropped in the cycle in which the
+  // buffer picked it.
+  function automatic void on_wb_issue(int unsigned entry, int unsigned tracker, key_t key);
+    int found;
     if (tracker >= TbCfg.WbufTrackers) begin
       fail($sformatf(
-           "slice %0d write of %h takes tracker %0d of %0d", Slice, key, tracker, TbCfg.WbufTrackers
-           ));
-    end else if (tracker_busy[tracker]) begin
-      fail($sformatf(
-           "slice %0d write of %h takes tracker %0d, still busy with %h without its B",
+           "slice %0d entry %0d of %h takes tracker %0d of %0d",
            Slice,
+           entry,
+           key,
+           tracker,
+           TbCfg.WbufTrackers
+           ));
+      return;
+    end
+    if (tracker_busy[tracker]) begin
+      fail($sformatf(
+           "slice %0d entry %0d of %h takes tracker %0d, still busy with %h without its B",
+           Slice,
+           entry,
            key,
            tracker,
            tracker_line[tracker]
            ));
     end
     if (tracker_of_line(key)) begin
-      fail($sformatf("slice %0d second write of line %h sent before the B of the first", Slice, key
+      fail($sformatf(
+           "slice %0d entry %0d of %h issued while a tracker of the line is busy", Slice, entry, key
            ));
     end
-    tracker_busy[tracker%DownIds] = 1'b1;
-    tracker_line[tracker%DownIds] = key;
-    sent.tracker = tracker;
-    sent.key = key;
-    wb_sent.push_back(sent);
-    live = -1;
-    dropped = 1'b0;
+    tracker_busy[tracker] = 1'b1;
+    tracker_line[tracker] = key;
+    found = -1;
     if (wb_entries.exists(key)) begin
-      for (int index = wb_entries[key].size() - 1; index >= 0; index--) begin
-        if (wb_entries[key][index].state == EntryDropped) begin
-          dropped = 1'b1;
-          wb_entries[key].delete(index);
+      foreach (wb_entries[key][index]) begin
+        if (found < 0 && wb_entries[key][index].index == int'(entry) &&
+            wb_entries[key][index].state == EntryLive) begin
+          found = index;
         end
       end
       foreach (wb_entries[key][index]) begin
-        if (live < 0 && (wb_entries[key][index].state == EntryLive ||
-                         wb_entries[key][index].state == EntryUnknown)) begin
-          live = index;
+        if (found < 0 && wb_entries[key][index].index < 0 &&
+            wb_entries[key][index].state == EntryLive) begin
+          found = index;
+        end
+      end
+      foreach (wb_entries[key][index]) begin
+        if (found < 0 && wb_entries[key][index].index == int'(entry) &&
+            wb_entries[key][index].state == EntryDropped) begin
+          found = index;
+          if (wb_entries[key][index].cycle + DropLag < cycle) begin
+            fail($sformatf(
+                 "slice %0d entry %0d of %h issued, dropped in cycle %0d",
+                 Slice,
+                 entry,
+                 key,
+                 wb_entries[key][index].cycle
+                 ));
+          end
         end
       end
     end
-    if (live < 0) begin
-      if (!dropped) begin
-        fail($sformatf("slice %0d master took a write of %h, which has no buffer entry", Slice, key
-             ));
-      end
-    end else if (dropped) begin
-      wb_entries[key][live].state = EntryUnknown;
-    end else begin
-      wb_entries[key][live].state = EntrySent;
-      wb_entries[key][live].cycle = cycle;
+    if (found < 0) begin
+      fail($sformatf(
+           "slice %0d issue of entry %0d of %h, which holds no queued line", Slice, entry, key));
+      return;
     end
-    if (wb_entries.exists(key) && wb_entries[key].size() == 0) begin
-      wb_entries.delete(key);
+    wb_entries[key][found].index = int'(entry);
+    wb_entries[key][found].state = EntryIssued;
+    wb_entries[key][found].tracker = tracker;
+    wb_entries[key][found].cycle = cycle;
+    wb_valid[entry] = 1'b0;
+  endfunction
+
+  // The master takes the line of an issued entry with the tracker that the issue took.
+  function automatic void on_wb_take(int unsigned tracker, key_t key);
+    wb_sent_t sent;
+    bit found;
+    sent.tracker = tracker;
+    sent.key = key;
+    wb_sent.push_back(sent);
+    if (tracker >= DownIds || !tracker_busy[tracker] || tracker_line[tracker] != key) begin
+      fail($sformatf(
+           "slice %0d master took %h with tracker %0d, which no issue of it took",
+           Slice,
+           key,
+           tracker
+           ));
+      return;
+    end
+    found = 1'b0;
+    if (wb_entries.exists(key)) begin
+      foreach (wb_entries[key][index]) begin
+        if (!found && wb_entries[key][index].state == EntryIssued &&
+            wb_entries[key][index].tracker == tracker) begin
+          wb_entries[key][index].state = EntrySent;
+          wb_entries[key][index].cycle = cycle;
+          found = 1'b1;
+        end
+      end
+    end
+    if (!found) begin
+      fail($sformatf("slice %0d master took %h with tracker %0d twice", Slice, key, tracker));
     end
   endfunction
 
@@ -551,7 +645,7 @@ module cf_tb_slice_monitor
     end
   endfunction
 
-  // A tracker and the AWID it names are freed by the B, and the sent entry with them.
+  // A B frees its AWID and tracker, and the sent entry with them.
   function automatic void on_down_b(int unsigned id);
     key_t key;
     if (!down_write_busy[id]) begin
@@ -568,7 +662,7 @@ module cf_tb_slice_monitor
       return;
     end
     for (int index = 0; index < wb_entries[key].size(); index++) begin
-      if (wb_entries[key][index].state == EntrySent) begin
+      if (wb_entries[key][index].state == EntrySent && wb_entries[key][index].tracker == id) begin
         wb_entries[key].delete(index);
         break;
       end
@@ -578,7 +672,8 @@ module cf_tb_slice_monitor
     end
   endfunction
 
-  // No read of a line while the buffer holds a live or sent entry or a busy tracker of it.
+  // No read of a line while the buffer holds a queued, issued or sent entry of it, a busy
+  // tracker or a write without B.
   function automatic void on_down_ar(key_t key);
     for (int unsigned id = 0; id < DownIds; id++) begin
       if (down_write_busy[id] && down_write_line[id] == key) begin
@@ -642,6 +737,7 @@ module cf_tb_slice_monitor
     end
     for (int unsigned index = 0; index < TbCfg.WbufEntries; index++) begin
       wb_valid[index] = 1'b0;
+      wb_used[index]  = 1'b0;
     end
     for (int unsigned index = 0; index < TbCfg.CompEntries; index++) begin
       install_full[index] = 1'b0;
@@ -729,9 +825,13 @@ module cf_tb_slice_monitor
       if (wbuf_fwd_valid_i === 1'b1 && wbuf_fwd_ready_i === 1'b1) begin
         on_forward_data(wbuf_fwd_i);
       end
-      // a take by the master never names an entry allocated in the same cycle
+      // issues and takes never name an entry allocated in the same cycle
       if (m_bvalid_i === 1'b1 && m_bready_i === 1'b1) begin
         on_down_b(int'(m_bid_i));
+      end
+      if (wb_issue_valid_i === 1'b1) begin
+        on_wb_issue(int'(wb_issue_entry_i), int'(wb_issue_tracker_i), key_of_laddr(
+                    Slice, tb_laddr_t'(wb_busy_laddr_i[wb_issue_entry_i])));
       end
       if (wb_req_valid_i === 1'b1 && wb_req_ready_i === 1'b1) begin
         on_wb_take(int'(wb_req_i.tracker), key_of_laddr(Slice, tb_laddr_t'(wb_req_i.laddr)));
