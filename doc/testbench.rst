@@ -128,9 +128,8 @@ The monitor checks every counted event as it happens:
   read targets is freed without a hand-off, so the monitor closes it when its
   line allocates a new entry, and a merge into it in between is not caught.
 * A forward names the youngest write-back buffer entry of its line, which
-  holds a whole line, and comes with the forward request for the same entry
-  pair. The entry must still hold its data, so a forward in a cycle after the
-  downstream master took the entry's line fails. The forwarded data equals a
+  holds a whole line that has not been issued (see below), and comes with the
+  forward request for the same entry pair. The forwarded data equals a
   version of the line in the model.
 * At each comparison, hits, misses and merges of reads add up to the legal
   reads accepted, and those of writes to the legal writes. Full-write installs
@@ -149,20 +148,29 @@ Downstream writes and trackers
 
 The monitor keeps a shadow of the write-back buffer of each slice from the
 wiring between its units. An entry is queued from its allocation at the leave
-of T3, or from the partial-line handshake, until the downstream master takes
-its line, and it is sent from then until the B of its tracker. A new entry of
-a line drops the line's queued entry. When the wiring cannot tell whether a
-dropped entry had already been picked for issue, the newer entry is marked
-unknown and is left out of the checks below. The monitor checks:
+of T3, or from the partial-line handshake, until the buffer reports its issue
+with the entry and the tracker it takes. It is issued from then until the
+downstream master takes its line, and sent from then until the B of its
+tracker. A new entry of a line drops the line's queued entry. An issue may
+still name an entry that the shadow dropped in the cycle before, because the
+buffer writes T3's allocations a cycle after the leave and does not drop an
+entry that it picks for issue in that cycle. The monitor checks:
 
-* The master takes a line with a tracker below ``WbufTrackers`` that is not
-  busy, and the AW that follows carries that tracker as AWID and the same line.
+* An issue takes a tracker below ``WbufTrackers`` that is not busy, while no
+  tracker of its line is busy, and names a queued entry of its line. A
+  dropped entry is never issued.
+* The master takes the line of an issued entry with the tracker of its issue,
+  and the AW that follows carries that tracker as AWID and the same line.
 * An AWID is busy from its AW to its B and is not reused in between. A B
   names a busy AWID.
+* An entry is not allocated again while it holds a queued or issued line.
+* A forward names the youngest entry of its line, which must still be queued
+  in the cycle of the forward request. A forward from an issued or sent entry
+  fails.
 * A line has at most one sent write, and no AW of a line is accepted while
   another write of it has no B.
-* No AR of a line is accepted while the line has a queued or sent entry, a
-  busy tracker or a write without B.
+* No AR of a line is accepted while the line has a queued entry, a busy
+  tracker or a write without B.
 
 The memory model checks the last two again on its own port. It can hold the B
 of the whole slice (``mem_hold_b``) or only of chosen lines
@@ -170,6 +178,11 @@ of the whole slice (``mem_hold_b``) or only of chosen lines
 the writes outstanding, their maximum, and the cycles of the last complete
 write, B and AR of every line. With no line held the B order is unchanged.
 The gate-level build has no wiring to watch, so there only the port checks run.
+
+``test_counter_events`` and ``test_writeback_error_forwarded_line`` forward a
+line whose write-back is held at AW. Four full writes of partition 1 at a
+quota of zero are sent first, so that they fill the master's write queue and
+the buffer's output register and the line stays queued in its entry.
 
 The tests of the trackers (``test_tracker_*``) hold the B of one line once its
 write has been sent, that is once the memory model has its AW and both W
