@@ -153,22 +153,41 @@ task automatic test_wb_offer_partial_lines();
 endtask
 
 // LEAVE AFTER A COMMAND QUEUE STALL
-// Passes with victim reads fill the command queue, so installs whose bound fits the offer
-// stay in T3 for lack of queue room. Such a pass leaves with its registered count as the
-// limit, and the pass behind it allocates from the offer of the next cycles.
+// Misses in sets of dirty lines of size one install raw lines, so each evicts a super-block
+// and carries victim reads. Read hits of lines of size two on other sets arrive one per cycle
+// and take the decompressor two cycles each, so the command queue fills and an install whose
+// bound fits the offer stays in T3 for lack of queue room. Such a pass leaves with its
+// registered count as the limit, and the install behind it allocates from the offer of the
+// next cycles. The hits start at a sweep of delays after the misses, so that the fills meet
+// the hits in the queue at every phase.
+localparam int unsigned StalledLeaveRounds = 28;
+localparam int unsigned StalledLeaveHits = 16;
+
 task automatic test_wb_offer_queue_stalled_leave();
   wb_offer_watch_clear();
-  for (int unsigned set = 4; set < 4 + BurstSets; set++) begin
+  for (int unsigned set = 4; set < 8; set++) begin
+    fill_dirty_small(set, 1);
+  end
+  for (int unsigned set = 8; set < 16; set++) begin
     fill_dirty_small(set, 1, 2);
   end
-  set_memory(60, 0, 40);
-  // Scrub rows hold the data path, so the passes with victim reads find the queue full.
-  scrub_start(1);
-  victim_burst(4, 40);
-  wait_idle();
-  victim_burst(4, 41);
-  wait_idle();
-  scrub_stop();
+  for (int unsigned set = 0; set < 4; set++) begin
+    install_lines(set, 1, SuperLines, 2);
+  end
+  set_memory(60, 1);
+  for (int unsigned round = 0; round < StalledLeaveRounds; round++) begin
+    for (int unsigned set = 4; set < 16; set += 4) begin
+      addr_t address;
+      address = line_at(set + round % 4, 40 + round, 0);
+      mem_store[key_of(address)] = make_line(RawSize);
+      read_line(address, 1 + set / 4);
+    end
+    clocks(30 + 2 * round);
+    for (int unsigned index = 0; index < StalledLeaveHits; index++) begin
+      read_line(line_at(index % 4, 1, (index / 4) % SuperLines), 4 + index % 4);
+    end
+    wait_idle();
+  end
   set_memory(60);
   stall_expect("leaves with write-backs after a first cycle held by the queue", wb_late_leaves, 1);
   stall_expect("such leaves followed by allocations within two cycles", wb_late_followed, 1);
