@@ -143,3 +143,32 @@ Its command must still match the placement of the line's last install.
 
 ``test_counter_events`` compares all fourteen counters exactly after each step
 of a directed sequence, where the interface note fixes every outcome.
+
+Write-back buffer offer
+-----------------------
+
+The offer tests watch slice 0 on the wiring between its units. A shadow marks a
+data entry as held from the leave of T3 that takes it, or from the cycle in
+which the partial-line port takes a line, until the buffer's busy output shows
+it free. The port does not name its entry, so the shadow gives the partial line
+the entry that turns busy with its line address and that no allocation holds.
+A leave must take the lowest offered entries, no more than its limit or the
+count offered, and never a held entry, and every entry taken must show busy
+with its line within four cycles. A partial line or a T3 pass that waits 3,000
+cycles fails the test. Data is compared with the model at the end of each test.
+
+* ``test_wb_offer_queue_stalled_leave``: hits of lines of size two take the
+  decompressor two cycles each and fill the command queue, so an install with
+  write-backs stays in T3 for queue room alone. The install behind it must
+  allocate within two cycles of its leave.
+* ``test_wb_resv_part_last_free``: with B held the installs fill the buffer and
+  wait, and a partial line arrives at a sweep of cycles in the drain. The reach
+  count is a partial line arriving in the cycle in which T3 takes every entry
+  offered.
+* ``test_wb_resv_part_same_entry``: the buffer is full and both a partial line
+  and T3 wait while AW lets one entry free at a time. The reach count is a
+  cycle with exactly one free entry that both want.
+* ``test_wb_resv_withheld_return``: a leave whose bound exceeds its write-backs
+  withholds the rest of its limit for one cycle. Every withheld entry must be
+  offered again two cycles after the leave, and the reach count is a pass right
+  behind that could not leave without them and takes them.
