@@ -159,8 +159,8 @@ cycles fails the test. Data is compared with the model at the end of each test.
 
 * ``test_wb_offer_queue_stalled_leave``: hits of lines of size two take the
   decompressor two cycles each and fill the command queue, so an install with
-  write-backs stays in T3 for queue room alone. The install behind it must
-  allocate within two cycles of its leave.
+  write-backs stays in T3 for queue room alone. The reach counts are such a
+  late leave and an install behind it that allocates within two cycles.
 * ``test_wb_resv_part_last_free``: with B held the installs fill the buffer and
   wait, and a partial line arrives at a sweep of cycles in the drain. The reach
   count is a partial line arriving in the cycle in which T3 takes every entry
