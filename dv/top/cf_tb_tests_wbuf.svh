@@ -98,6 +98,7 @@ localparam int unsigned ReserveResolveCycles = 4;
 typedef struct {
   logic [63:0] laddr;
   int unsigned cycle;
+  logic [TbCfg.WbufEntries-1:0] offered;  // entries listed in the offer in the take cycle
 } reserve_take_t;
 
 typedef struct {
@@ -119,6 +120,8 @@ int unsigned reserve_last_withheld[$];  // entries withheld by the last leave wi
 int unsigned reserve_part_run;  // cycles the partial line has waited
 int unsigned reserve_t3_run;  // cycles T3 has waited for entries
 bit reserve_part_prev;  // partial line presented and not taken in the last cycle
+bit reserve_announced;  // partial line announced in the last cycle
+logic [63:0] reserve_announced_laddr;
 
 int unsigned resv_part_takes;  // partial lines taken, with their entry found
 int unsigned resv_last_free;  // partial line arrives as T3 takes the last offered entries
@@ -141,6 +144,7 @@ task automatic reserve_watch_start();
   reserve_part_run = 0;
   reserve_t3_run = 0;
   reserve_part_prev = 1'b0;
+  reserve_announced = 1'b0;
   @(posedge clk);
   for (int unsigned entry = 0; entry < TbCfg.WbufEntries; entry++) begin
     reserve_held[entry]  = g_slice[0].u_slice.wbuf_busy[entry] === 1'b1;
@@ -203,6 +207,15 @@ always @(posedge clk) begin
     part_arrives = part_valid && !reserve_part_prev;
     allocated.delete();
 
+    // ANNOUNCEMENT
+    // A partial line is announced with its line address in the cycle before it is presented.
+    if (part_arrives && !(reserve_announced && reserve_announced_laddr == part_laddr)) begin
+      fail($sformatf(
+           "partial line %h presented without its announcement in the cycle before", part_laddr));
+    end
+    reserve_announced = g_slice[0].u_slice.wb_part_next_valid === 1'b1;
+    reserve_announced_laddr = 64'(g_slice[0].u_slice.wb_part_next_laddr);
+
     // RELEASE
     for (int unsigned entry = 0; entry < TbCfg.WbufEntries; entry++) begin
       if (reserve_held[entry] && cycle >= reserve_cycle[entry] + ReserveResolveCycles &&
@@ -219,7 +232,14 @@ always @(posedge clk) begin
         if (!reserve_held[entry] && g_slice[0].u_slice.wbuf_busy[entry] === 1'b1 &&
             64'(g_slice[0].u_slice.wbuf_busy_laddr[entry]) == reserve_part_due[item].laddr) begin
           found = 1'b1;
-          reserve_held[entry] = 1'b1;
+          if (reserve_part_due[item].offered[entry]) begin
+            fail($sformatf(
+                 "partial line %h took entry %0d, which was offered to T3 in the take cycle",
+                 reserve_part_due[item].laddr,
+                 entry
+                 ));
+          end
+          reserve_held[entry]  = 1'b1;
           reserve_laddr[entry] = reserve_part_due[item].laddr;
           reserve_cycle[entry] = cycle;
           resv_part_takes++;
@@ -314,12 +334,14 @@ always @(posedge clk) begin
 
     // WITHHELD ENTRIES
     if (reserve_withheld.exists(cycle - 2)) begin
+      int unsigned withheld[$];
+      withheld = reserve_withheld[cycle-2];
       if (reserve_return_checks) begin
-        foreach (reserve_withheld[cycle-2][item]) begin
-          if (!reserve_offered(reserve_withheld[cycle-2][item])) begin
+        foreach (withheld[item]) begin
+          if (!reserve_offered(withheld[item])) begin
             fail($sformatf(
                  "entry %0d withheld in cycle %0d is not offered two cycles later",
-                 reserve_withheld[cycle-2][item],
+                 withheld[item],
                  cycle - 2
                  ));
           end
@@ -360,8 +382,12 @@ always @(posedge clk) begin
     // PARTIAL LINES AGAINST T3
     if (part_take) begin
       reserve_take_t take;
-      take.laddr = part_laddr;
-      take.cycle = cycle;
+      take.laddr   = part_laddr;
+      take.cycle   = cycle;
+      take.offered = '0;
+      for (int unsigned slot = 0; slot < count && slot < PassPorts - 1; slot++) begin
+        take.offered[g_slice[0].u_slice.tp_wbuf_free_list[slot]] = 1'b1;
+      end
       reserve_part_due.push_back(take);
     end
     if (part_arrives && allocated.size() != 0 && allocated.size() == count) begin
