@@ -125,6 +125,7 @@ logic [63:0] reserve_announced_laddr;
 
 int unsigned resv_part_takes;  // partial lines taken, with their entry found
 int unsigned resv_last_free;  // partial line arrives as T3 takes the last offered entries
+int unsigned resv_announced_last_free;  // partial line announced as T3 takes them
 int unsigned resv_one_free;  // partial line and waiting T3 with exactly one free entry
 int unsigned resv_one_free_part;  // such a cycle followed by the partial line taking it
 int unsigned resv_spare_leaves;  // leaves whose limit exceeds their allocations
@@ -133,6 +134,7 @@ int unsigned resv_returned;  // withheld entries taken by the next pass that nee
 task automatic reserve_watch_start();
   resv_part_takes = 0;
   resv_last_free = 0;
+  resv_announced_last_free = 0;
   resv_one_free = 0;
   resv_one_free_part = 0;
   resv_spare_leaves = 0;
@@ -199,6 +201,7 @@ always @(posedge clk) begin
     logic part_take;
     logic [63:0] part_laddr;
     bit part_arrives;
+    bit announce_starts;
     count = int'(g_slice[0].u_slice.tp_wbuf_free_count);
     limit = int'(g_slice[0].u_slice.tp_wbuf_alloc_limit);
     part_valid = g_slice[0].u_slice.wb_part_valid === 1'b1;
@@ -213,6 +216,8 @@ always @(posedge clk) begin
       fail($sformatf(
            "partial line %h presented without its announcement in the cycle before", part_laddr));
     end
+    announce_starts = g_slice[0].u_slice.wb_part_next_valid === 1'b1 && !reserve_announced &&
+        !part_valid;
     reserve_announced = g_slice[0].u_slice.wb_part_next_valid === 1'b1;
     reserve_announced_laddr = 64'(g_slice[0].u_slice.wb_part_next_laddr);
 
@@ -390,8 +395,9 @@ always @(posedge clk) begin
       end
       reserve_part_due.push_back(take);
     end
-    if (part_arrives && allocated.size() != 0 && allocated.size() == count) begin
-      resv_last_free++;
+    if (allocated.size() != 0 && allocated.size() == count) begin
+      if (part_arrives) resv_last_free++;
+      if (announce_starts) resv_announced_last_free++;
     end
     if (part_valid && g_slice[0].u_slice.tp_wbuf_waiting === 1'b1 && reserve_free_entries() == 1)
     begin
@@ -680,6 +686,8 @@ task automatic test_wb_resv_part_last_free();
   reserve_watch_stop();
   stall_expect("partial lines taken", resv_part_takes, ReserveSweep);
   stall_expect("partial lines arriving as T3 takes the last offered entries", resv_last_free, 1);
+  stall_expect("partial lines announced as T3 takes the last offered entries",
+               resv_announced_last_free, 1);
   flush_and_compare();
 endtask
 
