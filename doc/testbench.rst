@@ -154,7 +154,9 @@ it free. The port does not name its entry, so the shadow gives the partial line
 the entry that turns busy with its line address and that no allocation holds.
 A leave must take the lowest offered entries, no more than its limit or the
 count offered, and never a held entry, and every entry taken must show busy
-with its line within four cycles. A partial line or a T3 pass that waits 3,000
+with its line within four cycles. A partial line must have been announced
+with its line address in the cycle before it is presented, and its entry must
+not be one that the offer listed in the cycle of the take. A partial line or a T3 pass that waits 3,000
 cycles fails the test. Data is compared with the model at the end of each test.
 
 * ``test_wb_offer_queue_stalled_leave``: hits of lines of size two take the
@@ -163,8 +165,8 @@ cycles fails the test. Data is compared with the model at the end of each test.
   late leave and an install behind it that allocates within two cycles.
 * ``test_wb_resv_part_last_free``: with B held the installs fill the buffer and
   wait, and a partial line arrives at a sweep of cycles in the drain. The reach
-  count is a partial line arriving in the cycle in which T3 takes every entry
-  offered.
+  counts are a partial line arriving, and one announced, in a cycle in which
+  T3 takes every entry offered.
 * ``test_wb_resv_part_same_entry``: the buffer is full and both a partial line
   and T3 wait while AW lets one entry free at a time. The reach count is a
   cycle with exactly one free entry that both want.
