@@ -415,7 +415,9 @@ which it leaves.
 * The group way and the quota check end late in T2. The dirty lines of every
   super-tag are therefore counted from the tag row alone, and the dirty victim
   lines of the regions are counted for both outcomes of the quota check. The
-  bound is summed for both outcomes, and the quota check selects last. The
+  victim lines are known last, so the other terms are summed with every
+  victim count from zero to four ahead, and the count only selects. The bound
+  is formed for both outcomes, and the quota check selects last. The
   bound equals the one that the T3 registers of the pass would give, because
   T2 recomputes from the forwarded rows before the pass moves (see
   `Same-set forwarding and the interlock`_) and a pass that waits in T3 keeps
@@ -979,8 +981,8 @@ The outputs are the following.
      - per region, the back pointer of the scrub row's slot
      - T3
    * - ``dirty_victims_o``
-     - dirty lines among the victim lines of the regions, each line counted
-       once, without (index 0) and with (index 1) the quota check
+     - regions whose victim line is dirty and is not the victim of a lower
+       region, without (index 0) and with (index 1) the quota check
      - T2
    * - ``placed_o``
      - the line got ``size_i`` slots in distinct allocatable regions. It is low
@@ -1335,11 +1337,14 @@ gives the buffer the line address of its partial line one cycle before it can
 present the request, as the next value of its own line register. While it is
 idle it announces the entry that it has chosen to walk next, whether or not the
 walk starts in that cycle, so the start decision stays off the buffer. The
-buffer compares the announced address with every unissued entry, with the
-allocations that take effect in the current cycle and with those of a pass
-leaving T3 now, and registers the result in ``part_block_q``. The compare is
-made again in every cycle from the next state of the entries, so it is exact in
-every cycle in which the walker presents the line.
+buffer compares the announced address with every unissued entry and with the
+allocations that take effect in the current cycle, and registers the result in
+``part_block_q``. The compare is made again in every cycle from the next state
+of the entries. A pass leaving T3 is left out of it, so that the decision of T3
+never reaches these registers. If such a pass writes back the partial line's
+own line, its allocation takes effect in the cycle in which the port takes the
+partial line, and the partial line is dropped for it as the older write of the
+two, as if the allocation had come a cycle later.
 
 The announcement is registered too. In a cycle in which the registered
 announcement is valid and no entry is reserved, the highest entry of the next
