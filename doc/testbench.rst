@@ -156,8 +156,9 @@ A leave must take the lowest offered entries, no more than its limit or the
 count offered, and never a held entry, and every entry taken must show busy
 with its line within four cycles. A partial line must have been announced
 with its line address in the cycle before it is presented, and its entry must
-not be one that the offer listed in the cycle of the take. A partial line or a T3 pass that waits 3,000
-cycles fails the test. Data is compared with the model at the end of each test.
+not be one that the offer listed in the cycle of the take. A partial line or a
+T3 pass that waits 3,000 cycles fails the test, and every test ends with a
+whole-slice clean and a comparison of memory with the model.
 
 * ``test_wb_offer_queue_stalled_leave``: hits of lines of size two take the
   decompressor two cycles each and fill the command queue, so an install with
