@@ -227,3 +227,34 @@ and fails below the count given.
        presented through the reset are accepted 18 to 23 edges after its
        release at 16 sets, as in ``test_first_access_after_init``, and later
        write-backs start from free trackers.
+Write-back buffer offer
+-----------------------
+
+The offer tests watch slice 0 on the wiring between its units. A shadow marks a
+data entry as held from the leave of T3 that takes it, or from the cycle in
+which the partial-line port takes a line, until the buffer's busy output shows
+it free. The port does not name its entry, so the shadow gives the partial line
+the entry that turns busy with its line address and that no allocation holds.
+A leave must take the lowest offered entries, no more than its limit or the
+count offered, and never a held entry, and every entry taken must show busy
+with its line within four cycles. A partial line must have been announced
+with its line address in the cycle before it is presented, and its entry must
+not be one that the offer listed in the cycle of the take. A partial line or a
+T3 pass that waits 3,000 cycles fails the test, and every test ends with a
+whole-slice clean and a comparison of memory with the model.
+
+* ``test_wb_offer_queue_stalled_leave``: hits of lines of size two take the
+  decompressor two cycles each and fill the command queue, so an install with
+  write-backs stays in T3 for queue room alone. The reach counts are such a
+  late leave and an install behind it that allocates within two cycles.
+* ``test_wb_resv_part_last_free``: with B held the installs fill the buffer and
+  wait, and a partial line arrives at a sweep of cycles in the drain. The reach
+  counts are a partial line arriving, and one announced, in a cycle in which
+  T3 takes every entry offered.
+* ``test_wb_resv_part_same_entry``: the buffer is full and both a partial line
+  and T3 wait while AW lets one entry free at a time. The reach count is a
+  cycle with exactly one free entry that both want.
+* ``test_wb_resv_withheld_return``: a leave whose bound exceeds its write-backs
+  withholds the rest of its limit for one cycle. Every withheld entry must be
+  offered again two cycles after the leave, and the reach count is a pass right
+  behind that could not leave without them and takes them.
