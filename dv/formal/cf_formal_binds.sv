@@ -33,17 +33,38 @@ bind cf_mshr cf_sva_mshr #(
 
 bind cf_wbuf cf_sva_wbuf #(
     .Entries      (Entries),
+    .Trackers     (Trackers),
+    .Writebacks   (Writebacks),
     .LineAddrWidth(LineAddrWidth)
 ) u_sva_wbuf (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .unissued_i (unissued),
-    .laddr_i    (laddr_q),
-    .wr_take_i  (wr_valid_o && wr_ready_i),
-    .wr_idx_i   (wr_o.tracker),
-    .wr_laddr_i (wr_o.laddr),
-    .rsp_valid_i(rsp_valid_i),
-    .rsp_idx_i  (rsp_i.tracker)
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .valid_i        (valid),
+    .unissued_i     (unissued),
+    .laddr_i        (laddr_q),
+    .wr_take_i      (wr_valid_o && wr_ready_i),
+    .wr_tracker_i   (wr_o.tracker),
+    .wr_laddr_i     (wr_o.laddr),
+    .rsp_valid_i    (rsp_valid_i),
+    .rsp_tracker_i  (rsp_i.tracker),
+    .tracker_busy_i (tracker_busy_o),
+    .tracker_laddr_i(tracker_laddr_o),
+    .issue_valid_i  (issue_valid_o),
+    .issue_entry_i  (issue_entry_o),
+    .issue_tracker_i(issue_tracker_o),
+    .resv_valid_i   (part_resv_valid_q),
+    .resv_idx_i     (part_resv_idx_q),
+    .offer_count_i  (free_count_o),
+    .offer_list_i   (free_list_o),
+    .alloc_now_i    (alloc_entries),
+    .alloc_new_i    (alloc_new_q),
+    .part_take_i    (part_valid_i && part_ready_o),
+    .fwd_req_valid_i(fwd_req_valid_i),
+    .fwd_req_idx_i  (fwd_req_i.wbuf),
+    .fwd_take_i     (fwd_valid_o && fwd_ready_i),
+    .fwd_take_idx_i (fwd_entry_q),
+    .ram_we_i       (ram_we),
+    .ram_waddr_i    (ram_waddr)
 );
 
 bind cf_ingress_order cf_sva_order #(
