@@ -1,6 +1,7 @@
 # Usage: gatesyn tools/synth.tcl TOP FILELIST SDC OUTDIR [keep]
 # Liberty files come from SYNTH_LIBS (standard cells first, because the first file sets the
-# time unit) and SYNTH_MACRO_LIBS, cells to avoid from SYNTH_DONT_USE.
+# time unit) and SYNTH_MACRO_LIBS, cells to avoid from SYNTH_DONT_USE. SYNTH_UNITS names the
+# modules whose borders are kept for the equivalence check.
 
 lassign $argv top file_list sdc_file out_dir purpose
 if {$out_dir eq ""} {
@@ -62,16 +63,41 @@ read_liberty {*}$::env(SYNTH_MACRO_LIBS)
 # Registers keep their polarity so that the equivalence check can pair them.
 set_design_rules -same_polarity
 set_reset_inputs rst_ni
+
+# UNITS
+# Each unit keeps the ports of its text and no logic crosses its border, so that the
+# equivalence check can prove it alone with its neighbours as black boxes. The units are
+# built where they stand, with the times of the whole design.
+set units {}
+if {[info exists ::env(SYNTH_UNITS)]} {
+  set units [string trim $::env(SYNTH_UNITS)]
+}
+if {$units ne ""} {
+  set_keep_hierarchy -in_place {*}$units
+}
 set read_options [list -top $top]
 foreach dir $includes { lappend read_options -include $dir }
 read_rtl {*}$read_options {*}$sources
 link_design $top
 read_sdc $sdc_file
 
+# The reference of each unit comes from the linked RTL with the units kept, because a black
+# box can take no type parameter and the units take their structs as type parameters.
+if {$units ne ""} {
+  write_elaborated_rtl -keep_hier $out_dir/$top.units_rtl.v
+}
+
 synthesize -stages $out_dir/stages
 
 # RESULTS
-write_verilog $out_dir/$top.v
+# The layout and the gate-level runs read the flat netlist. With units, the same netlist is
+# also written with its hierarchy, which the equivalence check proves unit by unit.
+if {$units ne ""} {
+  write_netlist -flat -paths $out_dir/$top.v
+  write_verilog $out_dir/$top.units.v
+} else {
+  write_verilog $out_dir/$top.v
+}
 report_memories > $out_dir/memories.rpt
 report_cell_usage > $out_dir/cells.rpt
 report_design_area > $out_dir/area.rpt
@@ -79,15 +105,18 @@ report_checks -path_delay max -group_path_count 5 > $out_dir/setup.rpt
 report_checks -path_delay min -group_path_count 5 > $out_dir/hold.rpt
 report_checks -path_delay max -group_path_count 5000 -slack_max 0 -format end > $out_dir/failing.rpt
 
-# The worst path into each instance of the top level, in one file per instance.
-set units {}
+# The worst path into each instance of the top level, in one file per instance. Cells of a
+# kept unit are named with a slash after the instance, others with a dot.
+set instances {}
 foreach cell [get_cells *] {
-  if {[regexp {^(u_[A-Za-z0-9_]+)\.} [get_full_name $cell] -> unit] && [lsearch -exact $units $unit] < 0} {
-    lappend units $unit
+  if {[regexp {^(u_[A-Za-z0-9_]+)[./]} [get_full_name $cell] -> instance]
+      && [lsearch -exact $instances $instance] < 0} {
+    lappend instances $instance
   }
 }
-foreach unit $units {
-  report_checks -path_delay max -to [get_cells -regexp "${unit}\\..*"] > $out_dir/setup_$unit.rpt
+foreach instance $instances {
+  report_checks -path_delay max -to [get_cells -regexp "${instance}\[./\].*"] \
+    > $out_dir/setup_$instance.rpt
 }
 
 report_wns -max > $out_dir/slack.rpt
