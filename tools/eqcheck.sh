@@ -1,52 +1,48 @@
 #!/usr/bin/env bash
-# Usage: tools/eqcheck.sh TOP FILELIST NETLIST STAGES RUNDIR [SYNTHESIZED]
-# Proves NETLIST equal to the RTL of FILELIST with eqcheck. For a routed NETLIST, SYNTHESIZED
-# names the netlist that went into the layout. The proof then takes two jobs: the routed
-# netlist against the synthesized one, register by register with the control rule on, and
-# the synthesized netlist against the RTL. Liberty files come from EQCHECK_LIBS, standard
-# cells first, the wall-clock budget from EQCHECK_WALL, the memory budget in GB from
-# EQCHECK_RSS and the thread count from EQCHECK_THREADS.
+# Usage: tools/eqcheck.sh TOP SYNTHDIR RUNDIR [ROUTED]
+# Proves the netlist that tools/synth.tcl wrote in SYNTHDIR equal to its RTL, one unit of
+# EQCHECK_UNITS at a time, and the top as the wiring of the units. SYNTHDIR holds TOP.v (flat),
+# TOP.units.v (units kept), TOP.units_rtl.v (the linked RTL with the same units) and stages/.
+# A routed netlist ROUTED is proved against TOP.v register by register. Liberty files come
+# from EQCHECK_LIBS, standard cells first. Each job gets EQCHECK_THREADS threads, a wall-clock
+# budget of EQCHECK_WALL seconds and a memory budget of EQCHECK_RSS GB, and EQCHECK_PARALLEL
+# jobs run at a time. Only exit 0 of every job passes.
 set -euo pipefail
 
-if [[ $# -ne 5 && $# -ne 6 ]]; then
-  echo "usage: tools/eqcheck.sh TOP FILELIST NETLIST STAGES RUNDIR [SYNTHESIZED]" >&2
+if [[ $# -ne 3 && $# -ne 4 ]]; then
+  echo "usage: tools/eqcheck.sh TOP SYNTHDIR RUNDIR [ROUTED]" >&2
   exit 2
 fi
 top=$1
-file_list=$2
-netlist=$3
-stages=$4
-run_dir=$5
-synthesized=${6:-}
+synth_dir=$2
+run_dir=$3
+routed=${4:-}
+tools_dir=$(dirname "$(realpath "$0")")
 
-for name in EQCHECK_LIBS EQCHECK_WALL EQCHECK_RSS EQCHECK_THREADS; do
+for name in EQCHECK_UNITS EQCHECK_LIBS EQCHECK_WALL EQCHECK_RSS EQCHECK_THREADS EQCHECK_PARALLEL; do
   if [[ -z ${!name:-} ]]; then
     echo "eqcheck: $name is not set" >&2
     exit 2
   fi
 done
-for tool in gatesyn eqcheck; do
+for tool in gatesyn eqcheck python3; do
   command -v $tool > /dev/null || { echo "eqcheck: $tool is not on PATH" >&2; exit 2; }
 done
-[[ -f $netlist ]] || { echo "eqcheck: $netlist is missing" >&2; exit 2; }
+flat=$synth_dir/$top.v
+hierarchical=$synth_dir/$top.units.v
+units_rtl=$synth_dir/$top.units_rtl.v
+stages=$synth_dir/stages
+for file in "$flat" "$hierarchical" "$units_rtl" ${routed:+"$routed"}; do
+  [[ -f $file ]] || { echo "eqcheck: $file is missing" >&2; exit 2; }
+done
 [[ -d $stages ]] || { echo "eqcheck: $stages is missing" >&2; exit 2; }
-if [[ -n $synthesized && ! -f $synthesized ]]; then
-  echo "eqcheck: $synthesized is missing" >&2
-  exit 2
-fi
 
-# INPUTS
-# eqcheck refuses inputs in its own folder and paths through symbolic links, so the inputs
-# go one folder below a real run folder.
+# RUN FOLDER
+# eqcheck refuses inputs in its own folder and paths through symbolic links, so each job runs
+# in a real folder with its inputs one folder below.
 rm -rf "$run_dir"
-mkdir -p "$run_dir/rtl/in"
+mkdir -p "$run_dir"
 run_dir=$(realpath "$run_dir")
-
-# The synthesis stages lead to the synthesized netlist. Climbing them to the routed netlist
-# used up the ladder's share of a one-hour budget in 14 minutes, and the layout changes
-# nothing but buffers and cell sizes, which the paired job proves.
-cp "${synthesized:-$netlist}" "$run_dir/rtl/in/net.v"
-cp -r "$stages" "$run_dir/rtl/in/stages"
 
 lib_options=()
 lib_list=()
@@ -56,34 +52,37 @@ for lib in $EQCHECK_LIBS; do
 done
 libraries=$(IFS=,; echo "${lib_list[*]}")
 
-# Runs the job file of folder $1 and passes on exit 0 alone.
-prove() {
-  local job_dir=$1 what=$2 start seconds status=0
-  start=$(date +%s)
-  (cd "$job_dir" && eqcheck --config job.yaml > run.log 2>&1) || status=$?
-  seconds=$(($(date +%s) - start))
-  tail -n 3 "$job_dir/run.log"
-  if [[ $status -ne 0 ]]; then
-    echo "eqcheck: $what is not proved (exit $status after $seconds s), see $job_dir/report.json"
-    return 1
-  fi
-  echo "eqcheck: $what proved in $seconds s"
-}
+budgets="threads: $EQCHECK_THREADS
+budget_wall_s: $EQCHECK_WALL
+budget_rss_gb: $EQCHECK_RSS
+report_json: 'report.json'
+log_file: 'eqcheck.log'"
 
-# REFERENCE
-gatesyn ref --top "$top" "${lib_options[@]}" -o "$run_dir/rtl/in/ref.v" \
-  --findings "$run_dir/rtl/in/findings.txt" -F "$file_list" > "$run_dir/rtl/ref.log" 2>&1 \
-  || { cat "$run_dir/rtl/ref.log"; echo "eqcheck: the reference of $top was not written"; exit 1; }
+# UNIT JOBS
+# One job for the top and one for each unit. A job keeps its unit and the units above it, and
+# every other unit is a black box on both sides, compared at its pins. The reference comes
+# from the linked RTL, in which the units have lost their type parameters.
+# The control rule is off. The kit's only flip-flop with an asynchronous reset (DFFASRHQNx1)
+# stores the complement of its data, so each register pairs with the reference only as a
+# complement, and the rule wants a partner of the same polarity for the reset synchronizer
+# that drives the clears. It stops with "control-hazard ... has no partner of its own" on
+# every netlist of the kit. For a routed netlist the paired job below keeps the rule.
+plan=$(python3 "$tools_dir/eqcheck_units.py" plan "$hierarchical" "$top" $EQCHECK_UNITS) \
+  || { echo "eqcheck: the units of $hierarchical cannot be read"; exit 1; }
 
-# AGAINST THE RTL
-# The control rule is off. The kit's only flip-flop with an asynchronous reset
-# (DFFASRHQNx1) stores the complement of its data, so each register pairs with the
-# reference only as a complement, and the rule wants a partner of the same polarity for the
-# reset synchronizer that drives the clears. It stops with "control-hazard ... has no
-# partner of its own" on every netlist of the kit, even on a two-flop synchronizer alone.
-# For a routed netlist the paired job below keeps the rule. The reset is named, because
-# without it the search found no relation between the registers of a 64-set netlist.
-cat > "$run_dir/rtl/job.yaml" <<JOB
+jobs=()
+while read -r unit ancestors boxes; do
+  job_dir=$run_dir/$unit
+  mkdir -p "$job_dir/in"
+  box_options=()
+  [[ -n $boxes ]] && box_options=(--blackbox "$boxes")
+  gatesyn ref --top "$top" "${lib_options[@]}" "${box_options[@]}" -o "$job_dir/in/ref.v" \
+    --findings "$job_dir/in/findings.txt" "$units_rtl" > "$job_dir/ref.log" 2>&1 \
+    || { cat "$job_dir/ref.log"; echo "eqcheck: the reference of $unit was not written"; exit 1; }
+  # shellcheck disable=SC2086
+  python3 "$tools_dir/eqcheck_units.py" write "$hierarchical" "$job_dir/in/net.v" $boxes
+  cp -rl "$(realpath "$stages")" "$job_dir/in/stages" 2> /dev/null || cp -r "$stages" "$job_dir/in/stages"
+  cat > "$job_dir/job.yaml" <<JOB
 input_paths:
   - ['in/ref.v', 'in/ref.v.boxes']
   - ['in/net.v', 'in/ref.v.boxes']
@@ -98,23 +97,41 @@ reset: {rst_ni: 0}
 reset_cycles: 4
 control_rule: off
 hints: ['in/stages']
-threads: $EQCHECK_THREADS
-budget_wall_s: $EQCHECK_WALL
-budget_rss_gb: $EQCHECK_RSS
-report_json: 'report.json'
-log_file: 'eqcheck.log'
+$budgets
 JOB
+  [[ $ancestors == - ]] && ancestors=none
+  echo "$unit: units above it ${ancestors//,/ }, black boxes ${boxes:-none}" > "$job_dir/scope.txt"
+  jobs+=("$unit")
+done <<< "$plan"
+
+# FLAT AGAINST HIERARCHICAL
+# The flat netlist, which the layout reads, is the same run written without its hierarchy,
+# so the two pair register by register.
+mkdir -p "$run_dir/flat/in"
+cp "$hierarchical" "$run_dir/flat/in/golden.v"
+cp "$flat" "$run_dir/flat/in/net.v"
+cat > "$run_dir/flat/job.yaml" <<JOB
+input_paths: ['in/golden.v', 'in/net.v']
+verilog_design1_top: '$top'
+verilog_design2_top: '$top'
+liberty_files: [$libraries]
+mode: strict
+registers: paired
+clock: ['clk_i']
+$budgets
+JOB
+jobs+=(flat)
 
 # ROUTED AGAINST SYNTHESIZED
 # The layout adds and sizes buffers but keeps every register and its name, so the two
 # netlists pair one to one. With the same cells on both sides, polarity: either and plain
 # controls are allowed, and the control rule then holds: clocks pass buffers alone and every
 # clear comes from the reset input or the end of the synchronizer.
-if [[ -n $synthesized ]]; then
-  mkdir -p "$run_dir/controls/in"
-  cp "$synthesized" "$run_dir/controls/in/golden.v"
-  cp "$netlist" "$run_dir/controls/in/net.v"
-  cat > "$run_dir/controls/job.yaml" <<JOB
+if [[ -n $routed ]]; then
+  mkdir -p "$run_dir/routed/in"
+  cp "$flat" "$run_dir/routed/in/golden.v"
+  cp "$routed" "$run_dir/routed/in/net.v"
+  cat > "$run_dir/routed/job.yaml" <<JOB
 input_paths: ['in/golden.v', 'in/net.v']
 verilog_design1_top: '$top'
 verilog_design2_top: '$top'
@@ -124,21 +141,48 @@ registers: paired
 polarity: either
 controls: plain
 clock: ['clk_i']
-threads: $EQCHECK_THREADS
-budget_wall_s: $EQCHECK_WALL
-budget_rss_gb: $EQCHECK_RSS
-report_json: 'report.json'
-log_file: 'eqcheck.log'
+$budgets
 JOB
+  jobs+=(routed)
 fi
 
 # PROOFS
+# Runs one job and writes its line of the summary. The verdict, time and peak memory come
+# from the job's report, and a job without a report fails.
+prove() {
+  local job=$1 job_dir=$run_dir/$1 status=0 start seconds
+  start=$(date +%s)
+  (cd "$job_dir" && eqcheck --config job.yaml > run.log 2>&1) || status=$?
+  seconds=$(($(date +%s) - start))
+  python3 "$tools_dir/eqcheck_units.py" summary "$job" "$status" "$seconds" \
+    "$job_dir/report.json" > "$job_dir/summary.txt"
+}
+export -f prove
+export run_dir tools_dir
+
+echo "eqcheck: ${#jobs[@]} jobs of $top, $EQCHECK_PARALLEL at a time, log in $run_dir"
+printf '%s\n' "${jobs[@]}" | xargs -P "$EQCHECK_PARALLEL" -I{} bash -c 'prove {}' || true
+
+# SUMMARY
 failed=0
-if [[ -n $synthesized ]]; then
-  prove "$run_dir/controls" "routed $top against its synthesized netlist, controls plain" \
-    || failed=1
-  prove "$run_dir/rtl" "synthesized $top against its RTL" || failed=1
-else
-  prove "$run_dir/rtl" "$top against its RTL" || failed=1
+{
+  printf '%-20s %-14s %6s %10s %8s  %s\n' job verdict exit wall_s peak_mb note
+  for job in "${jobs[@]}"; do
+    if [[ -s $run_dir/$job/summary.txt ]]; then
+      cat "$run_dir/$job/summary.txt"
+    else
+      printf '%-20s %-14s %6s %10s %8s  %s\n' "$job" none - - - "the job left no summary"
+    fi
+  done
+} > "$run_dir/summary.txt"
+cat "$run_dir/summary.txt"
+for job in "${jobs[@]}"; do
+  if ! grep -q "^$job  *EQUIVALENT  *0 " "$run_dir/$job/summary.txt" 2> /dev/null; then
+    echo "eqcheck: $job of $top is not proved, see $run_dir/$job/run.log"
+    failed=1
+  fi
+done
+if [[ $failed -eq 0 ]]; then
+  echo "eqcheck: every job of $top proved"
 fi
 exit $failed

@@ -73,7 +73,7 @@ SYNTH_LIBS       = $(foreach group,AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nl
 SYNTH_MACRO_LIBS = $(wildcard $(ASAP7_LIB_DIR)/fakeram7_*.lib $(ASAP7_LIB_DIR)/fakeregfile_*.lib)
 SYNTH_DONT_USE   = *x1p*_ASAP7* *xp*_ASAP7* SDF*
 SYNTH_ENV        = SYNTH_LIBS="$(SYNTH_LIBS)" SYNTH_MACRO_LIBS="$(SYNTH_MACRO_LIBS)" \
-                   SYNTH_DONT_USE="$(SYNTH_DONT_USE)"
+                   SYNTH_DONT_USE="$(SYNTH_DONT_USE)" SYNTH_UNITS="$(SYNTH_UNITS)"
 SYNTH            = $(SYNTH_ENV) gatesyn tools/synth.tcl $(1) $(2) $(3) $(4)
 SYNTH_VERSION    = gatesyn --version
 
@@ -94,17 +94,20 @@ LAYOUT           = command -v $(LAYOUT_TOOL) > /dev/null \
                    OPENROAD_EXE=$$(command -v $(LAYOUT_TOOL)) NUM_CORES=$(LAYOUT_CORES)
 
 # EQUIVALENCE
-# $(1) top, $(2) RTL file list, $(3) netlist, $(4) stages folder of its synthesis, $(5) run
-# folder, $(6) for a routed netlist the synthesized one. tools/eqcheck.sh writes the
-# reference and the jobs and passes on exit 0 only.
-# The memory budget stops a run that would otherwise take the machine's last memory, and
-# such a stop fails like any run without a verdict.
-EQCHECK_WALL    ?= 3600
-EQCHECK_RSS     ?= 8
-EQCHECK_THREADS ?= 4
-EQCHECK          = EQCHECK_LIBS="$(SYNTH_LIBS) $(SYNTH_MACRO_LIBS)" EQCHECK_WALL=$(EQCHECK_WALL) \
-                   EQCHECK_RSS=$(EQCHECK_RSS) EQCHECK_THREADS=$(EQCHECK_THREADS) \
-                   tools/eqcheck.sh $(1) $(2) $(3) $(4) $(5) $(6)
+# $(1) top, $(2) folder of a synthesis with units (SYNTH_UNITS), $(3) run folder, $(4) for a
+# routed netlist its file. tools/eqcheck.sh writes the reference of each unit and its job,
+# runs EQCHECK_PARALLEL jobs at a time and passes on exit 0 of every job only.
+# Two jobs of two threads and 6 GB each leave the shared machine room. The memory budget
+# stops a run that would otherwise take the machine's last memory, and such a stop fails like
+# any run without a verdict.
+EQCHECK_WALL     ?= 3600
+EQCHECK_RSS      ?= 6
+EQCHECK_THREADS  ?= 2
+EQCHECK_PARALLEL ?= 2
+EQCHECK          = EQCHECK_UNITS="$(SYNTH_UNITS)" EQCHECK_LIBS="$(SYNTH_LIBS) $(SYNTH_MACRO_LIBS)" \
+                   EQCHECK_WALL=$(EQCHECK_WALL) EQCHECK_RSS=$(EQCHECK_RSS) \
+                   EQCHECK_THREADS=$(EQCHECK_THREADS) EQCHECK_PARALLEL=$(EQCHECK_PARALLEL) \
+                   tools/eqcheck.sh $(1) $(2) $(3) $(4)
 
 # MODEL CHECKING
 RUMUR           ?= rumur
