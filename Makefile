@@ -17,6 +17,10 @@ ELAB_LIST      ?= rtl/cf_slice.f
 SYNTH_TOP      ?= cf_slice
 SYNTH_LIST     ?= rtl/cf_slice.f
 SYNTH_SDC      ?= syn/cf_slice.sdc
+# Units whose borders synthesis keeps, so that the equivalence check can prove them one at a
+# time, each with the others as black boxes.
+SYNTH_UNITS    ?= cf_ingress cf_tagpipe cf_data cf_comp cf_decomp cf_mshr cf_wbuf cf_axim \
+                  cf_maint cf_csr
 # The layout and its gate-level runs take the slice at 64 sets through syn/cf_slice_layout.sv.
 PNR_TOP        ?= cf_slice_layout
 PNR_LIST       ?= syn/cf_slice_layout.f
@@ -49,7 +53,7 @@ help:
 	@echo "make model     the Murphi models of dv/protocol (not part of CI)"
 	@echo "make synth     full-size synthesis of $(SYNTH_TOP) against $(SYNTH_SDC)"
 	@echo "make pnr       layout of $(PNR_TOP) (64 sets) to GDS, with its sign-off figures (not in CI)"
-	@echo "make eqcheck   equivalence of the full-size and the routed 64-set netlists with the RTL (not in CI)"
+	@echo "make eqcheck   equivalence of the full-size and the routed 64-set netlists with the RTL, unit by unit (not in CI)"
 	@echo "make gate      top-level tests on the routed netlist and its reset from X (not in CI)"
 	@echo "make mutants   every row of dv/mutants/table.tsv against its test"
 	@echo "make formal    the proofs of dv/formal, each property with its result and depth"
@@ -154,25 +158,24 @@ pnr-layout:
 	@syn/layout_report.py $(PNR_REPORTS) $(PNR_LOGS) | tee $(PNR_DIR)/signoff.txt
 
 # EQUIVALENCE
-# The full-size netlist and the routed 64-set netlist against their RTL. Both run, and the
-# target fails if either is not proved. The second needs a finished make pnr.
+# The full-size netlist and the routed 64-set netlist against their RTL, unit by unit. Both
+# run, and the target fails if either is not proved. The second needs a finished make pnr.
 eqcheck:
 	@$(MAKE) --no-print-directory -k eqcheck-full eqcheck-layout
 
 eqcheck-full:
 	@test -n "$(FLOW_HOME)" || { echo "eqcheck: FLOW_HOME is not set, so the PDK libraries cannot be found"; exit 1; }
+	@rm -rf $(EQCHECK_DIR)/full_synth
 	@mkdir -p $(EQCHECK_DIR)
-	@echo "eqcheck: synthesis of $(SYNTH_TOP) at full size"
+	@echo "eqcheck: synthesis of $(SYNTH_TOP) at full size, log in $(EQCHECK_DIR)/full_synth.log"
 	@$(call SYNTH_KEEP,$(SYNTH_TOP),$(SYNTH_LIST),$(SYNTH_SDC),$(EQCHECK_DIR)/full_synth) \
 	  > $(EQCHECK_DIR)/full_synth.log 2>&1 \
 	  || { tail -n 20 $(EQCHECK_DIR)/full_synth.log; echo "eqcheck: synthesis failed"; exit 1; }
-	@echo "eqcheck: $(SYNTH_TOP) at full size"
-	@$(call EQCHECK,$(SYNTH_TOP),$(SYNTH_LIST),$(EQCHECK_DIR)/full_synth/$(SYNTH_TOP).v,$(EQCHECK_DIR)/full_synth/stages,$(EQCHECK_DIR)/full)
+	@$(call EQCHECK,$(SYNTH_TOP),$(EQCHECK_DIR)/full_synth,$(EQCHECK_DIR)/full)
 
 eqcheck-layout:
 	@test -f $(PNR_NETLIST) || { echo "eqcheck: $(PNR_NETLIST) is missing, run make pnr first"; exit 1; }
-	@echo "eqcheck: routed $(PNR_TOP)"
-	@$(call EQCHECK,$(PNR_TOP),$(PNR_LIST),$(PNR_NETLIST),$(PNR_DIR)/synth/stages,$(EQCHECK_DIR)/layout,$(PNR_DIR)/synth/$(PNR_TOP).v)
+	@$(call EQCHECK,$(PNR_TOP),$(PNR_DIR)/synth,$(EQCHECK_DIR)/layout,$(PNR_NETLIST))
 
 # GATE LEVEL
 # Each test runs in all four slices of tb_cf_top on the routed netlist, and the reset check
