@@ -178,7 +178,7 @@ failed=0
 cat "$run_dir/summary.txt"
 for job in "${jobs[@]}"; do
   if ! grep -q "^$job  *EQUIVALENT  *0 " "$run_dir/$job/summary.txt" 2> /dev/null; then
-    echo "eqcheck: $job of $top is not proved, see $run_dir/$job/run.log"
+    echo "eqcheck: job $job of $top is not proved, see $run_dir/$job/run.log"
     failed=1
   fi
 done
