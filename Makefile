@@ -21,6 +21,7 @@ SYNTH_SDC      ?= syn/cf_slice.sdc
 PNR_TOP        ?= cf_slice_layout
 PNR_LIST       ?= syn/cf_slice_layout.f
 PNR_CONFIG     ?= syn/config.mk
+PNR_SDC        ?= syn/cf_slice_layout.sdc
 PNR_DIR         = $(BUILD_DIR)/pnr
 PNR_REPORTS     = $(PNR_DIR)/flow/reports/asap7/$(PNR_TOP)/base
 PNR_LOGS        = $(PNR_DIR)/flow/logs/asap7/$(PNR_TOP)/base
@@ -151,7 +152,7 @@ pnr-layout:
 	@echo "pnr: layout, log in $(PNR_DIR)/flow.log"
 	@( $(call LAYOUT,$(PNR_CONFIG),$(PNR_DIR)/flow,$(PNR_DIR)/synth/$(PNR_TOP).v) ) > $(PNR_DIR)/flow.log 2>&1 \
 	  || { tail -n 30 $(PNR_DIR)/flow.log; echo "pnr: the layout flow failed"; exit 1; }
-	@syn/layout_report.py $(PNR_REPORTS) $(PNR_LOGS) | tee $(PNR_DIR)/signoff.txt
+	@syn/layout_report.py $(PNR_REPORTS) $(PNR_LOGS) $(PNR_SDC) | tee $(PNR_DIR)/signoff.txt
 
 # EQUIVALENCE
 # The full-size netlist and the routed 64-set netlist against their RTL. Both run, and the

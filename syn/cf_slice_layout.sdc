@@ -7,28 +7,36 @@ set_clock_uncertainty -setup 60 [get_clocks clk]
 set_clock_uncertainty -hold 20 [get_clocks clk]
 
 # PORT CLOCK
-# The fabric, memory controller and APB master clock their flops through trees with about
-# the insertion delay of this block's own (300 to 600 ps), so the port budgets are given
-# against a virtual clock with that latency. Against the ideal edge, every flop behind an
-# input would need its whole tree latency in hold buffers. Until the tree is built, the
-# real clock carries the same latency as an ideal network latency, which the propagated
-# clock replaces from then on.
-set port_latency 400
-set_clock_latency $port_latency [get_clocks clk]
+# Until the tree is built, the real clock carries an ideal network latency of about its
+# WC insertion delay, which the propagated clock replaces from then on.
+set_clock_latency 400 [get_clocks clk]
+
+# The fabric, memory controller and APB master clock their flops through trees like our
+# own, so the ports are timed against virtual clocks with the latency of such a tree.
+# Setup at WC takes a sending clock at 400 ps and a receiving clock at 250 ps. The lower
+# receiving latency only tightens the output check.
+# Hold at BC must also hold for a neighbour whose tree matches ours, which can launch as
+# early as our earliest flop and capture as late as our latest one. The hold latencies are
+# therefore the extremes of our own tree at BC, from report_clock_latency in the final report
+# of make pnr (section clock_tree_bc of 6_signoff.rpt). The layout report fails when the
+# tree leaves them, and both must then be set again from its clock tree line, because the
+# port clocks in turn shape the tree. The layout of the release RTL with figures of 200 ps
+# and 341 ps gave a rising edge at the flops from 199.1 ps to 374.1 ps at BC. Each figure
+# below is taken 10 ps or more outward from these, because the tree moves between runs.
+set tree_earliest_bc 190
+set tree_latest_bc 390
+
+# Inputs launch at the early latency for hold and at the late one for setup.
 create_clock -name clk_port -period $clock_period
-set_clock_latency -source $port_latency [get_clocks clk_port]
+set_clock_latency -source -early $tree_earliest_bc [get_clocks clk_port]
+set_clock_latency -source -late 400 [get_clocks clk_port]
 set_clock_uncertainty -setup 60 [get_clocks clk_port]
 set_clock_uncertainty -hold 20 [get_clocks clk_port]
 
-# The outputs are captured against a second virtual clock with less latency, because hold
-# is checked at BC, where the receivers' trees are faster than the 400 ps above. Against
-# 400 ps the outputs needed long hold padding at BC and lost up to 47 ps of it after
-# routing. 250 ps is a chosen value. This block's own tree reaches its flops at up to
-# 341 ps at BC, so the value takes the receivers' trees to be shallower than ours. At WC the
-# lower latency only tightens the output setup check.
-set port_latency_out 250
+# Outputs are captured at the late latency for hold and at the early one for setup.
 create_clock -name clk_port_out -period $clock_period
-set_clock_latency -source $port_latency_out [get_clocks clk_port_out]
+set_clock_latency -source -early 250 [get_clocks clk_port_out]
+set_clock_latency -source -late $tree_latest_bc [get_clocks clk_port_out]
 set_clock_uncertainty -setup 60 [get_clocks clk_port_out]
 set_clock_uncertainty -hold 20 [get_clocks clk_port_out]
 

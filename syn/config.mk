@@ -29,7 +29,10 @@ export MACRO_PLACE_HALO = 2 2
 # TIMING REPAIR
 # Hold is repaired after CTS and after global routing, never after detailed routing, and
 # short paths lose slack at BC between the global-route estimate and the extracted wires
-# (up to 47 ps at the outputs in an earlier run). The margin keeps that in hand.
-export HOLD_SLACK_MARGIN = 40
+# (up to 47 ps at the outputs in an earlier run). The margin keeps that in hand on every
+# path. The hook after global routing repairs the paths to the outputs once more with a
+# larger margin.
+export HOLD_SLACK_MARGIN     = 40
+export POST_GLOBAL_ROUTE_TCL = $(dir $(DESIGN_CONFIG))port_hold.tcl
 
 export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))signoff_report.tcl

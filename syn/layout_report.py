@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Usage: syn/layout_report.py REPORTS_DIR LOGS_DIR (the flow's folders of the design)"""
+"""Usage: syn/layout_report.py REPORTS_DIR LOGS_DIR SDC (the flow's folders of the design and its constraints)"""
 
 import json
 import re
@@ -9,6 +9,10 @@ from pathlib import Path
 SLACK_LINE = re.compile(r"^\s*(-?\d+(?:\.\d+)?)\s+slack \((MET|VIOLATED)\)")
 END_LINE = re.compile(r"^\S.*\s-?\d+(?:\.\d+)?\s+-?\d+(?:\.\d+)?\s+(-?\d+(?:\.\d+)?) \((?:MET|VIOLATED)\)\s*$")
 GROUP_LINE = re.compile(r"^\S+ group \S+\s*$")
+SUMMARY_LINE = re.compile(r"^(\S+) \(([^)]*)\)\s+(\S+) \(([^)]*)\)\s+(-?\d+(?:\.\d+)?)\s*$")
+LATENCY_LINE = re.compile(r"^\s*(-?\d+(?:\.\d+)?)\s+(-?\d+(?:\.\d+)?)\s+latency\s*$")
+SDC_FIGURE = re.compile(r"^set (tree_earliest_bc|tree_latest_bc) (\d+(?:\.\d+)?)\s*$", re.MULTILINE)
+PEAK_MEMORY = re.compile(r"Peak memory: (\d+)KB")
 
 
 class ReportError(Exception):
@@ -126,6 +130,57 @@ def antenna_count(logs):
     return int(nets[-1]), int(pins[-1])
 
 
+def port_hold(lines, name, port_side):
+    # Summary rows of the worst hold paths, worst first. The port is the startpoint of an
+    # input path and the endpoint of an output path.
+    rows = []
+    for line in lines:
+        text = line.strip()
+        if not text or text.startswith("Startpoint") or set(text) == {"-"}:
+            continue
+        match = SUMMARY_LINE.match(text)
+        if not match:
+            raise ReportError(f"cannot read line in section {name}: {text}")
+        port = match.group(1) if port_side == "start" else match.group(3)
+        rows.append((float(match.group(5)), port))
+    if not rows:
+        raise ReportError(f"no port path in section {name}")
+    return sorted(rows)
+
+
+def clock_tree(lines):
+    # Earliest and latest arrival of the rising edge at the register clock pins, the edge
+    # that the flops and the port clocks use.
+    edge = None
+    figures = None
+    for line in lines:
+        text = line.strip()
+        if "->" in text:
+            edge = text
+        match = LATENCY_LINE.match(line)
+        if match and edge == "rise -> rise":
+            figures = float(match.group(1)), float(match.group(2))
+    if figures is None:
+        raise ReportError("no rising-edge latency line in section clock_tree_bc")
+    return figures
+
+
+def port_clock_figures(sdc):
+    figures = dict(SDC_FIGURE.findall(read(sdc)))
+    for name in ("tree_earliest_bc", "tree_latest_bc"):
+        if name not in figures:
+            raise ReportError(f"{sdc} sets no {name}")
+    return float(figures["tree_earliest_bc"]), float(figures["tree_latest_bc"])
+
+
+def peak_memory(logs):
+    peaks = [int(value) for log in sorted(logs.glob("*.log"))
+             for value in PEAK_MEMORY.findall(log.read_text(errors="replace"))]
+    if not peaks:
+        raise ReportError(f"no peak memory figure in the logs of {logs}")
+    return max(peaks) / 1024 / 1024
+
+
 def slack_figures(found, check, corner):
     name = f"{check}_{corner}"
     worst = worst_slack(section(found, name), name)
@@ -134,11 +189,12 @@ def slack_figures(found, check, corner):
 
 
 def main():
-    if len(sys.argv) != 3:
+    if len(sys.argv) != 4:
         print(__doc__, file=sys.stderr)
         return 2
     reports = Path(sys.argv[1])
     logs = Path(sys.argv[2])
+    sdc = Path(sys.argv[3])
     try:
         found = sections(read(reports / "6_signoff.rpt"))
         slacks = {(check, corner): slack_figures(found, check, corner)
@@ -150,6 +206,11 @@ def main():
         cells, logic_cells = cell_count(section(found, "cells"))
         drc = drc_count(reports, logs)
         antenna_nets, antenna_pins = antenna_count(logs)
+        inputs = port_hold(section(found, "port_hold_in_bc"), "port_hold_in_bc", "start")
+        outputs = port_hold(section(found, "port_hold_out_bc"), "port_hold_out_bc", "end")
+        tree_earliest, tree_latest = clock_tree(section(found, "clock_tree_bc"))
+        sender, receiver = port_clock_figures(sdc)
+        memory = peak_memory(logs)
     except ReportError as error:
         print(f"layout report: {error}")
         return 1
@@ -164,12 +225,19 @@ def main():
         ("Setup WNS, BC", f"{slacks['setup', 'bc'][0]:.1f} ps"),
         ("Hold WNS, WC", f"{slacks['hold', 'wc'][0]:.1f} ps"),
         ("Reset release WNS", f"{reset_release:.1f} ps"),
+        ("Input hold WNS, BC", f"{inputs[0][0]:.1f} ps ({inputs[0][1]})"),
+        ("Output hold WNS, BC", f"{outputs[0][0]:.1f} ps ({outputs[0][1]})"),
+        ("Clock tree, BC", f"{tree_earliest:.1f} ps to {tree_latest:.1f} ps"),
+        ("Port clocks, hold", f"sender {sender:.1f} ps ({tree_earliest - sender:.1f} ps before the "
+                              f"tree), receiver {receiver:.1f} ps ({receiver - tree_latest:.1f} ps "
+                              f"after it)"),
         ("Router DRC violations", str(drc)),
         ("Antenna violations", f"{antenna_nets} nets, {antenna_pins} pins"),
         ("Core area", f"{core_area:.0f} um2"),
         ("Utilization", f"{used:.1f}% ({design_area:.0f} um2 of cells and macros)"),
         ("Macros", str(macros)),
         ("Cells", f"{cells} ({logic_cells} without tap and fill cells)"),
+        ("Peak memory", f"{memory:.1f} GB"),
     ]
     for name, value in rows:
         print(f"{name:24s} {value}")
@@ -181,6 +249,18 @@ def main():
             failures.append(f"negative {check} slack at {corner.upper()}")
     if reset_release < 0:
         failures.append("negative recovery or removal slack")
+    for kind, rows in (("input", inputs), ("output", outputs)):
+        missed = [f"{port} {slack:.1f} ps" for slack, port in rows if slack < 0]
+        if missed:
+            failures.append(f"negative {kind} hold slack at BC: {', '.join(missed)}")
+    # The port clocks stand for neighbours whose trees are like ours, so the tree must stay
+    # within them.
+    if tree_earliest < sender:
+        failures.append(f"the clock tree reaches a flop at {tree_earliest:.1f} ps at BC, before "
+                        f"the {sender:.1f} ps of tree_earliest_bc in the constraints")
+    if tree_latest > receiver:
+        failures.append(f"the clock tree reaches a flop at {tree_latest:.1f} ps at BC, after "
+                        f"the {receiver:.1f} ps of tree_latest_bc in the constraints")
     if drc:
         failures.append(f"{drc} router DRC violations")
     if antenna_nets or antenna_pins:

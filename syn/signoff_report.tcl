@@ -42,6 +42,29 @@ foreach section $sections {
   }
 }
 
+# PORT HOLD
+# The worst hold paths at BC from the inputs and to the outputs, one line each, which name
+# their ports.
+set signoff [open $signoff_file a]
+puts $signoff "== port_hold_in_bc"
+close $signoff
+report_checks -path_delay min -scenes BC -from [all_inputs -no_clocks] -endpoint_path_count 1 \
+  -group_path_count 20 -format summary -digits 1 >> $signoff_file
+
+set signoff [open $signoff_file a]
+puts $signoff "== port_hold_out_bc"
+close $signoff
+report_checks -path_delay min -scenes BC -to [all_outputs] -group_path_count 20 \
+  -format summary -digits 1 >> $signoff_file
+
+# CLOCK TREE
+# The earliest and latest insertion delay of the tree at BC, which the port clocks of the
+# constraints follow.
+set signoff [open $signoff_file a]
+puts $signoff "== clock_tree_bc"
+close $signoff
+report_clock_latency -clocks [get_clocks clk] -scenes BC -digits 1 >> $signoff_file
+
 # RESET RELEASE
 set signoff [open $signoff_file a]
 puts $signoff "== reset_release"
