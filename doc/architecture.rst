@@ -354,10 +354,20 @@ Neither the forwarding nor the interlock below uses the combinational outcome of
 T3.
 
 A pass in T2 whose T2 results were computed while an older pass of the same set
-was in T3 must not use them. So a pass in T2 never follows a pass of its own set
-into T3 directly: when the pass in T3 leaves, a pass in T2 of the same set
-stays one more cycle and recomputes from the forwarded rows, and T3 is empty in
-the next cycle. The set compare is registered when the pass enters T2. The same
+was in T3 must not use them when that older pass writes the set. So a pass in
+T2 never follows a row-writing pass of its own set into T3 directly: when the
+pass in T3 leaves, a pass in T2 of the same set stays one more cycle and
+recomputes from the forwarded rows, and T3 is empty in the next cycle. The set
+compare is registered when the pass enters T2. A pass that writes no row of its
+set releases the pass behind it at once. These are a read that misses or joins
+an MSHR entry, and a partial write, whose passes only allocate or join an MSHR
+entry. Both facts come from T3 registers (the kind, the registered tag match and
+the registered MSHR match), so the interlock still uses no outcome of T3's
+decision. The rows of the set are then unchanged, and the pass in T2 looks up
+its own line, which differs from the older pass's line, so its MSHR match is
+unchanged as well. Streaming misses into one super-block therefore pass T3 in
+consecutive cycles. An assertion checks that such a pass leaves without an array
+write. The same
 one-cycle hold applies to an install in T2 behind a pass that can change a
 partition's occupancy, because the quota check is made at T2 and occupancy
 changes when that pass leaves T3. This is the only interlock, one bubble per
@@ -593,10 +603,9 @@ lines per cycle the budget per line is as follows.
   pass in T2 follows a pass of its own set, and when an install in T2 follows a
   pass that can change occupancy (see `Same-set forwarding and the
   interlock`_). Streaming misses come in runs of four lines of one super-block,
-  because the interleave granule is at least a super-block, so a run of reads
-  that no install breaks costs three empty cycles, and installs that follow
-  each other cost one each. Without installs between them, a super-block of
-  reads takes 11 cycles.
+  because the interleave granule is at least a super-block. Read misses write no
+  row, so a run of them passes T3 in consecutive cycles, and installs that
+  follow each other on one set cost one empty cycle each.
 * A pass that may write back leaves T3 in its first cycle only when the bound on
   its write-backs fits in the entries offered. Otherwise it leaves once its
   exact count fits, which may take several lines taken by the downstream
@@ -1630,8 +1639,10 @@ Tag pipeline and allocation:
 * T0 is the handshake cycle itself, so ``busy`` lists the operations in T1, T2,
   the holding queue and T3 and in the cycle after T3. Walk and scrub passes
   show no line.
-* A pass in T2 is held one cycle when the pass leaving T3 is of the same set,
-  or can change occupancy while the pass in T2 is an install, because quotas
+* A pass in T2 is held one cycle when the pass leaving T3 is of the same set
+  and may write its rows (every pass but a read that misses or joins an MSHR
+  entry and a partial write), or can change occupancy while the pass in T2 is
+  an install, because quotas
   are checked at T2. A pass uses the quota and occupancy of its last cycle in
   T2, so a quota write applies to passes that leave T2 from the cycle after
   the register is written.
