@@ -264,6 +264,7 @@ module cf_tagpipe
   op_t t2_op;
   logic t3_valid;
   op_t t3_op;
+  logic rows_kept;
 
   cf_tagpipe_flow #(
       .Cfg (Cfg),
@@ -275,6 +276,7 @@ module cf_tagpipe
       .grant_i     (accept),
       .grant_op_i  (accept_op),
       .leave_i     (leave),
+      .rows_kept_i (rows_kept),
       .interlock_o (interlock),
       .stage_o     (stage),
       .t2_op_o     (t2_op),
@@ -535,6 +537,7 @@ module cf_tagpipe
       .bound_o             (writeback_bound),
       .tags_write_o        (tags_write),
       .lru_write_o         (lru_write),
+      .rows_kept_o         (rows_kept),
       .region_alloc_i      (region_alloc_i),
       .occupancy_o         (occupancy),
       .occupancy_held_o    (occupancy_held),

@@ -69,6 +69,7 @@ module cf_tagpipe_decide
     output logic     [BoundWidth-1:0] bound_o,       // write-backs at most, registered at T2
     output logic                      tags_write_o,
     output logic                      lru_write_o,
+    output logic                      rows_kept_o,   // registered facts, no row written
 
     input  region_mask_t                                  region_alloc_i,
     output logic         [Partitions-1:0][QuotaWidth-1:0] occupancy_o,
@@ -494,6 +495,7 @@ module cf_tagpipe_decide
   assign tags_write_o = is_install || |line_sel;
   assign bptr_write_o = own_free_o || placed_i || |evict_group_o;
   assign lru_write_o  = installed || read_hit;
+  assign rows_kept_o  = (is_read && !read_hit) || is_write;
 
   // OCCUPANCY
   // The sub-blocks that a leaving pass gains and frees in each partition are registered and
@@ -714,6 +716,9 @@ module cf_tagpipe_decide
       occupancy_q[1] + quota_t'(gained_q[1]) >= quota_t'(lost_q[1]) &&
       occupancy_q[2] + quota_t'(gained_q[2]) >= quota_t'(lost_q[2]) &&
       occupancy_q[3] + quota_t'(gained_q[3]) >= quota_t'(lost_q[3]));
+  rows_kept_writes_nothing_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      leave_i && rows_kept_o |-> !tags_write_o && !bptr_write_o && !lru_write_o);
 `endif
 
 endmodule
