@@ -370,10 +370,11 @@ consecutive cycles. An assertion checks that such a pass leaves without an array
 write. The same
 one-cycle hold applies to an install in T2 behind a pass that can change a
 partition's occupancy, because the quota check is made at T2 and occupancy
-changes when that pass leaves T3. This is the only interlock, one bubble per
-back-to-back pair on one set, as before, and T0 does not compare sets. Installs
-arrive at most one every two cycles, so streaming fills into one super-block
-lose nothing.
+changes when that pass leaves T3. That hold applies across sets. These are the
+only interlocks: one bubble when a pass follows a pass of its own set that
+writes rows, and one when an install follows a pass that can change occupancy.
+T0 does not compare sets. Installs arrive at most one every two cycles, so
+streaming fills into one super-block lose nothing.
 
 T3 outputs
 ~~~~~~~~~~
@@ -600,12 +601,12 @@ lines per cycle the budget per line is as follows.
 
 * T3 takes a read pass and an install pass per line, so it is 85% busy and may
   be empty for at most 0.353 cycles per line. T3 is empty for one cycle when a
-  pass in T2 follows a pass of its own set, and when an install in T2 follows a
-  pass that can change occupancy (see `Same-set forwarding and the
-  interlock`_). Streaming misses come in runs of four lines of one super-block,
-  because the interleave granule is at least a super-block. Read misses write no
-  row, so a run of them passes T3 in consecutive cycles, and installs that
-  follow each other on one set cost one empty cycle each.
+  pass in T2 follows a pass of its own set that writes rows, and when an install
+  in T2 follows a pass that can change occupancy, on any set (see `Same-set
+  forwarding and the interlock`_). Streaming misses come in runs of four lines
+  of one super-block, because the interleave granule is at least a super-block.
+  Read misses write no row, so a run of them passes T3 in consecutive cycles.
+  Installs that follow each other cost one empty cycle each, on any set.
 * A pass that may write back leaves T3 in its first cycle only when the bound on
   its write-backs fits in the entries offered. Otherwise it leaves once its
   exact count fits, which may take several lines taken by the downstream
@@ -627,11 +628,12 @@ lines per cycle the budget per line is as follows.
   11 of the 16 trackers are busy.
 
 With the write trackers the buffer no longer holds T3 back in these streams.
-Raw victims reach the target. Compressed victims stay below it, because T3 is
-empty for too many cycles. Most of those cycles follow the interlock on
-same-set passes that can change occupancy, and the rest have nothing in T2
-while about 27 of the 32 MSHR credits are taken. Neither depends on the
-buffer.
+Raw victims reached the target with the trackers alone. Compressed victims
+stayed below it, at 76%, because T3 was empty for too many cycles, most of them
+after the interlock on same-set passes. Once a read miss released the pass of
+its set behind it at once, the same test gave 307 beats (87%) for compressed
+victims and 309 (88%) for raw ones. The table below was measured before that
+change.
 
 The simulator run of ``test_dr11_streaming_dirty_utilization``, which ``make
 test`` runs, gave the figures below in its two 350-cycle windows. The first row
@@ -1296,9 +1298,12 @@ pass takes the lowest k of them for its k write-backs, and k is no more than
 the count offered. The new entries are written in the next cycle and are busy
 from the cycle after. The buffer registers the allocations with a mask of
 entries for each port and one mask of every entry taken, so no index decode
-lies in front of the next offer. Nothing can look up their lines in that cycle,
-because a pass of the same set reaches T3 two cycles after the leave at the
-earliest.
+lies in front of the next offer. Nothing can look up their lines in that cycle.
+Every pass that can take write-back entries writes rows of its set, so the
+interlock holds the next pass of the same set, which reaches T3 two cycles after
+such a leave at the earliest. A pass that releases the pass behind it at once
+(see `Same-set forwarding and the interlock`_) takes no entry, and an assertion
+checks that its limit is zero.
 
 The offer is registered a cycle ahead, so it must already leave out what can be
 taken in the current cycle. At the end of every cycle the buffer registers the

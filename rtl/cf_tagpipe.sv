@@ -675,6 +675,10 @@ module cf_tagpipe
 
   ownership_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) commit |-> rows_consistent);
+
+  released_takes_no_entry_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      leave && rows_kept |-> wbuf_alloc_limit_o == '0 && !commit);
 `endif
 
 endmodule
