@@ -48,6 +48,20 @@ module cf_wbuf_offer
     return pick;
   endfunction
 
+  // Ones of a mask, added as a tree so that no carry ripples through all entries.
+  function automatic logic [CountWidth-1:0] count_ones(entry_mask_t mask);
+    logic [Entries-1:0][CountWidth-1:0] sum;
+    for (int unsigned entry = 0; entry < Entries; entry++) begin
+      sum[entry] = CountWidth'(mask[entry]);
+    end
+    for (int unsigned step = 1; step < Entries; step = 2 * step) begin
+      for (int unsigned entry = 0; entry + step < Entries; entry += 2 * step) begin
+        sum[entry] = sum[entry] + sum[entry+step];
+      end
+    end
+    return sum[0];
+  endfunction
+
   // An empty buffer offers every entry.
   function automatic logic [Entries-1:0][CountWidth-1:0] ranks_in_order();
     logic [Entries-1:0][CountWidth-1:0] ranks;
@@ -102,11 +116,10 @@ module cf_wbuf_offer
   assign open_short = open_total - 1'b1;
 
   always_comb begin
-    open_total = '0;
     for (int unsigned entry = 0; entry < Entries; entry++) begin
-      open_below[entry] = open_total;
-      open_total += CountWidth'(open_next_i[entry]);
+      open_below[entry] = count_ones(open_next_i & entry_mask_t'((64'(1) << entry) - 1));
     end
+    open_total = count_ones(open_next_i);
   end
 
   always_comb begin
