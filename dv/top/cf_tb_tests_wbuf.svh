@@ -177,8 +177,9 @@ endtask
 
 // CLEAN OF THE LAST PASS'S OWN WRITE-BACK
 // A clean by address of one dirty line must not complete before its write-back has its B.
-// The first round leaves T3 at once. In the second, the buffer is full of other lines whose
-// B is slow, so the clean's pass waits in T3 and leaves from a later cycle.
+// The first round leaves T3 at once. In the second, every B is held, sixteen full writes of
+// partition 1 at a quota of zero take the trackers and the evictions of four raw writes fill
+// the entries, so the clean's pass waits in T3 and leaves from a later cycle.
 task automatic test_wb_offer_clean_own_writeback();
   addr_t address;
   wb_offer_watch_clear();
@@ -197,12 +198,25 @@ task automatic test_wb_offer_clean_own_writeback();
   address = line_at(10, 7, 2);
   write_line(address, make_line(RawSize), 1);
   wait_idle();
-  set_memory(40, 0, 200);
+  mem_hold_b[0] = 1'b1;
+  set_quota(0, 1, 0);
+  for (int unsigned index = 0; index < TbCfg.WbufTrackers; index++) begin
+    write_line(line_at(index % TbSets, 80 + index / TbSets, index % SuperLines), make_line(1),
+               6 + index % 4, 1);
+  end
+  wait_writes_out(TbCfg.WbufTrackers);
+  set_quota(0, 1, 64 * TbSets);
   for (int unsigned pass = 0; pass < 4; pass++) begin
     write_line(line_at(1 + pass % 2, 30 + pass, pass), make_line(RawSize), 2 + pass);
   end
   clocks(30);
-  clean_line(address);
+  fork
+    clean_line(address);
+    begin
+      clocks(150);
+      mem_hold_b[0] = 1'b0;
+    end
+  join
   if (memory_line(key_of(address)) != current_line(key_of(address))) begin
     fail("clean completed before its own write-back reached memory");
   end
