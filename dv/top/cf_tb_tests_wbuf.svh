@@ -227,9 +227,11 @@ task automatic test_wb_offer_clean_own_writeback();
 endtask
 
 // RESET WITH PASSES WAITING
-// A reset while T3 waits for entries and a partial line waits. The offer must be every entry
-// and known in the first cycle after reset, and a clean of a dirty line written right after
-// initialization must complete with the line in memory.
+// A reset while T3 waits for entries and a partial line waits. Every B is held and sixteen
+// full writes of partition 1 at a quota of zero take the trackers first, so that the
+// evictions fill the entries. The offer must be every entry and known in the first cycle
+// after reset, and a clean of a dirty line written right after initialization must complete
+// with the line in memory.
 task automatic test_wb_offer_reset_waiting();
   addr_t failing;
   addr_t address;
@@ -241,6 +243,14 @@ task automatic test_wb_offer_reset_waiting();
   failing = line_at(12, 50, 0);
   mem_read_errors[key_of(failing)] = 1;
   set_mode(key_of(failing), ModeEither);
+  mem_hold_b[0] = 1'b1;
+  set_quota(0, 1, 0);
+  for (int unsigned index = 0; index < TbCfg.WbufTrackers; index++) begin
+    write_line(line_at(index % TbSets, 80 + index / TbSets, index % SuperLines), make_line(1),
+               10 + index % 4, 1);
+  end
+  wait_writes_out(TbCfg.WbufTrackers);
+  set_quota(0, 1, 64 * TbSets);
   for (int unsigned pass = 0; pass < 6; pass++) begin
     write_line(line_at(1 + pass % 2, 30 + pass, pass % SuperLines), make_line(RawSize), 2 + pass);
   end
@@ -257,6 +267,7 @@ task automatic test_wb_offer_reset_waiting();
   end else begin
     $display("reset with T3 and a partial line waiting, %0d cycles in", waited);
   end
+  mem_hold_b[0] = 1'b0;
   apply_reset();
   @(posedge clk);
   if ($isunknown(
