@@ -528,8 +528,9 @@ endtask
 
 // CLEAN OF THE LAST PASS'S OWN WRITE-BACK
 // A clean by address of one dirty line must not complete before its write-back has its B.
-// The first round leaves T3 at once. In the second, the buffer is full of other lines whose
-// B is slow, so the clean's pass waits in T3 and leaves from a later cycle.
+// The first round leaves T3 at once. In the second, every B is held, sixteen full writes of
+// partition 1 at a quota of zero take the trackers and the evictions of four raw writes fill
+// the entries, so the clean's pass waits in T3 and leaves from a later cycle.
 task automatic test_wb_offer_clean_own_writeback();
   addr_t address;
   wb_offer_watch_clear();
@@ -548,12 +549,25 @@ task automatic test_wb_offer_clean_own_writeback();
   address = line_at(10, 7, 2);
   write_line(address, make_line(RawSize), 1);
   wait_idle();
-  set_memory(40, 0, 200);
+  mem_hold_b[0] = 1'b1;
+  set_quota(0, 1, 0);
+  for (int unsigned index = 0; index < TbCfg.WbufTrackers; index++) begin
+    write_line(line_at(index % TbSets, 80 + index / TbSets, index % SuperLines), make_line(1),
+               6 + index % 4, 1);
+  end
+  wait_writes_out(TbCfg.WbufTrackers);
+  set_quota(0, 1, 64 * TbSets);
   for (int unsigned pass = 0; pass < 4; pass++) begin
     write_line(line_at(1 + pass % 2, 30 + pass, pass), make_line(RawSize), 2 + pass);
   end
   clocks(30);
-  clean_line(address);
+  fork
+    clean_line(address);
+    begin
+      clocks(150);
+      mem_hold_b[0] = 1'b0;
+    end
+  join
   if (memory_line(key_of(address)) != current_line(key_of(address))) begin
     fail("clean completed before its own write-back reached memory");
   end
@@ -564,9 +578,11 @@ task automatic test_wb_offer_clean_own_writeback();
 endtask
 
 // RESET WITH PASSES WAITING
-// A reset while T3 waits for entries and a partial line waits. The offer must be every entry
-// and known in the first cycle after reset, and a clean of a dirty line written right after
-// initialization must complete with the line in memory.
+// A reset while T3 waits for entries and a partial line waits. Every B is held and sixteen
+// full writes of partition 1 at a quota of zero take the trackers first, so that the
+// evictions fill the entries. The offer must be every entry and known in the first cycle
+// after reset, and a clean of a dirty line written right after initialization must complete
+// with the line in memory.
 task automatic test_wb_offer_reset_waiting();
   addr_t failing;
   addr_t address;
@@ -578,6 +594,14 @@ task automatic test_wb_offer_reset_waiting();
   failing = line_at(12, 50, 0);
   mem_read_errors[key_of(failing)] = 1;
   set_mode(key_of(failing), ModeEither);
+  mem_hold_b[0] = 1'b1;
+  set_quota(0, 1, 0);
+  for (int unsigned index = 0; index < TbCfg.WbufTrackers; index++) begin
+    write_line(line_at(index % TbSets, 80 + index / TbSets, index % SuperLines), make_line(1),
+               10 + index % 4, 1);
+  end
+  wait_writes_out(TbCfg.WbufTrackers);
+  set_quota(0, 1, 64 * TbSets);
   for (int unsigned pass = 0; pass < 6; pass++) begin
     write_line(line_at(1 + pass % 2, 30 + pass, pass % SuperLines), make_line(RawSize), 2 + pass);
   end
@@ -594,6 +618,7 @@ task automatic test_wb_offer_reset_waiting();
   end else begin
     $display("reset with T3 and a partial line waiting, %0d cycles in", waited);
   end
+  mem_hold_b[0] = 1'b0;
   apply_reset();
   @(posedge clk);
   if ($isunknown(
