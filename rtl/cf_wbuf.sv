@@ -126,6 +126,7 @@ module cf_wbuf
   entry_mask_t dep_valid_q;  // waits for the B of a tracker of its line
   tracker_t [Entries-1:0] dep_tracker_q;
   logic [Entries-1:0][AgeWidth-1:0] age_q;
+  entry_mask_t aged_q;  // past the age bound, registered from the next age
   entry_mask_t [Entries-1:0] older_q;  // older_q[i][j]: entry i was allocated before j
   entry_mask_t dropped_q;  // replaced by a newer write-back of its line
   entry_mask_t drop_wait_q;  // the write that replaced it has no B yet
@@ -168,7 +169,6 @@ module cf_wbuf
   logic                         part_waiting_q;
   logic                         free_short_q;
   logic                         drain;
-  entry_mask_t                  aged;
   entry_mask_t                  eligible;
   entry_mask_t                  candidates;
   entry_mask_t                  oldest;
@@ -187,7 +187,6 @@ module cf_wbuf
     unissued_count = '0;
     for (int unsigned entry = 0; entry < Entries; entry++) begin
       unissued_count += CountWidth'(unissued[entry]);
-      aged[entry] = age_limit_i != '0 && age_q[entry] >= age_limit_i;
     end
   end
 
@@ -201,8 +200,8 @@ module cf_wbuf
   always_comb begin
     if ((eligible & urgent_q) != '0) begin
       candidates = eligible & urgent_q;
-    end else if ((eligible & aged) != '0) begin
-      candidates = eligible & aged;
+    end else if ((eligible & aged_q) != '0) begin
+      candidates = eligible & aged_q;
     end else if (drain) begin
       candidates = eligible;
     end else begin
@@ -535,7 +534,32 @@ module cf_wbuf
   end
 
   assign data_freed = (sent_now | sent_q) & issued & ~(pin_q & ~unpinned);
-  assign part_dep = lookup_hit[PartLookup] || (issue_go && issue_laddr == part_i.laddr);
+
+  entry_mask_t part_line;
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < Entries; entry++) begin
+      part_line[entry] = laddr_q[entry] == part_i.laddr;
+    end
+  end
+
+  assign part_dep = lookup_hit[PartLookup] || (part_line & issue_pick) != '0;
+
+  // An allocation of the partial line's own line that takes effect in the cycle of the take
+  // is the younger write of the two, so the partial line is dropped for it.
+  logic part_dropped;
+  idx_t part_drop_by;
+
+  always_comb begin
+    part_dropped = 1'b0;
+    part_drop_by = '0;
+    for (int unsigned port = 0; port < AllocPorts; port++) begin
+      if (alloc_valid_q[port] && alloc_q[port].laddr == part_i.laddr) begin
+        part_dropped = 1'b1;
+        part_drop_by = alloc_q[port].idx;
+      end
+    end
+  end
   assign part_dep_tracker = lookup_hit[PartLookup] ? lookup_tracker[PartLookup] : tracker_pick;
 
   // DROPPED ENTRIES
@@ -553,7 +577,9 @@ module cf_wbuf
   entry_mask_t claimed;
   logic [CountWidth-1:0] free_count;
 
-  assign open_next = ~((valid & ~leaving) | alloc_new | part_new | part_kept);
+  // The reserved entry is held while the walker holds its line, so a take never reaches
+  // the next offer.
+  assign open_next = ~((valid & ~leaving) | alloc_new | part_kept);
 
   cf_wbuf_offer #(
       .Entries   (Entries),
@@ -581,8 +607,10 @@ module cf_wbuf
   end
 
   // PARTIAL-LINE RESERVATION AND BLOCK
-  // The block is the next state of the unissued entries, the allocations of the next cycle
-  // included, compared with the line that the walker holds in the next cycle.
+  // The block is the next state of the unissued entries compared with the line that the
+  // walker holds in the next cycle. A pass leaving T3 now is left out, so that its decision
+  // stays off these registers. If it allocates the same line, its entry takes effect in the
+  // cycle of the take and drops the partial line instead.
   entry_mask_t part_blocker_next;
 
   always_comb begin
@@ -593,9 +621,6 @@ module cf_wbuf
     for (int unsigned port = 0; port < AllocPorts; port++) begin
       if (alloc_valid_q[port] && alloc_q[port].laddr == part_next_laddr_i) begin
         part_blocker_next |= port_new_q[port];
-      end
-      if (alloc_i[port].laddr == part_next_laddr_i) begin
-        part_blocker_next |= port_entry[port];
       end
     end
     if (part_i.laddr == part_next_laddr_i) begin
@@ -642,6 +667,7 @@ module cf_wbuf
       dep_valid_q         <= '0;
       dep_tracker_q       <= '0;
       age_q               <= '0;
+      aged_q              <= '0;
       older_q             <= '0;
       dropped_q           <= '0;
       drop_wait_q         <= '0;
@@ -652,9 +678,13 @@ module cf_wbuf
       for (int unsigned entry = 0; entry < Entries; entry++) begin
         // ages
         if (alloc_new[entry] || part_new[entry]) begin
-          age_q[entry] <= '0;
+          age_q[entry]  <= '0;
+          aged_q[entry] <= 1'b0;
         end else if (unissued[entry] && age_q[entry] != '1) begin
-          age_q[entry] <= age_q[entry] + 1'b1;
+          age_q[entry]  <= age_q[entry] + 1'b1;
+          aged_q[entry] <= age_limit_i != '0 && age_q[entry] + 1'b1 >= age_limit_i;
+        end else begin
+          aged_q[entry] <= age_limit_i != '0 && age_q[entry] >= age_limit_i;
         end
 
         // order, a partial line counting as older than an allocation in the same cycle
@@ -712,6 +742,11 @@ module cf_wbuf
           drop_wait_q[entry] <= 1'b1;
           follow_q[entry]    <= 1'b0;
           successor_q[entry] <= drop_by[entry];
+        end else if (part_new[entry]) begin
+          dropped_q[entry]   <= part_dropped;
+          drop_wait_q[entry] <= part_dropped;
+          follow_q[entry]    <= 1'b0;
+          successor_q[entry] <= part_drop_by;
         end else begin
           if (cleared[entry]) begin
             dropped_q[entry] <= 1'b0;
@@ -893,20 +928,16 @@ module cf_wbuf
 
   // The entry state goes in as arguments, so the assertion sees its sampled value.
   function automatic logic line_unissued(entry_mask_t open, laddr_t [Entries-1:0] laddrs,
-                                         logic [AllocPorts-1:0] ports,
-                                         wb_alloc_t [AllocPorts-1:0] allocs, laddr_t laddr);
+                                         laddr_t laddr);
     for (int unsigned entry = 0; entry < Entries; entry++) begin
       if (open[entry] && laddrs[entry] == laddr) return 1'b1;
-    end
-    for (int unsigned port = 0; port < AllocPorts; port++) begin
-      if (ports[port] && allocs[port].laddr == laddr) return 1'b1;
     end
     return 1'b0;
   endfunction
 
   partial_line_unblocked :
   assert property (@(posedge clk_i) disable iff (!rst_ni) part_take |-> !line_unissued(
-      unissued & ~issue_pick & ~alloc_drop, laddr_q, alloc_valid_q, alloc_q, part_i.laddr
+      unissued & ~issue_pick & ~alloc_drop, laddr_q, part_i.laddr
   ));
 
   limit_offered :
