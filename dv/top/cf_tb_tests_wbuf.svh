@@ -90,7 +90,9 @@ end
 // Raw lines placed into sets of dirty lines of size one each evict a super-block of four
 // dirty lines, while fills that fail with merged partial writes send partial lines to the
 // buffer. B is slow, so the buffer runs from empty to nearly full and back, and the
-// partial lines meet leaving passes at every offered count.
+// partial lines meet leaving passes at every offered count. In every sixth round every B is
+// held and full writes of partition 1 at a quota of zero take the trackers first, so that
+// the entries run out.
 task automatic test_wb_offer_partial_lines();
   wb_offer_watch_clear();
   for (int unsigned set = 1; set <= 4; set++) begin
@@ -99,6 +101,16 @@ task automatic test_wb_offer_partial_lines();
   for (int unsigned round = 0; round < 24; round++) begin
     addr_t failing[2];
     set_memory(40, 0, round % 2 == 0 ? 10 : 120);
+    if (round % 6 == 5) begin
+      mem_hold_b[0] = 1'b1;
+      set_quota(0, 1, 0);
+      for (int unsigned index = 0; index < TbCfg.WbufTrackers; index++) begin
+        write_line(line_at(index % TbSets, 110 + round, index % SuperLines), make_line(1),
+                   10 + index % 4, 1);
+      end
+      wait_writes_out(TbCfg.WbufTrackers);
+      set_quota(0, 1, 64 * TbSets);
+    end
     for (int unsigned index = 0; index < 2; index++) begin
       failing[index] = line_at(8 + index * 4 + round % 4, 60 + round, index);
       mem_read_errors[key_of(failing[index])] = 1;
@@ -111,6 +123,10 @@ task automatic test_wb_offer_partial_lines();
       write_line(line_at(1 + (round + pass) % 4, 20 + round, pass % SuperLines), make_line(RawSize),
                  5 + pass % 4);
       clocks(2 + round % 5);
+    end
+    if (round % 6 == 5) begin
+      clocks(100);
+      mem_hold_b[0] = 1'b0;
     end
     if (round % 3 == 2) begin
       wait_idle();
