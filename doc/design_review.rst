@@ -38,6 +38,15 @@ architecture note and the changed plan. Seven findings were reported, and the
 rows group them by the rule they concern. The tests of these rows were run in
 the simulator.
 
+WT1 to WT9 come from a review of the write trackers behind the write-back
+buffer, the partial-line entry reserved by a register and the bound on a pass's
+write-backs registered at T2, before their RTL was finished. IL1 to IL4 come
+from a review of the interlock change that lets a pass which writes no row of
+its set release the pass of its set behind it at once. Each was done by one
+reviewer who had no part in the change, got the requirements, the architecture
+and interface notes and the changed plan, worked cases by reading only and ran
+nothing.
+
 UR28 to UR30 come from a second review, of the wait of an ECC invalidation
 behind every source of an install of its line, of the request stage in front
 of the ECC request queue, and of the write-back buffer offer ranked over the
@@ -627,3 +636,110 @@ known issues of the README. Checks marked "not run" have not been done.
      - The note lists the passes that change occupancy, the ECC invalidation
        among them, as the RTL already does.
      - test_model_ecc_pass_then_install
+   * - WT1
+     - A new write-back of a line whose earlier write waits for its B in a
+       tracker found no issued entry of the line, so it took no dependency
+       and was sent while the older write was still outstanding. A
+       dependency on a tracker whose B arrived in the allocation cycle would
+       have left the entry waiting forever.
+     - high
+     - At allocation the new line is compared with every busy tracker and
+       with the tracker taken in the same cycle, and the dependency is set
+       only if that tracker is still busy in the next cycle. A replacing
+       entry inherits the dependency of the entry it drops.
+     - test_tracker_clean_waits_for_b (a line written again while its first write has no B), the monitor check of one write of a line at a time in every top-level test, one_write_per_line_a of ``make formal``
+   * - WT2
+     - A miss that reached T3 in the cycle the master took the entry's line
+       asked for a forward, and the entry could be freed and taken again
+       before the forward read it.
+     - high
+     - A miss forwards only from an entry that the registered state shows
+       unissued. An issued entry is treated like a tracker, and the miss
+       waits for the B and reads memory. The forward pins the entry from the
+       next cycle, before the master can take its line.
+     - test_tracker_read_sent_line, the monitor check that a forward names a queued entry in every top-level test
+   * - WT3
+     - The completion snapshot taken in the cycle of the last leave missed
+       the pass's own new entries, and an entry issued in the snapshot cycle
+       left with its mark before its tracker was busy.
+     - high
+     - The snapshot is taken when the pass's own entries are busy, and it
+       also marks the tracker of any marked entry issued in that cycle. The
+       power-down drain follows the same rule.
+     - test_tracker_clean_waits_for_b, test_wb_offer_clean_own_writeback
+   * - WT4
+     - Marks that stayed on trackers after their B rode on unrelated writes
+       when the tracker was taken again, so DONE could wait as long as
+       traffic kept the trackers busy.
+     - medium
+     - A mark is cleared in the first cycle its entry or tracker is not
+       busy, and the wait ends when no mark is left.
+     - test_tracker_clean_waits_for_b. No test holds a tracker busy across reuse during a clean.
+   * - WT5
+     - An entry dropped by an entry that was itself dropped never followed a
+       tracker, so it was never freed and a clean or power-down drain that
+       held it hung.
+     - medium
+     - When an entry is dropped, every dropped entry that followed it moves
+       to the new entry in the same cycle.
+     - test_victims_clean_waits_for_replacement. No directed test builds a chain of three drops.
+   * - WT6
+     - A partial line announced while a leaving pass took the last offered
+       entries could reserve one of them, so two writes landed in one entry.
+     - medium
+     - The reserved entry is never one that the limit of the same cycle
+       withholds, and the count offered drops by one while an entry is
+       reserved.
+     - test_wb_resv_part_last_free, test_wb_resv_part_same_entry
+   * - WT7
+     - A bound computed at T2 over the allocatable regions of T2 fell short
+       of k when a region became allocatable, or started to power down,
+       between T2 and T3.
+     - low
+     - The bound counts the dirty victim candidates of all four regions, whatever is allocatable, and an install's own dirty line. ``bound_registered_a`` checks it against the bound of the T3 registers.
+     - bound_holds_a and bound_registered_a in every top-level test, test_power_down_under_traffic
+   * - WT8
+     - The throughput budget still gave the old entry lives and concluded
+       that the dirty streams miss the target.
+     - low
+     - The budget gives the entry and tracker lives of the new buffer and the
+       figures measured by the streaming test.
+     - test_dr11_streaming_dirty_utilization
+   * - WT9
+     - The interface note spoke only of buffer entries in the completion and
+       power-down rules and for a failed write-back, and said that memory
+       holds the written line also after an error response.
+     - low
+     - The note names sent writes in both rules, frees the tracker on an
+       error response, and says that a read near a failed write-back may
+       return either line.
+     - test_tracker_writeback_error, test_tracker_clean_waits_for_b
+   * - IL1
+     - The throughput budget still said that T3 is empty after any same-set
+       pair, and it counted install bubbles on one set only, while the
+       occupancy hold applies across sets.
+     - low
+     - The budget names both holds as they now are.
+     - test_dr11_streaming_dirty_utilization
+   * - IL2
+     - The measured table of the dirty streams came from the run before the
+       change, and the text presented it as the current result.
+     - low
+     - The text gives the figures of the changed design and says that the
+       table was measured before it.
+     - test_dr11_streaming_dirty_utilization
+   * - IL3
+     - The reason why T3 can allocate write-back entries without a lookup
+       rested on the removed rule that a same-set pass reaches T3 two cycles
+       after a leave.
+     - low
+     - The reason now rests on every pass that can take entries writing rows,
+       so the interlock still holds the next pass of its set. An assertion
+       checks that a pass that releases its set takes no entry.
+     - released_takes_no_entry_a and rows_kept_writes_nothing_a in every
+       top-level test
+   * - IL4
+     - The note called the same-set hold the only interlock.
+     - low
+     - The note names both holds.
+     - not a behaviour, no test

@@ -151,10 +151,11 @@ wiring between its units. An entry is queued from its allocation at the leave
 of T3, or from the partial-line handshake, until the buffer reports its issue
 with the entry and the tracker it takes. It is issued from then until the
 downstream master takes its line, and sent from then until the B of its
-tracker. A new entry of a line drops the line's queued entry. An issue may
-still name an entry that the shadow dropped in the cycle before, because the
-buffer writes T3's allocations a cycle after the leave and does not drop an
-entry that it picks for issue in that cycle. The monitor checks:
+tracker. A new entry of a line drops the line's queued entry. An issue report
+may still name an entry that the shadow dropped up to two cycles before,
+because the buffer writes T3's allocations a cycle after the leave, does not
+drop an entry that it picks for issue in that cycle, and reports the issue a
+cycle after its data read. The monitor checks:
 
 * An issue takes a tracker below ``WbufTrackers`` that is not busy, while no
   tracker of its line is busy, and names a queued entry of its line. A

@@ -156,8 +156,9 @@ module cf_tb_slice_monitor
   localparam int unsigned ReleaseTimeout = 200;
   localparam int unsigned DownIds = 64;
   // T3 allocations are written into the buffer a cycle after the leave, and an entry picked
-  // for issue in that cycle is not dropped.
-  localparam int unsigned DropLag = 1;
+  // for issue in that cycle is not dropped. The buffer reports an issue one cycle after its
+  // data read, so the report can come two cycles after the leave.
+  localparam int unsigned DropLag = 2;
 `ifdef CF_NETLIST
   localparam bit WiringVisible = 1'b0;
 `else
