@@ -247,12 +247,15 @@ task automatic fill_dirty_raw(input int unsigned set, input int unsigned first_t
 endtask
 
 // Dirty raw lines are written one at a time into a set full of them while AW is stalled, until
-// the buffer holds sixteen unissued entries. Every install has then passed T3, so no filler
-// install can be the pass that waits later.
+// every buffer entry holds a line. The master's write queue takes two lines before AW stalls
+// it, and their entries are freed, so that takes two lines more than the buffer has entries.
+// Every install has then passed T3, so no filler install can be the pass that waits later.
+localparam int unsigned MasterWriteQueue = 2;
+
 task automatic fill_write_back_buffer(input int unsigned set, inout int unsigned next_tag,
                                       input string what);
   int unsigned target;
-  target = stall_wb_allocs + TbCfg.WbufEntries;
+  target = stall_wb_allocs + TbCfg.WbufEntries + MasterWriteQueue;
   for (
       int unsigned index = 0; index < 2 * TbCfg.WbufEntries && stall_wb_allocs < target; index++
   ) begin
@@ -271,8 +274,8 @@ task automatic fill_write_back_buffer(input int unsigned set, inout int unsigned
          "%s: %0d writes open and %0d new buffer entries, %0d expected",
          what,
          writes_open,
-         stall_wb_allocs - target + TbCfg.WbufEntries,
-         TbCfg.WbufEntries
+         stall_wb_allocs - target + TbCfg.WbufEntries + MasterWriteQueue,
+         TbCfg.WbufEntries + MasterWriteQueue
          ));
   end
   clocks(20);
