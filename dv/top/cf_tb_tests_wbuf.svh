@@ -790,6 +790,39 @@ task automatic test_wb_resv_withheld_return();
   flush_and_compare();
 endtask
 
+// WATERMARK HOLD
+// Below WB_HIGH, with free entries and a downstream read queued behind a stalled AR, no
+// trigger of the drain holds, so the write-backs wait in the buffer until the read leaves.
+task automatic test_wb_holds_below_high_mark();
+  int unsigned writes_before;
+  int unsigned writes_held;
+  install_lines(12, 1, SetSlots / Regions, RawSize);
+  writes_before = mem_writes[0];
+
+  for (int unsigned slice = 0; slice < Slices; slice++) begin
+    mem_ar_stall_pct[slice] = 100;
+  end
+  read_line(line_at(13, 9, 0), 2);
+  clocks(20);
+  for (int unsigned index = 0; index < 4; index++) begin
+    write_line(line_at(12, 9, index), make_line(RawSize), 1 + index);
+  end
+  clocks(400);
+  writes_held = mem_writes[0] - writes_before;
+  if (writes_held != 0) begin
+    fail($sformatf("%0d write-backs left below WB_HIGH with a read queued", writes_held));
+  end else begin
+    $display("write-backs held below WB_HIGH with a read queued: 4 for 400 cycles");
+  end
+
+  for (int unsigned slice = 0; slice < Slices; slice++) begin
+    mem_ar_stall_pct[slice] = 0;
+  end
+  wait_idle();
+  stall_expect("write-backs after the read left", mem_writes[0] - writes_before, 4);
+  flush_and_compare();
+endtask
+
 `CF_TB_TEST("test_wb_offer_partial_lines", test_wb_offer_partial_lines())
 `CF_TB_TEST("test_wb_offer_queue_stalled_leave", test_wb_offer_queue_stalled_leave())
 `CF_TB_TEST("test_wb_offer_clean_own_writeback", test_wb_offer_clean_own_writeback())
@@ -797,4 +830,5 @@ endtask
 `CF_TB_TEST("test_wb_resv_part_last_free", test_wb_resv_part_last_free())
 `CF_TB_TEST("test_wb_resv_part_same_entry", test_wb_resv_part_same_entry())
 `CF_TB_TEST("test_wb_resv_withheld_return", test_wb_resv_withheld_return())
+`CF_TB_TEST("test_wb_holds_below_high_mark", test_wb_holds_below_high_mark())
 `endif
