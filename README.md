@@ -59,10 +59,15 @@ targets it misses are listed under Known issues with their best figures.
   write that changes a line's size never moves another line.
 - 32 MSHRs with ordered target lists, secondary-miss merge, fetch-and-merge of partial
   writes and a fill fast path. A 16-entry write-back buffer with forwarding and watermark
-  drain, which offers T3 its free entries from registers. A pass takes all its write-back
-  entries when it leaves T3, and its victim reads wait with it in the data command queue.
+  drain, whose entries hand their lines to the downstream master and leave the wait for
+  the write response to 16 address-only write trackers. It offers T3 its free entries
+  from registers, and reserves an entry by a register for a partial line of a failed
+  fill. A pass takes all its write-back entries when it leaves T3, with a bound that is
+  registered at T2, and its victim reads wait with it in the data command queue.
 - Requests reach the tag pipeline from a registered ingress offer, whose hold check is made
-  one cycle ahead, so no array pin waits on a compare across the request queue.
+  one cycle ahead, so no array pin waits on a compare across the request queue. A read
+  miss, an MSHR join or a partial write writes no row of its set, so the next pass of the
+  set follows it through T3 without a bubble.
 - Per-ID ordering of R and B, same-line ordering of every request, and SLVERR for illegal
   requests, uncorrectable errors and failed fills.
 - Clean, invalidate and clean-and-invalidate by address, range, partition and whole slice.
@@ -131,11 +136,12 @@ The tools, their versions and the step that each one runs are listed in
 
 ## Layout
 
-The layout and gate-level figures below were measured by `make pnr` and `make gate` on the
-release RTL. The equivalence figures come from `make eqcheck` on the RTL before the changes
-of this release (the registered write-back buffer offer, the pipelined decompressor, the
-MSHR split and the wait of an ECC invalidation behind an install of its line), and it has
-not been run on the release RTL.
+The layout and gate-level figures under Measured results were measured by `make pnr` and
+`make gate` on the release 1.0 RTL, with the port constraints of that release. The present
+RTL (write trackers, the T3 bound registered at T2, the release of a same-set pass behind a
+read miss) and the present port constraints have not been laid out together. The
+equivalence figures come from `make eqcheck` on the RTL before the write trackers and the
+T2 bound.
 
 The layout takes `cf_slice_layout` (`syn/cf_slice_layout.sv`), which is the slice at 64 sets
 with every other size the product's and the two slice-select bits of the four-slice
@@ -147,30 +153,38 @@ MSHRs and write-back buffer are 1R1W `fakeregfile` macros, 148 macros in all. Th
 `make pnr` synthesizes this top and runs the stock OpenROAD flow from floorplan to GDS with
 `syn/config.mk` and `syn/cf_slice_layout.sdc`. `syn/layout_report.py` then prints the figures
 and fails on a negative setup or hold slack at WC or BC, a negative recovery or removal
-slack, a router DRC or antenna violation left, or a report or section that it cannot read.
-It is not part of CI. It took 14 minutes here on four cores of an otherwise quiet machine
-(32 minutes on a loaded one), and the flow's peak memory was 6.6 GB, in detailed routing. The constraints are the following:
+slack, negative hold at a port, a clock tree at BC outside the figures that the constraints
+assume, a router DRC or antenna violation left, or a report or section that it cannot
+read. It is not part of CI. It took 14 minutes on the release RTL on four cores of an
+otherwise quiet machine, and needs about 7 GB of free memory. The constraints are the
+following:
 
 - One 3,125 ps clock, with 60 ps of setup and 20 ps of hold uncertainty.
-- Every input has a maximum delay of 30% of the period and a minimum of 40 ps, against a
-  virtual clock with a source latency of 400 ps that stands for the clock trees of the
-  neighbouring blocks.
-- Every output has a maximum delay of 30% of the period and a minimum of -40 ps, against a
-  second virtual clock with 250 ps of latency, because hold is checked at BC, where the
-  receivers' trees are faster. The value is chosen. Our own tree reaches its flops at up to
-  341 ps at BC, so the figure holds for receivers whose trees are shallower than ours.
-- Hold is repaired with a margin of 40 ps (`HOLD_SLACK_MARGIN`), because the flow does no
-  hold repair after detailed routing, and paths lose slack between the global-route
-  estimate and the extracted wires. On the earlier RTL the repair added 56,374 hold buffers.
+- Every input has a maximum delay of 30% of the period and a minimum of 40 ps, and every
+  output a maximum of 30% and a minimum of -40 ps. Setup is timed against virtual port
+  clocks with 400 ps (inputs) and 250 ps (outputs) of latency, which stand for the clock
+  trees of the neighbouring blocks.
+- Hold at the ports is timed against our own clock tree at BC: the inputs against a
+  sending clock as early as our earliest flop (190 ps) and the outputs against a receiving
+  clock as late as our latest flop (390 ps). The figures come from the clock tree report
+  of a layout (199.1 ps to 374.1 ps at BC), widened by at least 10 ps because the tree moves
+  between runs, and the report fails when the tree leaves them.
+- Hold is repaired with a margin of 40 ps (`HOLD_SLACK_MARGIN`), and the output paths are
+  repaired once more after global routing (`syn/port_hold.tcl`), because the flow does no
+  hold repair after detailed routing.
 - The reset port and the power acknowledge are false paths. Recovery and removal of the
   synchronized reset are timed from the clock tree on (`syn/cts_reset.tcl`).
 
-`make eqcheck` proves a routed netlist in two jobs. The routed netlist is compared with its
-synthesized netlist register by register, with the check of clocks and clears for pulses
-on, and the synthesized netlist with the RTL, with that check off. The check cannot pair the
-PDK's flip-flop with asynchronous reset, which stores the complement of its data, with a
-reference register of the same polarity, and stops at the reset synchronizer otherwise
-(`tools/eqcheck.sh`).
+Synthesis keeps the borders of the units (`cf_ingress`, `cf_tagpipe` with `cf_bptr`,
+`cf_data`, `cf_comp`, `cf_decomp`, `cf_mshr`, `cf_wbuf`, `cf_axim`, `cf_maint`, `cf_csr`,
+listed in `SYNTH_UNITS` of the Makefile) and writes the flat netlist that is timed and laid
+out beside the netlist with those units, which is the one proved. `make eqcheck` proves each
+unit's netlist against its RTL with the other units as black boxes on both sides, the top
+as the wiring of the units, and the flat netlist against the netlist with units. A routed
+netlist is proved against its flat synthesized netlist register by register, and through
+it against the RTL. Every job has a wall-clock and a memory budget, and a job that ends
+without a verdict fails the target. The method and its limits are in
+[tools/README.rst](tools/README.rst).
 
 `make gate` runs top-level tests in the simulator on the routed netlist, with the PDK's cell
 models and our own macro models (`dv/gate/cf_gate_macros.sv`). The build defines
@@ -195,8 +209,8 @@ targets are those of the specification.
 | Idle read hit, compressed line, upper half first | 11 cycles or less | 11 | `make test` | `test_dr9_idle_hit_latency` |
 | Upstream R beats on random two-beat hits from 16 IDs, over 4,000 cycles | 90% | 92% | `make test` | `test_dr12_line_read_utilization` |
 | Downstream R beats on streaming misses, 60-cycle memory with backpressure | 85% | 87% | `make test` | `test_dr11_streaming_miss_utilization` |
-| Downstream R beats on streaming misses whose every fill evicts dirty data, compressed lines of one sub-block | 85% | 49% (missed) | `make test` | `test_dr11_streaming_dirty_utilization` |
-| The same with raw lines | 85% | 80% (missed) | `make test` | `test_dr11_streaming_dirty_utilization` |
+| Downstream R beats on streaming misses whose every fill evicts dirty data, compressed lines of one sub-block | 85% | 87% | `make test` | `test_dr11_streaming_dirty_utilization` |
+| The same with raw lines | 85% | 88% | `make test` | `test_dr11_streaming_dirty_utilization` |
 | Effective capacity at steady state, 16 sets, sizes of one and two sub-blocks | 2.2x | 2.83x (45.2 valid lines per set) | `make test` | `test_capacity_dense_super_blocks` |
 | SRAM activity: tag and back-pointer arrays read once per pass, region reads and writes as the line sizes of the reference model and the data commands name them | exact | no difference | `make test` | the end-of-test check of every `tb_cf_top` test of `dv/tests/tests.list` (`doc/testbench.rst`) |
 | Compressor rate, two engines at 4 words per cycle | one line per two cycles | one line per two cycles | `make test` | `comp_roundtrip` |
@@ -225,47 +239,49 @@ cycles. This is reported, not held to the target. Seeds 1 to 4 of the two-beat s
 
 ## Known issues
 
-- `make synth` at full size misses the clock: worst setup slack -150.6 ps (total negative
-  slack -1,550 ps, 30 failing endpoints). The failing paths run from the address of the
-  partial line that `cf_mshr` offers to the write-back buffer (`u_mshr.u_walker.walk_laddr_q`)
-  into the count of the buffer's next offer to T3, and from the back-pointer victim register
-  (`u_tagpipe.u_bptr.victim_q`). Four attempts were made. Offering ingress requests to T0
-  from a register, with per-array read selects and registered return-buffer and MSHR read
-  picks, took the slack from -419.7 ps to -192.9 ps. Computing the freed sub-blocks of every
-  super-tag before the late cold-group select took it to -121.7 ps. Offering T3 the buffer's
-  free entries from registers computed a cycle ahead gave -151.5 ps, and registering the
-  buffer's allocations as entry masks, splitting the T2 quota check and registering ECC
-  invalidation requests ahead of their queue gave -126.9 ps on that RTL and -72.1 ps once
-  merged with the other changes of the release. The final change of the release, which
-  lets the ECC line check see full writes on their way to the compressor, adds no failing
-  path of its own, yet the figure moved to the present one. Small RTL changes move the
-  worst slack by up to about 170 ps, while runs of the same RTL give the same figures.
-- `test_dr11_streaming_dirty_utilization` fails. Streaming misses whose every fill evicts
-  dirty data reach 49% of the downstream R beats with compressed lines of one sub-block
-  and 80% with raw lines, against 85%. Two attempts were made. Queuing the victim reads
-  with their pass, so that T3 no longer holds a cycle per dirty victim, gave 52% and 74%.
-  A decompressor that takes a line every cycle then took the raw stream to 80%, and left
-  the compressed one bound as before. Both streams are now bound by the 16 write-back
-  buffer entries. An entry lives from the leave of T3 to the write response, about 40
-  cycles for a compressed victim and 35 for a raw one with the memory model's 20-cycle
-  response, so 0.425 lines per cycle would need about 17 entries. On copies of the RTL
-  with 24 and 32 entries the test gave 82% and 86% (compressed) and 88% (raw). Freeing an
-  issued entry's data while only its address waits for the response is the change we
-  would make next. Clean streaming misses meet the target.
-- `test_wb_offer_queue_stalled_leave` has not yet been run in Verilator. Its command queue
-  is now filled by read hits of lines of size two, which take the decompressor two cycles
-  each, in place of scrub rows, and it passes in the simulator and in the two-state run.
-- `make eqcheck` has not been run on the release RTL. Its figures under Layout are those
-  of the RTL before this release's changes.
-- `make eqcheck` gives no verdict against the RTL. The synthesized 64-set netlist ran out
-  of its 2,700 s budget with 210,529 compare points undecided, and the full-size run was
-  stopped after 8 minutes for memory. Only the routed 64-set netlist against its
-  synthesized netlist is proved. A run without a verdict counts as a failure. The full size
-  unit by unit would need hierarchical synthesis, which was not tried.
-- The 250 ps latency of the output port clock is a chosen value. Against receivers whose
-  trees are as deep as ours at BC (up to 341 ps), output hold would miss by 5.2 ps at
-  330 ps and by 25.2 ps at 350 ps, worst on `s_axi_bresp_o[1]`. Input hold at BC is judged
-  against a 400 ps sending clock, which is optimistic for senders near our BC tree.
+- `make synth` at full size misses the clock: SYNTH_FIGURES. Earlier attempts took the
+  release's -150.6 ps from the write-back buffer's offer (`u_mshr.u_walker.walk_laddr_q`
+  and `u_tagpipe.u_bptr.victim_q` into `offer_count_q`, `free_list_q` and `free_rank_q`).
+  Two attempts on those routes were made here. The partial line's compare and entry choice
+  moved a cycle ahead into registers (`part_block_q`, `part_resv_q`), and the bound on a
+  pass's write-backs is registered at T2, so T3's leave and the limit it gives the buffer
+  start at registers. Synthesis now keeps the unit borders for the equivalence check, which
+  cost about 22 ps on the release RTL. The new T2 bound path from the tag forward register
+  to `bound_q` came out between +9 and +131 ps in four runs, below the 150 ps margin we
+  aimed at. Small RTL changes still move the worst slack by tens of picoseconds.
+- The present RTL has not been laid out. The port hold constraints were changed to time
+  hold against our own clock tree at BC, and one layout with them (figures 200 ps and
+  341 ps, with an extra repair margin on the input paths, on the RTL before the write
+  trackers) ran to the end with hold met (+27.9 ps worst at BC, on both sides) but setup
+  missed at WC by -88.8 ps (TNS -178.3 ps, 3 endpoints, `s_axi_arlen_i` into
+  `illegal_backlog_q`), which the extra input margin caused. `make gate` passed on that
+  netlist. The second attempt, with the shipped figures (190 ps and 390 ps) and without the
+  input margin, was stopped twice for lack of memory and gave no figures. Its clock tree at
+  WC came out about 60 ps earlier than in the first run, so the 190 ps input figure may be
+  too late for the tree and the report would then fail until it is set again.
+- `make eqcheck` has not been run on the present RTL. On the RTL before the write trackers
+  every unit, the top wiring and the flat netlist were proved at full size in one run, and
+  in a second run of the same netlist `cf_data` ended without a verdict at its 3,600 s
+  budget while the machine was loaded, which fails the target. The unit jobs run with the
+  control rule off, and the references are written by the synthesis tool from the linked
+  RTL. The routed 64-set netlist has not been proved through the units, because no layout
+  of the netlist with units has been made.
+- `test_stall_writeback_refused` fails its reach counts. Its stimulus fills the write-back
+  buffer by holding B or stalling AW, which no longer keeps the sixteen entries busy once
+  the master takes lines into write trackers. The stimulus must take the sixteen trackers
+  first and then fill the entries.
+- `test_wb_offer_queue_stalled_leave` is listed as a known failure until it has passed in
+  Verilator. Its command queue is now filled by read hits of lines of size two, and it
+  passes in the simulator and in the two-state run.
+- The protocol models of `doc/protocol_models.rst` have not been brought to the write
+  trackers or to the release of a same-set pass behind a pass that writes no row. The
+  message model keeps a write-back buffer entry until its B, and the pipeline model still
+  holds every same-set pass, which is stricter than the RTL. `make model` was not run.
+- The formal ownership jobs were not rerun by hand on the tag pipeline with the bound
+  registered at T2 before the final run of `make formal` (see Measured results). The
+  write-back buffer proofs cover 4 entries and 2 trackers, and six of their eight
+  properties are bounded at 12 cycles. The deliberate bug of the WT1 case is caught only at
+  step 11.
 - In the gate-level build the SRAM activity checks are skipped and the data command checks
   of the monitor see no traffic, because a netlist has none of the signals they watch.
 - The layout skips the A-to-Y timing groups of `XOR2x1`, `XOR2x2`, `XNOR2x1` and `XNOR2x2`
@@ -287,16 +303,19 @@ cycles. This is reported, not held to the target. Seeds 1 to 4 of the two-beat s
   pipeline stages only, which is looser than the RTL, and the pipeline model has no full
   writes, so the wait of an invalidation behind a full write of its line is checked by
   `test_model_ecc_pass_then_install` alone. Neither model checks that the wait is bounded.
-- The write-back buffer proofs of `make formal` are bounded at 12 cycles.
-  `one_unissued_per_line_a` is also proved without a bound by a task run by hand
-  (`dv/formal/README.rst`). The job `ownership_size_rest` assumes `no_move_a`, which
-  `ownership_move` proves, so the two hold only together.
 - Test weaknesses:
   - An MSHR entry whose read-only fill failed is freed with no sign on the slice wiring, so
     the monitor closes it only when its line allocates again, and a merge into it in
     between is not caught. Read hits are not checked against the tags at T3.
-  - The monitor accepts a forward from a write-back buffer entry up to one cycle after its
-    downstream B, as the response reaches the buffer a cycle after the handshake.
+  - The monitor accepts the issue report of a write-back buffer entry up to two cycles
+    after the leave that drops it. It does not fail a forward from an entry that still
+    waits for its victim data, and no directed test builds a chain of three drops of one
+    line.
+  - The new offer tests' checks (no entry taken twice, withheld entries offered again,
+    the partial line announced a cycle ahead) have not been shown to catch a planted
+    fault, and two of their reach counts depend on timing.
+  - The job `ownership_size_rest` assumes `no_move_a`, which `ownership_move` proves, so
+    the two hold only together.
   - The SRAM activity check takes 1% to 3% of line sizes from the data command instead of
     the reference model, takes scrub reads from the command's region mask, and allows the
     enables of the last eight cycles to be missing at the end of a test.
