@@ -220,7 +220,8 @@ gate-reset:
 
 # MUTANTS
 mutants:
-	@dv/mutants/run.sh dv/mutants/table.tsv dv/mutants/waivers.tsv $(BUILD_DIR)/mutants
+	@dv/mutants/run.sh dv/mutants/table.tsv dv/mutants/waivers.tsv dv/mutants/equivalent.tsv \
+	  $(BUILD_DIR)/mutants
 
 # FORMAL
 # Proofs of dv/formal/jobs.tsv with SymbiYosys, FORMAL_JOBS side by side (all cores by

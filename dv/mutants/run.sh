@@ -1,13 +1,15 @@
 #!/usr/bin/env bash
-# Usage: dv/mutants/run.sh TABLE WAIVERS OUT_DIR
+# Usage: dv/mutants/run.sh TABLE WAIVERS EQUIVALENT OUT_DIR
 # Applies each row of TABLE to its own copy of rtl/ and dv/ under OUT_DIR and runs the row's
 # test in the simulator. A row is killed when the test fails, and must never survive unless
-# WAIVERS lists it with a reason.
+# WAIVERS lists it with a reason. A row listed in EQUIVALENT runs its equivalence proof
+# instead of the test, and only a passing proof clears it.
 set -euo pipefail
 
 table=$1
 waivers=$2
-out_dir=$(mkdir -p "$3" && cd "$3" && pwd)
+equivalent=$(cd "$(dirname "$3")" && pwd)/$(basename "$3")
+out_dir=$(mkdir -p "$4" && cd "$4" && pwd)
 jobs=${JOBS:-$(nproc)}
 time_limit=${MUTANT_TIMEOUT:-600}
 root=$(cd "$(dirname "$0")/../.." && pwd)
@@ -22,7 +24,7 @@ trim() {
   sed -e 's/^[[:space:]]*//' -e 's/[[:space:]]*$//'
 }
 
-for file in "$table" "$waivers"; do
+for file in "$table" "$waivers" "$equivalent"; do
   [[ -f $file ]] || { echo "mutants: $file is missing"; exit 1; }
 done
 row_count=$(rows "$table" | wc -l)
@@ -44,6 +46,13 @@ if rows "$waivers" | awk -F'\t' 'NF < 2 || $2 == ""' | grep -q .; then
   echo "mutants: every waiver needs a reason"
   exit 1
 fi
+if rows "$equivalent" | awk -F'\t' 'NF < 3 || $2 == "" || $3 == ""' | grep -q .; then
+  echo "mutants: every equivalent row needs a proof and a reason"
+  exit 1
+fi
+for proof in $(rows "$equivalent" | cut -f2); do
+  [[ -f $root/$proof ]] || { echo "mutants: proof $proof is missing"; exit 1; }
+done
 rm -rf "${out_dir:?}"/*
 
 # TEST OF EACH ROW
@@ -89,6 +98,13 @@ run_row() {
     return
   fi
 
+  local proof
+  proof=$(rows "$equivalent" | awk -F'\t' -v id="$id" '$1 == id { print $2 }')
+  if [[ -n $proof ]]; then
+    run_proof "$file" "$proof" "$dir" > "$dir/result"
+    return
+  fi
+
   case $(run_test "$test" "$dir/src" "$dir/run") in
     PASS) echo survived ;;
     FAIL) echo killed ;;
@@ -97,6 +113,44 @@ run_row() {
     NOTEST) echo "no such test" ;;
     *) echo crashed ;;
   esac > "$dir/result"
+}
+
+# EQUIVALENCE PROOF OF A ROW
+# The proof reads the original file and the mutated one, renamed with a _mutant suffix and
+# placed beside the proof in the row's copy as mutant.sv. The copy gets the original file
+# back, so every other path of the proof reads unchanged RTL. sby resolves the proof's
+# paths from the folder it runs in, so it runs in the proof's folder.
+run_proof() {
+  local file=$1 proof=$2 dir=$3
+  local module start status seconds
+  local target=$dir/src/$file
+  local mutant=$dir/src/$(dirname "$proof")/mutant.sv
+  local log=$dir/proof/logfile.txt
+
+  module=$(basename "$file" .sv)
+  sed "s/^module $module\b/module ${module}_mutant/" "$target" > "$mutant"
+  if ! grep -q "^module ${module}_mutant\b" "$mutant"; then
+    echo "survived, proof error (no module $module)"
+    return
+  fi
+  cp "$root/$file" "$target"
+
+  start=$(date +%s)
+  (cd "$(dirname "$mutant")" &&
+    timeout -k 30 "$time_limit" sby -f "$(basename "$proof")" -d "$dir/proof" > /dev/null 2>&1)
+  status=$?
+  seconds=$(($(date +%s) - start))
+  if ((status == 124 || status == 137)); then
+    echo "survived, proof time-out after $seconds s"
+  elif grep -q 'DONE (PASS, rc=0)' "$log" 2> /dev/null; then
+    echo "proved equivalent in $seconds s"
+  elif grep -q 'DONE (FAIL' "$log" 2> /dev/null; then
+    echo "survived, proof fails in $seconds s"
+  elif grep -q 'DONE (UNKNOWN' "$log" 2> /dev/null; then
+    echo "survived, proof undecided in $seconds s"
+  else
+    echo "survived, proof error"
+  fi
 }
 
 # Every named test must pass on the unchanged RTL first.
@@ -111,12 +165,13 @@ for test in $(rows "$table" | cut -f6 | sort -u); do
 done
 ((baseline_failed == 0)) || exit 1
 
-export -f run_row run_test copy_tree trim
-export out_dir root test_list time_limit
+export -f run_row run_test run_proof copy_tree rows trim
+export out_dir root test_list time_limit equivalent
 rows "$table" | tr '\n' '\0' | xargs -0 -r -P "$jobs" -I{} bash -c 'run_row "$1"' _ {}
 
 # REPORT
 killed=0
+proved=0
 survived=0
 waived=0
 broken=0
@@ -125,10 +180,11 @@ while IFS=$'\t' read -r id file line old new test; do
   reason=$(rows "$waivers" | awk -F'\t' -v id="$id" '$1 == id { print $2 }')
   case $result in
     killed) killed=$((killed + 1)) ;;
-    survived)
+    "proved equivalent"*) proved=$((proved + 1)) ;;
+    survived*)
       if [[ -n $reason ]]; then
         waived=$((waived + 1))
-        result="survived, waived: $reason"
+        result="$result, waived: $reason"
       else
         survived=$((survived + 1))
       fi
@@ -138,6 +194,6 @@ while IFS=$'\t' read -r id file line old new test; do
   printf 'mutant %-4s %s:%s  %s  (%s)\n' "$id" "$file" "$line" "$result" "$test"
 done < <(rows "$table")
 
-echo "mutants: $row_count rows, $killed killed, $survived survived, $waived waived," \
-  "$broken not decided"
+echo "mutants: $row_count rows, $killed killed, $proved proved equivalent, $survived survived," \
+  "$waived waived, $broken not decided"
 ((survived == 0 && broken == 0))

@@ -112,7 +112,7 @@ the mutants and the formal proofs. `make help` lists every target. Build product
 | `make test` | every test of `dv/tests/tests.list` in Verilator and in the simulator, there both from unknown values and with `cf_slice` started from random two-state values |
 | `make coverage` | line and branch coverage of the RTL of `cf_slice`, merged over the Verilator runs of `make test`, and the covergroup bins, against 90% (exclusions with reasons in `dv/coverage/exclusions.tsv`) |
 | `make elab` | elaboration of `cf_slice` with no latch, loop or badly driven net |
-| `make mutants` | every row of `dv/mutants/table.tsv` against its test |
+| `make mutants` | every row of `dv/mutants/table.tsv` against its test or its equivalence proof |
 | `make formal` | the proofs of `dv/formal/jobs.tsv`, `FORMAL_JOBS` side by side (all cores by default) |
 | `make model` | the Murphi models of the protocol (not part of CI) |
 | `make synth` | full-size synthesis and timing of `cf_slice` |
@@ -124,7 +124,9 @@ the mutants and the formal proofs. `make help` lists every target. Build product
 took under 3 minutes of it. The mutant table
 holds 31 rows across the units: 29 are caught by their tests and 2 are waived with their
 reasons in `dv/mutants/waivers.tsv`. Rows 20, 22, 23, 29 and 31 left the table when the
-lines they named were removed from the RTL.
+lines they named were removed from the RTL. A row that survives its test but cannot reach any
+output is listed in `dv/mutants/equivalent.tsv` with an equivalence proof, which runs in
+place of the test and must pass.
 
 The tools, their versions and the step that each one runs are listed in
 [tools/README.rst](tools/README.rst).
