@@ -126,7 +126,9 @@ holds 31 rows across the units: 29 are caught by their tests and 2 are waived wi
 reasons in `dv/mutants/waivers.tsv`. Rows 20, 22, 23, 29 and 31 left the table when the
 lines they named were removed from the RTL. A row that survives its test but cannot reach any
 output is listed in `dv/mutants/equivalent.tsv` with an equivalence proof, which runs in
-place of the test and must pass.
+place of the test and must pass. Row 42 is cleared this way by k-induction at depth 4 in
+about 2 s. The same proof applied to row 41, which changes the leave, fails with a
+counterexample in the first cycle.
 
 The tools, their versions and the step that each one runs are listed in
 [tools/README.rst](tools/README.rst).
