@@ -73,7 +73,11 @@ module cf_formal_ownership
   part_t charge_part;
   cold_group_t cold_group;
   logic [SuperTags-1:0][SuperLines-1:0] line_valid;
+  logic [SuperTags-1:0][SuperLines-1:0] line_dirty;
   part_t [SuperTags-1:0][SuperLines-1:0] line_part;
+  way_t [1:0] super_ways;
+  logic [Partitions-1:0][DeltaWidth-1:0] gained;
+  logic [Partitions-1:0][DeltaWidth-1:0] lost;
 
   cf_tagpipe_lookup #(
       .Cfg      (Cfg),
@@ -94,17 +98,21 @@ module cf_formal_ownership
       .part_i(op_t2.part),
       .size_i(op_t2.size),
       .occupancy_i(occupancy_i),
+      .gained_i(gained),
+      .lost_i(lost),
       .quota_i(quota_i),
       .look_o(look),
       .tag_hit_o(tag_hit),
       .charge_part_o(charge_part),
-      .cold_group_o(cold_group)
+      .cold_group_o(cold_group),
+      .super_ways_o(super_ways)
   );
 
   always_comb begin
     for (int unsigned way = 0; way < SuperTags; way++) begin
       for (int unsigned line = 0; line < SuperLines; line++) begin
         line_valid[way][line] = tags_t2[way].lines[line].valid;
+        line_dirty[way][line] = tags_t2[way].lines[line].dirty;
         line_part[way][line]  = tags_t2[way].lines[line].part;
       end
     end
@@ -115,6 +123,7 @@ module cf_formal_ownership
   location_t [SuperLines-1:0] group;
   victim_t [Regions-1:0] victim;
   bptr_t [Regions-1:0] scrub_owner;
+  region_mask_t [1:0] dirty_victims;
   logic place;
   logic block;
   logic restrict_victims;
@@ -134,43 +143,45 @@ module cf_formal_ownership
   cf_bptr #(
       .Cfg(Cfg)
   ) u_bptr (
-      .clk_i         (clk_i),
-      .rst_ni        (1'b1),
-      .read_i        (1'b0),
-      .read_set_i    ('0),
-      .stage_i       (stage),
-      .clear_i       (1'b0),
-      .clear_set_i   ('0),
-      .commit_i      (1'b0),
-      .write_i       (1'b0),
-      .commit_set_i  ('0),
-      .line_i        (op_t2.laddr[LineIndexWidth-1:0]),
-      .tag_hit_i     (tag_hit),
-      .group_way_i   (look.group_way),
-      .line_valid_i  (line_valid),
-      .line_part_i   (line_part),
-      .at_quota_i    (look.at_quota),
-      .charge_part_i (charge_part),
-      .cold_group_i  (cold_group),
-      .scrub_slot_i  (op_t2.scrub_slot),
-      .own_o         (own),
-      .group_o       (group),
-      .victim_o      (victim),
-      .scrub_owner_o (scrub_owner),
-      .place_i       (place),
-      .block_i       (block),
-      .size_i        (op.size),
-      .region_alloc_i(alloc_regions),
-      .restrict_i    (restrict_victims),
-      .own_free_i    (own_free),
-      .evict_group_i (evict_group),
-      .super_victim_i(super_victim),
-      .owner_way_i   (target_way),
-      .owner_line_i  (op.laddr[LineIndexWidth-1:0]),
-      .placed_o      (placed),
-      .alloc_o       (alloc),
-      .victim_evict_o(victim_evict),
-      .new_row_o     (new_bptr)
+      .clk_i          (clk_i),
+      .rst_ni         (1'b1),
+      .read_i         (1'b0),
+      .read_set_i     ('0),
+      .stage_i        (stage),
+      .clear_i        (1'b0),
+      .clear_set_i    ('0),
+      .commit_i       (1'b0),
+      .write_i        (1'b0),
+      .commit_set_i   ('0),
+      .line_i         (op_t2.laddr[LineIndexWidth-1:0]),
+      .tag_hit_i      (tag_hit),
+      .group_way_i    (look.group_way),
+      .line_valid_i   (line_valid),
+      .line_dirty_i   (line_dirty),
+      .line_part_i    (line_part),
+      .at_quota_i     (look.at_quota),
+      .charge_part_i  (charge_part),
+      .cold_group_i   (cold_group),
+      .scrub_slot_i   (op_t2.scrub_slot),
+      .dirty_victims_o(dirty_victims),
+      .own_o          (own),
+      .group_o        (group),
+      .victim_o       (victim),
+      .scrub_owner_o  (scrub_owner),
+      .place_i        (place),
+      .block_i        (block),
+      .size_i         (op.size),
+      .region_alloc_i (alloc_regions),
+      .restrict_i     (restrict_victims),
+      .own_free_i     (own_free),
+      .evict_group_i  (evict_group),
+      .super_victim_i (super_victim),
+      .owner_way_i    (target_way),
+      .owner_line_i   (op.laddr[LineIndexWidth-1:0]),
+      .placed_o       (placed),
+      .alloc_o        (alloc),
+      .victim_evict_o (victim_evict),
+      .new_row_o      (new_bptr)
   );
 
   cf_tagpipe_decide #(
@@ -187,11 +198,14 @@ module cf_formal_ownership
       .clk_i               (clk_i),
       .rst_ni              (1'b1),
       .t2_move_i           (stage.t2_move),
+      .t2_op_i             (op_t2),
       .t2_look_i           (look),
       .t2_tags_i           (tags_t2),
       .t2_lru_i            (lru_i),
       .mshr_lookup_hit_i   (mshr_lookup_hit_i),
       .mshr_lookup_idx_i   (mshr_lookup_idx_i),
+      .t2_super_ways_i     (super_ways),
+      .t2_dirty_victims_i  (dirty_victims),
       .t3_valid_i          (t3_q),
       .t3_op_i             (op),
       .leave_i             (leave_i),
@@ -222,8 +236,12 @@ module cf_formal_ownership
       .bound_o             (),
       .tags_write_o        (tags_write),
       .lru_write_o         (),
+      .rows_kept_o         (),
       .region_alloc_i      (region_alloc_i),
       .occupancy_o         (),
+      .occupancy_held_o    (),
+      .gained_o            (gained),
+      .lost_o              (lost),
       .mshr_free_valid_i   (mshr_free_valid_i),
       .mshr_free_idx_i     (mshr_free_idx_i),
       .mshr_req_valid_o    (),
