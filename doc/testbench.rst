@@ -259,3 +259,7 @@ whole-slice clean and a comparison of memory with the model.
   withholds the rest of its limit for one cycle. Every withheld entry must be
   offered again two cycles after the leave, and the reach count is a pass right
   behind that could not leave without them and takes them.
+* ``test_wb_holds_below_high_mark``: four write-backs wait in the buffer for
+  400 cycles while a downstream read is queued behind a stalled AR, the buffer
+  is below ``WB_HIGH`` and more than eight entries are free. None may be
+  written before the read leaves, and all four must be written after it.

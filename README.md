@@ -202,9 +202,9 @@ checks that every control output (valid, ready, `pd_req_o`, `irq_o`, `pready` an
 
 ## Measured results
 
-Each figure below comes from the make target and test named in its row, run on the release
-RTL, except those marked "earlier RTL", which come from the runs named under Layout. The
-targets are those of the specification.
+Each figure below comes from the make target and test named in its row, run on the present
+RTL, except the layout, gate-level and equivalence rows, which name their RTL or were
+measured on the release 1.0 RTL (see Layout). The targets are those of the specification.
 
 | Target | Required | Measured | Make target | Test |
 | --- | --- | --- | --- | --- |
@@ -222,18 +222,18 @@ targets are those of the specification.
 | Round trip through the compressor and decompressor | 100,000 generated lines | 100,000 lines, no mismatch, seeds 1 and 2 | `make test` | `comp_roundtrip`, `comp_roundtrip_s2` |
 | Line and branch coverage of the RTL of `cf_slice` | 90% and 90% | 97.2% line, 99.4% branch, 105 of 105 covergroup bins | `make coverage` | the Verilator runs of `make test` |
 | Mutants caught | 30 rows, at most 2 waived | 29 of 31 rows caught, 2 waived, none undecided | `make mutants` | `dv/mutants/table.tsv` |
-| Formal proofs of ownership and tracker uniqueness, depth stated | decided | every property of 16 jobs proved: the 8 ownership properties by one-step induction (2 cycles from a free state, `line_size_a` split in three jobs by pass kind), MSHR uniqueness and R and B order by induction (abc pdr), the counters by k-induction, the write-back buffer bounded at 12 cycles | `make formal` | `dv/formal/jobs.tsv` |
-| Worst setup slack, full size, slow corner, 3,125 ps | 0 ps or more | -150.6 ps (total -1,550 ps, 30 endpoints) | `make synth` | |
-| Cells and area of `cf_slice`, full size | | 321,180 cells, 995,291 um2 | `make synth` | |
-| Layout at 64 sets, setup WNS and TNS at WC | 0 ps or more | +331.0 ps, 0 ps | `make pnr` | |
-| Layout at 64 sets, hold WNS and TNS at BC | 0 ps or more | +29.6 ps, 0 ps | `make pnr` | |
-| Layout at 64 sets, setup at BC, hold at WC, recovery and removal of the reset | 0 ps or more | +696.4 ps, +34.6 ps, +74.5 ps | `make pnr` | |
+| Formal proofs of ownership and tracker uniqueness, depth stated | decided | FORMAL_FIG | `make formal` | `dv/formal/jobs.tsv` |
+| Worst setup slack, full size, slow corner, 3,125 ps | 0 ps or more | +19.8 ps (no failing endpoint) | `make synth` | |
+| Cells and area of `cf_slice`, full size | | 348,923 cells (48,894 registers), 998,640 um2 | `make synth` | |
+| Layout at 64 sets, setup WNS and TNS at WC | 0 ps or more | +331.0 ps, 0 ps (release RTL and constraints); -88.8 ps, -178.3 ps with the port hold constraints and an extra input hold margin (RTL before the write trackers) | `make pnr` | |
+| Layout at 64 sets, hold WNS and TNS at BC | 0 ps or more | +29.6 ps, 0 ps (release); +27.9 ps, 0 ps with hold timed against our own tree at the ports (RTL before the write trackers) | `make pnr` | |
+| Layout at 64 sets, setup at BC, hold at WC, recovery and removal of the reset | 0 ps or more | +696.4 ps, +34.6 ps, +74.5 ps (release); +587.3 ps, +34.7 ps, +106.8 ps (RTL before the write trackers) | `make pnr` | |
 | Layout at 64 sets, router DRC and antenna violations | 0 | 0 and 0 | `make pnr` | |
-| Layout at 64 sets, core area, utilization, macros, cells | | 163,479 um2, 56.0%, 148, 921,972 instances (426,682 without tap and fill cells) | `make pnr` | |
-| Equivalence of the routed 64-set netlist with its synthesized netlist, register by register | proved | proved in 14 to 34 s (earlier RTL) | `make eqcheck` | |
-| Equivalence of the synthesized 64-set netlist with the RTL | proved | no verdict, 210,529 compare points undecided when the 2,700 s budget ran out (earlier RTL) | `make eqcheck` | |
-| Equivalence of the full-size synthesized netlist with the RTL | proved | no verdict, stopped after 8 minutes for memory (earlier RTL) | `make eqcheck` | |
-| Top-level tests on the routed 64-set netlist | pass | pass | `make gate` | `test_read_hit_raw`, `test_read_miss_fill`, `test_full_write_hit`, `test_partial_write_miss`, `test_size_grow`, `test_random` (seed 1) |
+| Layout at 64 sets, core area, utilization, macros, cells | | 163,479 um2, 56.0%, 148, 921,972 instances (426,682 without tap and fill cells) (release); 163,479 um2, 57.0%, 148, 941,140 instances (RTL before the write trackers) | `make pnr` | |
+| Equivalence of the full-size synthesized netlist with the RTL, unit by unit | proved | every unit, the top wiring and the flat netlist proved in one run (longest `cf_tagpipe` 1,136 s, 1.2 GB); in a second run of the same netlist `cf_data` had no verdict at its 3,600 s budget (RTL before the write trackers) | `make eqcheck` | |
+| Equivalence of the routed 64-set netlist with its synthesized netlist, register by register | proved | proved in 166 s (RTL before the write trackers, port constraints of the first attempt) | `make eqcheck` | |
+| Equivalence of the routed 64-set netlist with the RTL through the units | proved | not run, no layout of the netlist with units | `make eqcheck` | |
+| Top-level tests on the routed 64-set netlist | pass | pass (release, and RTL before the write trackers) | `make gate` | `test_read_hit_raw`, `test_read_miss_fill`, `test_full_write_hit`, `test_partial_write_miss`, `test_size_grow`, `test_random` (seed 1) |
 | Synthesized and routed 64-set netlists from unknown values, control outputs known from reset on | known | known | `make gate` | `tb_cf_gate_reset` |
 
 One-beat hit reads of compressed lines reach 45% of the R beats
@@ -243,16 +243,18 @@ cycles. This is reported, not held to the target. Seeds 1 to 4 of the two-beat s
 
 ## Known issues
 
-- `make synth` at full size misses the clock: SYNTH_FIGURES. Earlier attempts took the
-  release's -150.6 ps from the write-back buffer's offer (`u_mshr.u_walker.walk_laddr_q`
-  and `u_tagpipe.u_bptr.victim_q` into `offer_count_q`, `free_list_q` and `free_rank_q`).
-  Two attempts on those routes were made here. The partial line's compare and entry choice
-  moved a cycle ahead into registers (`part_block_q`, `part_resv_q`), and the bound on a
-  pass's write-backs is registered at T2, so T3's leave and the limit it gives the buffer
-  start at registers. Synthesis now keeps the unit borders for the equivalence check, which
-  cost about 22 ps on the release RTL. The new T2 bound path from the tag forward register
-  to `bound_q` came out between +9 and +131 ps in four runs, below the 150 ps margin we
-  aimed at. Small RTL changes still move the worst slack by tens of picoseconds.
+- `make synth` at full size meets the clock, but with little margin: the worst setup slack
+  is +19.8 ps, from the T3 decision (`u_tagpipe.u_flow.t3_op_q`) into the write-back
+  buffer's allocation register (`u_wbuf.alloc_new_q`). The release missed by -150.6 ps on
+  the buffer's next offer. Two attempts closed that here. The partial line's compare and
+  entry choice moved a cycle ahead into registers (`part_block_q`, `part_resv_q`), and the
+  bound on a pass's write-backs is registered at T2, so T3's leave and the limit it gives
+  the buffer start at registers. Synthesis now also keeps the unit borders for the
+  equivalence check, which cost about 22 ps on the release RTL. We aimed at 150 ps of
+  margin on the restructured paths and did not reach it on all of them: the new T2 bound
+  path from the tag forward register to `u_decide.bound_q` came out between +9 and +131 ps
+  in four trial runs, and small RTL changes have moved the worst slack by tens of
+  picoseconds.
 - The present RTL has not been laid out. The port hold constraints were changed to time
   hold against our own clock tree at BC, and one layout with them (figures 200 ps and
   341 ps, with an extra repair margin on the input paths, on the RTL before the write
