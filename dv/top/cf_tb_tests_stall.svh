@@ -11,7 +11,7 @@ localparam int SweepLatest = 3;
 int unsigned stall_refused_run;  // cycles in a row that T0 left an offered request waiting
 int unsigned stall_longest_run;
 int unsigned stall_runs;  // refused runs of at least StallRunMin cycles
-int unsigned stall_full_refused;  // refused cycles with every buffer entry downstream
+int unsigned stall_full_refused;  // refused cycles with every write tracker downstream
 int unsigned stall_cmdq_refused;  // refused cycles with T3 waiting for command queue room
 int unsigned stall_dcmd_held;  // data command offered and not taken
 int unsigned stall_wb_allocs;  // lines sent to the write-back buffer
@@ -102,7 +102,7 @@ always @(posedge clk or negedge rst_n) begin
       if (stall_refused_run > stall_longest_run) begin
         stall_longest_run = stall_refused_run;
       end
-      if (stall_writes_out == TbCfg.WbufEntries) begin
+      if (stall_writes_out == TbCfg.WbufTrackers) begin
         stall_full_refused++;
       end
       if (g_slice[0].u_slice.u_tagpipe.t3_valid === 1'b1 &&
@@ -376,8 +376,10 @@ task automatic test_stall_writeback_refused();
     mem_hold_b[slice] = 1'b1;
   end
   set_write_stalls(0, 0);
+  // The sixteen trackers take the first sixteen write-backs, so the entries fill only
+  // behind them.
   stalled = line_at(7, 21, 1);
-  for (int unsigned index = 0; index < 6; index++) begin
+  for (int unsigned index = 0; index < 6 + TbCfg.WbufEntries; index++) begin
     write_line(line_at(7, 21 + index / SuperLines, (index + 1) % SuperLines), make_line(RawSize),
                1 + index);
   end
@@ -388,8 +390,8 @@ task automatic test_stall_writeback_refused();
   read_line(line_at(7, 20, 0), 19);
   read_line(line_at(7, 6, 3), 20);
   wait_refusal(40, "buffer full of issued entries");
-  stall_expect("downstream writes outstanding at most", stall_writes_out_max, TbCfg.WbufEntries);
-  stall_expect("refused cycles with every entry downstream", stall_full_refused, 1);
+  stall_expect("downstream writes outstanding at most", stall_writes_out_max, TbCfg.WbufTrackers);
+  stall_expect("refused cycles with every tracker downstream", stall_full_refused, 1);
   clocks(100);
   for (int unsigned slice = 0; slice < Slices; slice++) begin
     mem_hold_b[slice] = 1'b0;

@@ -272,10 +272,6 @@ cycles. This is reported, not held to the target. Seeds 1 to 4 of the two-beat s
   control rule off, and the references are written by the synthesis tool from the linked
   RTL. The routed 64-set netlist has not been proved through the units, because no layout
   of the netlist with units has been made.
-- `test_stall_writeback_refused` fails its reach counts. Its stimulus fills the write-back
-  buffer by holding B or stalling AW, which no longer keeps the sixteen entries busy once
-  the master takes lines into write trackers. The stimulus must take the sixteen trackers
-  first and then fill the entries.
 - `test_wb_offer_queue_stalled_leave` is listed as a known failure until it has passed in
   Verilator. Its command queue is now filled by read hits of lines of size two, and it
   passes in the simulator and in the two-state run.
