@@ -12,7 +12,7 @@ test_list=$1
 out_dir=$2
 jobs=${JOBS:-$(nproc)}
 time_limit=${TEST_TIMEOUT:-900}
-build_limit=${BUILD_TIMEOUT:-1800}
+build_limit=${BUILD_TIMEOUT:-3600}
 here=$(cd "$(dirname "$0")" && pwd)
 
 if [[ ! -f $test_list ]]; then
@@ -90,7 +90,9 @@ done < "$test_list"
 
 # SCHEDULE
 # Builds come first, the one with most tests leading, and each run waits only for its own
-# build, so that short tests run while Verilator compiles the large testbench.
+# build, so that short tests run while Verilator compiles the large testbench. Runs take a
+# lower priority than builds, because the simulator's runs otherwise starve the Verilator
+# build of the top-level testbench, which every Verilator run waits for.
 schedule=$out_dir/schedule.mk
 {
   echo "all:"
@@ -107,7 +109,7 @@ schedule=$out_dir/schedule.mk
     dut=${two_state[$top]:-}
     echo "all: $run/result"
     echo "$run/result: $build/result"
-    printf '\t@result=$$(BUILT_DIR="%s" TEST_NAME=%s DUT=%s "%s/run_one.sh" %s "%s" %s %s "%s" %s); echo $$result > $@\n' \
+    printf '\t@result=$$(BUILT_DIR="%s" TEST_NAME=%s DUT=%s nice -n 10 "%s/run_one.sh" %s "%s" %s %s "%s" %s); echo $$result > $@\n' \
       "$out_dir/$build" "$name" "$dut" "$here" "$simulator" "$list" "$top" "$seed" \
       "$out_dir/$run" "$time_limit"
   done < "$jobs_file"
