@@ -125,15 +125,23 @@ the mutants and the formal proofs. `make help` lists every target. Build product
 | `make eqcheck` | equivalence of the full-size synthesized netlist with the RTL, and of the routed 64-set netlist with its synthesized netlist and through it with the RTL (not part of CI) |
 | `make gate` | top-level tests on the routed 64-set netlist and a reset from unknown state of its synthesized and routed netlists (not part of CI) |
 
-`.ci/run` took 23 minutes on a clean clone here, on eight cores, and the formal proofs
-took under 3 minutes of it. The mutant table
-holds 31 rows across the units: 29 are caught by their tests and 2 are waived with their
-reasons in `dv/mutants/waivers.tsv`. Rows 20, 22, 23, 29 and 31 left the table when the
-lines they named were removed from the RTL. A row that survives its test but cannot reach any
-output is listed in `dv/mutants/equivalent.tsv` with an equivalence proof, which runs in
-place of the test and must pass. Row 42 is cleared this way by k-induction at depth 4 in
-about 2 s. The same proof applied to row 41, which changes the leave, fails with a
-counterexample in the first cycle.
+On the release RTL `.ci/run` took 23 minutes on a clean clone here, on eight cores. On
+the present RTL a clean-clone run gave every simulator and two-state result as a pass and
+then lost its Verilator build of the top-level testbench to the build time-out, because the
+simulator's runs starved it. Runs now take a lower priority than builds, and a build has an
+hour. The checks were then run by target on the present RTL (see Measured results), not as
+one `.ci/run`.
+
+The mutant table holds 37 rows across the units: 29 from the earlier draws and 8 drawn over
+the write-back buffer with its write trackers, the T3 leave sequencer and maintenance.
+`make mutants` kills 34 of them, proves row 42 equivalent, and waives 2 with their reasons
+in `dv/mutants/waivers.tsv`. Rows 20, 22, 23, 26, 28, 29 and 31 left the table when the
+lines they named were removed from the RTL, rows 26 and 28 with the write trackers. A row
+that survives its test but cannot reach any output is listed in
+`dv/mutants/equivalent.tsv` with an equivalence proof, which runs in place of the test and
+must pass. Row 42, which changes only the reset value of a register that T3 masks, is
+cleared this way by k-induction at depth 4 in about 3 s. The same proof applied to row 41,
+which changes the leave, fails with a counterexample in the first cycle.
 
 The tools, their versions and the step that each one runs are listed in
 [tools/README.rst](tools/README.rst).
@@ -215,14 +223,14 @@ measured on the release 1.0 RTL (see Layout). The targets are those of the speci
 | Downstream R beats on streaming misses, 60-cycle memory with backpressure | 85% | 87% | `make test` | `test_dr11_streaming_miss_utilization` |
 | Downstream R beats on streaming misses whose every fill evicts dirty data, compressed lines of one sub-block | 85% | 87% | `make test` | `test_dr11_streaming_dirty_utilization` |
 | The same with raw lines | 85% | 88% | `make test` | `test_dr11_streaming_dirty_utilization` |
-| Effective capacity at steady state, 16 sets, sizes of one and two sub-blocks | 2.2x | 2.83x (45.2 valid lines per set) | `make test` | `test_capacity_dense_super_blocks` |
+| Effective capacity at steady state, 16 sets, sizes of one and two sub-blocks | 2.2x | 2.84x (45.5 valid lines per set) | `make test` | `test_capacity_dense_super_blocks` |
 | SRAM activity: tag and back-pointer arrays read once per pass, region reads and writes as the line sizes of the reference model and the data commands name them | exact | no difference | `make test` | the end-of-test check of every `tb_cf_top` test of `dv/tests/tests.list` (`doc/testbench.rst`) |
 | Compressor rate, two engines at 4 words per cycle | one line per two cycles | one line per two cycles | `make test` | `comp_roundtrip` |
 | Decompressor rate | 8 words per cycle | 8 words per cycle in each of two stages, so one line per cycle | `make test` | `comp_roundtrip` |
 | Round trip through the compressor and decompressor | 100,000 generated lines | 100,000 lines, no mismatch, seeds 1 and 2 | `make test` | `comp_roundtrip`, `comp_roundtrip_s2` |
-| Line and branch coverage of the RTL of `cf_slice` | 90% and 90% | 97.2% line, 99.4% branch, 105 of 105 covergroup bins | `make coverage` | the Verilator runs of `make test` |
-| Mutants caught | 30 rows, at most 2 waived | 29 of 31 rows caught, 2 waived, none undecided | `make mutants` | `dv/mutants/table.tsv` |
-| Formal proofs of ownership and tracker uniqueness, depth stated | decided | FORMAL_FIG | `make formal` | `dv/formal/jobs.tsv` |
+| Line and branch coverage of the RTL of `cf_slice` | 90% and 90% | 97.2% line, 99.4% branch, 105 of 105 covergroup bins (release RTL, not measured on the present RTL) | `make coverage` | the Verilator runs of `make test` |
+| Mutants caught | 30 rows, at most 2 waived | 34 of 37 rows caught, 1 proved equivalent, 2 waived, none undecided | `make mutants` | `dv/mutants/table.tsv` |
+| Formal proofs of ownership and tracker uniqueness, depth stated | decided | every property of 24 jobs proved: the 8 ownership properties by one-step induction (2 cycles from a free state, `line_size_a` split in three jobs by pass kind), MSHR uniqueness and R and B order by induction (abc pdr), the counters by k-induction, and the write-back buffer's 8 properties over 4 entries and 2 write trackers bounded at 12 cycles, 2 of them also by induction (abc pdr); 806 s with 3 jobs side by side on a loaded machine | `make formal` | `dv/formal/jobs.tsv` |
 | Worst setup slack, full size, slow corner, 3,125 ps | 0 ps or more | +19.8 ps (no failing endpoint) | `make synth` | |
 | Cells and area of `cf_slice`, full size | | 348,923 cells (48,894 registers), 998,640 um2 | `make synth` | |
 | Layout at 64 sets, setup WNS and TNS at WC | 0 ps or more | +331.0 ps, 0 ps (release RTL and constraints); -88.8 ps, -178.3 ps with the port hold constraints and an extra input hold margin (RTL before the write trackers) | `make pnr` | |
@@ -272,9 +280,9 @@ cycles. This is reported, not held to the target. Seeds 1 to 4 of the two-beat s
   control rule off, and the references are written by the synthesis tool from the linked
   RTL. The routed 64-set netlist has not been proved through the units, because no layout
   of the netlist with units has been made.
-- `test_wb_offer_queue_stalled_leave` is listed as a known failure until it has passed in
-  Verilator. Its command queue is now filled by read hits of lines of size two, and it
-  passes in the simulator and in the two-state run.
+- Line and branch coverage has not been measured on the present RTL, because its one
+  clean-clone run lost the Verilator build (see Running the checks). The Verilator runs of
+  the new and changed tests passed.
 - The protocol models of `doc/protocol_models.rst` have not been brought to the write
   trackers or to the release of a same-set pass behind a pass that writes no row. The
   message model keeps a write-back buffer entry until its B, and the pipeline model still
