@@ -1608,6 +1608,124 @@ quota, because each victim frees at least one slot in each region it stands
 for. A quota written below the current occupancy evicts nothing, and the
 partition only stops growing. A pass uses the quota and occupancy that it sees in its last cycle in T2.
 
+Super-block prefetcher
+----------------------
+
+A demand miss to one line of a super-block is a strong hint that its
+neighbours follow, and the super-tag that the miss installs has room for all
+four lines. ``cf_prefetch`` fetches the missing lines of that super-block from
+memory and installs them clean. It never crosses a super-block, so it never
+crosses a page, and it never changes what a request observes at the ports:
+data, responses, write-backs and line sizes are those of a slice without it.
+Its only visible effects are hit latency, downstream read traffic, occupancy
+and its own counters. The unit is disabled at reset.
+
+Trigger
+~~~~~~~
+
+A read or partial-write pass whose T3 outcome is a new MSHR entry with source
+memory sends one trigger to ``cf_prefetch``: the demand line address, its
+partition and the mask of lines that T3 saw valid in the super-tag (zero on a
+super-tag miss). There is at most one trigger per cycle. Joins of an existing
+entry, installs, full writes, maintenance, scrub and prefetch passes never
+trigger. A trigger is taken only while the unit is enabled and the bit of its
+partition is set in ``PF_CTRL``.
+
+Candidates, queue and degree
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The candidates are the lines of the super-block that are not valid, are not
+the demand line, and are allowed by the current degree:
+
+* degree 2 takes every such line
+* degree 1 takes only the next line after the demand line within the
+  super-block, wrapping from line 3 to line 0
+* degree 0 takes the degree 1 candidate of one trigger in 16, counted over the
+  triggers taken, so that accuracy can still be measured.
+
+The unit queues up to 8 super-blocks, each with a line mask, its partition and
+its demand line. A trigger for a super-block that is already queued ORs its
+candidates into that entry. A trigger with candidates that finds the queue full
+is dropped and counted as dropped. The oldest entry issues first, and its lines
+in order from the line after the demand line, wrapping, so a sequential stream
+gets its next line first. An entry is freed when its mask is empty.
+
+Path into the pipeline
+~~~~~~~~~~~~~~~~~~~~~~
+
+A prefetch is one line. It enters the ingress request queue through the read
+insert port as a request kind of its own, in a cycle in which no AR handshake
+and no maintenance request uses that port, and only while:
+
+* at least 8 queue entries are free
+* fewer than 4 prefetches are queued
+* at least 9 MSHR credits are free, so demand misses keep a quarter of the
+  entries and at most 4 prefetches can hold a credit below that line.
+
+A queued prefetch has no ID and no return slot. It needs one credit to leave
+the queue like a read, and obeys the busy-line hold, the offer register and the
+order behind older entries of its line. It never counts as an older entry of
+its line, in the eligibility rule or in the bypass check, so a demand request
+never waits for one. The demand goes first and the prefetch is then dropped at
+T3 (PF1 in the design review).
+
+While ``INIT_DONE`` is low, or while a maintenance operation, a partition or
+whole-slice walk, a flush or a power-down sequence is active, the unit inserts
+nothing and empties its queue. Prefetches already in the ingress queue or the
+tag pipeline finish like any request.
+
+T3 of a prefetch pass
+~~~~~~~~~~~~~~~~~~~~~
+
+A prefetch pass writes no array row and takes no write-back buffer entry. At T3
+it is dropped when its line is valid, has an MSHR entry, or has any write-back
+buffer entry or write tracker. A dropped pass counts as dropped and returns its
+credit from a register in the cycle after it leaves T3, because the write-back
+buffer lookup is made at T3 and must not reach the ingress pick (PF3).
+Otherwise the pass allocates an MSHR entry with source memory, no target and
+the prefetch flag set, and counts as issued.
+
+Demand reads and writes that meet that entry join it exactly as they join any
+entry. The first join clears the flag and counts as a late prefetch.
+
+Fill and install
+~~~~~~~~~~~~~~~~
+
+A prefetch fill follows the fast path or the normal close and hand-off by the
+usual rules, and returns nothing upstream unless a target joined. The flag at
+hand-off decides the install (PF2):
+
+* An entry whose flag is still set installs clean, in the partition of its
+  trigger, with the line's prefetched bit set. It leaves the LRU bits unchanged
+  unless it allocates the super-tag.
+* An entry that a demand joined installs like any other fill: dirty if a write
+  merged, LRU updated, prefetched bit clear.
+
+A failed prefetch fill with no target installs nothing, answers nothing, writes
+no error log, raises no interrupt and counts as failed. If a target joined, the
+rules of `Failed fills`_ apply.
+
+Usefulness and throttle
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Each line state of the super-tag carries a prefetched bit. A demand read or
+write hit on a line with the bit set clears it with a tag-row write at T3 and
+counts as useful. A full write that finds the line valid with the bit set
+counts as useful too, and its install clears the bit. A line that leaves with
+the bit set (victim line, super-block victim, any invalidation, region
+eviction) counts as useless, one count per line. Tag and back-pointer reads stay
+at one per pass. The tag-row write of a first demand hit is the only new array
+activity.
+
+The unit counts useful events, late prefetches included, over windows of 64
+issued prefetches. At the end of a window it sets the degree to 0 when the
+window's useful events are fewer than ``PF_CTRL.LOW``, and raises it by one, up
+to ``PF_CTRL.MAX_DEGREE``, when they are at least ``PF_CTRL.HIGH``. Otherwise
+the degree is kept. A single poor window drops the degree straight to 0, so a
+useless stream stops prefetching after one window rather than several (PF4).
+Setting ``PF_CTRL.ENABLE`` starts the unit at the maximum degree with an empty
+window.
+
 Reset
 -----
 

@@ -47,6 +47,12 @@ reviewer who had no part in the change, got the requirements, the architecture
 and interface notes and the changed plan, worked cases by reading only and ran
 nothing.
 
+PF1 to PF4 come from a review of the super-block prefetcher plan before its RTL
+was written. It was done the same way, by one reviewer who had no part in the
+plan, got the requirements, the architecture and interface notes and the plan,
+worked cases by reading only and ran nothing. Four faults were found, and the
+plan was fixed as the rows say.
+
 UR28 to UR30 come from a second review, of the wait of an ECC invalidation
 behind every source of an install of its line, of the request stage in front
 of the ECC request queue, and of the write-back buffer offer ranked over the
@@ -743,3 +749,44 @@ known issues of the README. Checks marked "not run" have not been done.
      - low
      - The note names both holds.
      - not a behaviour, no test
+   * - PF1
+     - Prefetching is on for partition 0 only, and a DMA stream in partition 1
+       keeps 24 misses in flight. A CPU miss to line 0 of a super-block queues
+       prefetches of lines 1 to 3, which wait for 9 free credits. The CPU's
+       next read of line 1 holds behind the queued prefetch of its line until
+       the DMA ends, and every later read of its ID waits behind it in R order.
+     - high
+     - The 9-credit reserve is checked when a prefetch is inserted, and in the
+       queue a prefetch needs one credit like a read. A queued prefetch never
+       counts as an older entry of its line, in the eligibility rule or in the
+       bypass check.
+     - test_pf_demand_passes_queued_prefetch
+   * - PF2
+     - A prefetch of a line allocates an MSHR entry. A partial write to the line
+       joins the entry and is acknowledged. The fill merges the write, and the
+       line is installed clean as a prefetch. It is later evicted without a
+       write-back and the write is lost.
+     - high
+     - The flag at hand-off decides. Only an entry that no demand joined
+       installs clean with the prefetched bit and no LRU update. A joined entry
+       installs like any fill.
+     - test_pf_partial_write_joins, test_pf_full_write_joins, random profiles
+       with the prefetcher enabled
+   * - PF3
+     - A prefetch dropped at T3 for a write-back buffer entry of its line
+       returns its credit in that cycle. The credit count feeds every queue
+       entry's eligibility and the pick into the ingress offer register, so 16
+       line compares at T3 land on the ingress offer path.
+     - medium
+     - A dropped prefetch's credit is returned from a register one cycle after
+       it leaves T3.
+     - make synth at full size, test_pf_line_in_write_back_buffer
+   * - PF4
+     - The traffic of the second prefetch target paced like the first (one read
+       in flight, one miss per 75 cycles). Windows of 64 issued prefetches
+       step the degree down by one, so degree 0 is reached after about 6,450
+       cycles, and every miss until then issues prefetches.
+     - medium
+     - A window under the low threshold sets the degree to 0. The target is
+       stated with 16 IDs and 4 reads in flight each.
+     - test_pf_random_sparse_traffic, test_pf_throttle_window_drop

@@ -109,6 +109,9 @@ module cf_csr
   logic unused_byte_offset;
   assign unused_byte_offset = ^apb_paddr_i[1:0];
 
+  logic unused_pf_degree;
+  assign unused_pf_degree = ^status_i.pf_degree;
+
   // CONTROL REGISTERS
   logic scrub_enable_q;
   logic [WbufMarkWidth-1:0] wbuf_high_q;

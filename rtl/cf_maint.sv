@@ -547,7 +547,17 @@ module cf_maint
 
   // Register fields used by other units.
   logic unused_ctrl;
-  assign unused_ctrl = ^{ctrl_i.wbuf_high, ctrl_i.wbuf_low, ctrl_i.wbuf_age, ctrl_i.quota};
+  assign unused_ctrl = ^{
+    ctrl_i.wbuf_high,
+    ctrl_i.wbuf_low,
+    ctrl_i.wbuf_age,
+    ctrl_i.quota,
+    ctrl_i.pf_enable,
+    ctrl_i.pf_part_mask,
+    ctrl_i.pf_max_degree,
+    ctrl_i.pf_low,
+    ctrl_i.pf_high
+  };
 
   // ASSERTIONS
 `ifndef SYNTHESIS

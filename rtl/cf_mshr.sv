@@ -590,7 +590,7 @@ module cf_mshr
 
   // The line source of a forward is known to the buffer, and beats are counted per entry.
   logic unused_inputs;
-  assign unused_inputs = ^{rd_beat_i.last, req_i.wbuf};
+  assign unused_inputs = ^{rd_beat_i.last, req_i.wbuf, req_i.prefetch};
 
   // ASSERTIONS
 `ifndef SYNTHESIS

@@ -156,7 +156,8 @@ package cf_pkg;
     TpEvictRegions    = 4'd7,  // power-down walk
     TpScrub           = 4'd8,
     TpEccInvalidate   = 4'd9,  // clean line after an uncorrectable error
-    TpInit            = 4'd10  // reset walk
+    TpInit            = 4'd10, // reset walk
+    TpPrefetch        = 4'd11  // line fetch from cf_prefetch, no target
   } tp_kind_e;
 
   // MSHR data source
@@ -202,6 +203,19 @@ package cf_pkg;
     ErrFill             = 2'd2
   } err_kind_e;
 
+  // SUPER-BLOCK PREFETCHER
+  localparam int unsigned PrefetchEntries = 8;  // queued super-blocks
+  localparam int unsigned PrefetchWindow = 64;  // issued prefetches per throttle window
+  localparam int unsigned PrefetchMinFree = 8;  // free ingress queue entries for an insert
+  localparam int unsigned PrefetchMaxQueued = 4;  // prefetches in the ingress queue
+  localparam int unsigned PrefetchMinCredits = 9;  // free MSHR credits for an insert
+  localparam int unsigned PrefetchSample = 16;  // degree 0 takes one trigger in this many
+  localparam int unsigned DegreeWidth = 2;
+  localparam int unsigned ThresholdWidth = 7;  // 0 to 64 useful events
+
+  typedef logic [DegreeWidth-1:0] degree_t;
+  typedef logic [ThresholdWidth-1:0] threshold_t;
+
   // REGISTER CONTROL AND STATUS
   localparam int unsigned QuotaWidth = 18;  // up to 64 x 2048 sub-blocks
   localparam int unsigned WbufMarkWidth = 5;
@@ -223,6 +237,11 @@ package cf_pkg;
     logic [MaintAddrWidth-1:0] maint_start;
     logic [MaintAddrWidth-1:0] maint_end;
     region_mask_t power_down;  // requested off regions, bit 0 ignored
+    logic pf_enable;
+    logic [Partitions-1:0] pf_part_mask;
+    degree_t pf_max_degree;
+    threshold_t pf_low;
+    threshold_t pf_high;
   } cf_ctrl_t;
 
   typedef struct packed {
@@ -233,6 +252,7 @@ package cf_pkg;
     logic power_done;  // one-cycle pulse
     region_mask_t regions_off;
     logic [Partitions-1:0][QuotaWidth-1:0] occupancy;
+    degree_t pf_degree;
   } cf_status_t;
 
   localparam int unsigned EvictionLinesWidth = 4;
@@ -254,6 +274,12 @@ package cf_pkg;
     logic down_read_error;
     logic down_write_error;
     logic illegal_request;
+    logic pf_issued;  // MSHR entry allocated by a prefetch pass
+    logic pf_dropped;  // trigger lost to a full queue, or prefetch pass filtered at T3
+    logic pf_useful;  // first demand hit on a prefetched line
+    logic pf_late;  // first demand join of a prefetch MSHR entry
+    logic [EvictionLinesWidth-1:0] pf_useless;  // prefetched lines removed unused
+    logic pf_failed;  // failed prefetch fill with no target
   } cf_events_t;
 
 endpackage

@@ -824,6 +824,7 @@ module cf_slice
   );
 
   assign status.init_done = init_done;
+  assign status.pf_degree = '0;
 
   // Memory attributes and QoS are accepted and ignored.
   logic unused_attributes;

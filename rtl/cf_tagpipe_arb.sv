@@ -94,6 +94,9 @@ module cf_tagpipe_arb
   op_t install_op;
   op_t maint_op;
   op_t ingress_op;
+
+  logic unused_install_prefetch;
+  assign unused_install_prefetch = install_q.prefetch;
   op_t scrub_op;
 
   always_comb begin

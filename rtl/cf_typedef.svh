@@ -31,11 +31,23 @@
   typedef struct packed { \
     laddr_t laddr; \
     cf_pkg::part_t part; \
+    logic [cf_pkg::SuperLines-1:0] valid_lines; \
+  } pf_trigger_t; \
+  \
+  typedef struct packed { \
+    laddr_t laddr; \
+    cf_pkg::part_t part; \
+  } pf_req_t; \
+  \
+  typedef struct packed { \
+    laddr_t laddr; \
+    cf_pkg::part_t part; \
     cf_pkg::line_t line; \
     logic dirty; \
     logic poison; \
     logic ack; \
     wslot_t wslot; \
+    logic prefetch; \
   } comp_in_t; \
   \
   typedef struct packed { \
@@ -47,6 +59,7 @@
     comp_idx_t entry; \
     logic ack; \
     wslot_t wslot; \
+    logic prefetch; \
   } install_t; \
   \
   typedef struct packed { \
@@ -133,6 +146,7 @@
     logic write; \
     rslot_t rslot; \
     wslot_t wslot; \
+    logic prefetch; \
   } mshr_req_t; \
   \
   typedef struct packed { \
