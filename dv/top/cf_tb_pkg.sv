@@ -82,6 +82,21 @@ package cf_tb_pkg;
   localparam logic [11:0] RegCntDownReadError = 12'h12C;
   localparam logic [11:0] RegCntDownWriteError = 12'h130;
   localparam logic [11:0] RegCntIllegal = 12'h134;
+  localparam logic [11:0] RegPfCtrl = 12'h090;
+  localparam logic [11:0] RegPfStatus = 12'h094;
+  localparam logic [11:0] RegCntPfIssued = 12'h138;
+  localparam logic [11:0] RegCntPfDropped = 12'h13C;
+  localparam logic [11:0] RegCntPfUseful = 12'h140;
+  localparam logic [11:0] RegCntPfLate = 12'h144;
+  localparam logic [11:0] RegCntPfUseless = 12'h148;
+  localparam logic [11:0] RegCntPfFailed = 12'h14C;
+
+  // PF_CTRL fields
+  localparam int unsigned PfEnableShift = 0;
+  localparam int unsigned PfMaxDegreeShift = 4;
+  localparam int unsigned PfPartMaskShift = 8;
+  localparam int unsigned PfLowShift = 16;
+  localparam int unsigned PfHighShift = 24;
 
   localparam logic [31:0] MaintGo = 32'h8000_0000;
   localparam int unsigned MaintScopeShift = 4;

@@ -104,6 +104,19 @@ task automatic reg_read(input int unsigned slice, input logic [11:0] offset,
   u_apb.read(slice, offset, data);
 endtask
 
+// Programs PF_CTRL of every slice.
+task automatic prefetch_setup(input bit enable, input int unsigned max_degree = 2,
+                              input int unsigned part_mask = 'hF, input int unsigned low = 8,
+                              input int unsigned high = 32);
+  logic [31:0] value;
+  value = (32'(enable) << PfEnableShift) | (32'(max_degree) << PfMaxDegreeShift) |
+      (32'(part_mask) << PfPartMaskShift) | (32'(low) << PfLowShift) |
+      (32'(high) << PfHighShift);
+  for (int unsigned slice = 0; slice < Slices; slice++) begin
+    reg_write(slice, RegPfCtrl, value);
+  end
+endtask
+
 task automatic expect_reg(input int unsigned slice, input logic [11:0] offset,
                           input logic [31:0] expected, input string what);
   logic [31:0] value;
