@@ -30,5 +30,6 @@ ${CF_ROOT}/rtl/cf_wbuf_offer.sv
 ${CF_ROOT}/rtl/cf_wbuf.sv
 ${CF_ROOT}/rtl/cf_axim.sv
 ${CF_ROOT}/rtl/cf_maint.sv
+${CF_ROOT}/rtl/cf_prefetch.sv
 ${CF_ROOT}/rtl/cf_csr.sv
 ${CF_ROOT}/rtl/cf_slice.sv
