@@ -720,7 +720,7 @@ Reserved bits read zero and ignore writes. In the table, "sets" is
    * - 0x004
      - ``VERSION``
      - RO
-     - 0x00000100
+     - 0x00000101
      - [15:8] MAJOR, [7:0] MINOR
    * - 0x008
      - ``CTRL``
@@ -829,19 +829,31 @@ Reserved bits read zero and ignore writes. In the table, "sets" is
      - RO, W1C
      - 0
      - [0] VALID (W1C), [5:4] KIND (RO)
+   * - 0x090
+     - ``PF_CTRL``
+     - RW
+     - 0x20080F20
+     - [0] ENABLE, [5:4] MAX_DEGREE, [11:8] PART_MASK, [22:16] LOW,
+       [30:24] HIGH
+   * - 0x094
+     - ``PF_STATUS``
+     - RO
+     - 0
+     - [1:0] DEGREE
    * - 0x0FC
      - ``CNT_CLEAR``
      - WO
      - 0
      - [0] CLEAR, write 1 to clear every counter. Reads zero.
-   * - 0x100 to 0x134
+   * - 0x100 to 0x14C
      - ``CNT_*``
      - RO
      - 0
      - [31:0] event counters, see below
 
 Mapped offsets are 0x000 to 0x054 in steps of 4, 0x060, 0x064, 0x070, 0x074,
-0x080 to 0x088, 0x0FC and 0x100 to 0x134. Every other offset is unmapped.
+0x080 to 0x088, 0x090, 0x094, 0x0FC and 0x100 to 0x14C. Every other offset is
+unmapped.
 
 Control, status and the write-back buffer
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -949,6 +961,67 @@ powers up the released regions and then powers down the new ones, and
 the sequence ends. Each ended sequence sets ``IRQ_STATUS.POWER_DONE``.
 ``POWER_STATUS.OFF[r]`` is 1 while ``pd_req_o[r]`` and the synchronized
 ``pd_ack_i[r]`` are both high.
+
+Prefetcher
+~~~~~~~~~~
+
+When a read or partial write misses and its line is fetched from memory, the
+prefetcher can fetch the other lines of the same super-block (the four lines of
+an aligned 256-byte block) and install them clean. A prefetch never crosses a
+super-block. It changes no response, read data, write-back or line size, so
+every request sees what it would see with the prefetcher off. The effects are
+extra downstream reads, shorter hit latency, occupancy and the prefetch
+counters. A prefetch read looks like any other fill on the downstream port and
+counts in ``CNT_FILL``. A prefetch is neither a read nor a write, so it counts
+in none of the hit and miss counters. A prefetched line that is never used is
+clean and leaves without a write-back.
+
+.. list-table:: ``PF_CTRL`` fields
+   :header-rows: 1
+   :widths: 18 10 10 62
+
+   * - field
+     - bits
+     - reset
+     - meaning
+   * - ENABLE
+     - [0]
+     - 0
+     - prefetching on
+   * - MAX_DEGREE
+     - [5:4]
+     - 2
+     - highest degree, 0 to 2. A write of 3 is stored as 2.
+   * - PART_MASK
+     - [11:8]
+     - 0xF
+     - partitions whose misses start prefetches, one bit each
+   * - LOW
+     - [22:16]
+     - 8
+     - a window with fewer useful events sets the degree to 0
+   * - HIGH
+     - [30:24]
+     - 32
+     - a window with at least this many useful events raises the degree by one
+
+The degree sets how many lines a miss asks for. At degree 2 it asks for every
+line of its super-block that is not cached, and at degree 1 only for the next
+line, where line 0 follows line 3. At degree 0 only one miss in 16 asks for its
+next line, so that usefulness can still be measured. Up to 8 super-blocks wait
+for their prefetches, and a miss that finds all 8 taken by other super-blocks
+is counted in ``CNT_PF_DROPPED``.
+
+The useful events are counted over windows of 64 issued prefetches. They are
+the events of ``CNT_PF_USEFUL`` and ``CNT_PF_LATE``. At the end of a window the
+degree is set to 0 when the count is below LOW, and raised by one, up to
+MAX_DEGREE, when it is at least HIGH. A write that changes ENABLE from 0 to 1
+starts at MAX_DEGREE with an empty window. ``PF_STATUS.DEGREE`` gives the degree in use
+and reads 0 while ENABLE is 0.
+
+While ``STATUS.INIT_DONE`` is 0, or a maintenance operation or power sequence
+is running, no prefetch is started and the waiting ones are discarded.
+Prefetches already sent to the tag pipeline finish.
 
 Interrupts and the error log
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1111,6 +1184,29 @@ starts again with the events of that cycle.
    * - 0x134
      - ``CNT_ILLEGAL``
      - upstream requests answered SLVERR because they are illegal
+   * - 0x138
+     - ``CNT_PF_ISSUED``
+     - prefetches that allocate an MSHR entry, each of which reads its line
+       from memory
+   * - 0x13C
+     - ``CNT_PF_DROPPED``
+     - misses whose prefetches find the prefetch queue full, and prefetches
+       not issued because their line is cached, has an MSHR entry or is held by
+       the write-back buffer
+   * - 0x140
+     - ``CNT_PF_USEFUL``
+     - first demand hits on prefetched lines, full writes included
+   * - 0x144
+     - ``CNT_PF_LATE``
+     - prefetches whose line a demand request asks for before the fill is
+       installed, once per prefetch
+   * - 0x148
+     - ``CNT_PF_USELESS``
+     - prefetched lines removed before any demand hit, one per line, whatever
+       removed them
+   * - 0x14C
+     - ``CNT_PF_FAILED``
+     - prefetch fills with an error response that no demand request waited on
 
 Software
 ~~~~~~~~

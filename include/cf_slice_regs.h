@@ -19,7 +19,7 @@
 #define CF_VERSION_MINOR_MASK         0x000000FFu
 #define CF_VERSION_MAJOR_SHIFT        8u
 #define CF_VERSION_MAJOR_MASK         0x0000FF00u
-#define CF_VERSION_VALUE              0x00000100u
+#define CF_VERSION_VALUE              0x00000101u
 
 /* CONTROL AND STATUS */
 #define CF_REG_CTRL                   0x008u
@@ -147,6 +147,28 @@
 #define CF_ERR_KIND_WB_ERROR          1u
 #define CF_ERR_KIND_FILL_ERROR        2u
 
+/* PREFETCHER */
+#define CF_REG_PF_CTRL                0x090u
+#define CF_PF_CTRL_ENABLE_SHIFT       0u
+#define CF_PF_CTRL_ENABLE_MASK        0x00000001u
+#define CF_PF_CTRL_MAX_DEGREE_SHIFT   4u
+#define CF_PF_CTRL_MAX_DEGREE_MASK    0x00000030u
+#define CF_PF_CTRL_PART_MASK_SHIFT    8u
+#define CF_PF_CTRL_PART_MASK_MASK     0x00000F00u
+#define CF_PF_CTRL_LOW_SHIFT          16u
+#define CF_PF_CTRL_LOW_MASK           0x007F0000u
+#define CF_PF_CTRL_HIGH_SHIFT         24u
+#define CF_PF_CTRL_HIGH_MASK          0x7F000000u
+#define CF_PF_CTRL_RESET              0x20080F20u
+#define CF_PF_MAX_DEGREE_RESET        2u
+#define CF_PF_PART_MASK_RESET         0xFu
+#define CF_PF_LOW_RESET               8u
+#define CF_PF_HIGH_RESET              32u
+
+#define CF_REG_PF_STATUS              0x094u
+#define CF_PF_STATUS_DEGREE_SHIFT     0u
+#define CF_PF_STATUS_DEGREE_MASK      0x00000003u
+
 /* EVENT COUNTERS */
 #define CF_REG_CNT_CLEAR              0x0FCu
 #define CF_CNT_CLEAR_SHIFT            0u
@@ -167,6 +189,12 @@
 #define CF_REG_CNT_DOWN_READ_ERROR    0x12Cu
 #define CF_REG_CNT_DOWN_WRITE_ERROR   0x130u
 #define CF_REG_CNT_ILLEGAL            0x134u
-#define CF_COUNTERS                   14u
+#define CF_REG_CNT_PF_ISSUED          0x138u
+#define CF_REG_CNT_PF_DROPPED         0x13Cu
+#define CF_REG_CNT_PF_USEFUL          0x140u
+#define CF_REG_CNT_PF_LATE            0x144u
+#define CF_REG_CNT_PF_USELESS         0x148u
+#define CF_REG_CNT_PF_FAILED          0x14Cu
+#define CF_COUNTERS                   20u
 
 #endif

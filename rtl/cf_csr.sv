@@ -34,7 +34,7 @@ module cf_csr
   `include "cf_typedef.svh"
   `CF_TYPEDEF_INDEX(Cfg)
 
-  localparam int unsigned Counters = 14;
+  localparam int unsigned Counters = 20;
   localparam int unsigned CountWidth = 32;
   localparam int unsigned IrqBits = 5;
   localparam int unsigned WordAddrWidth = ApbAddrWidth - 2;
@@ -45,8 +45,9 @@ module cf_csr
       EventSources * (2 ** EvictionLinesWidth - 1) + 1
   );
   localparam logic [31:0] IdValue = 32'h4346_534C;
-  localparam logic [31:0] VersionValue = 32'h0000_0100;
+  localparam logic [31:0] VersionValue = 32'h0000_0101;
   localparam logic [QuotaWidth-1:0] QuotaReset = QuotaWidth'(64 * Cfg.Sets);
+  localparam degree_t PfTopDegree = 2'd2;
 
   // Word offsets
   localparam logic [WordAddrWidth-1:0] RegId = 10'h000;
@@ -72,11 +73,14 @@ module cf_csr
   localparam logic [WordAddrWidth-1:0] RegErrAddrLo = 10'h020;
   localparam logic [WordAddrWidth-1:0] RegErrAddrHi = 10'h021;
   localparam logic [WordAddrWidth-1:0] RegErrInfo = 10'h022;
+  localparam logic [WordAddrWidth-1:0] RegPfCtrl = 10'h024;
+  localparam logic [WordAddrWidth-1:0] RegPfStatus = 10'h025;
   localparam logic [WordAddrWidth-1:0] RegCntClear = 10'h03F;
-  localparam logic [WordAddrWidth-1:0] RegCounter = 10'h040;  // fourteen words
+  localparam logic [WordAddrWidth-1:0] RegCounter = 10'h040;  // twenty words
 
   // Counter indices, at offset 0x100 + 4 x index
   localparam int unsigned CntEviction = 5;
+  localparam int unsigned CntPfUseless = 18;
 
   // Interrupt bits
   localparam int unsigned IrqEcc = 0;
@@ -109,9 +113,6 @@ module cf_csr
   logic unused_byte_offset;
   assign unused_byte_offset = ^apb_paddr_i[1:0];
 
-  logic unused_pf_degree;
-  assign unused_pf_degree = ^status_i.pf_degree;
-
   // CONTROL REGISTERS
   logic scrub_enable_q;
   logic [WbufMarkWidth-1:0] wbuf_high_q;
@@ -128,11 +129,20 @@ module cf_csr
   logic maint_done_q;
   region_mask_t power_down_q;
   logic [IrqBits-1:0] irq_enable_q;
+  logic pf_enable_q;
+  logic [Partitions-1:0] pf_part_mask_q;
+  degree_t pf_max_degree_q;
+  threshold_t pf_low_q;
+  threshold_t pf_high_q;
+  degree_t pf_max_degree_write;
   logic go_request;
 
   // A new command is ignored while one is running; operation 3 is not defined.
   assign go_request = write && word == RegMaintCmd && apb_pwdata_i[31] &&
       !status_i.maint_busy && !maint_go_q && apb_pwdata_i[1:0] != 2'd3;
+
+  // A maximum degree of 3 is stored as 2.
+  assign pf_max_degree_write = apb_pwdata_i[5:4] > PfTopDegree ? PfTopDegree : apb_pwdata_i[5:4];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -151,6 +161,11 @@ module cf_csr
       maint_done_q     <= 1'b0;
       power_down_q     <= '0;
       irq_enable_q     <= '0;
+      pf_enable_q      <= 1'b0;
+      pf_part_mask_q   <= '1;
+      pf_max_degree_q  <= PfTopDegree;
+      pf_low_q         <= ThresholdWidth'(8);
+      pf_high_q        <= ThresholdWidth'(32);
     end else begin
       maint_go_q <= go_request || (maint_go_q && !status_i.maint_busy);
       if (write && word == RegCtrl) scrub_enable_q <= apb_pwdata_i[0];
@@ -181,6 +196,13 @@ module cf_csr
       end
       if (write && word == RegPowerCtrl) power_down_q <= {apb_pwdata_i[3:1], 1'b0};
       if (write && word == RegIrqEnable) irq_enable_q <= apb_pwdata_i[IrqBits-1:0];
+      if (write && word == RegPfCtrl) begin
+        pf_enable_q     <= apb_pwdata_i[0];
+        pf_max_degree_q <= pf_max_degree_write;
+        pf_part_mask_q  <= apb_pwdata_i[8+:Partitions];
+        pf_low_q        <= apb_pwdata_i[16+:ThresholdWidth];
+        pf_high_q       <= apb_pwdata_i[24+:ThresholdWidth];
+      end
     end
   end
 
@@ -199,6 +221,11 @@ module cf_csr
     ctrl_o.maint_start    = maint_start_q;
     ctrl_o.maint_end      = maint_end_q;
     ctrl_o.power_down     = power_down_q;
+    ctrl_o.pf_enable      = pf_enable_q;
+    ctrl_o.pf_part_mask   = pf_part_mask_q;
+    ctrl_o.pf_max_degree  = pf_max_degree_q;
+    ctrl_o.pf_low         = pf_low_q;
+    ctrl_o.pf_high        = pf_high_q;
   end
 
   // ERROR LOG
@@ -295,17 +322,25 @@ module cf_csr
   logic [Counters-1:0][SourceCountWidth-1:0] pulses_q;
   logic [EvictionSumWidth-1:0] eviction_lines;
   logic [EvictionSumWidth-1:0] eviction_lines_q;
+  logic [EvictionSumWidth-1:0] useless_lines;
+  logic [EvictionSumWidth-1:0] useless_lines_q;
   logic [EventSources-1:0] unused_eviction_pulse;
   logic counter_clear;
 
   assign counter_clear = write && word == RegCntClear && apb_pwdata_i[0];
 
-  // One bit per counter in offset order. CNT_EVICTION adds the lines removed instead of
-  // the passes that removed them.
+  // One bit per counter in offset order. CNT_EVICTION and CNT_PF_USELESS add lines instead
+  // of the passes that removed them.
   logic [EventSources-1:0][Counters-1:0] counted;
 
   for (genvar source = 0; source < EventSources; source++) begin : g_counted
     assign counted[source] = {
+      events_i[source].pf_failed,
+      1'b0,
+      events_i[source].pf_late,
+      events_i[source].pf_useful,
+      events_i[source].pf_dropped,
+      events_i[source].pf_issued,
       events_i[source].illegal_request,
       events_i[source].down_write_error,
       events_i[source].down_read_error,
@@ -327,11 +362,13 @@ module cf_csr
   always_comb begin
     pulses = '0;
     eviction_lines = '0;
+    useless_lines = '0;
     for (int unsigned source = 0; source < EventSources; source++) begin
       for (int unsigned index = 0; index < Counters; index++) begin
         pulses[index] = pulses[index] + SourceCountWidth'(counted[source][index]);
       end
       eviction_lines = eviction_lines + EvictionSumWidth'(events_i[source].eviction_lines);
+      useless_lines  = useless_lines + EvictionSumWidth'(events_i[source].pf_useless);
     end
   end
 
@@ -341,18 +378,22 @@ module cf_csr
     if (!rst_ni) begin
       pulses_q <= '0;
       eviction_lines_q <= '0;
+      useless_lines_q <= '0;
       counter_q <= '0;
     end else if (counter_clear) begin
       pulses_q <= '0;
       eviction_lines_q <= '0;
+      useless_lines_q <= '0;
       counter_q <= '0;
     end else begin
       pulses_q <= pulses;
       eviction_lines_q <= eviction_lines;
+      useless_lines_q <= useless_lines;
       for (int unsigned index = 0; index < Counters; index++) begin
         counter_q[index] <= counter_q[index] + CountWidth'(pulses_q[index]);
       end
-      counter_q[CntEviction] <= counter_q[CntEviction] + CountWidth'(eviction_lines_q);
+      counter_q[CntEviction]  <= counter_q[CntEviction] + CountWidth'(eviction_lines_q);
+      counter_q[CntPfUseless] <= counter_q[CntPfUseless] + CountWidth'(useless_lines_q);
     end
   end
 
@@ -411,6 +452,14 @@ module cf_csr
       RegErrAddrLo: read_data = err_addr_q[31:0];
       RegErrAddrHi: read_data = err_addr_q[63:32];
       RegErrInfo: read_data[5:0] = {err_kind_q, 3'b000, err_valid_q};
+      RegPfCtrl: begin
+        read_data[0] = pf_enable_q;
+        read_data[5:4] = pf_max_degree_q;
+        read_data[8+:Partitions] = pf_part_mask_q;
+        read_data[16+:ThresholdWidth] = pf_low_q;
+        read_data[24+:ThresholdWidth] = pf_high_q;
+      end
+      RegPfStatus: read_data[1:0] = status_i.pf_degree;
       RegCntClear: read_data = '0;
       default: begin
         if (word >= RegQuota && word < RegQuota + WordAddrWidth'(Partitions)) begin
@@ -448,6 +497,9 @@ module cf_csr
 
   power_zero_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !power_down_q[0]);
+
+  pf_degree_range_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pf_max_degree_q <= PfTopDegree);
 `endif
 
 endmodule

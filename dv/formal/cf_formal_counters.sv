@@ -21,7 +21,7 @@ module cf_formal_counters
   `include "cf_typedef.svh"
   `CF_TYPEDEF_ALL(Cfg)
 
-  localparam int unsigned Counters = 14;
+  localparam int unsigned Counters = 20;
   localparam int unsigned CountWidth = 32;
   localparam int unsigned CntEviction = 5;
   localparam logic [ApbAddrWidth-1:0] CntClearAddr = 12'h0FC;
@@ -88,6 +88,12 @@ module cf_formal_counters
       pulses[11] += count_t'(events_i[source].down_read_error);
       pulses[12] += count_t'(events_i[source].down_write_error);
       pulses[13] += count_t'(events_i[source].illegal_request);
+      pulses[14] += count_t'(events_i[source].pf_issued);
+      pulses[15] += count_t'(events_i[source].pf_dropped);
+      pulses[16] += count_t'(events_i[source].pf_useful);
+      pulses[17] += count_t'(events_i[source].pf_late);
+      pulses[18] += count_t'(events_i[source].pf_useless);
+      pulses[19] += count_t'(events_i[source].pf_failed);
     end
   end
 
@@ -118,9 +124,9 @@ module cf_formal_counters
 
   // READ CHECKS
   logic counter_read;
-  logic [3:0] counter_index;
+  logic [4:0] counter_index;
 
-  assign counter_index = 4'((apb_paddr_i - CounterAddr) >> 2);
+  assign counter_index = 5'((apb_paddr_i - CounterAddr) >> 2);
   assign counter_read = access && !apb_pwrite_i && apb_paddr_i >= CounterAddr &&
       apb_paddr_i < CounterAddr + ApbAddrWidth'(4 * Counters);
 

@@ -1,6 +1,6 @@
 // Event counters against a wrapping reference, in simulation.
 module cf_sva_counters #(
-    parameter int unsigned Counters = 14,
+    parameter int unsigned Counters = 20,
     parameter int unsigned EventSources = 1
 ) (
     input logic                                        clk_i,
@@ -34,6 +34,12 @@ module cf_sva_counters #(
       pulses[11] += count_t'(events_i[source].down_read_error);
       pulses[12] += count_t'(events_i[source].down_write_error);
       pulses[13] += count_t'(events_i[source].illegal_request);
+      pulses[14] += count_t'(events_i[source].pf_issued);
+      pulses[15] += count_t'(events_i[source].pf_dropped);
+      pulses[16] += count_t'(events_i[source].pf_useful);
+      pulses[17] += count_t'(events_i[source].pf_late);
+      pulses[18] += count_t'(events_i[source].pf_useless);
+      pulses[19] += count_t'(events_i[source].pf_failed);
     end
   end
 

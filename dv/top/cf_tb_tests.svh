@@ -1244,13 +1244,29 @@ task automatic test_first_access_after_init();
 endtask
 
 task automatic test_registers();
+  logic [31:0] pf_reset;
+  pf_reset = (32'd32 << PfHighShift) | (32'd8 << PfLowShift) | (32'hF << PfPartMaskShift) |
+      (32'd2 << PfMaxDegreeShift);
   expect_reg(0, RegId, 32'h4346534C, "ID");
-  expect_reg(0, RegVersion, 32'h100, "VERSION");
+  expect_reg(0, RegVersion, 32'h101, "VERSION");
   expect_reg(0, RegWbHigh, 12, "WB_HIGH");
   expect_reg(0, RegWbLow, 4, "WB_LOW");
   expect_reg(0, RegWbAge, 4096, "WB_AGE");
   expect_reg(0, RegQuota0, 64 * TbSets, "QUOTA0");
   expect_reg(0, RegStatus, 1, "STATUS");
+  expect_reg(0, RegPfCtrl, pf_reset, "PF_CTRL");
+  expect_reg(0, RegPfStatus, 0, "PF_STATUS");
+  for (int unsigned index = 0; index < 6; index++) begin
+    expect_reg(0, RegCntPfIssued + 12'(4 * index), 0, $sformatf("prefetch counter %0d", index));
+  end
+
+  // MAX_DEGREE stores 3 as 2, and the bits between the fields read 0
+  reg_write(0, RegPfCtrl, 32'hFFFF_FFFE);
+  expect_reg(0, RegPfCtrl, 32'h7F7F_0F20, "PF_CTRL after ones");
+  reg_write(0, RegPfCtrl, 32'd1 << PfMaxDegreeShift);
+  expect_reg(0, RegPfCtrl, 32'd1 << PfMaxDegreeShift, "PF_CTRL with MAX_DEGREE 1");
+  reg_write(0, RegPfCtrl, pf_reset);
+  expect_reg(0, RegPfCtrl, pf_reset, "PF_CTRL restored");
   finish_test();
 endtask
 
