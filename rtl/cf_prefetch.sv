@@ -249,32 +249,50 @@ module cf_prefetch
   assign req_o = req_q;
 
   // THROTTLE
-  logic [WindowWidth-1:0] issued_count_q;
-  threshold_t useful_q;
+  // The events come from decisions late in their cycle, so they are registered before the
+  // window adds them.
+  logic issued_q;
+  logic useful_q;
+  logic late_q;
+  logic [WindowWidth-1:0] window_issued_q;
+  threshold_t window_useful_q;
   logic [ThresholdWidth:0] useful_sum;
   threshold_t useful_total;  // saturates
   logic window_end;
   logic window_drop;
   logic window_raise;
 
-  assign useful_sum   = useful_q + (ThresholdWidth + 1)'(useful_i) + (ThresholdWidth + 1)'(late_i);
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issued_q <= 1'b0;
+      useful_q <= 1'b0;
+      late_q   <= 1'b0;
+    end else begin
+      issued_q <= issued_i;
+      useful_q <= useful_i;
+      late_q   <= late_i;
+    end
+  end
+
+  assign useful_sum = window_useful_q + (ThresholdWidth + 1)'(useful_q) +
+      (ThresholdWidth + 1)'(late_q);
   assign useful_total = useful_sum[ThresholdWidth] ? '1 : useful_sum[ThresholdWidth-1:0];
-  assign window_end   = enable_i && !start && issued_i && issued_count_q == '1;
-  assign window_drop  = window_end && useful_total < low_i;
+  assign window_end = enable_i && !start && issued_q && window_issued_q == '1;
+  assign window_drop = window_end && useful_total < low_i;
   assign window_raise = window_end && !window_drop && useful_total >= high_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      issued_count_q <= '0;
-      useful_q <= '0;
+      window_issued_q <= '0;
+      window_useful_q <= '0;
     end else if (!enable_i || start) begin
-      issued_count_q <= '0;
-      useful_q <= '0;
+      window_issued_q <= '0;
+      window_useful_q <= '0;
     end else begin
-      if (issued_i) begin
-        issued_count_q <= issued_count_q + 1'b1;
+      if (issued_q) begin
+        window_issued_q <= window_issued_q + 1'b1;
       end
-      useful_q <= window_end ? '0 : useful_total;
+      window_useful_q <= window_end ? '0 : useful_total;
     end
   end
 

@@ -104,7 +104,8 @@ module tb_cf_prefetch;
   // Written from the architecture note. A trigger is judged at the port, against the enable,
   // quiet and partition bits, and its candidates are found in the next cycle with the degree
   // of that cycle. The request register loads the next line of the oldest entry whenever it
-  // is empty or handed over, and drops its line while the unit is quiet or disabled.
+  // is empty or handed over, and drops its line while the unit is quiet or disabled. The
+  // issued, useful and late pulses reach the window one cycle after they arrive.
   entry_t model_queue[$];
   bit model_trigger_valid;
   pf_trigger_t model_trigger;
@@ -117,6 +118,9 @@ module tb_cf_prefetch;
   int unsigned model_useful;
   int unsigned model_sample;
   bit model_dropped_q;
+  bit model_issued_q;
+  bit model_useful_q;
+  bit model_late_q;
   bit model_merge;
   bit model_window_end;
   bit model_window_drop;
@@ -186,6 +190,9 @@ module tb_cf_prefetch;
     model_useful = 0;
     model_sample = 0;
     model_dropped_q = 0;
+    model_issued_q = 0;
+    model_useful_q = 0;
+    model_late_q = 0;
   endtask
 
   task automatic model_step();
@@ -288,10 +295,10 @@ module tb_cf_prefetch;
       model_useful = 0;
       seen_reenable++;
     end else begin
-      total = model_useful + int'(useful) + int'(late);
+      total = model_useful + int'(model_useful_q) + int'(model_late_q);
       if (total > 127) total = 127;
-      model_window_end = issued && model_issued == PrefetchWindow - 1;
-      if (issued) model_issued = (model_issued + 1) % PrefetchWindow;
+      model_window_end = model_issued_q && model_issued == PrefetchWindow - 1;
+      if (model_issued_q) model_issued = (model_issued + 1) % PrefetchWindow;
       if (model_window_end) begin
         if (total < int'(low)) begin
           model_degree = 0;
@@ -313,6 +320,9 @@ module tb_cf_prefetch;
     if (trigger_valid && active && !part_mask[trigger.part]) seen_masked++;
     model_trigger  = trigger;
     model_enable_q = enable;
+    model_issued_q = issued;
+    model_useful_q = useful;
+    model_late_q   = late;
   endtask
 
   // CHECKS
@@ -480,7 +490,7 @@ module tb_cf_prefetch;
       useful = index < useful_events;
       late   = index < late_events;
     end
-    step(2);
+    step(3);
   endtask
 
   // DIRECTED CASES
@@ -646,15 +656,28 @@ module tb_cf_prefetch;
       idle_inputs();
       issued = 1'b1;
     end
+    // An issue that arrives while disabled is not counted, one in the enabling cycle is.
     setup(0);
-    setup(1, 2);
     @(negedge clk);
     idle_inputs();
     issued = 1'b1;
-    step(2);
-    expect_degree("one issue after re-enable", 2);
-    window(0);
-    expect_degree("first full window after re-enable", 0);
+    @(negedge clk);
+    idle_inputs();
+    enable = 1'b1;
+    max_degree = 2'd2;
+    issued = 1'b1;
+    for (int unsigned index = 0; index < PrefetchWindow - 2; index++) begin
+      @(negedge clk);
+      idle_inputs();
+      issued = 1'b1;
+    end
+    step(3);
+    expect_degree("63 issues after re-enable", 2);
+    @(negedge clk);
+    idle_inputs();
+    issued = 1'b1;
+    step(3);
+    expect_degree("64th issue after re-enable", 0);
 
     // reset in the middle of operation
     setup(0);
@@ -766,8 +789,9 @@ module tb_cf_prefetch;
            seen_masked
            ));
     end
-    $display("merges %0d, drops %0d, windows %0d down %0d up %0d kept, samples %0d", seen_merge,
-             seen_drop, seen_window_drop, seen_window_raise, seen_window_keep, seen_sampled);
+    $display("merges %0d, drops %0d, windows %0d down %0d up %0d kept, samples %0d, enables %0d",
+             seen_merge, seen_drop, seen_window_drop, seen_window_raise, seen_window_keep,
+             seen_sampled, seen_reenable);
 
     if (errors == 0) begin
       $display("TEST PASSED");
