@@ -1853,3 +1853,21 @@ Power:
 
 * One power sequence first powers up the regions released, then evicts and
   powers down the regions newly requested off, and reports done once.
+
+Prefetcher:
+
+* A trigger is taken when the unit is enabled, not quiet and its partition bit
+  is set in the cycle in which it arrives. Its candidates are found in the next
+  cycle with the degree of that cycle, and it is lost if the unit is quiet or
+  disabled by then.
+* The degree 0 sample is every sixteenth taken trigger counted from the cycle
+  in which ``PF_CTRL.ENABLE`` was set, that is the 16th, the 32nd and so on.
+* The queue is full when all 8 entries were held at the start of the cycle, so
+  a trigger is dropped even when the oldest entry leaves in that cycle. A line
+  that a merge adds in the cycle in which the same line leaves for the ingress
+  is not queued again.
+* The request to the ingress comes from a register and is withdrawn when the
+  unit becomes quiet or disabled. At most one line is inserted per cycle.
+* Issued, useful and late events enter the window in the cycle after their
+  pulse. ``PF_STATUS.DEGREE`` reads 0 while the unit is disabled, and a
+  ``MAX_DEGREE`` below the degree in use lowers it in the next cycle.

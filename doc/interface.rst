@@ -991,7 +991,8 @@ clean and leaves without a write-back.
    * - MAX_DEGREE
      - [5:4]
      - 2
-     - highest degree, 0 to 2. A write of 3 is stored as 2.
+     - highest degree, 0 to 2. A write of 3 is stored as 2. A lower value
+       also lowers the degree in use.
    * - PART_MASK
      - [11:8]
      - 0xF

@@ -296,8 +296,8 @@ module cf_prefetch
     end
   end
 
-  // Below the maximum a good window raises the degree by one. The degree reads 0 while the
-  // unit is disabled.
+  // A maximum lowered below the degree in use takes effect in the next cycle. The degree
+  // reads 0 while the unit is disabled.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       degree_q <= '0;
@@ -307,6 +307,8 @@ module cf_prefetch
       degree_q <= max_degree;
     end else if (window_drop) begin
       degree_q <= '0;
+    end else if (degree_q > max_degree) begin
+      degree_q <= max_degree;
     end else if (window_raise && degree_q < max_degree) begin
       degree_q <= degree_q + 1'b1;
     end

@@ -134,6 +134,7 @@ module tb_cf_prefetch;
   int unsigned seen_window_drop;
   int unsigned seen_window_raise;
   int unsigned seen_window_keep;
+  int unsigned seen_lowered;
   int unsigned seen_sampled;
   int unsigned seen_degree_candidates[3];
   int unsigned seen_quiet_flush;
@@ -299,21 +300,22 @@ module tb_cf_prefetch;
       if (total > 127) total = 127;
       model_window_end = model_issued_q && model_issued == PrefetchWindow - 1;
       if (model_issued_q) model_issued = (model_issued + 1) % PrefetchWindow;
-      if (model_window_end) begin
-        if (total < int'(low)) begin
-          model_degree = 0;
-          model_window_drop = 1;
-          seen_window_drop++;
-        end else if (total >= int'(high) && model_degree < top_degree(max_degree)) begin
-          model_degree++;
-          seen_window_raise++;
-        end else begin
-          seen_window_keep++;
-        end
-        model_useful = 0;
-      end else begin
-        model_useful = total;
+      if (model_window_end && total < int'(low)) begin
+        model_degree = 0;
+        model_window_drop = 1;
+        seen_window_drop++;
+      end else if (model_degree > top_degree(max_degree)) begin
+        model_degree = top_degree(max_degree);
+        seen_lowered++;
+      end else if (model_window_end && total >= int'(high) && model_degree < top_degree(
+              max_degree
+          )) begin
+        model_degree++;
+        seen_window_raise++;
+      end else if (model_window_end) begin
+        seen_window_keep++;
       end
+      model_useful = model_window_end ? 0 : total;
     end
 
     model_trigger_valid = trigger_valid && active && part_mask[trigger.part];
@@ -644,6 +646,20 @@ module tb_cf_prefetch;
     window(40);
     expect_degree("climb under a maximum of 1", 1);
 
+    // a lower maximum takes effect at once
+    setup(1, 2);
+    window(40);
+    expect_degree("climb after the maximum is raised", 2);
+    setup(1, 1);
+    step(1);
+    expect_degree("maximum lowered to 1", 1);
+    setup(1, 0);
+    step(1);
+    expect_degree("maximum lowered to 0", 0);
+    setup(1, 2);
+    window(40);
+    expect_degree("maximum raised again", 1);
+
     // a write of 3 acts as 2
     setup(0);
     setup(1, 3);
@@ -765,7 +781,7 @@ module tb_cf_prefetch;
     if (seen_merge < 10 || seen_drop < 10 || seen_window_drop < 3 || seen_window_raise < 3 ||
         seen_window_keep < 3 || seen_sampled < 2 || seen_degree_candidates[1] < 10 ||
         seen_degree_candidates[2] < 10 || seen_quiet_flush < 3 || seen_disable_flush < 3 ||
-        seen_reenable < 5 || seen_reset_busy < 1 || seen_stall < 100 || seen_masked < 10) begin
+        seen_reenable < 5 || seen_lowered < 2 || seen_reset_busy < 1 || seen_stall < 100 || seen_masked < 10) begin
       fail($sformatf(
            {
              "too little covered: %0d merges, %0d drops, windows %0d down %0d up ",
