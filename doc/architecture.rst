@@ -1796,6 +1796,16 @@ Ingress:
   exactly one unacknowledged write.
 * WREADY stays low until the write's AW has been accepted. R bursts of
   different IDs are never interleaved.
+* A queued prefetch waits for every demand request of its line, also one
+  accepted after it, so the demand is offered first. A prefetch that is already
+  in the offer register when such a request arrives can still be taken in the
+  next cycle, and is not kept there after that.
+* While a prefetch is in the offer register, no other entry of its line is
+  picked, because the pick assumes the offer is taken. A prefetch is never
+  loaded through the bypass.
+* The free entries, the prefetches queued and the credits that decide whether
+  a prefetch is taken are counted from registers. A returned prefetch credit
+  counts from the cycle after it arrives, like the other returns.
 
 Miss path:
 

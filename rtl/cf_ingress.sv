@@ -9,6 +9,7 @@ module cf_ingress
     parameter type ret_t = logic,
     parameter type fill_ret_t = logic,
     parameter type wdata_t = logic,
+    parameter type pf_req_t = logic,
     parameter int unsigned MshrViews = Cfg.Mshrs,  // MSHR lines compared with each request
     parameter int unsigned ReadCopies = 4,  // offer set copies, one per tag pipeline array
     localparam int unsigned UpIdWidth = Cfg.UpIdWidth,
@@ -82,6 +83,7 @@ module cf_ingress
     input logic [WslotWidth-1:0] wr_ack_wslot_i,
     input logic                  tp_credit_return_i,
     input logic [           1:0] mshr_credit_return_i,
+    input logic                  tp_pf_credit_return_i, // from a register in the tag pipeline
 
     input logic ret_valid_i,
     input ret_t ret_i,
@@ -102,6 +104,10 @@ module cf_ingress
     input  logic       maint_req_valid_i,
     output logic       maint_req_ready_o,
     input  maint_req_t maint_req_i,
+
+    input  logic    pf_valid_i,
+    output logic    pf_ready_o,
+    input  pf_req_t pf_i,
 
     output cf_events_t events_o
 );
@@ -143,6 +149,10 @@ module cf_ingress
   logic                           ar_fire;
   logic                           ar_legal;
   logic                           maint_fire;
+  logic                           pf_fire;
+  logic                           prefetch_room;
+  laddr_t                         read_insert_laddr;
+  part_t                          read_insert_part;
 
   logic   [       QueueDepth-1:0] queue_free;
   logic                           queue_one_free;
@@ -222,9 +232,14 @@ module cf_ingress
   assign s_axi_arready_o = accepting_q && |rslot_free && queue_two_free && !maint_req_valid_i;
   assign maint_req_ready_o = accepting_q && queue_two_free;
 
+  // A prefetch takes the read insert port when neither AR nor maintenance does. Its room
+  // comes from registers alone.
+  assign pf_ready_o = accepting_q && prefetch_room && !maint_req_valid_i && !ar_fire;
+
   assign aw_fire = s_axi_awvalid_i && s_axi_awready_o;
   assign ar_fire = s_axi_arvalid_i && s_axi_arready_o;
   assign maint_fire = maint_req_valid_i && maint_req_ready_o;
+  assign pf_fire = pf_valid_i && pf_ready_o;
   assign aw_legal = legal_request(
       s_axi_awlen_i, s_axi_awsize_i, s_axi_awburst_i, s_axi_awaddr_i[5], s_axi_awaddr_i[4:0]
   );
@@ -233,6 +248,22 @@ module cf_ingress
   );
 
   // REQUEST QUEUE AND DISPATCH
+  // The AR address is the outer choice of the read insert mux and keeps a single level on
+  // the bypass path. A prefetch is refused while maintenance is valid, so the inner choice
+  // needs no handshake.
+  always_comb begin
+    if (ar_fire) begin
+      read_insert_laddr = line_address(s_axi_araddr_i);
+      read_insert_part  = s_axi_aruser_i;
+    end else if (maint_req_valid_i) begin
+      read_insert_laddr = maint_req_i.laddr;
+      read_insert_part  = '0;
+    end else begin
+      read_insert_laddr = pf_i.laddr;
+      read_insert_part  = pf_i.part;
+    end
+  end
+
   cf_ingress_queue #(
       .Cfg       (Cfg),
       .tp_req_t  (tp_req_t),
@@ -241,52 +272,55 @@ module cf_ingress
       .MshrViews (MshrViews),
       .ReadCopies(ReadCopies)
   ) u_queue (
-      .clk_i               (clk_i),
-      .rst_ni              (rst_ni),
-      .write_insert_valid_i(aw_fire && aw_legal),
-      .write_insert_entry_i(write_entry),
-      .write_insert_laddr_i(line_address(s_axi_awaddr_i)),
-      .write_insert_part_i (s_axi_awuser_i),
-      .write_insert_slot_i (wslot),
-      .read_insert_valid_i ((ar_fire && ar_legal) || maint_fire),
-      .read_insert_entry_i (read_entry),
-      .read_insert_maint_i (maint_fire),
-      .read_insert_op_i    (maint_req_i.op),
-      .read_insert_laddr_i (maint_fire ? maint_req_i.laddr : line_address(s_axi_araddr_i)),
-      .read_insert_part_i  (maint_fire ? '0 : s_axi_aruser_i),
-      .read_insert_slot_i  (rslot),
-      .free_o              (queue_free),
-      .done_valid_i        (done_valid),
-      .done_entry_i        (done_entry),
-      .done_full_i         (done_full),
-      .tp_busy_valid_i     (tp_busy_valid_i),
-      .tp_busy_laddr_i     (tp_busy_laddr_i),
-      .tp_grant_valid_i    (tp_grant_valid_i),
-      .tp_grant_laddr_i    (tp_grant_laddr_i),
-      .comp_busy_valid_i   (comp_busy_valid_i),
-      .comp_busy_laddr_i   (comp_busy_laddr_i),
-      .mshr_valid_i        (mshr_valid_i),
-      .mshr_laddr_i        (mshr_laddr_i),
-      .mshr_closing_i      (mshr_closing_i),
-      .mshr_full_i         (mshr_full_i),
-      .tp_req_valid_o      (tp_req_valid_o),
-      .tp_req_ready_i      (tp_req_ready_i),
-      .tp_req_o            (tp_req_o),
-      .tp_req_set_o        (tp_req_set_o),
-      .tp_credit_return_i  (tp_credit_return_i),
-      .mshr_credit_return_i(mshr_credit_return_i),
-      .own_read_valid_o    (own_read_valid),
-      .own_read_ready_i    (own_read_ready),
-      .own_read_slot_o     (own_read_slot),
-      .own_data_valid_i    (own_data_valid),
-      .own_data_line_i     (read_data.line),
-      .comp_valid_o        (comp_valid_o),
-      .comp_ready_i        (comp_ready_i),
-      .comp_o              (comp_o),
-      .write_path_valid_o  (write_path_valid_o),
-      .write_path_laddr_o  (write_path_laddr_o),
-      .comp_release_valid_o(comp_release_valid),
-      .comp_release_slot_o (comp_release_slot)
+      .clk_i                  (clk_i),
+      .rst_ni                 (rst_ni),
+      .write_insert_valid_i   (aw_fire && aw_legal),
+      .write_insert_entry_i   (write_entry),
+      .write_insert_laddr_i   (line_address(s_axi_awaddr_i)),
+      .write_insert_part_i    (s_axi_awuser_i),
+      .write_insert_slot_i    (wslot),
+      .read_insert_valid_i    ((ar_fire && ar_legal) || maint_fire),
+      .read_insert_entry_i    (read_entry),
+      .read_insert_maint_i    (maint_fire),
+      .read_insert_op_i       (maint_req_i.op),
+      .read_insert_laddr_i    (read_insert_laddr),
+      .read_insert_part_i     (read_insert_part),
+      .read_insert_slot_i     (rslot),
+      .prefetch_insert_valid_i(pf_fire),
+      .free_o                 (queue_free),
+      .prefetch_room_o        (prefetch_room),
+      .done_valid_i           (done_valid),
+      .done_entry_i           (done_entry),
+      .done_full_i            (done_full),
+      .tp_busy_valid_i        (tp_busy_valid_i),
+      .tp_busy_laddr_i        (tp_busy_laddr_i),
+      .tp_grant_valid_i       (tp_grant_valid_i),
+      .tp_grant_laddr_i       (tp_grant_laddr_i),
+      .comp_busy_valid_i      (comp_busy_valid_i),
+      .comp_busy_laddr_i      (comp_busy_laddr_i),
+      .mshr_valid_i           (mshr_valid_i),
+      .mshr_laddr_i           (mshr_laddr_i),
+      .mshr_closing_i         (mshr_closing_i),
+      .mshr_full_i            (mshr_full_i),
+      .tp_req_valid_o         (tp_req_valid_o),
+      .tp_req_ready_i         (tp_req_ready_i),
+      .tp_req_o               (tp_req_o),
+      .tp_req_set_o           (tp_req_set_o),
+      .tp_credit_return_i     (tp_credit_return_i),
+      .mshr_credit_return_i   (mshr_credit_return_i),
+      .tp_pf_credit_return_i  (tp_pf_credit_return_i),
+      .own_read_valid_o       (own_read_valid),
+      .own_read_ready_i       (own_read_ready),
+      .own_read_slot_o        (own_read_slot),
+      .own_data_valid_i       (own_data_valid),
+      .own_data_line_i        (read_data.line),
+      .comp_valid_o           (comp_valid_o),
+      .comp_ready_i           (comp_ready_i),
+      .comp_o                 (comp_o),
+      .write_path_valid_o     (write_path_valid_o),
+      .write_path_laddr_o     (write_path_laddr_o),
+      .comp_release_valid_o   (comp_release_valid),
+      .comp_release_slot_o    (comp_release_slot)
   );
 
   // WRITE DATA AND B
@@ -424,7 +458,10 @@ module cf_ingress
 
   nothing_accepted_before_init :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !accepting_q |-> !s_axi_awready_o && !s_axi_arready_o && !maint_req_ready_o);
+    !accepting_q |-> !s_axi_awready_o && !s_axi_arready_o && !maint_req_ready_o && !pf_ready_o);
+
+  prefetch_alone_on_read_port :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pf_fire |-> !ar_fire && !maint_fire);
 
   illegal_backlog_bounded :
   assert property (@(posedge clk_i) disable iff (!rst_ni) illegal_backlog_q != '1);

@@ -30,7 +30,9 @@ module cf_ingress_queue
     input  logic      [LineAddrWidth-1:0] read_insert_laddr_i,
     input  part_t                         read_insert_part_i,
     input  logic      [   RslotWidth-1:0] read_insert_slot_i,
+    input  logic                          prefetch_insert_valid_i,  // on the read insert port
     output logic      [        Depth-1:0] free_o,
+    output logic                          prefetch_room_o,
 
     input logic                  done_valid_i,
     input logic [EntryWidth-1:0] done_entry_i,
@@ -55,6 +57,7 @@ module cf_ingress_queue
 
     input logic       tp_credit_return_i,
     input logic [1:0] mshr_credit_return_i,
+    input logic       tp_pf_credit_return_i,
 
     output logic                   own_read_valid_o,
     input  logic                   own_read_ready_i,
@@ -75,6 +78,7 @@ module cf_ingress_queue
 
   localparam int unsigned CreditWidth = $clog2(Cfg.Mshrs + 1);
   localparam logic [CreditWidth-1:0] AllCredits = CreditWidth'(Cfg.Mshrs);
+  localparam int unsigned CountWidth = $clog2(Depth + 1);
 
   typedef logic [EntryWidth-1:0] entry_t;
   typedef logic [LineAddrWidth-1:0] laddr_t;
@@ -82,7 +86,8 @@ module cf_ingress_queue
   typedef enum logic [1:0] {
     EntryRead,
     EntryWrite,
-    EntryMaint
+    EntryMaint,
+    EntryPrefetch
   } entry_kind_e;
 
   function automatic tp_kind_e maint_kind(maint_op_e op);
@@ -104,12 +109,16 @@ module cf_ingress_queue
   logic [Depth-1:0] done_q;  // every W beat has arrived
   logic [Depth-1:0] full_q;  // two beats, every strobe set
   logic [Depth-1:0] sent_q;  // on its way to the compressor
-  logic [Depth-1:0] older_q[Depth];  // older entries of the same line
+  logic [Depth-1:0] older_q[Depth];  // entries of the same line to wait for
+  logic [Depth-1:0] line_prefetch_q[Depth];  // other prefetches of the same line
+  logic [Depth-1:0] prefetch;
 
   logic [Depth-1:0] remove;
   logic [Depth-1:0] write_older;
   logic [Depth-1:0] read_older;
   logic [Depth-1:0] read_same_line;
+  logic [Depth-1:0] read_older_prefetch;
+  logic [Depth-1:0] write_older_prefetch;
 
   logic tp_fire;
   logic withdraw;
@@ -191,6 +200,9 @@ module cf_ingress_queue
   // Whether T0 takes the offer is known late, so two cases are prepared. If the offer stays,
   // only its own entry is checked. Otherwise a new entry is picked, and that pick leaves out
   // the offered entry and counts its credit and compressor stage as used.
+  //
+  // A prefetch is in no older set, so an entry of its line is held while the prefetch is the
+  // offer, which the pick takes as gone to T1. The mask comes from registers only.
   logic [Depth-1:0] route_comp;
   logic [Depth-1:0] ready;
   logic [Depth-1:0] eligible;
@@ -201,6 +213,9 @@ module cf_ingress_queue
   logic comp_stage_free;
   logic comp_left;
   logic stay_comp_left;
+  logic [Depth-1:0] offer_select_valid;
+
+  assign offer_select_valid = offer_valid_q ? offer_select_q : '0;
 
   assign credit_free = {1'b0, credit_q} + (CreditWidth + 1)'(tp_credit_return_q)
       + (CreditWidth + 1)'(mshr_credit_return_q);
@@ -218,7 +233,7 @@ module cf_ingress_queue
       route_comp[entry] = kind_q[entry] == EntryWrite && full_q[entry] && !mshr_hit[entry];
       held = maint ? mshr_hit[entry] : mshr_closing[entry] || mshr_full[entry];
       ready[entry] = valid_q[entry] && !sent_q[entry] && done_q[entry] && older_q[entry] == '0
-          && !line_busy[entry] && !held;
+          && (line_prefetch_q[entry] & offer_select_valid) == '0 && !line_busy[entry] && !held;
       eligible[entry] = ready[entry] && !(offer_valid_q && offer_select_q[entry])
           && (route_comp[entry] ? comp_left : maint || credit_left);
       stay_ready[entry] = ready[entry]
@@ -228,7 +243,8 @@ module cf_ingress_queue
 
   // BYPASS
   // A read or maintenance request accepted in this cycle is offered in the next one when
-  // nothing in the queue is. Every queue entry of its line counts as older here.
+  // nothing in the queue is. Every queue entry of its line counts as older here, except a
+  // prefetch that is not the offer. Prefetches never bypass.
   logic incoming_older;
   logic incoming_held;
   logic incoming_eligible;
@@ -239,7 +255,7 @@ module cf_ingress_queue
     end
   end
 
-  assign incoming_older = read_same_line != '0
+  assign incoming_older = (read_same_line & (~prefetch | offer_select_valid)) != '0
       || (write_insert_valid_i && write_insert_laddr_i == read_insert_laddr_i);
   assign incoming_held = read_insert_maint_i ? mshr_hit[Incoming]
       : mshr_closing[Incoming] || mshr_full[Incoming];
@@ -295,6 +311,7 @@ module cf_ingress_queue
         case (kind_q[entry])
           EntryRead: fields.kind = TpRead;
           EntryWrite: fields.kind = TpWrite;
+          EntryPrefetch: fields.kind = TpPrefetch;
           default: fields.kind = maint_kind(op_q[entry]);
         endcase
         picked = picked | fields;
@@ -385,9 +402,12 @@ module cf_ingress_queue
   // CREDITS
   // Returned credits are registered before they count, because both sources decide them
   // late in the cycle. A credit that comes back one cycle late only delays a request.
+  // The credit of a dropped prefetch pass already leaves a register in the tag pipeline, so
+  // it goes straight into the count and stays out of credit_free and the pick.
 
   assign credit_next = {1'b0, credit_q} - (CreditWidth + 1)'(tp_fire && offer_q.credit)
-      + (CreditWidth + 1)'(tp_credit_return_q) + (CreditWidth + 1)'(mshr_credit_return_q);
+      + (CreditWidth + 1)'(tp_credit_return_q) + (CreditWidth + 1)'(mshr_credit_return_q)
+      + (CreditWidth + 1)'(tp_pf_credit_return_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -400,6 +420,26 @@ module cf_ingress_queue
       credit_q <= credit_next[CreditWidth-1:0];
     end
   end
+
+  // PREFETCH ROOM
+  // A prefetch is taken only while the queue, the prefetches queued and the credits leave
+  // room for demand requests. Every count is of registers.
+  logic [CountWidth-1:0] free_count;
+  logic [CountWidth-1:0] prefetch_count;
+
+  always_comb begin
+    free_count = '0;
+    prefetch_count = '0;
+    for (int unsigned entry = 0; entry < Depth; entry++) begin
+      prefetch[entry] = kind_q[entry] == EntryPrefetch;
+      free_count += CountWidth'(!valid_q[entry]);
+      prefetch_count += CountWidth'(valid_q[entry] && prefetch[entry]);
+    end
+  end
+
+  assign prefetch_room_o = free_count >= CountWidth'(PrefetchMinFree)
+      && prefetch_count < CountWidth'(PrefetchMaxQueued)
+      && credit_q >= CreditWidth'(PrefetchMinCredits);
 
   // COMPRESSOR STAGE
   assign comp_fire = comp_valid_q && comp_ready_i;
@@ -454,15 +494,28 @@ module cf_ingress_queue
   end
 
   // INSERT AND REMOVE
+  // A demand entry waits for the older demand entries of its line. A prefetch waits for every
+  // demand entry of its line, older or younger, so a new demand request is added to the
+  // prefetches of its line and is offered first. Only entries that stay past this cycle count.
+  logic read_insert;
+  logic write_pairs_read;  // write and read side inserts of one line together
+
+  assign read_insert = read_insert_valid_i || prefetch_insert_valid_i;
+  assign write_pairs_read = write_insert_valid_i && write_insert_laddr_i == read_insert_laddr_i;
+
   always_comb begin
     for (int unsigned entry = 0; entry < Depth; entry++) begin
+      logic write_same;
+      logic read_same;
       remove[entry] = (tp_fire && offer_select_q[entry])
           || (comp_fire && comp_entry_q == EntryWidth'(entry));
-      write_older[entry] = valid_q[entry] && !remove[entry]
-          && laddr_q[entry] == write_insert_laddr_i;
-      read_older[entry] = (read_same_line[entry] && !remove[entry])
-          || (write_insert_valid_i && write_insert_entry_i == EntryWidth'(entry)
-          && write_insert_laddr_i == read_insert_laddr_i);
+      write_same = valid_q[entry] && !remove[entry] && laddr_q[entry] == write_insert_laddr_i;
+      read_same = read_same_line[entry] && !remove[entry];
+      write_older[entry] = write_same && !prefetch[entry];
+      write_older_prefetch[entry] = write_same && prefetch[entry];
+      read_older[entry] = (read_same && !prefetch[entry])
+          || (write_pairs_read && write_insert_entry_i == EntryWidth'(entry));
+      read_older_prefetch[entry] = read_same && prefetch[entry];
     end
   end
 
@@ -474,11 +527,13 @@ module cf_ingress_queue
       sent_q  <= '0;
       for (int unsigned entry = 0; entry < Depth; entry++) begin
         older_q[entry] <= '0;
+        line_prefetch_q[entry] <= '0;
       end
     end else begin
       valid_q <= valid_q & ~remove;
       for (int unsigned entry = 0; entry < Depth; entry++) begin
         older_q[entry] <= older_q[entry] & ~remove;
+        line_prefetch_q[entry] <= line_prefetch_q[entry] & ~remove;
       end
       if (comp_start) begin
         sent_q[offer_entry_q] <= 1'b1;
@@ -487,19 +542,38 @@ module cf_ingress_queue
         done_q[done_entry_i] <= 1'b1;
         full_q[done_entry_i] <= done_full_i;
       end
+
+      // write side
       if (write_insert_valid_i) begin
         valid_q[write_insert_entry_i] <= 1'b1;
-        done_q[write_insert_entry_i]  <= 1'b0;
-        full_q[write_insert_entry_i]  <= 1'b0;
-        sent_q[write_insert_entry_i]  <= 1'b0;
+        done_q[write_insert_entry_i] <= 1'b0;
+        full_q[write_insert_entry_i] <= 1'b0;
+        sent_q[write_insert_entry_i] <= 1'b0;
         older_q[write_insert_entry_i] <= write_older;
+        line_prefetch_q[write_insert_entry_i] <= write_older_prefetch;
+        for (int unsigned entry = 0; entry < Depth; entry++) begin
+          if (write_older_prefetch[entry]) begin
+            older_q[entry][write_insert_entry_i] <= 1'b1;
+          end
+        end
       end
-      if (read_insert_valid_i) begin
+
+      // read side, after the write of the same cycle
+      if (read_insert) begin
         valid_q[read_insert_entry_i] <= 1'b1;
-        done_q[read_insert_entry_i]  <= 1'b1;
-        full_q[read_insert_entry_i]  <= 1'b0;
-        sent_q[read_insert_entry_i]  <= 1'b0;
+        done_q[read_insert_entry_i] <= 1'b1;
+        full_q[read_insert_entry_i] <= 1'b0;
+        sent_q[read_insert_entry_i] <= 1'b0;
         older_q[read_insert_entry_i] <= read_older;
+        line_prefetch_q[read_insert_entry_i] <= read_older_prefetch;
+        for (int unsigned entry = 0; entry < Depth; entry++) begin
+          if (prefetch_insert_valid_i && (read_older[entry] || read_older_prefetch[entry])) begin
+            line_prefetch_q[entry][read_insert_entry_i] <= 1'b1;
+          end
+          if (!prefetch_insert_valid_i && read_older_prefetch[entry]) begin
+            older_q[entry][read_insert_entry_i] <= 1'b1;
+          end
+        end
       end
     end
   end
@@ -513,12 +587,16 @@ module cf_ingress_queue
       rslot_q[write_insert_entry_i] <= '0;
       wslot_q[write_insert_entry_i] <= write_insert_slot_i;
     end
-    if (read_insert_valid_i) begin
-      kind_q[read_insert_entry_i]  <= read_insert_maint_i ? EntryMaint : EntryRead;
+    if (read_insert) begin
+      if (prefetch_insert_valid_i) begin
+        kind_q[read_insert_entry_i] <= EntryPrefetch;
+      end else begin
+        kind_q[read_insert_entry_i] <= read_insert_maint_i ? EntryMaint : EntryRead;
+      end
       op_q[read_insert_entry_i]    <= read_insert_op_i;
       laddr_q[read_insert_entry_i] <= read_insert_laddr_i;
       part_q[read_insert_entry_i]  <= read_insert_part_i;
-      rslot_q[read_insert_entry_i] <= read_insert_slot_i;
+      rslot_q[read_insert_entry_i] <= prefetch_insert_valid_i ? '0 : read_insert_slot_i;
       wslot_q[read_insert_entry_i] <= '0;
     end
   end
@@ -526,8 +604,11 @@ module cf_ingress_queue
   // ASSERTIONS
 `ifndef SYNTHESIS
   // Shadow age of every entry, to check the hold without the dependency matrix.
+  // A prefetch offer may still be taken in the cycle after a demand request of its line was
+  // inserted, so its check counts only the entries that were in the queue when it was loaded.
   int unsigned age_q          [Depth];
   int unsigned age_count_q;
+  int unsigned offer_age_q;
   logic        dispatch_held;
   logic        dispatch;
   laddr_t      dispatch_laddr;
@@ -535,14 +616,18 @@ module cf_ingress_queue
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       age_count_q <= 0;
+      offer_age_q <= 0;
     end else begin
       if (write_insert_valid_i) begin
         age_q[write_insert_entry_i] <= age_count_q;
       end
-      if (read_insert_valid_i) begin
+      if (read_insert) begin
         age_q[read_insert_entry_i] <= age_count_q + (write_insert_valid_i ? 1 : 0);
       end
-      age_count_q <= age_count_q + (write_insert_valid_i ? 1 : 0) + (read_insert_valid_i ? 1 : 0);
+      age_count_q <= age_count_q + (write_insert_valid_i ? 1 : 0) + (read_insert ? 1 : 0);
+      if (stay || pick) begin
+        offer_age_q <= age_count_q;
+      end
     end
   end
 
@@ -583,8 +668,11 @@ module cf_ingress_queue
     end
     for (int unsigned entry = 0; entry < Depth; entry++) begin
       if (valid_q[entry] && entry != 32'(offer_entry_q) && laddr_q[entry] == dispatch_laddr
-          && age_q[entry] < age_q[offer_entry_q]) begin
-        dispatch_held = 1'b1;
+          && !prefetch[entry]) begin
+        if (offer_kind == EntryPrefetch ? age_q[entry] < offer_age_q
+            : age_q[entry] < age_q[offer_entry_q]) begin
+          dispatch_held = 1'b1;
+        end
       end
     end
     for (int unsigned stage = 0; stage < TpStages; stage++) begin
@@ -601,6 +689,60 @@ module cf_ingress_queue
 
   no_dispatch_when_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni) dispatch |-> !dispatch_held);
+
+  // Same-line sets rebuilt from the shadow ages
+  logic [Depth-1:0] older_expected        [Depth];
+  logic [Depth-1:0] line_prefetch_expected[Depth];
+  logic             line_sets_exact;
+  logic             prefetch_waited_on;
+
+  always_comb begin
+    line_sets_exact = 1'b1;
+    prefetch_waited_on = 1'b0;
+    for (int unsigned entry = 0; entry < Depth; entry++) begin
+      for (int unsigned other = 0; other < Depth; other++) begin
+        logic mate;
+        mate = valid_q[other] && other != entry && laddr_q[other] == laddr_q[entry];
+        older_expected[entry][other] = mate && !prefetch[other]
+            && (prefetch[entry] || age_q[other] < age_q[entry]);
+        line_prefetch_expected[entry][other] = mate && prefetch[other];
+      end
+      if (valid_q[entry]) begin
+        if (older_q[entry] != older_expected[entry]
+            || line_prefetch_q[entry] != line_prefetch_expected[entry]) begin
+          line_sets_exact = 1'b0;
+        end
+        if ((older_q[entry] & valid_q & prefetch) != '0) begin
+          prefetch_waited_on = 1'b1;
+        end
+      end
+    end
+  end
+
+  same_line_sets_exact :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) line_sets_exact);
+
+  prefetch_in_no_older_set :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !prefetch_waited_on);
+
+  prefetches_queued_bounded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    prefetch_count <= CountWidth'(PrefetchMaxQueued));
+
+  prefetch_insert_with_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    prefetch_insert_valid_i |-> free_count >= CountWidth'(PrefetchMinFree)
+      && prefetch_count < CountWidth'(PrefetchMaxQueued)
+      && credit_q >= CreditWidth'(PrefetchMinCredits));
+
+  one_read_side_insert :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(read_insert_valid_i && prefetch_insert_valid_i));
+
+  prefetch_leaves_with_credit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    offer_valid_q && kind_q[offer_entry_q] == EntryPrefetch |->
+      offer_q.kind == TpPrefetch && offer_q.credit && !offer_comp_q);
 
   compressor_only_without_mshr :
   assert property (@(posedge clk_i) disable iff (!rst_ni) comp_start |-> !lookup_hit);
@@ -637,8 +779,8 @@ module cf_ingress_queue
   inserts_into_free_entries :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (write_insert_valid_i |-> !valid_q[write_insert_entry_i])
-      and (read_insert_valid_i |-> !valid_q[read_insert_entry_i])
-      and (write_insert_valid_i && read_insert_valid_i |->
+      and (read_insert |-> !valid_q[read_insert_entry_i])
+      and (write_insert_valid_i && read_insert |->
            write_insert_entry_i != read_insert_entry_i));
 
   done_for_waiting_write :
