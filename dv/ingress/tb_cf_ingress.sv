@@ -34,6 +34,7 @@ module tb_cf_ingress;
   localparam int unsigned WatchdogCycles = 10000;
   localparam int unsigned MessageLimit = 10;
   localparam int unsigned DefaultOps = 4000;
+  localparam int unsigned QueueEntries = 16;  // request queue of the unit
   localparam realtime ClockPeriod = 3.125ns;
 
   typedef logic [AddrWidth-1:0] addr_t;
@@ -66,6 +67,8 @@ module tb_cf_ingress;
     CheckInit,
     CheckReset,
     CheckEvents,
+    CheckPrefetchReady,
+    CheckPrefetchCase,
     CheckUnknown,
     CheckWatchdog,
     CheckCount
@@ -74,7 +77,8 @@ module tb_cf_ingress;
   typedef enum int {
     OpRead,
     OpWrite,
-    OpMaint
+    OpMaint,
+    OpPrefetch
   } op_kind_e;
 
   typedef enum int {
@@ -118,6 +122,11 @@ module tb_cf_ingress;
     maint_op_e op;
     laddr_t laddr;
   } maint_item_t;
+
+  typedef struct {
+    laddr_t laddr;
+    part_t  part;
+  } pf_item_t;
 
   // Reference record of one accepted request
   typedef struct {
@@ -290,6 +299,10 @@ module tb_cf_ingress;
   logic maint_valid;
   logic maint_ready;
   maint_req_t maint_req;
+  logic pf_valid;
+  logic pf_ready;
+  pf_req_t pf_req;
+  logic tp_pf_credit_return;
   cf_events_t events;
 
   cf_ingress #(
@@ -300,6 +313,7 @@ module tb_cf_ingress;
       .ret_t      (ret_t),
       .fill_ret_t (fill_ret_t),
       .wdata_t    (wdata_t),
+      .pf_req_t   (pf_req_t),
       .MshrViews  (LookupLines)
   ) u_ingress (
       .clk_i                (clk),
@@ -358,6 +372,7 @@ module tb_cf_ingress;
       .wr_ack_wslot_i       (wr_ack_wslot),
       .tp_credit_return_i   (tp_credit_return),
       .mshr_credit_return_i (mshr_credit_return),
+      .tp_pf_credit_return_i(tp_pf_credit_return),
       .ret_valid_i          (ret_valid),
       .ret_i                (ret),
       .fill_ret_valid_i     (fill_ret_valid),
@@ -373,6 +388,9 @@ module tb_cf_ingress;
       .maint_req_valid_i    (maint_valid),
       .maint_req_ready_o    (maint_ready),
       .maint_req_i          (maint_req),
+      .pf_valid_i           (pf_valid),
+      .pf_ready_o           (pf_ready),
+      .pf_i                 (pf_req),
       .events_o             (events)
   );
 
@@ -411,6 +429,9 @@ module tb_cf_ingress;
   int unsigned r_ready_percent;
   int unsigned b_ready_percent;
   int unsigned maint_valid_percent;
+  int unsigned pf_valid_percent;
+  int unsigned pf_withdraw_percent;  // a waiting prefetch is taken back, as on a quiet input
+  int unsigned prefetch_percent;  // share of prefetches in the random phases
   int unsigned tp_ready_percent;
   int unsigned comp_ready_percent;
   int unsigned fill_valid_percent;
@@ -424,12 +445,14 @@ module tb_cf_ingress;
   int unsigned comp_delay_max;
   line_kind_e line_kind;
   longint unsigned w_block_until;
+  longint unsigned credit_hold_until;  // credit returns are held back before this cycle
 
   // STIMULUS QUEUES
   axi_req_t ar_todo[$];
   axi_req_t aw_todo[$];
   w_beat_t w_todo[$];
   maint_item_t maint_todo[$];
+  pf_item_t pf_todo[$];
 
   // REFERENCE STATE
   op_t ops[$];
@@ -478,6 +501,9 @@ module tb_cf_ingress;
   int unsigned release_todo[$];
   int unsigned tp_credit_todo;
   int unsigned mshr_credit_todo;
+  int unsigned pf_credit_todo;
+  int unsigned returns_before;  // tp and MSHR credits returned in the cycle before
+  bit accepting_model;
   int next_entry_id;
   int wdb_expect_seq;
   bit wdb_expect;
@@ -503,6 +529,18 @@ module tb_cf_ingress;
   longint unsigned measure_last;
   int unsigned measure_beats;
   int unsigned utilization_x10;
+  int unsigned pf_checked;
+  int unsigned pf_dropped;
+  int unsigned pf_allocated;
+  int unsigned pf_refused_ar;
+  int unsigned pf_refused_maint;
+  int unsigned pf_refused_entries;
+  int unsigned pf_refused_queued;
+  int unsigned pf_refused_credits;
+  int unsigned pf_taken_at_entries;
+  int unsigned pf_taken_at_queued;
+  int unsigned pf_taken_at_credits;
+  int unsigned returns_together;
 
   // REPORTING
   function automatic void fail(check_e kind, string text);
@@ -698,6 +736,13 @@ module tb_cf_ingress;
     maint_todo.push_back(item);
   endtask
 
+  task automatic push_prefetch(laddr_t laddr);
+    pf_item_t item;
+    item.laddr = laddr;
+    item.part  = part_t'(rand_below(Partitions));
+    pf_todo.push_back(item);
+  endtask
+
   // W beats follow the order in which the AWs are presented.
   function automatic void queue_w_beats(axi_req_t req);
     w_beat_t beat;
@@ -799,15 +844,43 @@ module tb_cf_ingress;
     return result;
   endfunction
 
+  // A prefetch goes after every demand request of its line that was in ingress before the
+  // offer register could see it, which is two cycles before the dispatch. Prefetches of one
+  // line may go in any order.
+  function automatic int find_prefetch_dispatch(laddr_t laddr, part_t part);
+    int found;
+    found = -1;
+    foreach (undispatched[i]) begin
+      int seq;
+      seq = undispatched[i];
+      if (ops[seq].laddr != laddr) continue;
+      if (ops[seq].kind == OpPrefetch) begin
+        if (found < 0 || (ops[undispatched[found]].user != part && ops[seq].user == part)) begin
+          found = i;
+        end
+      end else if (ops[seq].accept_cycle + 2 <= cycle) begin
+        fail(CheckDispatchOrder, $sformatf(
+             "prefetch of line %h dispatched while %s seq %0d of its line waits since cycle %0d",
+             laddr,
+             ops[seq].kind.name(),
+             seq,
+             ops[seq].accept_cycle
+             ));
+      end
+    end
+    return found;
+  endfunction
+
   // Same-line requests dispatch in acceptance order. A maintenance request accepted in
-  // the same cycle as an upstream request to its line may go either side of it.
+  // the same cycle as an upstream request to its line may go either side of it. Prefetches
+  // are not in that order.
   function automatic int find_dispatch(laddr_t laddr, op_kind_e kind);
     int head;
     head = -1;
     foreach (undispatched[i]) begin
       int seq;
       seq = undispatched[i];
-      if (ops[seq].laddr != laddr) continue;
+      if (ops[seq].laddr != laddr || ops[seq].kind == OpPrefetch) continue;
       if (head < 0) begin
         head = seq;
         if (ops[seq].kind == kind) return i;
@@ -891,6 +964,7 @@ module tb_cf_ingress;
       TpRead: kind = OpRead;
       TpWrite: kind = OpWrite;
       TpClean, TpInvalidate, TpCleanInvalidate: kind = OpMaint;
+      TpPrefetch: kind = OpPrefetch;
       default: begin
         fail(CheckDispatchField, $sformatf("tp_req kind %s", tp_req.kind.name()));
         return;
@@ -898,8 +972,9 @@ module tb_cf_ingress;
     endcase
     what = $sformatf("dispatch of %s", tp_req.kind.name());
     check_hold(tp_req.laddr, kind == OpMaint, what);
-    mshr  = mshr_in_cycle(tp_req.laddr);
-    index = find_dispatch(tp_req.laddr, kind);
+    mshr = mshr_in_cycle(tp_req.laddr);
+    index = kind == OpPrefetch ? find_prefetch_dispatch(tp_req.laddr, tp_req.part) :
+        find_dispatch(tp_req.laddr, kind);
     if (index < 0) begin
       fail(CheckIllegalDispatch, $sformatf(
            "%s to line %h with no request of that kind pending", what, tp_req.laddr));
@@ -932,6 +1007,12 @@ module tb_cf_ingress;
       end
       if (!tp_req.credit) fail(CheckDispatchField, $sformatf("%s without a credit", what));
       else take_credit(what);
+    end
+
+    // A prefetch has no response, so it is done once it leaves ingress.
+    if (kind == OpPrefetch) begin
+      pf_checked++;
+      close_op(seq);
     end
 
     if (kind == OpRead) begin
@@ -1090,6 +1171,92 @@ module tb_cf_ingress;
     ops[seq].laddr = maint_req.laddr;
     ops[seq].maint = maint_req.op;
     progress();
+  endtask
+
+  task automatic on_prefetch();
+    axi_req_t req;
+    int seq;
+    req.id = '0;
+    req.addr = '0;
+    req.len = 0;
+    req.size = SizeBeat;
+    req.burst = BurstIncr;
+    req.lock = 1'b0;
+    req.user = pf_req.part;
+    req.strobe_mode = 0;
+    seq = new_op(OpPrefetch, req);
+    ops[seq].laddr = pf_req.laddr;
+    progress();
+  endtask
+
+  // PREFETCH INSERT RULE
+  // A prefetch may take the read insert port only when no AR handshake and no maintenance
+  // request uses it, at least 8 queue entries are free, fewer than 4 prefetches are queued
+  // and at least 9 MSHR credits are free. Returned credits reach the count of the unit
+  // through a register, so the free credits are known here only between a low bound, without
+  // the returns of this cycle and the one before, and a high bound with them.
+  task automatic check_prefetch_ready();
+    int unsigned free_entries;
+    int unsigned queued;
+    int unsigned credits_high;
+    int unsigned credits_low;
+    int unsigned returning;
+    bit ar_now;
+    bit base;
+    bit must;
+    bit may;
+
+    free_entries = QueueEntries - undispatched.size();
+    queued = 0;
+    foreach (undispatched[i]) if (ops[undispatched[i]].kind == OpPrefetch) queued++;
+    returning = tp_credit_return + mshr_credit_return + tp_pf_credit_return;
+    credits_high = Cfg.Mshrs - credits_out;
+    credits_low = credits_high >= returning + returns_before ?
+        credits_high - returning - returns_before : 0;
+    ar_now = arvalid && arready;
+    base = accepting_model && !ar_now && !maint_valid && free_entries >= PrefetchMinFree
+        && queued < PrefetchMaxQueued;
+    must = base && credits_low >= PrefetchMinCredits;
+    may = base && credits_high >= PrefetchMinCredits;
+
+    if ($isunknown(pf_ready)) begin
+      fail(CheckUnknown, "pf_ready is unknown");
+    end else if (pf_ready && !may) begin
+      fail(CheckPrefetchReady, $sformatf(
+           "pf_ready with init %0d AR %0d maintenance %0d, %0d entries free, %0d prefetches queued, %0d to %0d credits",
+           accepting_model,
+           ar_now,
+           maint_valid,
+           free_entries,
+           queued,
+           credits_low,
+           credits_high
+           ));
+    end else if (!pf_ready && must) begin
+      fail(CheckPrefetchReady, $sformatf(
+           "pf_ready low with %0d entries free, %0d prefetches queued, %0d credits",
+           free_entries,
+           queued,
+           credits_low
+           ));
+    end
+
+    if (pf_valid && !pf_ready) begin
+      if (ar_now) pf_refused_ar++;
+      if (maint_valid && !ar_now) pf_refused_maint++;
+      if (free_entries == PrefetchMinFree - 1) pf_refused_entries++;
+      if (queued == PrefetchMaxQueued && free_entries >= PrefetchMinFree) pf_refused_queued++;
+      if (credits_high == PrefetchMinCredits - 1 && credits_low == credits_high) begin
+        pf_refused_credits++;
+      end
+    end
+    if (pf_valid && pf_ready) begin
+      if (free_entries == PrefetchMinFree) pf_taken_at_entries++;
+      if (queued == PrefetchMaxQueued - 1) pf_taken_at_queued++;
+      if (credits_low == PrefetchMinCredits) pf_taken_at_credits++;
+    end
+    if (tp_credit_return && mshr_credit_return != 0 && tp_pf_credit_return) returns_together++;
+    returns_before = tp_credit_return + mshr_credit_return;
   endtask
 
   task automatic on_w(bit aw_now);
@@ -1429,6 +1596,18 @@ module tb_cf_ingress;
         end
         ack_todo.push_back(item.seq);
       end
+      // A prefetch pass is dropped when its line is cached or has an MSHR entry, and its
+      // credit comes back from a register in the next cycle. Otherwise it allocates an entry
+      // with no target.
+      TpPrefetch: begin
+        if (index >= 0 || chance(hit_percent)) begin
+          pf_credit_todo++;
+          pf_dropped++;
+        end else begin
+          void'(new_entry(item.laddr));
+          pf_allocated++;
+        end
+      end
       default: begin
       end
     endcase
@@ -1585,6 +1764,23 @@ module tb_cf_ingress;
       end
     end
 
+    if (pf_valid && !pf_ready && pf_withdraw_percent > 0 && chance(pf_withdraw_percent)) begin
+      pf_item_t back;
+      back.laddr = pf_req.laddr;
+      back.part  = pf_req.part;
+      pf_todo.push_front(back);
+      pf_valid <= 1'b0;
+    end else if (!pf_valid || pf_ready) begin
+      pf_valid <= 1'b0;
+      if (pf_todo.size() > 0 && chance(pf_valid_percent)) begin
+        pf_item_t pf;
+        pf = pf_todo.pop_front();
+        pf_valid <= 1'b1;
+        pf_req.laddr <= pf.laddr;
+        pf_req.part <= pf.part;
+      end
+    end
+
     rready <= chance(r_ready_percent);
     bready <= chance(b_ready_percent);
   endtask
@@ -1718,15 +1914,24 @@ module tb_cf_ingress;
       wslot_owner[slot] = -1;
     end
     tp_credit_return <= 1'b0;
-    if (tp_credit_todo > 0) begin
-      tp_credit_return <= 1'b1;
-      tp_credit_todo--;
-      credits_out--;
+    tp_pf_credit_return <= 1'b0;
+    mshr_credit_return <= '0;
+    if (cycle + 1 >= credit_hold_until) begin
+      if (tp_credit_todo > 0) begin
+        tp_credit_return <= 1'b1;
+        tp_credit_todo--;
+        credits_out--;
+      end
+      if (pf_credit_todo > 0) begin
+        tp_pf_credit_return <= 1'b1;
+        pf_credit_todo--;
+        credits_out--;
+      end
+      credits = (mshr_credit_todo > 2) ? 2 : mshr_credit_todo;
+      mshr_credit_return <= 2'(credits);
+      mshr_credit_todo -= credits;
+      credits_out -= credits;
     end
-    credits = (mshr_credit_todo > 2) ? 2 : mshr_credit_todo;
-    mshr_credit_return <= 2'(credits);
-    mshr_credit_todo -= credits;
-    credits_out -= credits;
   endtask
 
   // MODEL PORT MONITOR
@@ -1792,6 +1997,7 @@ module tb_cf_ingress;
     aw_todo = {};
     w_todo = {};
     maint_todo = {};
+    pf_todo = {};
     ops = {};
     undispatched = {};
     read_order = {};
@@ -1809,6 +2015,8 @@ module tb_cf_ingress;
     release_todo = {};
     tp_credit_todo = 0;
     mshr_credit_todo = 0;
+    pf_credit_todo = 0;
+    returns_before = 0;
     credits_out = 0;
     ops_open = 0;
     r_burst_seq = -1;
@@ -1828,6 +2036,8 @@ module tb_cf_ingress;
     awvalid <= 1'b0;
     wvalid <= 1'b0;
     maint_valid <= 1'b0;
+    pf_valid <= 1'b0;
+    pf_req <= '0;
     rready <= 1'b0;
     bready <= 1'b0;
     tp_req_ready <= 1'b0;
@@ -1842,12 +2052,13 @@ module tb_cf_ingress;
     wr_ack_valid <= 1'b0;
     wslot_release_valid <= 1'b0;
     tp_credit_return <= 1'b0;
+    tp_pf_credit_return <= 1'b0;
     mshr_credit_return <= '0;
   endtask
 
   task automatic check_reset_outputs();
     if (awready || arready || wready || rvalid || bvalid || tp_req_valid || comp_valid ||
-        maint_ready || wdb_rd_data_valid) begin
+        maint_ready || wdb_rd_data_valid || pf_ready) begin
       fail(CheckReset, $sformatf(
            "in reset: awready %0d arready %0d wready %0d rvalid %0d bvalid %0d tp %0d comp %0d",
            awready,
@@ -1870,16 +2081,26 @@ module tb_cf_ingress;
       clear_models();
       drive_idle();
       progress();
+      accepting_model = 1'b0;
       return;
     end
 
     check_upstream_rules();
+    check_prefetch_ready();
     if (events.illegal_request) illegal_events++;
+    begin
+      cf_events_t others;
+      others = events;
+      others.illegal_request = 1'b0;
+      if (others != '0)
+        fail(CheckEvents, $sformatf("events other than illegal_request: %h", others));
+    end
 
     aw_now = awvalid && awready;
     if (aw_now) on_aw();
     if (arvalid && arready) on_ar();
     if (maint_valid && maint_ready) on_maint();
+    if (pf_valid && pf_ready) on_prefetch();
     if (aw_now && arvalid && arready && !is_legal(
             awaddr, awlen, awsize, awburst
         ) && !is_legal(
@@ -1921,6 +2142,7 @@ module tb_cf_ingress;
 
     drive_upstream();
     drive_models();
+    accepting_model = init_done;
 
     if (!model_idle() && cycle > last_progress + WatchdogCycles) begin
       fail(CheckWatchdog, $sformatf(
@@ -1938,6 +2160,7 @@ module tb_cf_ingress;
     aw_valid_percent = upstream;
     w_valid_percent = upstream;
     maint_valid_percent = upstream;
+    pf_valid_percent = upstream;
     r_ready_percent = upstream;
     b_ready_percent = upstream;
     tp_ready_percent = others;
@@ -1957,6 +2180,9 @@ module tb_cf_ingress;
     comp_delay_max = 12;
     line_kind = LineRandom;
     w_block_until = 0;
+    credit_hold_until = 0;
+    pf_withdraw_percent = 0;
+    prefetch_percent = 0;
   endtask
 
   function automatic bit model_idle();
@@ -1965,7 +2191,7 @@ module tb_cf_ingress;
         maint_todo.size() == 0 && pipe.size() == 0 && entries.size() == 0 &&
         comp_q.size() == 0 && ack_todo.size() == 0 && release_todo.size() == 0 &&
         tp_credit_todo == 0 && mshr_credit_todo == 0 && foreign_q.size() == 0 &&
-        ret_plan.size() == 0;
+        ret_plan.size() == 0 && pf_todo.size() == 0 && !pf_valid && pf_credit_todo == 0;
   endfunction
 
   task automatic wait_idle(string phase);
@@ -2198,6 +2424,7 @@ module tb_cf_ingress;
       if (pick < 50) push_read(req);
       else if (pick < 95) push_write(req);
       else push_maint(pool_line());
+      if (prefetch_percent > 0 && chance(prefetch_percent)) push_prefetch(pool_line());
       // A foreign hold starts only on a line with no request in ingress, because a real one
       // always follows a dispatch on its line.
       if (chance(2)) begin
@@ -2209,7 +2436,8 @@ module tb_cf_ingress;
         foreach (ar_todo[j]) if (line_of(ar_todo[j].addr) == item.laddr) pending = 1'b1;
         foreach (aw_todo[j]) if (line_of(aw_todo[j].addr) == item.laddr) pending = 1'b1;
         foreach (maint_todo[j]) if (maint_todo[j].laddr == item.laddr) pending = 1'b1;
-        if (awvalid || arvalid || maint_valid) pending = 1'b1;
+        foreach (pf_todo[j]) if (pf_todo[j].laddr == item.laddr) pending = 1'b1;
+        if (awvalid || arvalid || maint_valid || pf_valid) pending = 1'b1;
         if (!pending && foreign_q.size() == 0) begin
           item.kind = foreign_kind_e'(rand_below(3));
           item.closing = chance(50);
@@ -2308,6 +2536,253 @@ module tb_cf_ingress;
     end
   endtask
 
+  // PREFETCH CASES
+  bit fresh_used[laddr_t];
+
+  // A line that no earlier case has used
+  function automatic laddr_t fresh_line();
+    laddr_t laddr;
+    do laddr = laddr_t'({rand32(), rand32()}); while (fresh_used.exists(laddr));
+    fresh_used[laddr] = 1'b1;
+    return laddr;
+  endfunction
+
+  task automatic wait_until_credits(int unsigned count, string what);
+    longint unsigned limit;
+    limit = cycle + 2000;
+    do @(negedge clk); while (credits_out != count && cycle < limit);
+    if (credits_out != count) begin
+      fail(CheckPrefetchCase, $sformatf(
+           "%s: %0d credits outstanding, expected %0d", what, credits_out, count));
+    end
+  endtask
+
+  function automatic int last_op(op_kind_e kind, laddr_t laddr);
+    for (int i = ops.size() - 1; i >= 0; i--) begin
+      if (ops[i].kind == kind && ops[i].laddr == laddr) return i;
+    end
+    return -1;
+  endfunction
+
+  // The demand read must leave ingress ahead of the prefetch that was queued before it.
+  function automatic void check_demand_first(laddr_t laddr, string what);
+    int demand;
+    int prefetch;
+    demand   = last_op(OpRead, laddr);
+    prefetch = last_op(OpPrefetch, laddr);
+    if (demand < 0 || prefetch < 0 || prefetch > demand) begin
+      fail(CheckPrefetchCase, $sformatf(
+           "%s: prefetch and read of line %h not accepted in order", what, laddr));
+    end else if (!ops[demand].dispatched || !ops[prefetch].dispatched ||
+                 ops[demand].dispatch_cycle >= ops[prefetch].dispatch_cycle) begin
+      fail(CheckPrefetchCase, $sformatf(
+           "%s: read seq %0d dispatched at cycle %0d, the prefetch queued before it at %0d",
+           what,
+           demand,
+           ops[demand].dispatch_cycle,
+           ops[prefetch].dispatch_cycle
+           ));
+    end else begin
+      $display("tb_cf_ingress: %s: read dispatched at cycle %0d, prefetch at %0d", what,
+               ops[demand].dispatch_cycle, ops[prefetch].dispatch_cycle);
+    end
+  endfunction
+
+  function automatic void expect_seen(int unsigned count, string what);
+    if (count == 0) fail(CheckPrefetchCase, $sformatf("no %s", what));
+  endfunction
+
+  // Prefetches presented together with AR handshakes and maintenance requests
+  task automatic run_prefetch_port();
+    default_knobs();
+    set_traffic_knobs(100, 100);
+    pf_refused_ar = 0;
+    pf_refused_maint = 0;
+    for (int i = 0; i < 8; i++) begin
+      push_read(legal_req(fresh_line(), 1));
+      push_prefetch(fresh_line());
+    end
+    wait_idle("prefetches beside AR");
+    for (int i = 0; i < 8; i++) begin
+      push_maint(fresh_line());
+      push_prefetch(fresh_line());
+    end
+    wait_idle("prefetches beside maintenance");
+    expect_seen(pf_refused_ar, "prefetch refused in an AR handshake cycle");
+    expect_seen(pf_refused_maint, "prefetch refused beside a maintenance request");
+  endtask
+
+  // Nine requests held in the queue leave seven entries free.
+  task automatic run_prefetch_entries();
+    default_knobs();
+    set_traffic_knobs(100, 100);
+    hit_percent = 100;
+    pf_refused_entries = 0;
+    pf_taken_at_entries = 0;
+    tp_ready_percent = 0;
+    for (int i = 0; i < 9; i++) push_read(legal_req(fresh_line(), 1));
+    repeat (30) @(negedge clk);
+    if (undispatched.size() != 9) begin
+      fail(CheckPrefetchCase, $sformatf("%0d requests held, expected 9", undispatched.size()));
+    end
+    push_prefetch(fresh_line());
+    repeat (20) @(negedge clk);
+    tp_ready_percent = 100;
+    wait_idle("prefetch with seven entries free");
+    expect_seen(pf_refused_entries, "prefetch refused with seven entries free");
+    expect_seen(pf_taken_at_entries, "prefetch taken with eight entries free");
+  endtask
+
+  task automatic run_prefetch_queued();
+    default_knobs();
+    set_traffic_knobs(100, 100);
+    pf_refused_queued  = 0;
+    pf_taken_at_queued = 0;
+    tp_ready_percent   = 0;
+    for (int i = 0; i < 6; i++) push_prefetch(fresh_line());
+    repeat (30) @(negedge clk);
+    if (undispatched.size() != PrefetchMaxQueued) begin
+      fail(CheckPrefetchCase, $sformatf(
+           "%0d prefetches queued, expected %0d", undispatched.size(), PrefetchMaxQueued));
+    end
+    tp_ready_percent = 100;
+    wait_idle("prefetch with four queued");
+    expect_seen(pf_refused_queued, "prefetch refused with four queued");
+    expect_seen(pf_taken_at_queued, "prefetch taken with three queued");
+  endtask
+
+  // Twenty-four misses leave eight credits. The last one fills first and frees the ninth.
+  task automatic run_prefetch_credits();
+    default_knobs();
+    set_traffic_knobs(100, 100);
+    hit_percent = 0;
+    fill_error_percent = 0;
+    pf_refused_credits = 0;
+    pf_taken_at_credits = 0;
+    fill_delay_min = 400;
+    fill_delay_max = 400;
+    for (int i = 0; i < 23; i++) push_read(legal_req(fresh_line(), 1));
+    wait_until_credits(23, "misses before the prefetch");
+    fill_delay_min = 40;
+    fill_delay_max = 40;
+    push_read(legal_req(fresh_line(), 1));
+    wait_until_credits(24, "misses before the prefetch");
+    push_prefetch(fresh_line());
+    wait_idle("prefetch with eight credits");
+    expect_seen(pf_refused_credits, "prefetch refused with eight credits");
+    expect_seen(pf_taken_at_credits, "prefetch taken with nine credits");
+  endtask
+
+  // A read of a queued prefetch's line goes first, whether the two wait for T0, for a busy
+  // line or for a credit.
+  task automatic run_prefetch_demand_first();
+    laddr_t   laddr;
+    foreign_t item;
+    default_knobs();
+    set_traffic_knobs(100, 100);
+    hit_percent = 100;
+
+    laddr = fresh_line();
+    tp_ready_percent = 0;
+    push_prefetch(laddr);
+    repeat (10) @(negedge clk);
+    push_read(legal_req(laddr, 1));
+    repeat (10) @(negedge clk);
+    tp_ready_percent = 100;
+    wait_idle("read after a prefetch held by T0");
+    check_demand_first(laddr, "held by T0");
+
+    laddr = fresh_line();
+    item.kind = ForeignBusy;
+    item.laddr = laddr;
+    item.closing = 1'b0;
+    item.full = 1'b0;
+    item.end_cycle = cycle + 40;
+    foreign_q.push_back(item);
+    repeat (2) @(negedge clk);
+    push_prefetch(laddr);
+    repeat (10) @(negedge clk);
+    push_read(legal_req(laddr, 0));
+    wait_idle("read after a prefetch held by a busy line");
+    check_demand_first(laddr, "held by a busy line");
+
+    // The prefetch is inserted with every credit free and held by a busy line while 32
+    // misses take the credits.
+    hit_percent = 0;
+    fill_error_percent = 0;
+    fill_delay_min = 200;
+    fill_delay_max = 260;
+    laddr = fresh_line();
+    item.laddr = laddr;
+    item.end_cycle = cycle + 100;
+    foreign_q.push_back(item);
+    repeat (2) @(negedge clk);
+    push_prefetch(laddr);
+    repeat (4) @(negedge clk);
+    for (int i = 0; i < 32; i++) push_read(legal_req(fresh_line(), 1));
+    wait_until_credits(Cfg.Mshrs, "misses that take every credit");
+    while (foreign_q.size() > 0) @(negedge clk);
+    repeat (4) @(negedge clk);
+    push_read(legal_req(laddr, 1));
+    wait_idle("read after a prefetch waiting for a credit");
+    check_demand_first(laddr, "waiting for a credit");
+  endtask
+
+  // Dropped prefetch passes return their credits in the same cycles as the other returns,
+  // and afterwards every credit can still be used.
+  task automatic run_prefetch_returns();
+    default_knobs();
+    set_traffic_knobs(100, 100);
+    hit_percent = 50;
+    fill_error_percent = 0;
+    fill_delay_min = 10;
+    fill_delay_max = 60;
+    make_pool(32);
+    returns_together = 0;
+    for (int round = 0; round < 4; round++) begin
+      credit_hold_until = cycle + 150;
+      for (int i = 0; i < 16; i++) push_prefetch(pool_line());
+      repeat (30) @(negedge clk);
+      for (int i = 0; i < 40; i++) begin
+        if (chance(50)) begin
+          push_read(legal_req(pool_line(), rand_below(2)));
+        end else begin
+          axi_req_t req;
+          req = legal_req(pool_line(), rand_below(2));
+          req.strobe_mode = 1;
+          push_write(req);
+        end
+        if (chance(30)) push_prefetch(pool_line());
+      end
+      wait_idle("prefetch credits returned with the others");
+    end
+    credit_hold_until = 0;
+    expect_seen(returns_together, "cycle with tp, MSHR and prefetch credit returns together");
+
+    hit_percent = 0;
+    fill_delay_min = 300;
+    fill_delay_max = 400;
+    credits_max = 0;
+    for (int i = 0; i < 48; i++) push_read(legal_req(fresh_line(), 1));
+    wait_idle("credits after prefetch returns");
+    if (credits_max != Cfg.Mshrs) begin
+      fail(CheckCredit, $sformatf(
+           "after prefetch returns at most %0d credits were used, expected all %0d",
+           credits_max,
+           Cfg.Mshrs
+           ));
+    end
+  endtask
+
+  task automatic run_prefetch();
+    run_prefetch_port();
+    run_prefetch_entries();
+    run_prefetch_queued();
+    run_prefetch_credits();
+    run_prefetch_demand_first();
+    run_prefetch_returns();
+  endtask
+
   function automatic void print_summary();
     $display(
         "tb_cf_ingress: %0d reads, %0d writes (%0d to cf_comp, %0d full merges, %0d merges read), %0d illegal, %0d maintenance checked",
@@ -2320,6 +2795,13 @@ module tb_cf_ingress;
         hold_seen[0], hold_seen[1], hold_seen[2], hold_seen[3], hold_seen[4]);
     $display("tb_cf_ingress: %0d AW and AR pairs to one line accepted in the same cycle",
              same_line_pairs);
+    $display(
+        "tb_cf_ingress: %0d prefetches dispatched (%0d dropped at T3, %0d allocated), refused beside AR %0d, maintenance %0d, at 7 entries %0d, 4 queued %0d, 8 credits %0d",
+        pf_checked, pf_dropped, pf_allocated, pf_refused_ar, pf_refused_maint, pf_refused_entries,
+        pf_refused_queued, pf_refused_credits);
+    $display(
+        "tb_cf_ingress: prefetches taken at 8 entries %0d, 3 queued %0d, 9 credits %0d; %0d cycles with all three credit returns",
+        pf_taken_at_entries, pf_taken_at_queued, pf_taken_at_credits, returns_together);
     for (int k = 0; k < CheckCount; k++) begin
       check_e kind;
       kind = check_e'(k);
@@ -2369,6 +2851,16 @@ module tb_cf_ingress;
     run_reset_mid_traffic();
     default_knobs();
     run_random(count / 4, 16, "random after reset");
+    run_prefetch();
+    default_knobs();
+    prefetch_percent = 20;
+    pf_withdraw_percent = 10;
+    run_random(count / 2, 24, "random with prefetches");
+    default_knobs();
+    set_traffic_knobs(90, 40);
+    prefetch_percent = 40;
+    fill_delay_max   = 120;
+    run_random(count / 4, 64, "random with prefetches, slow units");
 
     print_summary();
     $finish;
