@@ -24,6 +24,7 @@ module cf_wbuf
     input  logic      [LineAddrWidth-1:0]                fwd_laddr_i,
     output logic                                         fwd_hit_o,
     output logic      [    WbufWidth-1:0]                fwd_idx_o,
+    output logic                                         fwd_line_busy_o,  // any entry or tracker
     output logic      [    FreeWidth-1:0]                free_count_o,     // offered to the tagpipe
     output logic      [   Writebacks-1:0][WbufWidth-1:0] free_list_o,      // lowest free entries
     input  logic                                         tp_waiting_i,
@@ -84,6 +85,7 @@ module cf_wbuf
   localparam int unsigned StoreWidth = LineBits + LineBytes;  // line and its strobes
   localparam int unsigned PartLookup = AllocPorts;  // tracker lookups after the ports
   localparam int unsigned MshrLookup = AllocPorts + 1;
+  localparam int unsigned LineLookup = AllocPorts + 2;
 
   typedef enum logic [1:0] {
     EntryFree,
@@ -273,9 +275,9 @@ module cf_wbuf
   tracker_mask_t tracker_busy;
   laddr_t [Trackers-1:0] tracker_laddr;
   part_t [Trackers-1:0] tracker_part;
-  laddr_t [MshrLookup:0] lookup_laddr;
-  logic [MshrLookup:0] lookup_hit;
-  tracker_t [MshrLookup:0] lookup_tracker;
+  laddr_t [LineLookup:0] lookup_laddr;
+  logic [LineLookup:0] lookup_hit;
+  tracker_t [LineLookup:0] lookup_tracker;
 
   always_comb begin
     issue_laddr = '0;
@@ -289,11 +291,12 @@ module cf_wbuf
     end
     lookup_laddr[PartLookup] = part_i.laddr;
     lookup_laddr[MshrLookup] = mshr_lookup_laddr_i;
+    lookup_laddr[LineLookup] = fwd_laddr_i;
   end
 
   cf_wbuf_tracker #(
       .Cfg    (Cfg),
-      .Lookups(MshrLookup + 1)
+      .Lookups(LineLookup + 1)
   ) u_tracker (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
@@ -324,6 +327,7 @@ module cf_wbuf
   assign fwd_youngest = fwd_match & unissued;
   assign fwd_hit_o = (fwd_youngest & full_q & ~awaiting) != '0;
   assign fwd_idx_o = encode(fwd_youngest);
+  assign fwd_line_busy_o = fwd_match != '0 || lookup_hit[LineLookup];
 
   assign mshr_lookup_hit_o = mshr_lookup_valid_i && (mshr_match != '0 || lookup_hit[MshrLookup]);
 
@@ -854,6 +858,9 @@ module cf_wbuf
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  forward_line_busy_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fwd_hit_o |-> fwd_line_busy_o);
+
   for (genvar first = 0; first < Entries; first++) begin : g_line_pairs
     for (genvar second = first + 1; second < Entries; second++) begin : g_other
       one_unissued_per_line :

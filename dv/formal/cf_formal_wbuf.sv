@@ -116,6 +116,7 @@ module cf_formal_wbuf
       .fwd_laddr_i        (fwd_laddr_i),
       .fwd_hit_o          (fwd_hit),
       .fwd_idx_o          (fwd_idx),
+      .fwd_line_busy_o    (),
       .free_count_o       (free_count),
       .free_list_o        (free_list),
       .tp_waiting_i       (tp_waiting_i),
