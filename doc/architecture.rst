@@ -290,8 +290,9 @@ The RTL follows the stages:
   rows and T2 row
 * ``cf_tagpipe_lookup``, the T2 tag compare and super-block victim
 * ``cf_bptr``, the T2 back-pointer match and victim lines, and the T3 allocator
-* ``cf_tagpipe_decide``, the T3 decision, new rows, occupancy and tracker
-  requests
+* ``cf_tagpipe_decide``, the T3 decision, new rows, tracker requests and the
+  prefetch trigger
+* ``cf_tagpipe_occupancy``, the sub-blocks held per partition
 * ``cf_tagpipe_seq``, the T3 output sequence and the leave
 * ``cf_tagpipe_cmdq``, the data command queue.
 

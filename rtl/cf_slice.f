@@ -16,6 +16,8 @@ ${CF_ROOT}/rtl/cf_tagpipe_lookup.sv
 ${CF_ROOT}/rtl/cf_tagpipe_arb.sv
 ${CF_ROOT}/rtl/cf_tagpipe_flow.sv
 ${CF_ROOT}/rtl/cf_bptr.sv
+${CF_ROOT}/rtl/cf_tagpipe_bound.sv
+${CF_ROOT}/rtl/cf_tagpipe_occupancy.sv
 ${CF_ROOT}/rtl/cf_tagpipe_decide.sv
 ${CF_ROOT}/rtl/cf_tagpipe_seq.sv
 ${CF_ROOT}/rtl/cf_tagpipe_cmdq.sv

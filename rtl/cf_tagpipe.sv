@@ -12,6 +12,7 @@ module cf_tagpipe
     parameter type mshr_req_t = logic,
     parameter type wb_alloc_t = logic,
     parameter type fwd_req_t = logic,
+    parameter type pf_trigger_t = logic,
     parameter int unsigned ReadCopies = 4,  // the two super-tag halves, LRU and back pointers
     localparam int unsigned LineAddrWidth = line_addr_width(Cfg),
     localparam int unsigned SetWidth = set_width(Cfg),
@@ -84,6 +85,11 @@ module cf_tagpipe
     output wb_alloc_t [   AllocPorts-1:0]                wb_alloc_o,
     output logic                                         fwd_req_valid_o,
     output fwd_req_t                                     fwd_req_o,
+    input  logic                                         wbuf_line_busy_i,    // entry or tracker
+
+    output logic        pf_trigger_valid_o,
+    output pf_trigger_t pf_trigger_o,
+    output logic        pf_credit_return_o,  // a prefetch pass dropped in the cycle before
 
     output logic  dcmd_valid_o,
     input  logic  dcmd_ready_i,
@@ -154,6 +160,7 @@ module cf_tagpipe
     logic          dirty;
     logic          poison;
     logic          ack;
+    logic          prefetch;     // install of a prefetch fill
     entry_t        entry;
     way_t          way;
     logic          part_valid;
@@ -494,7 +501,8 @@ module cf_tagpipe
       .install_done_t(install_done_t),
       .dcmd_t        (dcmd_t),
       .mshr_req_t    (mshr_req_t),
-      .fwd_req_t     (fwd_req_t)
+      .fwd_req_t     (fwd_req_t),
+      .pf_trigger_t  (pf_trigger_t)
   ) u_decide (
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
@@ -552,6 +560,10 @@ module cf_tagpipe
       .wbuf_fwd_idx_i      (wbuf_fwd_idx_i),
       .fwd_req_valid_o     (fwd_req_valid_o),
       .fwd_req_o           (fwd_req_o),
+      .wbuf_line_busy_i    (wbuf_line_busy_i),
+      .pf_trigger_valid_o  (pf_trigger_valid_o),
+      .pf_trigger_o        (pf_trigger_o),
+      .pf_credit_return_o  (pf_credit_return_o),
       .wr_ack_valid_o      (wr_ack_valid_o),
       .wr_ack_wslot_o      (wr_ack_wslot_o),
       .credit_return_o     (credit_return_o),
@@ -679,6 +691,46 @@ module cf_tagpipe
   released_takes_no_entry_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       leave && rows_kept |-> wbuf_alloc_limit_o == '0 && !commit);
+
+  // PREFETCH PASSES
+  logic prefetch_leave;
+
+  assign prefetch_leave = leave && t3_op.kind == TpPrefetch;
+
+  prefetch_keeps_rows_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      prefetch_leave |-> rows_kept && !commit && !cmd_push && wbuf_alloc_limit_o == '0 &&
+      wb_alloc_valid_o == '0 && !fwd_req_valid_o);
+
+  prefetch_silent_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      prefetch_leave |-> !credit_return_o && !wr_ack_valid_o && !events_o.read_hit &&
+      !events_o.read_miss && !events_o.write_hit && !events_o.write_miss && !events_o.merge);
+
+  prefetch_outcome_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      prefetch_leave |-> events_o.pf_issued != events_o.pf_dropped &&
+      events_o.pf_issued == mshr_req_valid_o);
+
+  prefetch_request_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      mshr_req_valid_o && mshr_req_o.prefetch |->
+      prefetch_leave && mshr_req_o.alloc && mshr_req_o.src == SrcMemory && !mshr_req_o.write);
+
+  prefetch_events_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      events_o.pf_issued || events_o.pf_dropped |-> prefetch_leave);
+
+  prefetch_credit_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pf_credit_return_o == $past(
+      prefetch_leave && !mshr_req_valid_o
+  ));
+
+  // One pass leaves per cycle, so one trigger at most.
+  trigger_source_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pf_trigger_valid_o |-> leave && t3_op.kind inside {TpRead, TpWrite} && mshr_req_valid_o &&
+      mshr_req_o.alloc && mshr_req_o.src == SrcMemory && !mshr_req_o.prefetch);
 `endif
 
 endmodule

@@ -94,9 +94,6 @@ module cf_tagpipe_arb
   op_t install_op;
   op_t maint_op;
   op_t ingress_op;
-
-  logic unused_install_prefetch;
-  assign unused_install_prefetch = install_q.prefetch;
   op_t scrub_op;
 
   always_comb begin
@@ -109,6 +106,7 @@ module cf_tagpipe_arb
     install_op.dirty = install_q.dirty;
     install_op.poison = install_q.poison;
     install_op.ack = install_q.ack;
+    install_op.prefetch = install_q.prefetch;
     install_op.wslot = install_q.wslot;
     install_op.entry = install_q.entry;
 

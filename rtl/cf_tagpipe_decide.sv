@@ -12,6 +12,7 @@ module cf_tagpipe_decide
     parameter type dcmd_t = logic,
     parameter type mshr_req_t = logic,
     parameter type fwd_req_t = logic,
+    parameter type pf_trigger_t = logic,
     localparam int unsigned LineAddrWidth = line_addr_width(Cfg),
     localparam int unsigned MshrWidth = index_width(Cfg.Mshrs),
     localparam int unsigned WbufWidth = index_width(Cfg.WbufEntries),
@@ -87,6 +88,12 @@ module cf_tagpipe_decide
     input  logic      [    WbufWidth-1:0] wbuf_fwd_idx_i,
     output logic                          fwd_req_valid_o,
     output fwd_req_t                      fwd_req_o,
+    input  logic                          wbuf_line_busy_i,
+
+    // PREFETCH
+    output logic        pf_trigger_valid_o,
+    output pf_trigger_t pf_trigger_o,
+    output logic        pf_credit_return_o,
 
     output logic                           wr_ack_valid_o,
     output logic          [WslotWidth-1:0] wr_ack_wslot_o,
@@ -106,8 +113,6 @@ module cf_tagpipe_decide
   typedef logic [SetWidth-1:0] set_t;
   typedef logic [TagWidth-1:0] tag_t;
   typedef logic [MshrWidth-1:0] mshr_idx_t;
-  typedef logic [DeltaWidth-1:0] delta_t;
-  typedef logic [QuotaWidth-1:0] quota_t;
 
   // T3 REGISTERS
   lookup_t t3_look_q;
@@ -168,6 +173,7 @@ module cf_tagpipe_decide
   logic is_read;
   logic is_write;
   logic is_install;
+  logic is_prefetch;
   logic is_scrub;
   logic line_maint;
   logic evict_kind;
@@ -182,6 +188,7 @@ module cf_tagpipe_decide
   assign is_read = op.kind == TpRead;
   assign is_write = op.kind == TpWrite;
   assign is_install = op.kind == TpInstall;
+  assign is_prefetch = op.kind == TpPrefetch;
   assign is_scrub = op.kind == TpScrub;
   assign line_maint = op.kind == TpClean || op.kind == TpInvalidate ||
       op.kind == TpCleanInvalidate || op.kind == TpEvictRegions || op.kind == TpEccInvalidate;
@@ -192,8 +199,12 @@ module cf_tagpipe_decide
 
   // PLACEMENT
   logic  mshr_join;
+  logic  demand_alloc;
   logic  mshr_alloc;
   logic  read_hit;
+  logic  first_hit;
+  logic  prefetch_drop;
+  logic  lru_install;
   logic  in_place;
   logic  super_needed;
   logic  installed;
@@ -207,8 +218,18 @@ module cf_tagpipe_decide
   // would start the long T3 path from the allocator into the command queue.
   assign group_tag = t3_group_tag_q;
   assign mshr_join = (is_read || is_write) && t3_mshr_hit_q;
-  assign mshr_alloc = (is_read && !t3_mshr_hit_q && !look.present) || (is_write && !t3_mshr_hit_q);
+  assign demand_alloc = (is_read && !t3_mshr_hit_q && !look.present) ||
+      (is_write && !t3_mshr_hit_q);
   assign read_hit = is_read && !t3_mshr_hit_q && look.present;
+
+  // A prefetch pass keeps its credit like a miss. When it is dropped, the credit goes back
+  // from a register, because the write-back buffer lookup must not reach the ingress pick.
+  assign mshr_alloc = demand_alloc || is_prefetch;
+  assign prefetch_drop = is_prefetch && (look.present || t3_mshr_hit_q || wbuf_line_busy_i);
+
+  // The first demand hit on a prefetched line clears its bit, so that pass writes its tag row.
+  assign first_hit = (is_read || is_write) && !t3_mshr_hit_q && look.present &&
+      look.line.prefetched;
 
   assign in_place = is_install && look.present && look.line.size == op.size &&
       (own_i.regions & ~alloc_regions) == '0;
@@ -223,6 +244,7 @@ module cf_tagpipe_decide
   assign not_installed = is_install && !installed;
   assign new_part = look.present ? look.line.part : op.part;
   assign new_dirty = op.dirty || look.line.dirty;
+  assign lru_install = installed && (!op.prefetch || !look.match_found);
   assign from_comp_wb = not_installed && new_dirty;
 
   always_comb begin
@@ -320,85 +342,21 @@ module cf_tagpipe_decide
   end
 
   // WRITE-BACK BOUND
-  // Every pass brings a bound on its write-backs from T2, so the leave of T3 and the limit
-  // it gives the buffer start at registers. The bound counts the dirty lines of the group
-  // that the pass may write back, the dirty victim candidates of the regions once per line,
-  // and an install's own line. The group's way and the quota check end late at T2, so the
-  // dirty lines of every super-tag are counted from the row alone, both outcomes of the
-  // quota check are summed, and the check selects last. A super-block victim is only needed
-  // without a super-tag, where the install is charged to its own partition and the quota
-  // check of the victims is the one of the super-block choice.
-  typedef logic [BoundWidth-1:0] bound_t;
-
-  count_t [SuperTags-1:0] way_dirty;
-  bound_t [1:0] bound_of;
-  bound_t bound_next;
-  bound_t bound_q;
-  logic t2_install;
-  logic t2_writeback;
-  logic t2_super;
-  way_t t2_own_way;
-
-  // Only the kind, the walk and the own line's dirty bit of the T2 pass are read here.
-  logic unused_t2_op;
-  assign unused_t2_op = ^t2_op_i;
-
-  assign t2_install = t2_op_i.kind == TpInstall;
-  assign t2_writeback = t2_op_i.kind == TpClean || t2_op_i.kind == TpCleanInvalidate ||
-      t2_op_i.kind == TpEvictRegions;
-  assign t2_super = t2_install && !t2_look_i.match_found && !t2_look_i.free_tag;
-  assign t2_own_way = t2_op_i.walk ? t2_op_i.way : t2_look_i.match_way;
-
-  // The dirty victims come last. Every sum of the base and a victim count is formed ahead,
-  // and the count of the victim bits, decoded one-hot, only selects among them, because an
-  // adder behind the victim choice would not fit in T2.
-  bound_t [1:0] base;
-  bound_t [1:0][Regions:0] sum_of;  // base plus each victim count
-  logic [1:0][Regions:0] victims_are;  // one-hot count of the victim bits
-
-  always_comb begin
-    for (int unsigned way = 0; way < SuperTags; way++) begin
-      way_dirty[way] = '0;
-      for (int unsigned line = 0; line < SuperLines; line++) begin
-        way_dirty[way] = way_dirty[way] + count_t'(t2_tags_i[way].lines[line].dirty);
-      end
-    end
-    for (int unsigned quota = 0; quota < 2; quota++) begin
-      if (t2_install) begin
-        base[quota] = bound_t'(t2_op_i.dirty || t2_look_i.line.dirty) +
-            (t2_super ? bound_t'(way_dirty[t2_super_ways_i[quota]]) : '0);
-      end else begin
-        base[quota] = t2_writeback ? bound_t'(way_dirty[t2_own_way]) : '0;
-      end
-      victims_are[quota] = '0;
-      for (int unsigned value = 0; value < 2 ** Regions; value++) begin
-        if (t2_dirty_victims_i[quota] == region_mask_t'(value)) begin
-          victims_are[quota][$countones(value)] = 1'b1;
-        end
-      end
-      if (!t2_install) begin
-        victims_are[quota] = (Regions + 1)'(1);
-      end
-      bound_of[quota] = '0;
-      for (int unsigned count = 0; count <= Regions; count++) begin
-        sum_of[quota][count] = base[quota] + bound_t'(count);
-        if (victims_are[quota][count]) begin
-          bound_of[quota] = bound_of[quota] | sum_of[quota][count];
-        end
-      end
-    end
-    bound_next = bound_of[t2_look_i.at_quota];
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      bound_q <= '0;
-    end else if (t2_move_i) begin
-      bound_q <= bound_next;
-    end
-  end
-
-  assign bound_o = bound_q;
+  cf_tagpipe_bound #(
+      .op_t     (op_t),
+      .lookup_t (lookup_t),
+      .tag_row_t(tag_row_t)
+  ) u_bound (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .t2_move_i         (t2_move_i),
+      .t2_op_i           (t2_op_i),
+      .t2_look_i         (t2_look_i),
+      .t2_tags_i         (t2_tags_i),
+      .t2_super_ways_i   (t2_super_ways_i),
+      .t2_dirty_victims_i(t2_dirty_victims_i),
+      .bound_o           (bound_o)
+  );
 
   // FINAL COMMAND
   always_comb begin
@@ -476,62 +434,37 @@ module cf_tagpipe_decide
           valid: 1'b1,
           dirty: new_dirty,
           size: op.size,
-          part: new_part
+          part: new_part,
+          prefetched: op.prefetch
       };
     end else if (not_installed && look.present) begin
       new_tags_o[look.match_way].lines[line3] = '0;
+    end
+    if (first_hit) begin
+      new_tags_o[look.match_way].lines[line3].prefetched = 1'b0;
     end
   end
 
   always_comb begin
     new_lru_o = t3_lru_q;
-    if (installed) begin
+    if (lru_install) begin
       new_lru_o = lru_touch(t3_lru_q, target_way_o);
     end else if (read_hit) begin
       new_lru_o = lru_touch(t3_lru_q, look.match_way);
     end
   end
 
-  assign tags_write_o = is_install || |line_sel;
+  assign tags_write_o = is_install || |line_sel || first_hit;
   assign bptr_write_o = own_free_o || placed_i || |evict_group_o;
-  assign lru_write_o  = installed || read_hit;
-  assign rows_kept_o  = (is_read && !read_hit) || is_write;
+  assign lru_write_o  = lru_install || read_hit;
+  assign rows_kept_o  = (is_read && !read_hit) || (is_write && !first_hit) || is_prefetch;
 
   // OCCUPANCY
-  // The sub-blocks that a leaving pass gains and frees in each partition are registered and
-  // added to the occupancy in the next cycle. T2 takes the register and these terms apart
-  // and adds them inside its quota check, so the check stays exact.
-  localparam int unsigned Losses = 1 + SuperLines + Regions;  // own line, group, victims
-
-  typedef struct packed {
-    logic  valid;
-    part_t part;
-    size_t size;
-  } term_t;
-
-  // Sum of the terms of one partition as a balanced tree, because a loop of conditional
-  // additions would chain them.
-  function automatic delta_t partition_sum(term_t [Losses-1:0] terms, part_t part);
-    delta_t [2*Losses-1:0] node;
-    for (int unsigned term = 0; term < Losses; term++) begin
-      node[Losses+term] = (terms[term].valid && terms[term].part == part) ?
-          delta_t'(terms[term].size) : '0;
-    end
-    for (int unsigned index = Losses - 1; index > 0; index--) begin
-      node[index] = node[2*index] + node[2*index+1];
-    end
-    return node[1];
-  endfunction
-
-  term_t [Losses-1:0] losses;
-  delta_t [Partitions-1:0] gained;
-  delta_t [Partitions-1:0] lost;
-  delta_t [Partitions-1:0] gained_q;
-  delta_t [Partitions-1:0] lost_q;
-  quota_t [Partitions-1:0] occupancy_q;
-  quota_t [Partitions-1:0] occupancy;
+  size_term_t gain;
+  size_term_t [LossTerms-1:0] losses;
 
   always_comb begin
+    gain = '{valid: is_install && !in_place && installed, part: new_part, size: op.size};
     losses[0] = '{
         valid: is_install && !in_place && look.present,
         part: look.line.part,
@@ -551,35 +484,19 @@ module cf_tagpipe_decide
           size: victim_state[region].size
       };
     end
-    for (int unsigned part = 0; part < Partitions; part++) begin
-      gained[part] = (is_install && !in_place && installed && new_part == part_t'(part)) ?
-          delta_t'(op.size) : '0;
-      lost[part] = partition_sum(losses, part_t'(part));
-    end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      gained_q    <= '0;
-      lost_q      <= '0;
-      occupancy_q <= '0;
-    end else begin
-      gained_q    <= leave_i ? gained : '0;
-      lost_q      <= leave_i ? lost : '0;
-      occupancy_q <= occupancy;
-    end
-  end
-
-  always_comb begin
-    for (int unsigned part = 0; part < Partitions; part++) begin
-      occupancy[part] = occupancy_q[part] + quota_t'(gained_q[part]) - quota_t'(lost_q[part]);
-    end
-  end
-
-  assign occupancy_o = occupancy;
-  assign occupancy_held_o = occupancy_q;
-  assign gained_o = gained_q;
-  assign lost_o = lost_q;
+  cf_tagpipe_occupancy u_occupancy (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .leave_i         (leave_i),
+      .gain_i          (gain),
+      .losses_i        (losses),
+      .occupancy_o     (occupancy_o),
+      .occupancy_held_o(occupancy_held_o),
+      .gained_o        (gained_o),
+      .lost_o          (lost_o)
+  );
 
   // TRACKER AND MSHR REQUESTS
   assign wbuf_fwd_laddr_o = op.laddr;
@@ -596,21 +513,48 @@ module cf_tagpipe_decide
     end else if (wbuf_fwd_hit_i) begin
       mshr_req_o.src = SrcWbuf;
     end
-    mshr_req_o.wbuf  = wbuf_fwd_idx_i;
+    mshr_req_o.wbuf = wbuf_fwd_idx_i;
     mshr_req_o.dirty = look.line.dirty;
     mshr_req_o.write = is_write;
     mshr_req_o.rslot = op.rslot;
     mshr_req_o.wslot = op.wslot;
+    mshr_req_o.prefetch = is_prefetch;
   end
 
-  assign mshr_req_valid_o = leave_i && (mshr_join || mshr_alloc);
-  assign fwd_req_valid_o  = leave_i && mshr_alloc && mshr_req_o.src == SrcWbuf;
+  assign mshr_req_valid_o = leave_i && (mshr_join || mshr_alloc) && !prefetch_drop;
+  assign fwd_req_valid_o  = leave_i && demand_alloc && mshr_req_o.src == SrcWbuf;
 
   always_comb begin
     fwd_req_o = '0;
     fwd_req_o.wbuf = wbuf_fwd_idx_i;
     fwd_req_o.mshr = free_idx;
   end
+
+  // PREFETCH TRIGGER AND CREDIT
+  // The group way of a read or write is its matched way, so the registered group row gives
+  // the valid lines of the super-tag.
+  always_comb begin
+    pf_trigger_o = '0;
+    pf_trigger_o.laddr = op.laddr;
+    pf_trigger_o.part = new_part;
+    for (int unsigned line = 0; line < SuperLines; line++) begin
+      pf_trigger_o.valid_lines[line] = look.match_found && group_tag.lines[line].valid;
+    end
+  end
+
+  assign pf_trigger_valid_o = leave_i && demand_alloc && mshr_req_o.src == SrcMemory;
+
+  logic pf_credit_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pf_credit_q <= 1'b0;
+    end else begin
+      pf_credit_q <= leave_i && prefetch_drop;
+    end
+  end
+
+  assign pf_credit_return_o = pf_credit_q;
 
   // ACKNOWLEDGES
   assign wr_ack_valid_o = leave_i && (is_write || (is_install && op.ack));
@@ -627,6 +571,18 @@ module cf_tagpipe_decide
   end
 
   // EVENTS
+  logic [SuperLines-1:0] group_prefetched;
+  region_mask_t victim_prefetched;
+
+  always_comb begin
+    for (int unsigned line = 0; line < SuperLines; line++) begin
+      group_prefetched[line] = group_tag.lines[line].prefetched;
+    end
+    for (int unsigned region = 0; region < Regions; region++) begin
+      victim_prefetched[region] = victim_state[region].prefetched;
+    end
+  end
+
   always_comb begin
     events_o = '0;
     if (leave_i) begin
@@ -640,6 +596,11 @@ module cf_tagpipe_decide
       events_o.eviction = |victim_evict_i || (placed_i && |super_victim_o);
       events_o.eviction_lines = EvictionLinesWidth'($countones(victim_evict_i)) +
           EvictionLinesWidth'($countones(placed_i ? super_victim_o : '0));
+      events_o.pf_issued = is_prefetch && !prefetch_drop;
+      events_o.pf_dropped = prefetch_drop;
+      events_o.pf_useful = first_hit || (is_install && op.ack && look.line.prefetched);
+      events_o.pf_useless = EvictionLinesWidth'($countones(group_gone & group_prefetched)) +
+          EvictionLinesWidth'($countones(victim_evict_i & victim_prefetched));
     end
   end
 
@@ -710,12 +671,6 @@ module cf_tagpipe_decide
       new_lru_o
   ));
 
-  occupancy_no_wrap_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      occupancy_q[0] + quota_t'(gained_q[0]) >= quota_t'(lost_q[0]) &&
-      occupancy_q[1] + quota_t'(gained_q[1]) >= quota_t'(lost_q[1]) &&
-      occupancy_q[2] + quota_t'(gained_q[2]) >= quota_t'(lost_q[2]) &&
-      occupancy_q[3] + quota_t'(gained_q[3]) >= quota_t'(lost_q[3]));
   rows_kept_writes_nothing_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       leave_i && rows_kept_o |-> !tags_write_o && !bptr_write_o && !lru_write_o);

@@ -51,7 +51,17 @@ package cf_tagpipe_pkg;
     logic  dirty;
     size_t size;
     part_t part;
+    logic  prefetched;  // installed by a prefetch and not yet hit by a demand
   } line_state_t;
+
+  // Sub-blocks of one line that a pass adds to or frees from a partition.
+  typedef struct packed {
+    logic  valid;
+    part_t part;
+    size_t size;
+  } size_term_t;
+
+  localparam int unsigned LossTerms = 1 + SuperLines + Regions;  // own line, group, victims
 
   // Slots held by one line: its regions and the slot in each.
   typedef struct packed {
