@@ -24,6 +24,7 @@ module cf_formal_ownership
     input logic                                          mshr_lookup_hit_i,
     input logic                                          mshr_free_valid_i,
     input logic                                          wbuf_fwd_hit_i,
+    input logic                                          wbuf_line_busy_i,
     input mshr_idx_t                                     mshr_lookup_idx_i,
     input mshr_idx_t                                     mshr_free_idx_i,
     input wbuf_idx_t                                     wbuf_fwd_idx_i,
@@ -193,7 +194,8 @@ module cf_formal_ownership
       .install_done_t(install_done_t),
       .dcmd_t        (dcmd_t),
       .mshr_req_t    (mshr_req_t),
-      .fwd_req_t     (fwd_req_t)
+      .fwd_req_t     (fwd_req_t),
+      .pf_trigger_t  (pf_trigger_t)
   ) u_decide (
       .clk_i               (clk_i),
       .rst_ni              (1'b1),
@@ -251,6 +253,10 @@ module cf_formal_ownership
       .wbuf_fwd_idx_i      (wbuf_fwd_idx_i),
       .fwd_req_valid_o     (),
       .fwd_req_o           (),
+      .wbuf_line_busy_i    (wbuf_line_busy_i),
+      .pf_trigger_valid_o  (),
+      .pf_trigger_o        (),
+      .pf_credit_return_o  (),
       .wr_ack_valid_o      (),
       .wr_ack_wslot_o      (),
       .credit_return_o     (),
@@ -441,7 +447,8 @@ module cf_formal_ownership
     assume ((alloc_regions & (t3_q ? regions_off : regions_off_i)) == '0);
     assume (region_alloc_i[0]);
     assume (op_t2.kind inside {TpRead, TpWrite, TpInstall, TpClean, TpInvalidate,
-                               TpCleanInvalidate, TpEvictRegions, TpScrub, TpEccInvalidate});
+                               TpCleanInvalidate, TpEvictRegions, TpScrub, TpEccInvalidate,
+                               TpPrefetch});
     assume (op_t2.size <= size_t'(RawSize));
     assume (!op_t2.walk || op_t2.kind inside {TpClean, TpInvalidate, TpCleanInvalidate,
                                               TpEvictRegions});

@@ -52,6 +52,7 @@ package cf_formal_ownership_pkg;
     logic          dirty;
     logic          poison;
     logic          ack;
+    logic          prefetch;
     comp_idx_t     entry;
     way_t          way;
     logic          part_valid;
