@@ -1055,7 +1055,7 @@ package cf_tb_pkg;
   // the tag. The decode is checked through the ownership invariant, so a wrong layout fails
   // loudly instead of miscounting.
   localparam int unsigned TagBits = TbLineAddrWidth - LineIndexWidth - TbSetWidth;
-  localparam int unsigned LineStateBits = 7;
+  localparam int unsigned LineStateBits = $bits(cf_tagpipe_pkg::line_state_t);
   localparam int unsigned TagEntryBits = TagBits + SuperLines * LineStateBits;
   localparam int unsigned HalfTags = SuperTags / 2;
   localparam int unsigned TagRowBits = HalfTags * TagEntryBits;
