@@ -1765,9 +1765,9 @@ Tag pipeline and allocation:
   show no line.
 * A pass in T2 is held one cycle when the pass leaving T3 is of the same set
   and may write its rows (every pass but a read that misses or joins an MSHR
-  entry and a partial write), or can change occupancy while the pass in T2 is
-  an install, because quotas
-  are checked at T2. A pass uses the quota and occupancy of its last cycle in
+  entry, a partial write that does not hit a prefetched line, and a prefetch
+  pass), or can change occupancy while the pass in T2 is an install, because
+  quotas are checked at T2. A pass uses the quota and occupancy of its last cycle in
   T2, so a quota write applies to passes that leave T2 from the cycle after
   the register is written.
 * The cold group is the four super-tags chosen by the root LRU bit and the bit

@@ -114,7 +114,8 @@ module cf_tagpipe_flow
   // A pass entering T2 is compared with the pass that will be in T3 beside it. When that
   // pass leaves, a pass of its set, or an install behind an occupancy change, stays one
   // cycle in T2 and recomputes from the forwarded rows. A leaving pass that writes no row
-  // (a read miss or join, a partial write) releases a pass of its set at once.
+  // (a read miss or join, a partial write that clears no prefetched bit, a prefetch pass)
+  // releases a pass of its set at once.
   logic same_set_q;
   logic quota_stale_q;
   op_t entering;
