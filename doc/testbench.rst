@@ -22,8 +22,8 @@ is checked in the cycle after the write:
 
 A slot holds one back pointer, so it never has two owners, and owned plus free
 slots are 64 by construction. The testbench decodes a tag row as eight
-super-tags, super-tag 0 lowest, each with its four 7-bit line states below the
-tag. This layout is not part of the interface, and a wrong decode shows up as
+super-tags, super-tag 0 lowest, each with its four line states below the tag.
+A line state is 8 bits, and its width is taken from ``cf_tagpipe_pkg``. This layout is not part of the interface, and a wrong decode shows up as
 a broken invariant on the first install, not as a miscount.
 
 SRAM activity
