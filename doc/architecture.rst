@@ -1826,6 +1826,14 @@ Miss path:
   tracker, that is, for the B of every write of the line, and reads memory.
 * Downstream reads and writes use AxLEN 1, AxSIZE 5, INCR, AxCACHE 0011 and
   AxPROT 000. The read ID is the MSHR index and the write ID the tracker index.
+* A prefetch entry is allocated with an empty target list, and its fill counts
+  in ``CNT_FILL`` like any other downstream read. A demand that is already in
+  the tag pipeline can still join it after its last beat, so the error of a
+  failed prefetch fill is not logged at the beat. It is logged when the walk of
+  the entry is chosen, and only if a demand has joined by then. Otherwise
+  ``pf_failed`` is pulsed in the cycle after that choice. A late log that falls
+  in the same cycle as a logged beat error is not sent, because the error log
+  keeps one error of a cycle and both raise ``FILL_ERROR``.
 
 Data path:
 

@@ -133,6 +133,8 @@ module cf_mshr
   entry_mask_t poison_q;  // install with uncorrectable check bits
   count_t [Entries-1:0] count_q;
   count_t [Entries-1:0] write_end_q;  // position after the last write target, 0 if none
+  entry_mask_t prefetch_q;  // prefetch entry that no demand has joined
+  entry_mask_t silent_q;  // failed fill of a prefetch entry, log held back
 
   // TAGPIPE BUSY COMPARE
   function automatic logic line_in_tagpipe(laddr_t laddr, logic [TpStages-1:0] busy_valid,
@@ -192,6 +194,9 @@ module cf_mshr
   // TARGET LIST
   // Targets are written one cycle after T3 to keep the T3 request off the RAM decode. A
   // list is read only once its line has left the pipeline, which is at least a cycle later.
+  // A prefetch allocation brings no target, so its list starts empty.
+  logic         req_target;
+  logic         req_prefetch;
   target_t      new_target;
   logic         target_we_q;
   target_addr_t target_waddr_q;
@@ -199,6 +204,9 @@ module cf_mshr
   logic         target_re;
   target_addr_t target_raddr;
   target_t      target_rdata;
+
+  assign req_prefetch = req_i.alloc && req_i.prefetch;
+  assign req_target = req_valid_i && !req_prefetch;
 
   assign new_target.write = req_i.write;
   assign new_target.rslot = req_i.rslot;
@@ -208,7 +216,7 @@ module cf_mshr
     if (!rst_ni) begin
       target_we_q <= 1'b0;
     end else begin
-      target_we_q <= req_valid_i;
+      target_we_q <= req_target;
     end
   end
 
@@ -403,8 +411,9 @@ module cf_mshr
       .entry_poison_i       (poison_q),
       .entry_count_i        (count_q),
       .entry_write_end_i    (write_end_q),
+      .entry_prefetch_i     (prefetch_q),
       .walk_ready_i         (complete_q & line_clear_q),
-      .req_valid_i          (req_valid_i),
+      .req_valid_i          (req_target),
       .req_write_i          (req_i.write),
       .req_idx_i            (req_i.idx),
       .tp_busy_valid_i      (tp_busy_valid_i),
@@ -480,6 +489,8 @@ module cf_mshr
       poison_q     <= '0;
       count_q      <= '0;
       write_end_q  <= '0;
+      prefetch_q   <= '0;
+      silent_q     <= '0;
     end else begin
       for (int unsigned entry = 0; entry < Entries; entry++) begin
         if (allocated[entry]) begin
@@ -494,8 +505,10 @@ module cf_mshr
           closing_q[entry]    <= 1'b0;
           error_q[entry]      <= 1'b0;
           poison_q[entry]     <= 1'b0;
-          count_q[entry]      <= count_t'(1);
-          write_end_q[entry]  <= req_i.write ? count_t'(1) : '0;
+          count_q[entry]      <= req_prefetch ? '0 : count_t'(1);
+          write_end_q[entry]  <= req_i.write && !req_prefetch ? count_t'(1) : '0;
+          prefetch_q[entry]   <= req_prefetch;
+          silent_q[entry]     <= 1'b0;
         end else begin
           if (freed[entry]) begin
             valid_q[entry]   <= 1'b0;
@@ -505,6 +518,7 @@ module cf_mshr
           // joins
           if (req_valid_i && req_i.idx == idx_t'(entry)) begin
             count_q[entry] <= count_q[entry] + 1'b1;
+            prefetch_q[entry] <= 1'b0;
             if (req_i.write) begin
               write_end_q[entry] <= count_q[entry] + 1'b1;
             end
@@ -516,6 +530,9 @@ module cf_mshr
           end
           if (beat_take && beat_idx == idx_t'(entry)) begin
             error_q[entry] <= beat_error;
+            if (beat_upper && beat_error && prefetch_q[entry]) begin
+              silent_q[entry] <= 1'b1;
+            end
             if (!beat_upper) begin
               first_beat_q[entry] <= 1'b1;
               closing_q[entry]    <= 1'b1;
@@ -557,10 +574,28 @@ module cf_mshr
   assign busy_o = valid_q;
 
   // ERRORS AND EVENTS
+  // A failed fill of a prefetch entry is logged only when its walk is chosen, because a
+  // demand that was already in the pipeline can still join it after the last beat. The
+  // target count is final by then. A late log that meets a beat error in the same cycle is
+  // dropped: the register block keeps one error of a cycle and raises the same interrupt
+  // for both.
+  logic     beat_log;
+  logic     late_log;
+  logic     prefetch_failed;
+  idx_t     chosen_idx;
   logic     err_valid_q;
   err_log_t err_q;
   logic     fill_q;
   logic     forward_q;
+  logic     prefetch_join;
+  logic     pf_late_q;
+  logic     pf_failed_q;
+
+  assign beat_log = beat_take && beat_upper && beat_error && !prefetch_q[beat_idx];
+  assign late_log = (walk_chosen & silent_q & ~prefetch_q) != '0;
+  assign prefetch_failed = (walk_chosen & silent_q & prefetch_q) != '0;
+  assign chosen_idx = encode(walk_chosen);
+  assign prefetch_join = req_valid_i && !req_i.alloc && prefetch_q[req_i.idx];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -568,14 +603,18 @@ module cf_mshr
       err_q       <= '0;
       fill_q      <= 1'b0;
       forward_q   <= 1'b0;
+      pf_late_q   <= 1'b0;
+      pf_failed_q <= 1'b0;
     end else begin
-      err_valid_q <= beat_take && beat_upper && beat_error;
-      if (beat_take && beat_upper && beat_error) begin
+      err_valid_q <= beat_log || late_log;
+      if (beat_log || late_log) begin
         err_q.kind  <= ErrFill;
-        err_q.laddr <= laddr_q[beat_idx];
+        err_q.laddr <= beat_log ? laddr_q[beat_idx] : laddr_q[chosen_idx];
       end
-      fill_q    <= beat_take && beat_upper;
-      forward_q <= fwd_take;
+      fill_q      <= beat_take && beat_upper;
+      forward_q   <= fwd_take;
+      pf_late_q   <= prefetch_join;
+      pf_failed_q <= prefetch_failed;
     end
   end
 
@@ -586,11 +625,13 @@ module cf_mshr
     events_o = '0;
     events_o.fill = fill_q;
     events_o.forward = forward_q;
+    events_o.pf_late = pf_late_q;
+    events_o.pf_failed = pf_failed_q;
   end
 
   // The line source of a forward is known to the buffer, and beats are counted per entry.
   logic unused_inputs;
-  assign unused_inputs = ^{rd_beat_i.last, req_i.wbuf, req_i.prefetch};
+  assign unused_inputs = ^{rd_beat_i.last, req_i.wbuf};
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -632,6 +673,43 @@ module cf_mshr
   list_never_overflows :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     req_valid_i && !req_i.alloc |-> count_q[req_i.idx] < count_t'(Targets));
+
+  prefetch_from_memory :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    req_valid_i && req_prefetch |-> req_i.src == SrcMemory);
+
+  for (genvar entry = 0; entry < Entries; entry++) begin : g_prefetch_entries
+    prefetch_has_no_target :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      valid_q[entry] |-> prefetch_q[entry] == (count_q[entry] == '0));
+
+    prefetch_never_writes :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      valid_q[entry] && prefetch_q[entry] |-> write_end_q[entry] == '0 &&
+          src_q[entry] == SrcMemory);
+
+    silent_only_after_failed_fill :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      silent_q[entry] |-> valid_q[entry] && error_q[entry]);
+  end
+
+  late_only_on_prefetch_join :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) events_o.pf_late |-> $past(
+      prefetch_join
+  ));
+
+  prefetch_handoff_without_target :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    comp_valid_o && comp_o.prefetch |-> walk_busy && prefetch_q[walk_idx] &&
+        count_q[walk_idx] == '0 && !comp_o.dirty);
+
+  nothing_returned_for_prefetch :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    fill_ret_valid_o || wdb_rd_valid_o || wb_part_valid_o |-> !prefetch_q[walk_idx]);
+
+  failed_prefetch_hands_off_nothing :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    comp_valid_o || wb_part_valid_o |-> !(prefetch_q[walk_idx] && error_q[walk_idx]));
 
   credits_within_entries :
   assert property (@(posedge clk_i) disable iff (!rst_ni) walk_done |-> valid_q[walk_idx]);

@@ -27,6 +27,7 @@ module cf_mshr_walker
     input logic [Cfg.Mshrs-1:0] entry_poison_i,
     input logic [Cfg.Mshrs-1:0][CountWidth-1:0] entry_count_i,
     input logic [Cfg.Mshrs-1:0][CountWidth-1:0] entry_write_end_i,
+    input logic [Cfg.Mshrs-1:0] entry_prefetch_i,  // no demand joined, no target
     input logic [Cfg.Mshrs-1:0] walk_ready_i,  // line complete and clear of the tagpipe
 
     input logic                 req_valid_i,
@@ -205,6 +206,7 @@ module cf_mshr_walker
   logic                         walk_error_q;
   logic                         walk_poison_q;
   logic                         walk_dirty_q;
+  logic                         walk_prefetch_q;
   logic                         walk_fill_error;
   logic                         run;
   logic                         targets_left;
@@ -254,7 +256,7 @@ module cf_mshr_walker
   assign comp_o.poison = walk_poison_q;
   assign comp_o.ack = 1'b0;
   assign comp_o.wslot = '0;
-  assign comp_o.prefetch = 1'b0;
+  assign comp_o.prefetch = walk_prefetch_q;
 
   assign wb_part_o.laddr = walk_laddr_q;
   assign wb_part_o.part = walk_part_q;
@@ -370,6 +372,7 @@ module cf_mshr_walker
       walk_error_q     <= 1'b0;
       walk_poison_q    <= 1'b0;
       walk_dirty_q     <= 1'b0;
+      walk_prefetch_q  <= 1'b0;
       exec_ptr_q       <= '0;
       pending_q        <= 1'b0;
       pending_wslot_q  <= '0;
@@ -388,6 +391,7 @@ module cf_mshr_walker
         walk_error_q <= entry_error_i[walk_start_idx];
         walk_poison_q <= entry_poison_i[walk_start_idx];
         walk_dirty_q <= entry_src_i[walk_start_idx] == SrcCache && entry_dirty_i[walk_start_idx];
+        walk_prefetch_q <= entry_prefetch_i[walk_start_idx];
         walk_first_q <= normal_start;
         exec_ptr_q <= '0;
         handed_q <= 1'b0;
@@ -444,6 +448,16 @@ module cf_mshr_walker
 `ifndef SYNTHESIS
   write_data_follows_read :
   assert property (@(posedge clk_i) disable iff (!rst_ni) wdb_rd_data_valid_i == pending_q);
+
+  // A walk takes the entry state of its start, so no target may join a prefetch entry then.
+  no_join_at_walk_start :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (normal_start || fast_load) && entry_prefetch_i[walk_start_idx] |->
+        !(req_valid_i && req_idx_i == walk_start_idx));
+
+  prefetch_walk_empty :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    run && walk_prefetch_q |-> walk_count_q == '0 && walk_write_end_q == '0 && !walk_dirty_q);
 `endif
 
 endmodule
