@@ -204,6 +204,7 @@ module cf_comp
     install_o.entry = head_entry;
     install_o.ack = request_q[head_entry].ack;
     install_o.wslot = request_q[head_entry].wslot;
+    install_o.prefetch = request_q[head_entry].prefetch;
   end
 
   // ENTRY LIFE CYCLE
@@ -351,6 +352,10 @@ module cf_comp
   poison_raw_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       install_valid_o && install_o.poison |-> install_o.size == size_t'(RawSize));
+
+  prefetch_clean_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      install_valid_o && install_o.prefetch |-> !install_o.dirty && !install_o.ack);
 
   size_range_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
