@@ -35,6 +35,7 @@ module cf_formal_mshr
     input logic                                needs_mshr_i,
     input logic                                write_i,
     input mshr_src_e                           src_i,
+    input logic                                prefetch_i,
 
     // downstream and data ports
     input logic                 rd_req_ready_i,
@@ -86,6 +87,9 @@ module cf_formal_mshr
   logic fwd_ready;
   mshr_data_t fwd;
   mshr_data_t cache;
+  logic comp_valid;
+  comp_in_t comp;
+  cf_events_t events;
 
   cf_mshr #(
       .Cfg        (Cfg),
@@ -129,9 +133,9 @@ module cf_formal_mshr
       .fwd_i                (fwd),
       .cache_valid_i        (cache_valid_i),
       .cache_i              (cache),
-      .comp_valid_o         (),
+      .comp_valid_o         (comp_valid),
       .comp_ready_i         (comp_ready_i),
-      .comp_o               (),
+      .comp_o               (comp),
       .fill_ret_valid_o     (),
       .fill_ret_ready_i     (fill_ret_ready_i),
       .fill_ret_o           (),
@@ -148,7 +152,7 @@ module cf_formal_mshr
       .busy_o               (),
       .err_valid_o          (),
       .err_o                (),
-      .events_o             ()
+      .events_o             (events)
   );
 
   // RESET
@@ -256,12 +260,14 @@ module cf_formal_mshr
     req.laddr = pass_laddr_q[pass_i];
     req.src = src_i;
     req.write = write_i;
+    req.prefetch = prefetch_i && !pass_hit_q[pass_i];
   end
 
   assign req_valid = do_leave && needs_mshr_i;
 
   always_comb begin
     if (req_valid && req.alloc) assume (src_i inside {SrcMemory, SrcWbuf, SrcCache});
+    if (req_valid && req.prefetch) assume (src_i == SrcMemory);
   end
 
   // DOWNSTREAM READS
@@ -390,6 +396,36 @@ module cf_formal_mshr
     end
   end
 
+  // An entry allocated by a prefetch keeps its flag until the first join. Only a hand-off
+  // of a flagged entry carries the prefetch bit, and only the first join is late.
+  logic [Entries-1:0] flag_q;
+  logic late_expected_q;
+  logic handoff_flag;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flag_q <= '0;
+      late_expected_q <= 1'b0;
+    end else begin
+      if (req_valid) flag_q[req.idx] <= req.prefetch;
+      late_expected_q <= req_valid && !req.alloc && flag_q[req.idx];
+    end
+  end
+
+  always_comb begin
+    handoff_flag = 1'b0;
+    for (int unsigned entry = 0; entry < Entries; entry++) begin
+      if (lines_valid[entry] && lines_laddr[entry] == comp.laddr) handoff_flag = flag_q[entry];
+    end
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      prefetch_flag_a : assert (!comp_valid || comp.prefetch == handoff_flag);
+      late_event_a : assert (events.pf_late == late_expected_q);
+    end
+  end
+
   // REACHABILITY
   // A line whose entry was freed is allocated again, with a second line open meanwhile.
   logic [Entries-1:0] valid_q;
@@ -422,6 +458,8 @@ module cf_formal_mshr
     if (rst_ni) begin
       reallocated_c : cover (reallocated);
       both_open_c : cover (&lines_valid && lines_closing != '0);
+      prefetch_handoff_c : cover (comp_valid && comp.prefetch && comp_ready_i);
+      late_join_c : cover (events.pf_late);
     end
   end
 
