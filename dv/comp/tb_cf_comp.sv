@@ -660,6 +660,7 @@ module tb_cf_comp;
     item.data.poison = poison;
     item.data.ack = rand_bit();
     item.data.wslot = wslot_t'(rand32());
+    item.data.prefetch = !item.data.dirty && !item.data.ack && !poison && rand_bit();
     item.length = encoded.length;
     if (poison) begin
       item.size   = size_t'(RawSize);
@@ -807,20 +808,25 @@ module tb_cf_comp;
 
     if (install.part != item.data.part || install.dirty != item.data.dirty ||
         install.poison != item.data.poison || install.ack != item.data.ack ||
-        install.wslot != item.data.wslot) begin
+        install.wslot != item.data.wslot || install.prefetch != item.data.prefetch) begin
       fail(CheckHeaderField, $sformatf(
-           "laddr %h part/dirty/poison/ack/wslot %0d/%0d/%0d/%0d/%0d, expected %0d/%0d/%0d/%0d/%0d",
+           {
+             "laddr %h part/dirty/poison/ack/wslot/prefetch %0d/%0d/%0d/%0d/%0d/%0d, ",
+             "expected %0d/%0d/%0d/%0d/%0d/%0d"
+           },
            install.laddr,
            install.part,
            install.dirty,
            install.poison,
            install.ack,
            install.wslot,
+           install.prefetch,
            item.data.part,
            item.data.dirty,
            item.data.poison,
            item.data.ack,
-           item.data.wslot
+           item.data.wslot,
+           item.data.prefetch
            ));
     end
     if (install.size != item.size) begin
