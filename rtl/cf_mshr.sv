@@ -513,6 +513,7 @@ module cf_mshr
           if (freed[entry]) begin
             valid_q[entry]   <= 1'b0;
             closing_q[entry] <= 1'b0;
+            silent_q[entry]  <= 1'b0;
           end
 
           // joins
