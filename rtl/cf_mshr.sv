@@ -578,12 +578,12 @@ module cf_mshr
   // A failed fill of a prefetch entry is logged only when its walk is chosen, because a
   // demand that was already in the pipeline can still join it after the last beat. The
   // target count is final by then. A late log that meets a beat error in the same cycle is
-  // dropped: the register block keeps one error of a cycle and raises the same interrupt
-  // for both.
+  // dropped, because the register block keeps only one error of a cycle and both raise the
+  // same interrupt.
   logic     beat_log;
   logic     late_log;
   logic     prefetch_failed;
-  idx_t     chosen_idx;
+  laddr_t   chosen_laddr;
   logic     err_valid_q;
   err_log_t err_q;
   logic     fill_q;
@@ -595,7 +595,14 @@ module cf_mshr
   assign beat_log = beat_take && beat_upper && beat_error && !prefetch_q[beat_idx];
   assign late_log = (walk_chosen & silent_q & ~prefetch_q) != '0;
   assign prefetch_failed = (walk_chosen & silent_q & prefetch_q) != '0;
-  assign chosen_idx = encode(walk_chosen);
+
+  always_comb begin
+    chosen_laddr = '0;
+    for (int unsigned entry = 0; entry < Entries; entry++) begin
+      chosen_laddr |= walk_chosen[entry] ? laddr_q[entry] : '0;
+    end
+  end
+
   assign prefetch_join = req_valid_i && !req_i.alloc && prefetch_q[req_i.idx];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -610,7 +617,7 @@ module cf_mshr
       err_valid_q <= beat_log || late_log;
       if (beat_log || late_log) begin
         err_q.kind  <= ErrFill;
-        err_q.laddr <= beat_log ? laddr_q[beat_idx] : laddr_q[chosen_idx];
+        err_q.laddr <= beat_log ? laddr_q[beat_idx] : chosen_laddr;
       end
       fill_q      <= beat_take && beat_upper;
       forward_q   <= fwd_take;
