@@ -458,6 +458,27 @@ module tb_cf_mshr;
           "failed, joined late: wrong partial line");
   endtask
 
+  // A read joins in the cycle of the failed last beat.
+  task automatic case_failed_join_at_beat();
+    mshr_idx_t idx;
+    laddr_t laddr = laddr_t'(32'h680);
+    clear_records();
+    allocate(1'b1, laddr, idx);
+    wait_read(idx);
+    show_busy(laddr, 1'b1);
+    beat(idx, 1'b0, 1'b0, pattern(laddr, 1'b0));
+    fork
+      beat(idx, 1'b1, 1'b1, pattern(laddr, 1'b1));
+      send(1'b0, 1'b0, laddr, idx, 1'b0, rslot_t'(11), '0);
+    join
+    @(negedge clk);
+    show_busy(laddr, 1'b0);
+    wait_free(idx);
+    expect_counts("failed, joined at the beat", 0, 1, 0, 0, 1, 1, 0);
+    check(err_seen.laddr == laddr && return_seen.rslot == rslot_t'(11) && return_seen.error,
+          "failed, joined at the beat: wrong log or return");
+  endtask
+
   // A demand miss keeps its usual hand-off and log.
   task automatic case_demand();
     mshr_idx_t idx;
@@ -495,6 +516,7 @@ module tb_cf_mshr;
     case_failed_alone(1'b1);
     case_failed_joined();
     case_failed_joined_late();
+    case_failed_join_at_beat();
     case_demand();
 
     if (errors == 0) begin
