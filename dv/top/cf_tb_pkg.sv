@@ -785,6 +785,7 @@ package cf_tb_pkg;
   int unsigned model_size[Slices][key_t];  // reference size of the line as last installed
   int unsigned size_pending[Slices][key_t];  // installs written and not yet checked
   int unsigned size_fallbacks[Slices];  // line reads sized from their command
+  int unsigned prefetch_region_writes[Slices];  // sub-blocks of prefetch installs, by reference
   int unsigned zero_installed[Slices][key_t];  // cycle of the last install without a command
   localparam int unsigned ZeroWindow = 200;
 
@@ -904,6 +905,7 @@ package cf_tb_pkg;
     model_region_reads[slice] = 0;
     model_region_writes[slice] = 0;
     size_fallbacks[slice] = 0;
+    prefetch_region_writes[slice] = 0;
     scrub_commands[slice] = 0;
     tagpipe_passes[slice] = 0;
     pass_kinds[slice] = '{0, 0, 0, 0};
@@ -1002,6 +1004,7 @@ package cf_tb_pkg;
            model_region_writes[slice]
            ));
     end
+    report_prefetch(slice);
     $display("passes slice %0d: %0d requests, %0d installs, %0d maintenance, %0d scrub", slice,
              pass_kinds[slice][0], pass_kinds[slice][1], pass_kinds[slice][2],
              pass_kinds[slice][3]);
@@ -1055,7 +1058,7 @@ package cf_tb_pkg;
   // the tag. The decode is checked through the ownership invariant, so a wrong layout fails
   // loudly instead of miscounting.
   localparam int unsigned TagBits = TbLineAddrWidth - LineIndexWidth - TbSetWidth;
-  localparam int unsigned LineStateBits = 7;
+  localparam int unsigned LineStateBits = $bits(cf_tagpipe_pkg::line_state_t);
   localparam int unsigned TagEntryBits = TagBits + SuperLines * LineStateBits;
   localparam int unsigned HalfTags = SuperTags / 2;
   localparam int unsigned TagRowBits = HalfTags * TagEntryBits;
@@ -1096,6 +1099,16 @@ package cf_tb_pkg;
         probe_width[index] == BptrRowBits && path_has(probe_path[index], "u_bptr");
   endfunction
 
+  // Line state bits other than the valid bit and the size, such as dirty and prefetched.
+  function automatic bit flags_differ(cf_tagpipe_pkg::line_state_t old_state,
+                                      cf_tagpipe_pkg::line_state_t new_state);
+    old_state.valid = 1'b0;
+    old_state.size  = '0;
+    new_state.valid = 1'b0;
+    new_state.size  = '0;
+    return old_state !== new_state;
+  endfunction
+
   // A line has left the tags when it was valid and its super-tag now holds another tag or
   // its valid bit is clear.
   function automatic void on_array_write(int unsigned index, int unsigned set,
@@ -1111,7 +1124,10 @@ package cf_tb_pkg;
     end
     if (shadow_kind[index] != BptrKind) begin
       int unsigned half;
+      int unsigned changed_lines;
+      key_t flag_changes[$];
       half = int'(shadow_kind[index]);
+      changed_lines = 0;
       for (int unsigned entry = 0; entry < HalfTags; entry++) begin
         logic [TagEntryBits-1:0] bits;
         tag_entry_t old_entry;
@@ -1130,8 +1146,22 @@ package cf_tb_pkg;
             array_removals[slice]++;
             note_removal(slice, key_of_tag(slice, old_entry.tag, set, line));
           end
+          if (old_entry.state[line] !== new_entry.state[line]) begin
+            changed_lines++;
+          end
+          if (old_entry.state[line].valid === 1'b1 && new_entry.state[line].valid === 1'b1 &&
+              new_entry.tag === old_entry.tag &&
+              new_entry.state[line].size === old_entry.state[line].size &&
+              flags_differ(
+                  old_entry.state[line], new_entry.state[line]
+              )) begin
+            flag_changes.push_back(key_of_tag(slice, old_entry.tag, set, line));
+          end
         end
         tag_shadow[slice][set][way] = new_entry;
+      end
+      foreach (flag_changes[index]) begin
+        on_flag_change(slice, flag_changes[index], changed_lines > 1);
       end
       shadow_written[slice][set] = cycle;
     end else begin
@@ -1143,18 +1173,29 @@ package cf_tb_pkg;
   // EVENTS SEEN ON THE SLICE WIRING
   // The outcome of each pass, counted where it shows between the units, for the event counters.
   typedef enum int {
-    SeenReadHit,      // read commands to a return slot
-    SeenReadMiss,     // MSHR allocations for reads
-    SeenReadMerge,    // reads that joined an MSHR entry
-    SeenWriteHit,     // partial writes sourced from the cache, full writes installed over the line
-    SeenWriteMiss,    // other partial write allocations, full writes installed as new lines
-    SeenWriteMerge,   // writes that joined an MSHR entry
-    SeenEviction,     // lines that left the tags in the array write of an install
-    SeenRemoval,      // lines that left the tags in any other array write
-    SeenForward,      // MSHR allocations sourced from the write-back buffer
+    SeenReadHit,  // read commands to a return slot
+    SeenReadMiss,  // MSHR allocations for reads
+    SeenReadMerge,  // reads that joined an MSHR entry
+    SeenWriteHit,  // partial writes sourced from the cache, full writes installed over the line
+    SeenWriteMiss,  // other partial write allocations, full writes installed as new lines
+    SeenWriteMerge,  // writes that joined an MSHR entry
+    SeenEviction,  // lines that left the tags in the array write of an install
+    SeenRemoval,  // lines that left the tags in any other array write
+    SeenForward,  // MSHR allocations sourced from the write-back buffer
     SeenForwardData,  // lines handed from the write-back buffer to an MSHR entry
-    SeenFullWrite,    // full writes sent to the compressor
+    SeenFullWrite,  // full writes sent to the compressor
     SeenFullInstall,  // installs of full writes leaving T3
+    SeenPfPass,  // prefetch passes granted at T0
+    SeenPfIssued,  // MSHR allocations of prefetch passes
+    SeenPfTrigger,  // demand allocations with source memory, each at most one trigger
+    SeenPfLate,  // first joins of a prefetch MSHR entry
+    SeenPfUseful,  // first demand hits on prefetched lines
+    SeenPfUseless,  // prefetched lines that left the tags before a hit
+    SeenPfUselessOpen,  // own older copies of a full write that hit a prefetched line
+    SeenPfFailed,  // prefetch entries whose fill failed with no target joined
+    SeenPfFailedOpen,  // of those, entries that a target joined after the failed fill
+    SeenPfInstall,  // prefetch installs leaving T3
+    SeenPfClear,  // tag-row writes that cleared the prefetched bit of a hit
     SeenCount
   } seen_e;
 
@@ -1177,6 +1218,7 @@ package cf_tb_pkg;
     end else begin
       seen[slice][SeenRemoval]++;
     end
+    prefetch_removed(slice, key);
   endfunction
 
   // A line is cached when a super-tag of its set holds its tag and its valid bit.
@@ -1265,6 +1307,218 @@ package cf_tb_pkg;
     end
     foreach (done[index]) begin
       shadow_written[slice].delete(done[index]);
+    end
+  endfunction
+
+  // PREFETCHED LINES
+  // A line is marked prefetched by an install with the prefetch bit, and its first demand hit
+  // or its removal ends the mark. The hit must bring exactly one tag-row write that changes
+  // the flags of that line and nothing else. A read hit shows at its data command, which can
+  // come before or after that row write, so either side waits for the other.
+  typedef struct {
+    bit flagged;
+    int unsigned due;  // hits whose row write has not come
+    int unsigned early;  // row writes whose hit has not been seen
+    int unsigned removed_hits;  // hits still to come of a line that left after its row write
+    int unsigned cycle;  // of the last change
+  } prefetch_line_t;
+
+  localparam int unsigned PrefetchSettle = 200;
+
+  prefetch_line_t prefetch_lines[Slices][key_t];
+  int unsigned prefetch_full_hit[Slices][key_t];  // cycle of a full write onto a marked line
+  bit tagpipe_written[Slices][int unsigned];  // cycles with a write to a tagpipe array
+  int unsigned prefetch_busy[Slices];  // last cycle with prefetch activity on the wiring
+  int unsigned prefetch_open[Slices];  // prefetch MSHR entries still waiting for their fill
+
+  function automatic prefetch_line_t prefetch_line(int unsigned slice, key_t key);
+    prefetch_line_t entry;
+    if (prefetch_lines[slice].exists(key)) begin
+      return prefetch_lines[slice][key];
+    end
+    entry.flagged = 1'b0;
+    entry.due = 0;
+    entry.early = 0;
+    entry.removed_hits = 0;
+    entry.cycle = cycle;
+    return entry;
+  endfunction
+
+  function automatic void store_prefetch_line(int unsigned slice, key_t key, prefetch_line_t entry);
+    entry.cycle = cycle;
+    if (!entry.flagged && entry.due == 0 && entry.early == 0 && entry.removed_hits == 0) begin
+      prefetch_lines[slice].delete(key);
+    end else begin
+      prefetch_lines[slice][key] = entry;
+    end
+  endfunction
+
+  // An install leaving T3. A full write that finds a marked line is its first hit, and its own
+  // install clears the bit, so no extra row write is due.
+  function automatic void prefetch_install_leave(int unsigned slice, key_t key, bit prefetch,
+                                                 bit full_write, bit cached);
+    prefetch_line_t entry;
+    entry = prefetch_line(slice, key);
+    if (prefetch) begin
+      seen[slice][SeenPfInstall]++;
+      prefetch_busy[slice] = cycle;
+      if (cached) begin
+        fail($sformatf("slice %0d prefetch install of %h while the tags hold the line", slice, key
+             ));
+      end
+      entry.flagged = 1'b1;
+    end else begin
+      if (entry.flagged && full_write && cached) begin
+        seen[slice][SeenPfUseful]++;
+        prefetch_full_hit[slice][key] = cycle;
+        if (entry.early > 0) begin
+          entry.early--;
+          seen[slice][SeenPfClear]++;
+        end
+      end
+      entry.flagged = 1'b0;
+    end
+    store_prefetch_line(slice, key, entry);
+  endfunction
+
+  // A read hit or a partial write hit.
+  function automatic void prefetch_demand_hit(int unsigned slice, key_t key);
+    prefetch_line_t entry;
+    if (!prefetch_lines[slice].exists(key)) begin
+      return;
+    end
+    entry = prefetch_lines[slice][key];
+    if (entry.flagged) begin
+      seen[slice][SeenPfUseful]++;
+      entry.flagged = 1'b0;
+      if (entry.early > 0) begin
+        entry.early--;
+        seen[slice][SeenPfClear]++;
+      end else begin
+        entry.due++;
+      end
+    end else if (entry.removed_hits > 0) begin
+      entry.removed_hits--;
+      seen[slice][SeenPfUseful]++;
+    end
+    store_prefetch_line(slice, key, entry);
+  endfunction
+
+  // A row write that changes the flags of a valid line and keeps its tag and size. The rows of
+  // an install of the line are its own.
+  function automatic void on_flag_change(int unsigned slice, key_t key, bit other_changes);
+    prefetch_line_t entry;
+    bit hit_write;
+    if (install_leaves[slice].exists(cycle - 1) && install_leaves[slice][cycle-1] == key) begin
+      return;
+    end
+    if (!prefetch_lines[slice].exists(key)) begin
+      return;
+    end
+    entry = prefetch_lines[slice][key];
+    hit_write = 1'b1;
+    if (entry.due > 0) begin
+      entry.due--;
+      seen[slice][SeenPfClear]++;
+    end else if (entry.flagged) begin
+      entry.early++;
+    end else begin
+      hit_write = 1'b0;
+    end
+    if (hit_write && other_changes) begin
+      fail(
+          $sformatf(
+          "slice %0d row write that clears the prefetched bit of %h changes other lines", slice, key
+          ));
+    end
+    store_prefetch_line(slice, key, entry);
+  endfunction
+
+  // A marked line that leaves the tags was never hit, unless its hit has written its row and
+  // is still on its way to the data path.
+  function automatic void prefetch_removed(int unsigned slice, key_t key);
+    prefetch_line_t entry;
+    if (prefetch_full_hit[slice].exists(key)) begin
+      if (prefetch_full_hit[slice][key] + 1 == cycle && install_leaves[slice].exists(
+              cycle - 1
+          ) && install_leaves[slice][cycle-1] == key) begin
+        seen[slice][SeenPfUselessOpen]++;
+      end
+      prefetch_full_hit[slice].delete(key);
+    end
+    if (!prefetch_lines[slice].exists(key)) begin
+      return;
+    end
+    entry = prefetch_lines[slice][key];
+    if (entry.flagged) begin
+      entry.flagged = 1'b0;
+      if (entry.early > 0) begin
+        entry.early--;
+        entry.removed_hits++;
+        seen[slice][SeenPfClear]++;
+      end else begin
+        seen[slice][SeenPfUseless]++;
+      end
+    end
+    store_prefetch_line(slice, key, entry);
+  endfunction
+
+  // Hits still without their row write, and row writes still without their hit, that are
+  // older than the given age.
+  function automatic int unsigned prefetch_unsettled(int unsigned slice, int unsigned age);
+    int unsigned found;
+    key_t key;
+    found = 0;
+    if (prefetch_lines[slice].first(key) != 0) begin
+      do begin
+        prefetch_line_t entry;
+        entry = prefetch_lines[slice][key];
+        if ((entry.due > 0 || entry.early > 0 || entry.removed_hits > 0) &&
+            entry.cycle + age <= cycle) begin
+          found++;
+          if (found <= OwnershipReportLimit) begin
+            fail($sformatf(
+                 "slice %0d prefetched line %h: %0d hits without their tag-row write, %0d tag-row writes without a hit, %0d hits missing after its removal",
+                 slice,
+                 key,
+                 entry.due,
+                 entry.early,
+                 entry.removed_hits
+                 ));
+          end
+        end
+      end while (prefetch_lines[slice].next(
+          key
+      ) != 0);
+    end
+    return found;
+  endfunction
+
+  function automatic void forget_prefetch(int unsigned slice);
+    prefetch_lines[slice].delete();
+    prefetch_full_hit[slice].delete();
+    tagpipe_written[slice].delete();
+    prefetch_open[slice] = 0;
+  endfunction
+
+  function automatic void note_tagpipe_write(int unsigned slice);
+    int unsigned old;
+    tagpipe_written[slice][cycle] = 1'b1;
+    while (tagpipe_written[slice].first(
+        old
+    ) != 0 && old + 16 < cycle) begin
+      tagpipe_written[slice].delete(old);
+    end
+  endfunction
+
+  function automatic void report_prefetch(int unsigned slice);
+    void'(prefetch_unsettled(slice, PrefetchSettle));
+    if (seen[slice][SeenPfPass] != 0 || seen[slice][SeenPfInstall] != 0) begin
+      $display(
+          "prefetch slice %0d: %0d passes, %0d issued, %0d installs writing %0d sub-blocks, %0d first hits, %0d tag-row writes of first hits, %0d useless",
+          slice, seen[slice][SeenPfPass], seen[slice][SeenPfIssued], seen[slice][SeenPfInstall],
+          prefetch_region_writes[slice], seen[slice][SeenPfUseful], seen[slice][SeenPfClear],
+          seen[slice][SeenPfUseless]);
     end
   endfunction
 

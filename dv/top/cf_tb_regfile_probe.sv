@@ -28,6 +28,9 @@ module cf_tb_regfile_probe #(
     if (we_i === 1'b1 && Width <= ArrayRowBits) begin
       on_array_write(index, int'(waddr_i), ArrayRowBits'(wdata_i));
     end
+    if (we_i === 1'b1 && probe_slice[index] < Slices && is_tag_array(index)) begin
+      note_tagpipe_write(probe_slice[index]);
+    end
   end
 
 endmodule

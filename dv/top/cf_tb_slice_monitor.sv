@@ -18,6 +18,7 @@ module cf_tb_slice_monitor
     parameter type wb_alloc_t = logic,
     parameter type wb_part_t = logic,
     parameter type wb_req_t = logic,
+    parameter type tp_req_t = logic,
     localparam int unsigned WbAllocPorts = 2 * SuperLines + 1,
     localparam int unsigned WbAllocBits = $bits(wb_alloc_t)
 ) (
@@ -85,6 +86,7 @@ module cf_tb_slice_monitor
     input logic [index_width(TbCfg.CompEntries)-1:0] comp_release_entry_i,
     input logic tp_req_valid_i,
     input logic tp_req_ready_i,
+    input tp_req_t tp_req_i,
     input logic install_valid_i,
     input logic install_ready_i,
     input install_t install_i,
@@ -127,6 +129,7 @@ module cf_tb_slice_monitor
     bit poison;
     int unsigned cycle;
     bit captured;
+    bit prefetch;
     line_t stream;
     line_t line;
   } install_check_t;
@@ -175,6 +178,14 @@ module cf_tb_slice_monitor
   bit fill_error[DownIds];
   key_t install_line[TbCfg.CompEntries];
   bit install_full[TbCfg.CompEntries];  // the install of a full write from ingress
+  bit install_prefetch[TbCfg.CompEntries];
+  bit mshr_prefetch[TbCfg.Mshrs];  // allocated by a prefetch pass, no target joined yet
+  part_t mshr_part[TbCfg.Mshrs];
+  bit handoff_prefetch[key_t][$];  // prefetch bit of each hand-off on its way to an install
+  part_t handoff_part[key_t][$];
+  int unsigned row_checks[$];  // leaves of prefetch passes, whose next cycle writes no row
+  key_t buffer_checks[$];  // prefetch allocations of this cycle
+  logic [Partitions-1:0] trigger_parts[key_t];  // per super-block, partitions of its triggers
   key_t wb_line[TbCfg.WbufEntries];
   bit wb_valid[TbCfg.WbufEntries];
   bit wb_used[TbCfg.WbufEntries];  // allocated since the reset
@@ -217,6 +228,9 @@ module cf_tb_slice_monitor
     end
     encoding = cf_ref_encode(install.line);
     note_model_size(Slice, install.key, int'(encoding.size));
+    if (install.prefetch) begin
+      prefetch_region_writes[Slice] += int'(encoding.size);
+    end
     if (int'(encoding.size) != install.size) begin
       fail($sformatf(
            "slice %0d install of %h has size %0d, reference %0d",
@@ -260,9 +274,28 @@ module cf_tb_slice_monitor
     string kind;
     key   = key_of_laddr(Slice, tb_laddr_t'(request.laddr));
     index = int'(request.idx);
-    kind  = request.write ? "write" : "read";
+    kind  = request.prefetch ? "prefetch" : request.write ? "write" : "read";
+    if (request.prefetch && (!request.alloc || request.write || request.dirty ||
+                             request.src != SrcMemory)) begin
+      fail($sformatf(
+           "slice %0d prefetch MSHR request for %h with alloc %0d write %0d dirty %0d source %0d",
+           Slice,
+           key,
+           request.alloc,
+           request.write,
+           request.dirty,
+           request.src
+           ));
+    end
     if (!request.alloc) begin
       seen[Slice][request.write?SeenWriteMerge : SeenReadMerge]++;
+      if (mshr_prefetch[index]) begin
+        seen[Slice][SeenPfLate]++;
+        mshr_prefetch[index] = 1'b0;
+        if (mshr_failed[index]) begin
+          seen[Slice][SeenPfFailedOpen]++;
+        end
+      end
       if (!mshr_open[index] || mshr_line[index] != key) begin
         fail($sformatf(
              "slice %0d %s of %h joined MSHR entry %0d, which holds no open miss of the line",
@@ -285,8 +318,23 @@ module cf_tb_slice_monitor
         fail($sformatf(
              "slice %0d write to %h sourced from the cache, which does not hold it", Slice, key));
       end
+      prefetch_demand_hit(Slice, key);
     end else begin
-      seen[Slice][request.write?SeenWriteMiss : SeenReadMiss]++;
+      if (request.prefetch) begin
+        seen[Slice][SeenPfIssued]++;
+        prefetch_busy[Slice] = cycle;
+        row_checks.push_back(cycle);
+        buffer_checks.push_back(key);
+      end else begin
+        seen[Slice][request.write?SeenWriteMiss : SeenReadMiss]++;
+        if (request.src == SrcMemory) begin
+          seen[Slice][SeenPfTrigger]++;
+          if (!trigger_parts.exists(key >> LineIndexWidth)) begin
+            trigger_parts[key>>LineIndexWidth] = '0;
+          end
+          trigger_parts[key>>LineIndexWidth][request.part] = 1'b1;
+        end
+      end
       if (cached) begin
         fail($sformatf(
              "slice %0d %s of %h allocated MSHR entry %0d while the tags hold the line",
@@ -333,19 +381,189 @@ module cf_tb_slice_monitor
            request.src == SrcCache ? "the cache" : "memory"
            ));
     end
-    mshr_line[index]   = key;
-    mshr_open[index]   = 1'b1;
+    mshr_line[index] = key;
+    mshr_open[index] = 1'b1;
     mshr_failed[index] = 1'b0;
+    mshr_prefetch[index] = request.prefetch;
+    mshr_part[index] = request.part;
   endfunction
 
-  function automatic void close_mshr(key_t key, string how);
+  function automatic int close_mshr(key_t key, string how);
     for (int unsigned index = 0; index < TbCfg.Mshrs; index++) begin
       if (mshr_open[index] && mshr_line[index] == key) begin
         mshr_open[index] = 1'b0;
-        return;
+        return int'(index);
       end
     end
     fail($sformatf("slice %0d %s of %h from no open MSHR entry", Slice, how, key));
+    return -1;
+  endfunction
+
+  // PREFETCHES
+  // A prefetch stays inside the super-block of a trigger and takes the trigger's partition.
+  function automatic void on_prefetch_pass(key_t key, part_t part, logic credit);
+    seen[Slice][SeenPfPass]++;
+    prefetch_busy[Slice] = cycle;
+    downstream_busy = cycle;
+    if (credit !== 1'b1) begin
+      fail($sformatf("slice %0d prefetch pass of %h without a credit", Slice, key));
+    end
+    if (!trigger_parts.exists(
+            key >> LineIndexWidth
+        ) || trigger_parts[key>>LineIndexWidth][part] !== 1'b1) begin
+      fail($sformatf(
+           "slice %0d prefetch of %h in partition %0d, which no trigger of its super-block had",
+           Slice,
+           key,
+           part
+           ));
+    end
+  endfunction
+
+  // A prefetch pass is dropped at T3 while its line has a write-back buffer entry or a busy
+  // tracker, so an allocation must find none. The check follows the B of the same cycle.
+  function automatic void check_prefetch_buffer(key_t key);
+    if (tracker_of_line(key)) begin
+      fail($sformatf(
+           "slice %0d prefetch of %h allocated while a tracker of the line is busy", Slice, key));
+    end
+    if (wb_entries.exists(key)) begin
+      for (int index = 0; index < wb_entries[key].size(); index++) begin
+        if (wb_entries[key][index].state != EntryDropped) begin
+          fail($sformatf(
+               "slice %0d prefetch of %h allocated while the write-back buffer holds the line",
+               Slice,
+               key
+               ));
+          break;
+        end
+      end
+    end
+  endfunction
+
+  // The hand-off carries the flag of its entry, which only a prefetch without a join still
+  // has. A failed prefetch fill with no target hands nothing over.
+  function automatic void on_handoff(comp_in_t handoff);
+    key_t key;
+    int   index;
+    key   = key_of_laddr(Slice, tb_laddr_t'(handoff.laddr));
+    index = close_mshr(key, "hand-off");
+    if (index >= 0) begin
+      if (handoff.prefetch !== mshr_prefetch[index]) begin
+        fail($sformatf(
+             "slice %0d hand-off of %h from MSHR entry %0d has prefetch bit %0d, expected %0d",
+             Slice,
+             key,
+             index,
+             handoff.prefetch,
+             mshr_prefetch[index]
+             ));
+      end
+      if (mshr_prefetch[index] && mshr_failed[index]) begin
+        fail($sformatf("slice %0d failed prefetch fill of %h handed to the compressor", Slice, key
+             ));
+      end
+      if (mshr_prefetch[index] && handoff.part != mshr_part[index]) begin
+        fail($sformatf(
+             "slice %0d prefetch hand-off of %h in partition %0d, allocated in %0d",
+             Slice,
+             key,
+             handoff.part,
+             mshr_part[index]
+             ));
+      end
+      mshr_prefetch[index] = 1'b0;
+    end
+    if (handoff.prefetch === 1'b1) begin
+      prefetch_busy[Slice] = cycle;
+      if (handoff.dirty || handoff.poison || handoff.ack) begin
+        fail($sformatf(
+             "slice %0d prefetch hand-off of %h with dirty %0d poison %0d ack %0d",
+             Slice,
+             key,
+             handoff.dirty,
+             handoff.poison,
+             handoff.ack
+             ));
+      end
+    end
+    handoff_prefetch[key].push_back(handoff.prefetch === 1'b1);
+    handoff_part[key].push_back(handoff.part);
+  endfunction
+
+  // An install of a hand-off carries the hand-off's prefetch bit, and a full write never has
+  // it. A prefetch install is clean.
+  function automatic void on_install_header(key_t key, install_t install);
+    bit expected;
+    bit known;
+    part_t part;
+    known = 1'b1;
+    expected = 1'b0;
+    part = install.part;
+    if (!install.ack) begin
+      known = handoff_prefetch.exists(key);
+      if (known) begin
+        expected = handoff_prefetch[key].pop_front();
+        part = handoff_part[key].pop_front();
+        if (handoff_prefetch[key].size() == 0) begin
+          handoff_prefetch.delete(key);
+          handoff_part.delete(key);
+        end
+      end
+    end
+    if (expected && install.part != part) begin
+      fail($sformatf(
+           "slice %0d prefetch install of %h in partition %0d, handed off in %0d",
+           Slice,
+           key,
+           install.part,
+           part
+           ));
+    end
+    if (known && install.prefetch !== expected) begin
+      fail($sformatf(
+           "slice %0d install of %h has prefetch bit %0d, expected %0d from its %s",
+           Slice,
+           key,
+           install.prefetch,
+           expected,
+           install.ack ? "full write" : "hand-off"
+           ));
+    end
+    if (install.prefetch === 1'b1) begin
+      prefetch_busy[Slice] = cycle;
+      if (install.dirty || install.poison) begin
+        fail($sformatf(
+             "slice %0d prefetch install of %h with dirty %0d poison %0d",
+             Slice,
+             key,
+             install.dirty,
+             install.poison
+             ));
+      end
+    end
+  endfunction
+
+  // A prefetch pass writes no array row, so nothing is written in the cycle after its leave.
+  function automatic void check_prefetch_rows();
+    while (row_checks.size() != 0 && row_checks[0] + 2 <= cycle) begin
+      int unsigned leave;
+      leave = row_checks.pop_front();
+      if (tagpipe_written[Slice].exists(leave + 1)) begin
+        fail($sformatf(
+             "slice %0d prefetch pass that left T3 in cycle %0d wrote a tagpipe row", Slice, leave
+             ));
+      end
+    end
+  endfunction
+
+  function automatic int unsigned open_prefetches();
+    int unsigned count;
+    count = 0;
+    for (int unsigned index = 0; index < TbCfg.Mshrs; index++) begin
+      count += int'(mshr_open[index] && mshr_prefetch[index] && !mshr_failed[index]);
+    end
+    return count;
   endfunction
 
   // FORWARDS
@@ -473,12 +691,17 @@ module cf_tb_slice_monitor
 
   function automatic void on_wb_part(key_t key);
     wb_entry_t entry;
+    int index;
     entry.index   = -1;
     entry.state   = EntryLive;
     entry.tracker = 0;
     entry.cycle   = cycle;
     wb_entries[key].push_back(entry);
-    close_mshr(key, "partial line of a failed fill");
+    index = close_mshr(key, "partial line of a failed fill");
+    if (index >= 0 && mshr_prefetch[index]) begin
+      fail($sformatf("slice %0d failed prefetch fill of %h sent a partial line", Slice, key));
+      mshr_prefetch[index] = 1'b0;
+    end
   endfunction
 
   function automatic bit tracker_of_line(key_t key);
@@ -708,6 +931,8 @@ module cf_tb_slice_monitor
     key_t key;
     int unsigned old;
     key = install_line[entry];
+    prefetch_install_leave(Slice, key, install_prefetch[entry], install_full[entry], line_cached(
+                           Slice, key));
     if (!data_needed) begin
       zero_installed[Slice][key] = cycle;
       if (line_is_current(key, '0)) begin
@@ -730,8 +955,9 @@ module cf_tb_slice_monitor
 
   function automatic void clear_wiring_shadow();
     for (int unsigned index = 0; index < TbCfg.Mshrs; index++) begin
-      mshr_open[index]   = 1'b0;
+      mshr_open[index] = 1'b0;
       mshr_failed[index] = 1'b0;
+      mshr_prefetch[index] = 1'b0;
     end
     for (int unsigned index = 0; index < DownIds; index++) begin
       fill_error[index] = 1'b0;
@@ -742,6 +968,7 @@ module cf_tb_slice_monitor
     end
     for (int unsigned index = 0; index < TbCfg.CompEntries; index++) begin
       install_full[index] = 1'b0;
+      install_prefetch[index] = 1'b0;
     end
     for (int unsigned index = 0; index < DownIds; index++) begin
       tracker_busy[index] = 1'b0;
@@ -750,6 +977,12 @@ module cf_tb_slice_monitor
     wb_entries.delete();
     wb_sent.delete();
     install_leaves[Slice].delete();
+    handoff_prefetch.delete();
+    handoff_part.delete();
+    row_checks.delete();
+    buffer_checks.delete();
+    trigger_parts.delete();
+    forget_prefetch(Slice);
   endfunction
 
   // The damage before this edge, because the ECC prediction clears the words that a scrub
@@ -807,6 +1040,10 @@ module cf_tb_slice_monitor
 
       // TAGPIPE PASSES
       pass_kinds[Slice][0] += int'(tp_req_valid_i === 1'b1 && tp_req_ready_i === 1'b1);
+      if (tp_req_valid_i === 1'b1 && tp_req_ready_i === 1'b1 && tp_req_i.kind == TpPrefetch) begin
+        on_prefetch_pass(key_of_laddr(Slice, tb_laddr_t'(tp_req_i.laddr)), tp_req_i.part,
+                         tp_req_i.credit);
+      end
       pass_kinds[Slice][1] += int'(install_valid_i === 1'b1 && install_ready_i === 1'b1);
       pass_kinds[Slice][2] += int'(maint_op_valid_i === 1'b1 && maint_op_ready_i === 1'b1);
       pass_kinds[Slice][3] += int'(scrub_valid_i === 1'b1 && scrub_ready_i === 1'b1);
@@ -829,6 +1066,9 @@ module cf_tb_slice_monitor
       // issues and takes never name an entry allocated in the same cycle
       if (m_bvalid_i === 1'b1 && m_bready_i === 1'b1) begin
         on_down_b(int'(m_bid_i));
+      end
+      while (buffer_checks.size() != 0) begin
+        check_prefetch_buffer(buffer_checks.pop_front());
       end
       if (wb_issue_valid_i === 1'b1) begin
         on_wb_issue(int'(wb_issue_entry_i), int'(wb_issue_tracker_i), key_of_laddr(
@@ -856,6 +1096,9 @@ module cf_tb_slice_monitor
         if (m_rlast_i === 1'b1) begin
           if (m_rid_i < TbCfg.Mshrs && fill_error[m_rid_i]) begin
             mshr_failed[m_rid_i] = 1'b1;
+            if (mshr_open[m_rid_i] && mshr_prefetch[m_rid_i]) begin
+              seen[Slice][SeenPfFailed]++;
+            end
           end
           fill_error[m_rid_i] = 1'b0;
         end
@@ -870,11 +1113,13 @@ module cf_tb_slice_monitor
         seen[Slice][SeenFullWrite]++;
       end
       if (mshr_comp_valid_i === 1'b1 && mshr_comp_ready_i === 1'b1) begin
-        close_mshr(key_of_laddr(Slice, tb_laddr_t'(mshr_comp_i.laddr)), "hand-off");
+        on_handoff(mshr_comp_i);
       end
       if (install_valid_i === 1'b1 && install_ready_i === 1'b1) begin
         install_line[int'(install_i.entry)] = key_of_laddr(Slice, tb_laddr_t'(install_i.laddr));
         install_full[int'(install_i.entry)] = install_i.ack;
+        install_prefetch[int'(install_i.entry)] = install_i.prefetch === 1'b1;
+        on_install_header(install_line[int'(install_i.entry)], install_i);
       end
       if (install_done_valid_i === 1'b1) begin
         on_install_leave(int'(install_done_i.entry), install_done_i.data_needed);
@@ -908,6 +1153,7 @@ module cf_tb_slice_monitor
             install.poison = dcmd_i.poison;
             install.cycle = cycle;
             install.captured = 1'b0;
+            install.prefetch = install_prefetch[int'(dcmd_i.entry)];
             installs.push_back(install);
             placement.mask = dcmd_i.mask;
             placement.slots = dcmd_i.slots;
@@ -929,6 +1175,7 @@ module cf_tb_slice_monitor
           DcRead: begin
             if (dcmd_i.sink == SinkReturn) begin
               seen[Slice][SeenReadHit]++;
+              prefetch_demand_hit(Slice, key);
             end
             expected_region_reads[Slice] += popcount(dcmd_i.mask);
             note_line_read(Slice, key, popcount(dcmd_i.mask));
@@ -996,6 +1243,10 @@ module cf_tb_slice_monitor
         note_activity(Slice, model_region_reads[Slice] - reads_before,
                       model_region_writes[Slice] - writes_before);
       end
+
+      // PREFETCH ROWS AND ENTRIES
+      check_prefetch_rows();
+      prefetch_open[Slice] = open_prefetches();
 
       // COMPRESSOR ENTRIES
       foreach (installs[index]) begin

@@ -383,7 +383,8 @@ module tb_cf_top;
         .fwd_req_t     (fwd_req_t),
         .wb_alloc_t    (wb_alloc_t),
         .wb_part_t     (wb_part_t),
-        .wb_req_t      (wb_req_t)
+        .wb_req_t      (wb_req_t),
+        .tp_req_t      (tp_req_t)
     ) u_monitor (
         .clk_i               (clk),
         .rst_ni              (rst_n),
@@ -443,6 +444,7 @@ module tb_cf_top;
         .comp_release_entry_i(u_slice.comp_release_entry),
         .tp_req_valid_i      (u_slice.tp_req_valid),
         .tp_req_ready_i      (u_slice.tp_req_ready),
+        .tp_req_i            (u_slice.tp_req),
         .install_valid_i     (u_slice.install_valid),
         .install_ready_i     (u_slice.install_ready),
         .install_i           (u_slice.install),
