@@ -177,6 +177,7 @@ endtask
 
 task automatic finish_test();
   wait_idle();
+  wait_prefetch_quiet();
   for (int unsigned slice = 0; slice < Slices; slice++) begin
     if (active[slice]) begin
       check_activity(slice);

@@ -4,6 +4,7 @@ import cf_tb_cover_pkg::*;
 
 // PROFILE SETTINGS
 localparam int unsigned CounterCount = 14;
+localparam int unsigned PfCounterCount = 6;
 localparam int unsigned CapacitySets = 3;
 localparam int unsigned CapacityBlocks = 48;  // three times the super-tags of a set
 localparam int unsigned HotSet = 5;
@@ -40,6 +41,8 @@ typedef enum int {
 
 // PROFILE STATE
 longint unsigned counter_totals[CounterCount];
+longint unsigned pf_counter_totals[PfCounterCount];
+bit profile_prefetch;  // the even seeds run with the prefetcher on
 int unsigned counter_base[Slices][EvCount];
 int unsigned seen_base[Slices][SeenCount];
 int unsigned ecc_base[Slices][2];
@@ -68,6 +71,17 @@ function automatic string counter_name(int unsigned index);
     11: return "CNT_DOWN_READ_ERROR";
     12: return "CNT_DOWN_WRITE_ERROR";
     default: return "CNT_ILLEGAL";
+  endcase
+endfunction
+
+function automatic string pf_counter_name(int unsigned index);
+  case (index)
+    0: return "PF_ISSUED";
+    1: return "PF_DROPPED";
+    2: return "PF_USEFUL";
+    3: return "PF_LATE";
+    4: return "PF_USELESS";
+    default: return "PF_FAILED";
   endcase
 endfunction
 
@@ -166,6 +180,53 @@ task automatic compare_counters(input int unsigned slice, input int unsigned val
            slice, reads, writes, values[5], window_seen(slice, SeenRemoval));
 endtask
 
+task automatic expect_pf_count(input int unsigned slice, input int unsigned index,
+                               input int unsigned value, input int unsigned low,
+                               input int unsigned high, input string source);
+  if (value < low || value > high) begin
+    if (low == high) begin
+      fail($sformatf("slice %0d %s reads %0d, %s gives %0d", slice, pf_counter_name(index), value,
+                     source, low));
+    end else begin
+      fail($sformatf("slice %0d %s reads %0d, %s gives %0d to %0d", slice, pf_counter_name(index),
+                     value, source, low, high));
+    end
+  end
+endtask
+
+// Issued, useful and late prefetches are exact. Drops inside the prefetcher are not on the
+// wiring, so dropped lies between the T3 drops and the T3 drops plus one per possible
+// trigger. Useless and failed are exact but for two cases that the wiring cannot tell apart.
+task automatic compare_prefetch_counters(input int unsigned slice,
+                                         input int unsigned values[PfCounterCount]);
+  int unsigned issued;
+  int unsigned t3_drops;
+  logic [31:0] status;
+  issued = window_seen(slice, SeenPfIssued);
+  t3_drops = window_seen(slice, SeenPfPass) - issued;
+  void'(prefetch_unsettled(slice, 0));
+  expect_pf_count(slice, 0, values[0], issued, issued, "the prefetch MSHR allocations");
+  expect_pf_count(slice, 1, values[1], t3_drops, t3_drops + window_seen(slice, SeenPfTrigger),
+                  "the prefetch passes and triggers");
+  expect_pf_count(slice, 2, values[2], window_seen(slice, SeenPfUseful),
+                  window_seen(slice, SeenPfUseful), "the first hits on prefetched lines");
+  expect_pf_count(slice, 3, values[3], window_seen(slice, SeenPfLate),
+                  window_seen(slice, SeenPfLate), "the first joins of prefetch entries");
+  expect_pf_count(slice, 4, values[4], window_seen(slice, SeenPfUseless),
+                  window_seen(slice, SeenPfUseless) + window_seen(slice, SeenPfUselessOpen),
+                  "the prefetched lines removed");
+  expect_pf_count(slice, 5, values[5],
+                  window_seen(slice, SeenPfFailed) - window_seen(slice, SeenPfFailedOpen),
+                  window_seen(slice, SeenPfFailed), "the failed prefetch fills");
+  reg_read(slice, RegPfStatus, status);
+  if (status > 32'd2) begin
+    fail($sformatf("slice %0d PF_STATUS reads %h with a maximum degree of 2", slice, status));
+  end
+  $display("[%0d] slice %0d: %0d prefetch passes, %0d issued, %0d useful, %0d late, %0d useless, degree %0d",
+           cycle, slice, window_seen(slice, SeenPfPass), issued, values[2], values[3], values[4],
+           status);
+endtask
+
 // Waits until no downstream channel of any slice has had a valid for a while, so that no
 // event is on its way to a counter.
 task automatic wait_downstream_quiet();
@@ -194,6 +255,9 @@ endtask
 
 task automatic gather_counters(input bit compare, input bit total = 1'b1);
   int unsigned values[CounterCount];
+  if (compare && profile_prefetch) begin
+    wait_prefetch_quiet();
+  end
   if (compare) begin
     wait_downstream_quiet();
   end
@@ -212,6 +276,20 @@ task automatic gather_counters(input bit compare, input bit total = 1'b1);
     if (compare) begin
       compare_counters(slice, values);
     end
+    if (profile_prefetch) begin
+      int unsigned pf_values[PfCounterCount];
+      for (int unsigned index = 0; index < PfCounterCount; index++) begin
+        logic [31:0] value;
+        reg_read(slice, RegCntPfIssued + 12'(4 * index), value);
+        pf_values[index] = int'(value);
+        if (total) begin
+          pf_counter_totals[index] += value;
+        end
+      end
+      if (compare) begin
+        compare_prefetch_counters(slice, pf_values);
+      end
+    end
   end
 endtask
 
@@ -226,6 +304,48 @@ task automatic report_events();
     $display("slice %0d write-back buffer peak %0d unissued entries", slice, wb_peak[slice]);
   end
   $display("counters compared at %0d points inside the profile and at its end", checkpoints_done);
+  report_prefetch_totals();
+endtask
+
+task automatic report_prefetch_totals();
+  int unsigned issued;
+  if (!profile_prefetch) begin
+    return;
+  end
+  for (int unsigned index = 0; index < PfCounterCount; index++) begin
+    $display("counter %s: %0d", pf_counter_name(index), pf_counter_totals[index]);
+  end
+  issued = 0;
+  for (int unsigned slice = 0; slice < Slices; slice++) begin
+    issued += seen[slice][SeenPfIssued];
+  end
+  if (issued == 0) begin
+    fail("the prefetcher is on and issued no prefetch");
+  end
+endtask
+
+// The even seeds of a profile turn the prefetcher on at degree 2 for every partition. The
+// fourth seed also sets both thresholds to zero, so that the degree never drops.
+function automatic bit prefetch_seed();
+  int unsigned length;
+  length = test_name.len();
+  return seed_stem(test_name) != test_name && (int'(test_name[length-1]) - int'("0")) % 2 == 0;
+endfunction
+
+task automatic profile_prefetch_setup();
+  if (!profile_prefetch) begin
+    return;
+  end
+  if (test_name[test_name.len()-1] == "4") begin
+    prefetch_setup(1'b1, 2, 'hF, 0, 0);
+  end else begin
+    prefetch_setup(1'b1, 2, 'hF);
+  end
+  for (int unsigned slice = 0; slice < Slices; slice++) begin
+    if (active[slice]) begin
+      expect_reg(slice, RegPfStatus, 2, "PF_STATUS after the enable");
+    end
+  end
 endtask
 
 task automatic expect_event(input event_e kind, input string what);
@@ -248,6 +368,11 @@ task automatic profile_start();
   for (int unsigned index = 0; index < CounterCount; index++) begin
     counter_totals[index] = 0;
   end
+  for (int unsigned index = 0; index < PfCounterCount; index++) begin
+    pf_counter_totals[index] = 0;
+  end
+  profile_prefetch = prefetch_seed();
+  profile_prefetch_setup();
   for (int unsigned episode = 0; episode < EpisodeCount; episode++) begin
     episodes_done[episode] = 0;
   end
@@ -671,6 +796,7 @@ task automatic reset_episode();
   apply_reset();
   wait_init();
   power_mask = 0;
+  profile_prefetch_setup();
   mark_counter_base();
 endtask
 
