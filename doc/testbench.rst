@@ -22,8 +22,9 @@ is checked in the cycle after the write:
 
 A slot holds one back pointer, so it never has two owners, and owned plus free
 slots are 64 by construction. The testbench decodes a tag row as eight
-super-tags, super-tag 0 lowest, each with its four 7-bit line states below the
-tag. This layout is not part of the interface, and a wrong decode shows up as
+super-tags, super-tag 0 lowest, each with its four line states below the
+tag. The width of a line state is taken from the tag pipeline's own type, so
+the prefetched bit widens the decode without a change here. This layout is not part of the interface, and a wrong decode shows up as
 a broken invariant on the first install, not as a miscount.
 
 SRAM activity
@@ -61,7 +62,8 @@ Event counters in the random profiles
 -------------------------------------
 
 The profiles (``test_rand_*``) compare all fourteen counters of every slice
-exactly, and none only as a bound. They read them through APB at the end, after a whole-slice clean, and
+exactly, and none only as a bound. With the prefetcher on they also compare
+its six counters (see `Prefetcher`_). They read them through APB at the end, after a whole-slice clean, and
 at a few points inside the profile where the traffic has been stopped. Before
 each reading the downstream channels of every slice must have shown no valid
 for 64 cycles, so that no event is still on its way to a counter. The window
@@ -142,6 +144,125 @@ Its command must still match the placement of the line's last install.
 
 ``test_counter_events`` compares all fourteen counters exactly after each step
 of a directed sequence, where the interface note fixes every outcome.
+
+Prefetcher
+----------
+
+The even seeds of every random profile (``_s2`` and ``_s4``) turn the
+prefetcher on with ``prefetch_setup`` at a maximum degree of 2 for all four
+partitions, at the start and again after every reset episode, and the odd
+seeds leave it off. ``_s2`` keeps the reset thresholds (``LOW`` 8, ``HIGH``
+32), so the throttle acts. ``_s4`` sets both thresholds to zero, so the degree
+stays at 2. ``test_random_pf`` runs ``test_random`` at seed 2 with the
+prefetcher on and compares all counters at its end. Each of these tests
+checks that ``PF_STATUS`` reads 2 right after the enable, and fails when no
+prefetch was issued in the whole run.
+
+A prefetch must change no read, no write-back and no line size, so the
+reference model stays the judge of all of them and no check is relaxed. The
+monitor adds these checks on the slice wiring:
+
+* A ``TpPrefetch`` request at T0 carries a credit.
+* A prefetch MSHR request allocates, reads memory, is not a write and is
+  clean. It finds its line absent from the tag shadow, with no other open
+  entry, no write-back buffer entry that is not dropped and no busy tracker.
+* A hand-off carries the prefetch bit exactly when its entry was allocated by
+  a prefetch and no request has joined it. A failed prefetch fill with no
+  join is neither handed to the compressor nor sent as a partial line.
+* An install carries the bit of its hand-off, and a full write never has it.
+  A prefetch install is clean and not poisoned, and its line must be absent
+  from the tag shadow when it leaves T3.
+* The cycle after a prefetch pass leaves T3 has no write to any array of the
+  tag pipeline.
+
+A prefetch never answers upstream. The model already fails an R or B that no
+open request is waiting for, and any data that is not the version of the line
+that the request saw.
+
+Prefetched lines
+~~~~~~~~~~~~~~~~
+
+The model marks a line as prefetched when an install with the prefetch bit
+leaves T3. The mark is not read from the tag rows. It ends at the first
+demand hit, at a non-prefetch install of the line, or when the tag shadow
+sees the line leave. Demand hits are taken from the wiring:
+
+* a read command of the data path whose sink is a return slot
+* an MSHR allocation of a partial write with the cache as source
+* an install of a full write that leaves T3 while the tag shadow holds the
+  line.
+
+The first read or partial-write hit on a marked line must bring exactly one
+tag-row write in which that line keeps its tag, valid bit and size and
+changes other state bits, and in which no other line changes. A full write
+needs no such write, because its own install clears the bit. The command of a
+read hit can reach the data path before or after that row write, so each side
+waits for the other. A row write of this kind on a marked line without a hit,
+or a hit without one, fails at every counter comparison and, when older than
+200 cycles, at the end of every test. A marked line that leaves after its row
+write and before its read command is still counted as useful and not as
+useless.
+
+SRAM activity of prefetches
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A prefetch install is checked like every other install, so it writes exactly
+the reference size of its line in the data regions. The log gives the
+sub-blocks that prefetch installs wrote and the tag-row writes of first hits.
+A prefetch fill can still be on its way to its install when the upstream port
+goes idle. Every test therefore waits, before the activity check, until no
+prefetch entry waits for its fill and the wiring has shown no prefetch for 64
+cycles.
+
+Prefetch counters
+~~~~~~~~~~~~~~~~~
+
+The six counters are compared at the same points as the others and over the
+same window. The prefetcher's own queue is not on the wiring that the monitor
+watches, so one counter is only bounded, and two have a case that the wiring
+cannot decide.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 12 70
+
+   * - counter
+     - check
+     - expected count
+   * - ``PF_ISSUED``
+     - exact
+     - MSHR allocations with the prefetch bit.
+   * - ``PF_DROPPED``
+     - bound
+     - At least the prefetch passes granted at T0 less the issued ones, which
+       are the passes dropped at T3. At most that plus one for every demand
+       allocation with source memory, because only such a pass can send a
+       trigger and a trigger lost to a full queue counts once.
+   * - ``PF_USEFUL``
+     - exact
+     - First demand hits on marked lines.
+   * - ``PF_LATE``
+     - exact
+     - First joins of an entry allocated by a prefetch.
+   * - ``PF_USELESS``
+     - bound
+     - Marked lines that leave the tag shadow, plus up to one for each full
+       write that hit a marked line and could not be placed, whose older copy
+       leaves in the row write of the same install. The note does not say
+       whether that copy still counts.
+   * - ``PF_FAILED``
+     - bound
+     - Prefetch entries without a join whose fill ends with an error beat,
+       less up to one for each of them that a request joins after that beat.
+       The note does not fix whether such a late join still makes it a failed
+       prefetch with no target.
+
+A prefetch pass counts as none of the read and write hits and misses, so an
+MSHR allocation with the prefetch bit is left out of ``CNT_READ_MISS``, and
+the sums of hits, misses and merges still equal the requests accepted. The
+other counters keep their rules, so a prefetch fill counts in ``CNT_FILL``
+and the victims of a prefetch install in ``CNT_EVICTION``. ``PF_STATUS`` must
+read a degree of at most 2 at every comparison.
 
 Downstream writes and trackers
 ------------------------------
