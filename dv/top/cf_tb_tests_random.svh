@@ -694,21 +694,38 @@ task automatic quota_episode();
 endtask
 
 // Fresh lines miss, so their fills meet the planted errors. The waiting reads may answer
-// SLVERR, and the merged partial writes reach memory as strobed writes.
+// SLVERR, and the merged partial writes reach memory as strobed writes. With the prefetcher on,
+// the other lines of each fresh super-block fail too, so that their prefetches fail with no
+// target.
 task automatic read_error_episode(input int unsigned count);
   key_t keys[$];
+  key_t neighbours[$];
   for (int unsigned index = 0; index < 3; index++) begin
     addr_t line;
     line = profile_fresh_line(profile_slice());
     keys.push_back(key_of(line));
     mem_read_errors[key_of(line)] = 1;
     set_mode(key_of(line), ModeEither);
+    if (profile_prefetch) begin
+      for (int unsigned other = 1; other < SuperLines; other++) begin
+        neighbours.push_back(key_of(line + addr_t'(other * LineBytes)));
+        mem_read_errors[neighbours[$]] = 1;
+        set_mode(neighbours[$], ModeEither);
+      end
+    end
     read_line(line, 1 + index);
     profile_partial(line, 4 + index);
     profile_read(line, 7 + index);
   end
   hot_traffic(count);
   wait_idle();
+  if (profile_prefetch) begin
+    wait_prefetch_quiet();
+  end
+  foreach (neighbours[index]) begin
+    mem_read_errors.delete(neighbours[index]);
+    set_mode(neighbours[index], ModeOkay);
+  end
   foreach (keys[index]) begin
     mem_read_errors.delete(keys[index]);
     set_mode(keys[index], ModeOkay);
