@@ -156,7 +156,9 @@ seeds leave it off. ``_s2`` keeps the reset thresholds (``LOW`` 8, ``HIGH``
 stays at 2. ``test_random_pf`` runs ``test_random`` at seed 2 with the
 prefetcher on and compares all counters at its end. Each of these tests
 checks that ``PF_STATUS`` reads 2 right after the enable, and fails when no
-prefetch was issued in the whole run.
+prefetch was issued in the whole run. With the prefetcher on, the read error
+episode also plants one error on each other line of its fresh super-blocks,
+so that their prefetch fills fail with no target.
 
 A prefetch must change no read, no write-back and no line size, so the
 reference model stays the judge of all of them and no check is relaxed. The
