@@ -164,16 +164,20 @@ A prefetch must change no read, no write-back and no line size, so the
 reference model stays the judge of all of them and no check is relaxed. The
 monitor adds these checks on the slice wiring:
 
-* A ``TpPrefetch`` request at T0 carries a credit.
+* A ``TpPrefetch`` request at T0 carries a credit. Its super-block has had a
+  demand allocation with source memory in the same partition since the last
+  reset, so a prefetch never leaves the super-block of a trigger.
 * A prefetch MSHR request allocates, reads memory, is not a write and is
   clean. It finds its line absent from the tag shadow, with no other open
   entry, no write-back buffer entry that is not dropped and no busy tracker.
 * A hand-off carries the prefetch bit exactly when its entry was allocated by
-  a prefetch and no request has joined it. A failed prefetch fill with no
-  join is neither handed to the compressor nor sent as a partial line.
+  a prefetch and no request has joined it, and then the partition of the
+  allocation. A failed prefetch fill with no join is neither handed to the
+  compressor nor sent as a partial line.
 * An install carries the bit of its hand-off, and a full write never has it.
-  A prefetch install is clean and not poisoned, and its line must be absent
-  from the tag shadow when it leaves T3.
+  A prefetch install is clean, not poisoned and in the partition of its
+  hand-off, and its line must be absent from the tag shadow when it leaves
+  T3.
 * The cycle after a prefetch pass leaves T3 has no write to any array of the
   tag pipeline.
 
