@@ -383,7 +383,8 @@ module tb_cf_top;
         .fwd_req_t     (fwd_req_t),
         .wb_alloc_t    (wb_alloc_t),
         .wb_part_t     (wb_part_t),
-        .wb_req_t      (wb_req_t)
+        .wb_req_t      (wb_req_t),
+        .tp_req_t      (tp_req_t)
     ) u_monitor (
         .clk_i               (clk),
         .rst_ni              (rst_n),
@@ -443,6 +444,7 @@ module tb_cf_top;
         .comp_release_entry_i(u_slice.comp_release_entry),
         .tp_req_valid_i      (u_slice.tp_req_valid),
         .tp_req_ready_i      (u_slice.tp_req_ready),
+        .tp_req_i            (u_slice.tp_req),
         .install_valid_i     (u_slice.install_valid),
         .install_ready_i     (u_slice.install_ready),
         .install_i           (u_slice.install),
@@ -579,5 +581,6 @@ module tb_cf_top;
   `include "cf_tb_tests_coverage.svh"
   `include "cf_tb_tests_model.svh"
   `include "cf_tb_tests_tracker.svh"
+  `include "cf_tb_tests_prefetch_random.svh"
 
 endmodule
