@@ -582,5 +582,6 @@ module tb_cf_top;
   `include "cf_tb_tests_model.svh"
   `include "cf_tb_tests_tracker.svh"
   `include "cf_tb_tests_prefetch_random.svh"
+  `include "cf_tb_tests_prefetch.svh"
 
 endmodule
