@@ -579,5 +579,6 @@ module tb_cf_top;
   `include "cf_tb_tests_coverage.svh"
   `include "cf_tb_tests_model.svh"
   `include "cf_tb_tests_tracker.svh"
+  `include "cf_tb_tests_pf_targets.svh"
 
 endmodule
