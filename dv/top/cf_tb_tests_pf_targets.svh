@@ -369,6 +369,9 @@ task automatic test_pf_throttle_window_drop();
     windows = issued / PrefetchWindow;
     $display("throttle walk: %0d prefetches issued, %0d stream reads found a prefetched line",
              issued, pf_found - found_base);
+    if (pf_found - found_base < PfHigh * (windows - window + 1)) begin
+      $display("fewer found lines than HIGH, so the window may not have been a useful one");
+    end
     expect_degree(degree_after(windows, 2), $sformatf("after %0d windows", windows));
   end
 
