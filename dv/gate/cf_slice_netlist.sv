@@ -319,6 +319,15 @@ module cf_slice
     end
   end
 
+  if (1) begin : u_prefetch
+    degree_t degree_o;
+    logic window_drop;
+    logic merge;
+    assign degree_o = '0;
+    assign window_drop = 1'b0;
+    assign merge = 1'b0;
+  end
+
   // NETLIST
   cf_slice_layout u_netlist (.*);
 

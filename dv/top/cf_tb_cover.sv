@@ -31,6 +31,8 @@ package cf_tb_cover_pkg;
     EvScrub,           // scrub commands
     EvRead,            // legal upstream reads
     EvWrite,           // legal upstream writes
+    EvPfWindowDrop,    // throttle windows that set the prefetch degree to 0
+    EvPfMerge,         // triggers merged into a queued super-block
     EvCount
   } event_e;
 
@@ -138,7 +140,12 @@ module cf_tb_cover
     input logic pwrite_i,
     input logic [ApbAddrWidth-1:0] paddr_i,
     input logic [ApbDataWidth-1:0] pwdata_i,
-    input logic pready_i
+    input logic pready_i,
+
+    // prefetcher
+    input degree_t pf_degree_i,
+    input logic pf_drop_i,
+    input logic pf_merge_i
 );
 
   localparam int unsigned NoOwner = 0;  // owner keys are stored plus one
@@ -170,6 +177,8 @@ module cf_tb_cover
   bit down_read_error[64];
   bit in_reset;
   bit busy_q;
+  bit pf_enabled;  // PF_CTRL.ENABLE as last written
+  degree_t pf_degree_q;
 
   // WRITE-BACK BUFFER ESTIMATE
   bit unissued[key_t];
@@ -193,6 +202,8 @@ module cf_tb_cover
   int unsigned sample_power;
   bit sample_error;
   bit sample_busy;
+  int unsigned sample_degree;
+  int unsigned sample_pf_event;
 
   // COVER POINTS
   covergroup install_cg;
@@ -255,6 +266,14 @@ module cf_tb_cover
     busy: coverpoint sample_busy;
   endgroup
 
+  covergroup prefetch_degree_cg;
+    degree: coverpoint sample_degree {bins degrees[] = {[0 : 2]};}
+  endgroup
+
+  covergroup prefetch_event_cg;
+    kind: coverpoint sample_pf_event {bins window_drop = {0}; bins merge = {1};}
+  endgroup
+
   install_cg install_cover = new();
   request_cg request_cover = new();
   strobe_cg strobe_cover = new();
@@ -265,6 +284,8 @@ module cf_tb_cover
   power_cg power_cover = new();
   write_back_cg write_back_cover = new();
   reset_cg reset_cover = new();
+  prefetch_degree_cg prefetch_degree_cover = new();
+  prefetch_event_cg prefetch_event_cover = new();
 
   // HELPERS
   function automatic int unsigned slot_index(int unsigned region, int unsigned slot);
@@ -544,6 +565,8 @@ module cf_tb_cover
         reset_cover.sample();
       end
       in_reset = 1'b1;
+      pf_enabled = 1'b0;
+      pf_degree_q = '0;
       clear_shadow();
     end else begin
       in_reset = 1'b0;
@@ -661,6 +684,25 @@ module cf_tb_cover
         write_back_cover.sample();
       end
 
+      // prefetcher
+      // A degree is counted when it appears while the unit is enabled, so the reset value
+      // of a disabled unit does not count as a throttled degree 0.
+      if (pf_enabled && pf_degree_i !== pf_degree_q) begin
+        sample_degree = int'(pf_degree_i);
+        prefetch_degree_cover.sample();
+      end
+      pf_degree_q = pf_degree_i;
+      if (pf_drop_i === 1'b1) begin
+        events[Slice][EvPfWindowDrop]++;
+        sample_pf_event = 0;
+        prefetch_event_cover.sample();
+      end
+      if (pf_merge_i === 1'b1) begin
+        events[Slice][EvPfMerge]++;
+        sample_pf_event = 1;
+        prefetch_event_cover.sample();
+      end
+
       // register writes
       if (psel_i === 1'b1 && penable_i === 1'b1 && pwrite_i === 1'b1 && pready_i === 1'b1) begin
         case (paddr_i & 12'hFFC)
@@ -679,6 +721,7 @@ module cf_tb_cover
             power_cover.sample();
           end
           RegWbHigh: wb_high = int'(pwdata_i[4:0]);
+          RegPfCtrl: pf_enabled = pwdata_i[PfEnableShift];
           RegCtrl: begin
             if (pwdata_i[0]) begin
               events[Slice][EvScrubOn]++;

@@ -530,7 +530,10 @@ module tb_cf_top;
         .pwrite_i    (apb_pwrite),
         .paddr_i     (apb_paddr),
         .pwdata_i    (apb_pwdata),
-        .pready_i    (apb_pready[slice])
+        .pready_i    (apb_pready[slice]),
+        .pf_degree_i (u_slice.u_prefetch.degree_o),
+        .pf_drop_i   (u_slice.u_prefetch.window_drop),
+        .pf_merge_i  (u_slice.u_prefetch.merge)
     );
   end
 
