@@ -532,7 +532,10 @@ module tb_cf_top;
         .pwrite_i    (apb_pwrite),
         .paddr_i     (apb_paddr),
         .pwdata_i    (apb_pwdata),
-        .pready_i    (apb_pready[slice])
+        .pready_i    (apb_pready[slice]),
+        .pf_degree_i (u_slice.u_prefetch.degree_o),
+        .pf_drop_i   (u_slice.u_prefetch.window_drop),
+        .pf_merge_i  (u_slice.u_prefetch.merge)
     );
   end
 
@@ -583,5 +586,6 @@ module tb_cf_top;
   `include "cf_tb_tests_tracker.svh"
   `include "cf_tb_tests_prefetch_random.svh"
   `include "cf_tb_tests_prefetch.svh"
+  `include "cf_tb_tests_pf_targets.svh"
 
 endmodule
