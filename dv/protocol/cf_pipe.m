@@ -5,8 +5,11 @@ const
   MshrCount: 2;
   TargetCount: 2;
   WbufCount: 2;
+  TrackerCount: 2;
   CompCount: 2;
   IngressDepth: 2;
+  PrefetchLimit: 1;       -- prefetches in ingress and T0..T3
+  IngressLimit: IngressDepth + PrefetchLimit;
   DataDepth: 1;           -- reads of a bad line between T3 and their ECC request
   EccQueueDepth: 3;       -- one request per upstream ID and per place in the data path
   EccSettle: 3;           -- offered cycles before the ECC line check counts
@@ -17,7 +20,9 @@ const
   -- The whole model does not finish in five minutes, so each run leaves out one part.
   FastPath: true;           -- fills with read targets alone may take the fast path
   VictimDelay: true;        -- victim data reaches its write-back entry after T3
+  TrackerDelay: true;       -- B comes after the issue, else with it
   EccErrors: true;          -- one uncorrectable error in a clean line, ECC invalidation
+  Prefetch: true;           -- prefetch passes, flagged MSHR entries and prefetched lines
 
   -- RULE SWITCHES
   -- Each switch removes one rule of the design. All are false in the checked
@@ -26,7 +31,8 @@ const
   NoClosingWait: false;     -- DR2
   NoFastPathCheck: false;   -- SR1
   NoClosingDelay: false;    -- closing check in the cycle of the first beat
-  NoBubble: false;          -- back-to-back writes of the set
+  NoInterlock: false;       -- T2 follows every pass of its set into T3
+  NoPrefetchHitHold: false; -- a partial write hit that clears the prefetched bit releases T2
   NoForwarding: false;      -- T2 takes the T1 array read
   NoDropOlder: false;       -- a new write-back leaves the line's unissued entry in place
   NoForwardWait: false;     -- a miss forwards from an entry still waiting for victim data
@@ -34,22 +40,26 @@ const
   NoEccBusyCheck: false;    -- T0 grants an ECC invalidation whose line is in T0..T3
   NoEccCleanCheck: false;   -- the ECC invalidation drops the line whatever its state
   NoEccInstallWait: false;  -- the ECC line check leaves out cf_comp and the MSHRs
+  NoTrackerWait: false;     -- an entry issues while a tracker of its line is busy
+  NoPrefetchJoinClear: false; -- PF2, a joined prefetch entry keeps its flag and installs clean
+  NoPrefetchDrop: false;    -- a prefetch pass allocates whatever its line has
 
 type
   Line: scalarset(LineCount);
   MshrIdx: scalarset(MshrCount);
   WbIdx: scalarset(WbufCount);
+  TrkIdx: scalarset(TrackerCount);
   Age: 0..AgeBad;
   Stage: 0..3;
 
-  RequestKind: enum { ReqRead, ReqPartial };
+  RequestKind: enum { ReqRead, ReqPartial, ReqPrefetch };
   Request: record
     kind: RequestKind;
     line: Line;
     age: Age;
   end;
 
-  OpKind: enum { OpRead, OpPartial, OpInstall, OpEccInv };
+  OpKind: enum { OpRead, OpPartial, OpInstall, OpEccInv, OpPrefetch };
   Source: enum { SrcMemory, SrcWbuf, SrcCache };
   Op: record
     valid: boolean;
@@ -58,10 +68,13 @@ type
     age: Age;
     dirty: boolean;       -- install
     source: Source;       -- install
+    prefetched: boolean;  -- install: a clean prefetch fill
     readValid: boolean;   -- T1 array read, kept only without forwarding
     readLine: Line;
     hit: boolean;         -- T2 result
     occupied: boolean;    -- T2 result: the way holds another line
+    hitPrefetched: boolean;  -- T2 result: the line hit has its prefetched bit set
+    stale: boolean;       -- T2 result taken in a cycle in which T3 wrote the set
   end;
 
   -- MsBeat: first beat in, last beat to come. MsComplete: line buffer full, waiting for
@@ -80,6 +93,7 @@ type
     data: Age;
     count: 0..TargetCount;
     target: array [0..TargetCount-1] of Target;
+    prefetch: boolean;    -- allocated by a prefetch pass and joined by no demand
     lineClear: boolean;   -- registered: closing and not in T0..T3 in the last cycle
     committed: boolean;   -- registered: picked for its walk
   end;
@@ -89,6 +103,7 @@ type
     data: Age;
     dirty: boolean;
     source: Source;
+    prefetched: boolean;
     ready: boolean;
     issued: boolean;
   end;
@@ -98,7 +113,18 @@ type
     line: Line;
     data: Age;            -- the victim data, known at T3 because cf_data runs in order
     waiting: boolean;     -- the victim read has not returned yet
-    dropped: boolean;     -- replaced by a newer write-back, freed when its data arrives
+    dropped: boolean;     -- replaced by a newer write-back
+    follows: boolean;     -- dropped: the write that replaced it has not had its B
+    successorIssued: boolean;
+    successor: WbIdx;
+    successorTracker: TrkIdx;
+  end;
+
+  -- A tracker holds an issued write until its B. Memory takes the data with the B.
+  Tracker: record
+    valid: boolean;
+    line: Line;
+    data: Age;
   end;
 
   CacheSet: record
@@ -107,12 +133,13 @@ type
     dirty: boolean;
     data: Age;
     bad: boolean;         -- holds a sub-block with an uncorrectable error
+    prefetched: boolean;
   end;
 
   -- one event from outside the tagpipe per cycle
-  Event: enum { EvNone, EvFillOk, EvLastBeat, EvLocal, EvHandOff, EvWbDone, EvVictimData,
-                EvCompDone, EvError, EvDataDone };
-  Arrival: enum { AccNone, AccRead, AccPartial };
+  Event: enum { EvNone, EvFillOk, EvLastBeat, EvLocal, EvHandOff, EvWbIssue, EvWbDone,
+                EvVictimData, EvCompDone, EvError, EvDataDone };
+  Arrival: enum { AccNone, AccRead, AccPartial, AccPrefetch };
 
 var
   set: CacheSet;
@@ -120,13 +147,15 @@ var
   lastAck: array [Line] of Age;
   busy: 0..RequestCount;
   credit: 0..MshrCount;
-  ingress: array [0..IngressDepth-1] of Request;
-  ingressCount: 0..IngressDepth;
+  ingress: array [0..IngressLimit-1] of Request;
+  ingressCount: 0..IngressLimit;
   stage: array [Stage] of Op;
   mshr: array [MshrIdx] of Mshr;
   comp: array [0..CompCount-1] of CompEntry;
   compCount: 0..CompCount;
   wb: array [WbIdx] of WbEntry;
+  trk: array [TrkIdx] of Tracker;
+  creditReturn: boolean;  -- registered credit of a prefetch pass dropped at T3
   errorSeen: boolean;
   dataLine: array [0..DataDepth-1] of Line;  -- failing reads still in the data path
   dataCount: 0..DataDepth;
@@ -170,11 +199,13 @@ begin
   if set.valid & set.line = l then set.data := Inc(set.data); endif;
   memory[l] := Inc(memory[l]);
   lastAck[l] := Inc(lastAck[l]);
-  for i: 0..IngressDepth-1 do
-    if i < ingressCount & ingress[i].line = l then ingress[i].age := Later(ingress[i].age); endif;
+  for i: 0..IngressLimit-1 do
+    if i < ingressCount & ingress[i].line = l & ingress[i].kind != ReqPrefetch then
+      ingress[i].age := Later(ingress[i].age);
+    endif;
   endfor;
   for s: Stage do
-    if stage[s].valid & stage[s].line = l & stage[s].kind != OpEccInv then
+    if stage[s].valid & stage[s].line = l & stage[s].kind != OpEccInv & stage[s].kind != OpPrefetch then
       if stage[s].kind = OpInstall then
         stage[s].age := Inc(stage[s].age);
       else
@@ -197,6 +228,9 @@ begin
   endfor;
   for e: WbIdx do
     if wb[e].valid & wb[e].line = l then wb[e].data := Inc(wb[e].data); endif;
+  endfor;
+  for t: TrkIdx do
+    if trk[t].valid & trk[t].line = l then trk[t].data := Inc(trk[t].data); endif;
   endfor;
 end;
 
@@ -246,14 +280,20 @@ begin
   return n;
 end;
 
--- Any entry of the line, a dropped one included, blocks a memory read of it.
-function WbOf(l: Line): boolean;
+function TrackerOf(l: Line): boolean;
 begin
-  return exists e: WbIdx do wb[e].valid & wb[e].line = l endexists;
+  return exists t: TrkIdx do trk[t].valid & trk[t].line = l endexists;
 end;
 
--- At most one entry of a line is not dropped. A miss forwards from it once its victim
--- data is in.
+-- Any entry or tracker of the line, a dropped entry included, blocks a memory
+-- read of it.
+function WbOf(l: Line): boolean;
+begin
+  return TrackerOf(l) | exists e: WbIdx do wb[e].valid & wb[e].line = l endexists;
+end;
+
+-- At most one entry of a line is not dropped, and it is unissued, because an issued
+-- entry has moved to a tracker. A miss forwards from it once its victim data is in.
 function ForwardFrom(l: Line): boolean;
 begin
   return exists e: WbIdx do
@@ -275,11 +315,16 @@ end;
 -- Writes bring their beats with them here, so DR5 itself is only seen in the
 -- message model. The closing bit is registered, so a request can still be
 -- dispatched in the cycle of the first beat.
-function Held(i: 0..IngressDepth-1): boolean;
+function Held(i: 0..IngressLimit-1): boolean;
 var l: Line;
 begin
   l := ingress[i].line;
-  if i > 0 & ingress[0].line = l then return true; endif;
+  -- a queued prefetch is never an older entry of its line (PF1)
+  if exists j: 0..IngressLimit-1 do
+       j < i & ingress[j].line = l & ingress[j].kind != ReqPrefetch
+     endexists then
+    return true;
+  endif;
   if InStages(l) | InComp(l) then return true; endif;
   if eccOffered > 0 & ecc[0] = l then return true; endif;  -- offered ECC line, from its second cycle
   return exists n: MshrIdx do
@@ -346,13 +391,14 @@ begin
   undefine comp[compCount];
 end;
 
-procedure PushComp(l: Line; data: Age; dirty: boolean; source: Source);
+procedure PushComp(l: Line; data: Age; dirty: boolean; source: Source; prefetched: boolean);
 begin
   undefine comp[compCount];
   comp[compCount].line := l;
   comp[compCount].data := data;
   comp[compCount].dirty := dirty;
   comp[compCount].source := source;
+  comp[compCount].prefetched := prefetched;
   comp[compCount].ready := false;
   comp[compCount].issued := false;
   compCount := compCount + 1;
@@ -369,6 +415,7 @@ begin
       mshr[m].valid := true;
       mshr[m].line := l;
       mshr[m].count := 0;
+      mshr[m].prefetch := false;
       if fromCache & !set.bad then
         mshr[m].source := SrcCache;
         mshr[m].state := MsLocal;
@@ -396,54 +443,173 @@ begin
   assert found "no free MSHR at the decision stage";
 end;
 
+-- A prefetch entry reads memory and has no target.
+procedure AllocatePrefetch(l: Line);
+var found: boolean;
+begin
+  found := false;
+  for m: MshrIdx do
+    if !found & !mshr[m].valid then
+      found := true;
+      undefine mshr[m];
+      mshr[m].valid := true;
+      mshr[m].line := l;
+      mshr[m].count := 0;
+      mshr[m].prefetch := true;
+      mshr[m].source := SrcMemory;
+      mshr[m].state := MsRead;
+      mshr[m].lineClear := false;
+      mshr[m].committed := false;
+    endif;
+  endfor;
+  assert found "no free MSHR at the decision stage";
+end;
+
+-- A dropped entry that followed entry e into the chain no longer waits for it.
 procedure FreeEntry(e: WbIdx);
 begin
   undefine wb[e];
   wb[e].valid := false;
+  for f: WbIdx do
+    if wb[f].valid & wb[f].follows & !wb[f].successorIssued & wb[f].successor = e then
+      wb[f].follows := false;
+    endif;
+  endfor;
 end;
 
--- A new write-back takes a free entry and drops the line's unissued one, which is freed
--- at once if it holds its data and otherwise when the data arrives. The victim read is
--- queued behind the pass, so the new entry waits for its data.
+procedure Settle();
+begin
+  for round: 1..WbufCount do
+    for f: WbIdx do
+      if wb[f].valid & wb[f].dropped & !wb[f].waiting & !wb[f].follows then FreeEntry(f); endif;
+    endfor;
+  endfor;
+end;
+
+-- A new write-back takes a free entry and drops the line's unissued one. The dropped
+-- entry stays until its data has arrived and the write that replaced it has had its
+-- B. The victim read is queued behind the pass, so the new entry waits for its data.
 procedure WriteBack(l: Line; data: Age);
 var done: boolean;
+var slot: WbIdx;
 begin
   done := false;
   for e: WbIdx do
-    if !NoDropOlder & wb[e].valid & wb[e].line = l & !wb[e].dropped then
-      if wb[e].waiting then
-        wb[e].dropped := true;
-      else
-        FreeEntry(e);
-      endif;
-    endif;
-  endfor;
-  for e: WbIdx do
     if !done & !wb[e].valid then
       done := true;
-      wb[e].valid := true;
-      wb[e].line := l;
-      wb[e].data := data;
-      wb[e].waiting := VictimDelay;
-      wb[e].dropped := false;
+      slot := e;
     endif;
   endfor;
   assert done "no write-back entry at the decision stage";
+  for e: WbIdx do
+    if !NoDropOlder & e != slot & wb[e].valid & wb[e].line = l & !wb[e].dropped then
+      wb[e].dropped := true;
+      wb[e].follows := true;
+      wb[e].successorIssued := false;
+      wb[e].successor := slot;
+    endif;
+  endfor;
+  undefine wb[slot];
+  wb[slot].valid := true;
+  wb[slot].line := l;
+  wb[slot].data := data;
+  wb[slot].waiting := VictimDelay;
+  wb[slot].dropped := false;
+  wb[slot].follows := false;
+end;
+
+-- ISSUE AND B
+-- An issued entry gives its data to the master and keeps only its line in a
+-- tracker until the B. A line's newer entry waits for that B.
+function IssueValid(e: WbIdx): boolean;
+begin
+  return wb[e].valid & !wb[e].waiting & !wb[e].dropped
+         & (NoTrackerWait | !TrackerOf(wb[e].line))
+         & exists t: TrkIdx do !trk[t].valid endexists;
+end;
+
+procedure Issue(e: WbIdx; var slot: TrkIdx);
+var done: boolean;
+begin
+  done := false;
+  for t: TrkIdx do
+    if !done & !trk[t].valid then
+      done := true;
+      slot := t;
+    endif;
+  endfor;
+  trk[slot].valid := true;
+  trk[slot].line := wb[e].line;
+  trk[slot].data := wb[e].data;
+  for f: WbIdx do
+    if wb[f].valid & wb[f].follows & !wb[f].successorIssued & wb[f].successor = e then
+      wb[f].successorIssued := true;
+      undefine wb[f].successor;
+      wb[f].successorTracker := slot;
+    endif;
+  endfor;
+  undefine wb[e];
+  wb[e].valid := false;
+end;
+
+procedure Complete(t: TrkIdx);
+begin
+  memory[trk[t].line] := trk[t].data;
+  for f: WbIdx do
+    if wb[f].valid & wb[f].follows & wb[f].successorIssued & wb[f].successorTracker = t then
+      wb[f].follows := false;
+    endif;
+  endfor;
+  undefine trk[t];
+  trk[t].valid := false;
+  Settle();
+end;
+
+-- INTERLOCK
+-- Whether the pass in T3 writes rows of its set, from its kind, its T2 hit, the
+-- prefetched bit of the line hit and the MSHR match. A read hit writes the LRU
+-- bits, which this model does not hold. A demand hit on a prefetched line
+-- clears the bit with a tag-row write.
+function WritesRows(op: Op): boolean;
+begin
+  switch op.kind
+  case OpInstall, OpEccInv:
+    return true;
+  case OpRead:
+    return op.hit & !HasMshr(op.line);
+  case OpPartial:
+    return op.hit & !HasMshr(op.line) & op.hitPrefetched & !NoPrefetchHitHold;
+  else
+    return false;
+  endswitch;
 end;
 
 -- T3 acts on the T2 result, as the RTL does, so a stale set state shows up
--- as one of the errors below.
-procedure Decide(op: Op);
+-- as one of the errors below. wrote tells whether the set changed.
+procedure Decide(op: Op; var wrote: boolean);
 var joined: boolean;
 begin
   joined := false;
+  wrote := false;
   if op.kind = OpEccInv then
     if op.hit then
       if !Present(op.line) then error "ECC invalidation hits the slots of another line"; endif;
       if NoEccCleanCheck | (!set.dirty & set.bad) then
         undefine set;
         set.valid := false;
+        wrote := true;
       endif;
+    endif;
+    return;
+  endif;
+
+  -- A prefetch pass is dropped when its line is valid, has an MSHR entry or
+  -- has any write-back entry or tracker. Its credit comes back a cycle later.
+  if op.kind = OpPrefetch then
+    if !NoPrefetchDrop & (op.hit | HasMshr(op.line) | WbOf(op.line)) then
+      creditReturn := true;
+    else
+      AllocatePrefetch(op.line);
     endif;
     return;
   endif;
@@ -469,16 +635,20 @@ begin
     set.dirty := op.dirty;
     set.data := op.age;
     set.bad := false;
+    set.prefetched := op.prefetched;
+    wrote := true;
     assert compCount > 0 & comp[0].issued & comp[0].line = op.line "install is not the oldest in cf_comp";
     RemoveComp(0);
     return;
   endif;
 
-  -- DR1 is prevented by an MSHR match taking precedence over the tag hit.
+  -- DR1 is prevented by an MSHR match taking precedence over the tag hit. The
+  -- first demand join of a prefetch entry clears its flag (PF2).
   for m: MshrIdx do
     if mshr[m].valid & mshr[m].line = op.line & (!NoMshrFirst | !op.hit) then
       joined := true;
       AddTarget(m, op.kind = OpRead ? TgRead : TgPartial, op.age);
+      if !NoPrefetchJoinClear then mshr[m].prefetch := false; endif;
       if op.kind = OpPartial then Ack(op.line, op.age); endif;
       credit := credit + 1;
     endif;
@@ -487,6 +657,10 @@ begin
 
   if op.hit then
     if !Present(op.line) then error "hit on slots of another line"; endif;
+    if set.prefetched then
+      set.prefetched := false;
+      wrote := true;
+    endif;
     if op.kind = OpRead then
       -- a bad line answers SLVERR and carries no data
       if !set.bad then CheckRead(set.data, op.age); endif;
@@ -502,6 +676,7 @@ begin
   endif;
 end;
 
+-- An entry that no demand joined installs clean with the prefetched bit (PF2).
 procedure HandOff(m: MshrIdx);
 var data: Age;
 var dirty: boolean;
@@ -519,7 +694,8 @@ begin
       endif;
     endif;
   endfor;
-  PushComp(mshr[m].line, data, dirty, mshr[m].source);
+  if mshr[m].prefetch then dirty := false; endif;
+  PushComp(mshr[m].line, data, dirty, mshr[m].source, mshr[m].prefetch);
   FreeMshr(m);
 end;
 
@@ -538,7 +714,7 @@ begin
     -- when ingress already sees the closing bit.
     if FastPath & !HasWriteTarget(m) & (NoFastPathCheck | !busyLine[mshr[m].line])
        & compCount < CompCount then
-      PushComp(mshr[m].line, mshr[m].data, false, SrcMemory);
+      PushComp(mshr[m].line, mshr[m].data, false, SrcMemory, mshr[m].prefetch);
       comp[compCount - 1].ready := true;
       for t: 0..TargetCount-1 do
         if t < mshr[m].count & mshr[m].target[t].kind = TgRead then
@@ -555,11 +731,8 @@ begin
   case EvHandOff:
     HandOff(m);
   case EvVictimData:
-    if wb[e].dropped then
-      FreeEntry(e);
-    else
-      wb[e].waiting := false;
-    endif;
+    wb[e].waiting := false;
+    Settle();
   case EvError:
     -- T3 may have placed a dirty line in this cycle, which is left alone
     if set.valid & !set.dirty then set.bad := true; endif;
@@ -614,22 +787,53 @@ begin
   return exists i: 0..CompCount-1 do i < compCount & !comp[i].ready endexists;
 end;
 
+function QueuedPrefetches(): 0..IngressLimit;
+var n: 0..IngressLimit;
+begin
+  n := 0;
+  for i: 0..IngressLimit-1 do
+    if i < ingressCount & ingress[i].kind = ReqPrefetch then n := n + 1; endif;
+  endfor;
+  return n;
+end;
+
+function PrefetchesOut(): 0..IngressLimit + 4;
+var n: 0..IngressLimit + 4;
+begin
+  n := QueuedPrefetches();
+  for s: Stage do
+    if stage[s].valid & stage[s].kind = OpPrefetch then n := n + 1; endif;
+  endfor;
+  return n;
+end;
+
+-- Demand requests have room of their own, because a prefetch is inserted only
+-- while many queue entries are free.
 function ArrivalValid(arrival: Arrival): boolean;
 begin
-  return arrival = AccNone
-         | (busy < RequestCount & ingressCount < IngressDepth & busy + 1 + AckedPending() <= InFlightLimit);
+  switch arrival
+  case AccNone:
+    return true;
+  case AccPrefetch:
+    return Prefetch & PrefetchesOut() < PrefetchLimit;
+  else
+    return busy < RequestCount & ingressCount - QueuedPrefetches() < IngressDepth
+           & busy + 1 + AckedPending() <= InFlightLimit;
+  endswitch;
 end;
 
 procedure Accept(kind: RequestKind; l: Line);
 begin
   if kind = ReqPartial then Bump(l); endif;
+  undefine ingress[ingressCount];
   ingress[ingressCount].kind := kind;
   ingress[ingressCount].line := l;
-  ingress[ingressCount].age := 0;
+  if kind != ReqPrefetch then
+    ingress[ingressCount].age := 0;
+    busy := busy + 1;
+  endif;
   ingressCount := ingressCount + 1;
-  busy := busy + 1;
 end;
-
 
 -- START STATE
 
@@ -658,6 +862,11 @@ startstate
     undefine wb[e];
     wb[e].valid := false;
   endfor;
+  for t: TrkIdx do
+    undefine trk[t];
+    trk[t].valid := false;
+  endfor;
+  creditReturn := false;
   errorSeen := false;
   undefine dataLine;
   dataCount := 0;
@@ -671,17 +880,21 @@ endstartstate;
 -- One rule firing is one clock cycle. Every decision in it reads the
 -- registers as they stood at the start of the cycle.
 
-procedure Cycle(arrival: Arrival; l: Line; event: Event; m: MshrIdx; e: WbIdx);
+procedure Cycle(arrival: Arrival; l: Line; event: Event; m: MshrIdx; e: WbIdx; t: TrkIdx);
   var busyLine: array [Line] of boolean;
   var startSet: CacheSet;
-  var bubble: boolean;
+  var hold: boolean;
+  var wrote: boolean;
+  var returning: boolean;
   var install: boolean;
   var eccGrant: boolean;
   var eccOffer: boolean;
   var eccTaken: boolean;
   var dispatch: boolean;
-  var pick: 0..IngressDepth-1;
+  var pick: 0..IngressLimit-1;
   var stall: boolean;
+  var decided: Op;
+  var taken: TrkIdx;
   var entering: Op;
   var request: Request;
   var tracked: array [MshrIdx] of boolean;
@@ -691,6 +904,8 @@ procedure Cycle(arrival: Arrival; l: Line; event: Event; m: MshrIdx; e: WbIdx);
     -- STATE AT THE START OF THE CYCLE
     for k: Line do busyLine[k] := InStages(k); endfor;
     startSet := set;
+    returning := creditReturn;
+    creditReturn := false;
     for n: MshrIdx do
       tracked[n] := mshr[n].valid;
       clearNext[n] := false;
@@ -701,15 +916,15 @@ procedure Cycle(arrival: Arrival; l: Line; event: Event; m: MshrIdx; e: WbIdx);
       endif;
     endfor;
 
-    -- a write-back issued in this cycle is written before T3 can drop it
-    if event = EvWbDone then
-      memory[wb[e].line] := wb[e].data;
-      FreeEntry(e);
+    -- An entry picked for issue in this cycle is in its tracker before T3 can
+    -- drop it, and a B frees its tracker before T3 looks the line up.
+    if event = EvWbIssue then
+      Issue(e, taken);
+      if !TrackerDelay then Complete(taken); endif;
     endif;
+    if event = EvWbDone then Complete(t); endif;
 
-    -- T0 arbitration: installs, then the ECC invalidation, then ingress. One bubble
-    -- follows each pass that writes the set.
-    bubble := !NoBubble & stage[0].valid & (stage[0].kind = OpInstall | stage[0].kind = OpEccInv);
+    -- T0 arbitration: installs, then the ECC invalidation, then ingress
     install := compCount > 0 & !comp[0].issued & comp[0].ready;
     for i: 1..CompCount-1 do
       if i < compCount & comp[i - 1].issued & !comp[i].issued & comp[i].ready then install := true; endif;
@@ -720,17 +935,23 @@ procedure Cycle(arrival: Arrival; l: Line; event: Event; m: MshrIdx; e: WbIdx);
     eccGrant := eccOffer & eccClear;
     eccTaken := false;
     dispatch := false;
-    for i: 0..IngressDepth-1 do
+    for i: 0..IngressLimit-1 do
       if !dispatch & i < ingressCount & !Held(i) & credit > 0 & (eccCount = 0 | NoEccIngressStop) then
         dispatch := true;
         pick := i;
       endif;
     endfor;
 
-    -- T3
+    -- T3. A pass in T2 stays one more cycle behind a pass that writes rows of
+    -- its set, which the set holds as one line here.
     stall := !T3Ready();
+    hold := false;
+    wrote := false;
     if stage[3].valid & !stall then
-      Decide(stage[3]);
+      hold := !NoInterlock & stage[2].valid & WritesRows(stage[3]);
+      decided := stage[3];
+      Decide(decided, wrote);
+      if wrote & decided.stale then error "T3 writes the set from a T2 result older than the last write"; endif;
       undefine stage[3];
       stage[3].valid := false;
     endif;
@@ -750,6 +971,8 @@ procedure Cycle(arrival: Arrival; l: Line; event: Event; m: MshrIdx; e: WbIdx);
           stage[2].hit := startSet.valid & startSet.line = stage[2].line;
           stage[2].occupied := startSet.valid & startSet.line != stage[2].line;
         endif;
+        stage[2].hitPrefetched := stage[2].hit & startSet.valid & startSet.prefetched;
+        stage[2].stale := wrote;
       endif;
 
       -- T1 array read
@@ -757,14 +980,16 @@ procedure Cycle(arrival: Arrival; l: Line; event: Event; m: MshrIdx; e: WbIdx);
         stage[1].readValid := startSet.valid;
         if startSet.valid then stage[1].readLine := startSet.line; endif;
       endif;
+    endif;
 
-      -- advance
+    -- advance, unless T3 stalls or T2 recomputes in the next cycle with T3 empty
+    if !stall & !hold then
       stage[3] := stage[2];
       stage[2] := stage[1];
       stage[1] := stage[0];
       undefine entering;
       entering.valid := false;
-      if !bubble & install then
+      if install then
         for i: 0..CompCount-1 do
           if !entering.valid & i < compCount & !comp[i].issued then
             comp[i].issued := true;
@@ -774,9 +999,10 @@ procedure Cycle(arrival: Arrival; l: Line; event: Event; m: MshrIdx; e: WbIdx);
             entering.age := comp[i].data;
             entering.dirty := comp[i].dirty;
             entering.source := comp[i].source;
+            entering.prefetched := comp[i].prefetched;
           endif;
         endfor;
-      elsif !bubble & eccGrant then
+      elsif eccGrant then
         eccTaken := true;
         entering.valid := true;
         entering.kind := OpEccInv;
@@ -786,21 +1012,39 @@ procedure Cycle(arrival: Arrival; l: Line; event: Event; m: MshrIdx; e: WbIdx);
         endfor;
         eccCount := eccCount - 1;
         undefine ecc[eccCount];
-      elsif !bubble & dispatch then
+      elsif dispatch then
         request := ingress[pick];
-        for j: 0..IngressDepth-2 do
+        for j: 0..IngressLimit-2 do
           if j >= pick & j + 1 < ingressCount then ingress[j] := ingress[j + 1]; endif;
         endfor;
         ingressCount := ingressCount - 1;
         undefine ingress[ingressCount];
         credit := credit - 1;
         entering.valid := true;
-        entering.kind := request.kind = ReqRead ? OpRead : OpPartial;
         entering.line := request.line;
-        entering.age := request.age;
+        switch request.kind
+        case ReqRead:
+          entering.kind := OpRead;
+          entering.age := request.age;
+        case ReqPartial:
+          entering.kind := OpPartial;
+          entering.age := request.age;
+        case ReqPrefetch:
+          entering.kind := OpPrefetch;
+        endswitch;
       endif;
       stage[0] := entering;
     endif;
+    if hold then
+      undefine stage[3];
+      stage[3].valid := false;
+      undefine stage[2].hit;
+      undefine stage[2].occupied;
+      undefine stage[2].hitPrefetched;
+      undefine stage[2].stale;
+    endif;
+
+    if returning then credit := credit + 1; endif;
 
     -- Without the delay the check would also count in the cycle in which the
     -- entry becomes closing, while ingress can still dispatch to its line.
@@ -831,12 +1075,14 @@ procedure Cycle(arrival: Arrival; l: Line; event: Event; m: MshrIdx; e: WbIdx);
       endif;
     endfor;
 
-    -- AR or AW accepted this cycle
+    -- AR, AW or prefetch insert accepted this cycle
     switch arrival
     case AccRead:
       Accept(ReqRead, l);
     case AccPartial:
       Accept(ReqPartial, l);
+    case AccPrefetch:
+      Accept(ReqPrefetch, l);
     else
     endswitch;
   end;
@@ -848,8 +1094,9 @@ ruleset arrival: Arrival; l: Line do
   ==>
   var none: MshrIdx;
   var noEntry: WbIdx;
+  var noTracker: TrkIdx;
   begin
-    Cycle(arrival, l, EvNone, none, noEntry);
+    Cycle(arrival, l, EvNone, none, noEntry, noTracker);
   end;
 
   rule "cycle, cf_comp done"
@@ -857,8 +1104,9 @@ ruleset arrival: Arrival; l: Line do
   ==>
   var none: MshrIdx;
   var noEntry: WbIdx;
+  var noTracker: TrkIdx;
   begin
-    Cycle(arrival, l, EvCompDone, none, noEntry);
+    Cycle(arrival, l, EvCompDone, none, noEntry, noTracker);
   end;
 
   ruleset m: MshrIdx; event: Event do
@@ -866,8 +1114,9 @@ ruleset arrival: Arrival; l: Line do
       ArrivalValid(arrival) & MshrEventValid(event, m)
     ==>
     var noEntry: WbIdx;
+    var noTracker: TrkIdx;
     begin
-      Cycle(arrival, l, event, m, noEntry);
+      Cycle(arrival, l, event, m, noEntry, noTracker);
     end;
   endruleset;
 
@@ -876,8 +1125,9 @@ ruleset arrival: Arrival; l: Line do
   ==>
   var none: MshrIdx;
   var noEntry: WbIdx;
+  var noTracker: TrkIdx;
   begin
-    Cycle(arrival, l, EvError, none, noEntry);
+    Cycle(arrival, l, EvError, none, noEntry, noTracker);
   end;
 
   rule "cycle, failing read leaves the data path"
@@ -885,25 +1135,39 @@ ruleset arrival: Arrival; l: Line do
   ==>
   var none: MshrIdx;
   var noEntry: WbIdx;
+  var noTracker: TrkIdx;
   begin
-    Cycle(arrival, l, EvDataDone, none, noEntry);
+    Cycle(arrival, l, EvDataDone, none, noEntry, noTracker);
   end;
 
   ruleset e: WbIdx do
-    rule "cycle, write-back done"
-      ArrivalValid(arrival) & wb[e].valid & !wb[e].waiting & !wb[e].dropped
+    rule "cycle, write-back issued"
+      ArrivalValid(arrival) & IssueValid(e)
     ==>
     var none: MshrIdx;
+    var noTracker: TrkIdx;
     begin
-      Cycle(arrival, l, EvWbDone, none, e);
+      Cycle(arrival, l, EvWbIssue, none, e, noTracker);
     end;
 
     rule "cycle, victim data"
       ArrivalValid(arrival) & wb[e].valid & wb[e].waiting
     ==>
     var none: MshrIdx;
+    var noTracker: TrkIdx;
     begin
-      Cycle(arrival, l, EvVictimData, none, e);
+      Cycle(arrival, l, EvVictimData, none, e, noTracker);
+    end;
+  endruleset;
+
+  ruleset t: TrkIdx do
+    rule "cycle, write-back B"
+      ArrivalValid(arrival) & trk[t].valid
+    ==>
+    var none: MshrIdx;
+    var noEntry: WbIdx;
+    begin
+      Cycle(arrival, l, EvWbDone, none, noEntry, t);
     end;
   endruleset;
 endruleset;
@@ -933,6 +1197,27 @@ invariant "one cf_comp entry per line"
     (i < j & j < compCount) -> comp[i].line != comp[j].line
   endforall endforall;
 
+function CreditsHeld(): 0..2 * MshrCount + 5;
+var n: 0..2 * MshrCount + 5;
+begin
+  n := credit;
+  if creditReturn then n := n + 1; endif;
+  for m: MshrIdx do
+    if mshr[m].valid then n := n + 1; endif;
+  endfor;
+  for s: Stage do
+    if stage[s].valid & stage[s].kind != OpInstall & stage[s].kind != OpEccInv then n := n + 1; endif;
+  endfor;
+  return n;
+end;
+
+invariant "MSHR credits balance"
+  CreditsHeld() = MshrCount;
+
+-- A prefetched line is clean, because only an entry that no demand joined sets the bit.
+invariant "prefetched line is dirty"
+  set.valid -> !(set.prefetched & set.dirty);
+
 -- DATA
 
 function Newest(l: Line): Age;
@@ -956,15 +1241,22 @@ begin
   for e: WbIdx do
     if wb[e].valid & wb[e].line = l then v := Newer(v, wb[e].data); endif;
   endfor;
+  for t: TrkIdx do
+    if trk[t].valid & trk[t].line = l then v := Newer(v, trk[t].data); endif;
+  endfor;
   return v;
 end;
 
 -- A bad line answers SLVERR, so the buffer and memory hold what a read gets.
+-- An entry of the line is newer than its tracker.
 function Visible(l: Line): Age;
 begin
   if Present(l) & !set.bad then return set.data; endif;
   for e: WbIdx do
     if wb[e].valid & wb[e].line = l & !wb[e].dropped then return wb[e].data; endif;
+  endfor;
+  for t: TrkIdx do
+    if trk[t].valid & trk[t].line = l then return trk[t].data; endif;
   endfor;
   return memory[l];
 end;
@@ -972,7 +1264,7 @@ end;
 function Settled(l: Line): boolean;
 begin
   return !InStages(l) & !InComp(l) & !HasMshr(l)
-         & !exists i: 0..IngressDepth-1 do i < ingressCount & ingress[i].line = l endexists;
+         & !exists i: 0..IngressLimit-1 do i < ingressCount & ingress[i].line = l endexists;
 end;
 
 invariant "acknowledged write lost"
