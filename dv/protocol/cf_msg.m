@@ -5,9 +5,12 @@ const
   MshrCount: 2;
   TargetCount: 2;
   WbufCount: 2;
+  TrackerCount: 2;
   CompCount: 2;
   PipeDepth: 4;           -- T0 to T3
   IngressDepth: 3;        -- upstream requests plus one maintenance operation
+  PrefetchLimit: 1;       -- prefetches in ingress and T0..T3
+  IngressLimit: IngressDepth + PrefetchLimit;
   EccQueueDepth: 3;       -- a failing read per upstream ID and one scrub pass
   AgeStale: 3;
   AgeBad: 4;
@@ -22,6 +25,8 @@ const
   MaintWalk: true;        -- whole-slice flush walk
   WritesInMaint: true;    -- upstream writes accepted while maintenance runs
   EccErrors: true;        -- uncorrectable errors in clean lines, scrub and ECC invalidation
+  Prefetch: true;         -- prefetch passes, flagged MSHR entries and prefetched lines
+  EarlyFree: true;        -- an entry is freed when its write is issued, not at its B
 
   -- RULE SWITCHES
   -- Each switch removes the rule that prevents one review finding. All are
@@ -40,16 +45,19 @@ const
   OwnWritebacksOnly: false; -- SR4
   NoEccCleanCheck: false;   -- the ECC invalidation drops the line without checking it
   NoEccIngressStop: false;  -- ingress passes are granted while ECC requests wait
+  NoPrefetchJoinClear: false; -- PF2, a joined prefetch entry keeps its flag and installs clean
+  NoPrefetchDrop: false;    -- a prefetch pass allocates whatever its line has
 
 type
   Line: scalarset(LineCount);
   MshrIdx: scalarset(MshrCount);
   WbIdx: scalarset(WbufCount);
+  TrkIdx: scalarset(TrackerCount);
   Age: 0..AgeBad;
-  Rank: 0..WbufCount-1;
+  Rank: 0..WbufCount+TrackerCount-1;
   EccCount: 0..EccQueueDepth;
 
-  RequestKind: enum { ReqRead, ReqFull, ReqPartial, ReqClean, ReqCleanInv };
+  RequestKind: enum { ReqRead, ReqFull, ReqPartial, ReqClean, ReqCleanInv, ReqPrefetch };
   Request: record
     kind: RequestKind;
     line: Line;
@@ -58,7 +66,7 @@ type
   end;
 
   OpKind: enum { OpRead, OpPartial, OpMerge, OpInstall, OpClean, OpCleanInv, OpWalk, OpScrub,
-                 OpEccInv };
+                 OpEccInv, OpPrefetch };
   Source: enum { SrcMemory, SrcWbuf, SrcCache, SrcWrite };
   Op: record
     kind: OpKind;
@@ -66,6 +74,7 @@ type
     age: Age;
     dirty: boolean;
     source: Source;
+    prefetched: boolean;  -- install: a clean prefetch fill
   end;
 
   MshrState: enum {
@@ -87,6 +96,7 @@ type
     state: MshrState;
     data: Age;
     failed: boolean;
+    prefetch: boolean;    -- allocated by a prefetch pass and joined by no demand
     count: 0..TargetCount;
     target: array [0..TargetCount-1] of Target;
   end;
@@ -96,12 +106,14 @@ type
     data: Age;
     dirty: boolean;
     source: Source;
+    prefetched: boolean;
     ready: boolean;       -- false while a fast-path fill is still arriving
     issued: boolean;      -- install is in T0..T3
     snap: boolean;        -- in the flush snapshot
   end;
 
-  WbState: enum { WbUnissued, WbIssued };
+  -- An entry is unissued. Its issue moves the write into a tracker, which
+  -- memory answers with B.
   WbEntry: record
     valid: boolean;
     line: Line;
@@ -110,11 +122,21 @@ type
     data: Age;
     victim: boolean;      -- victim data still on its way from the data path
     victimData: Age;
-    state: WbState;
-    rank: Rank;           -- allocation order among entries of the line
+    rank: Rank;           -- allocation order among entries and trackers of the line
     dropped: boolean;     -- replaced by a newer write-back, never issued or forwarded
-    dropWait: boolean;    -- the entry that replaced it is still allocated
+    dropWait: boolean;    -- the write that replaced it has not had its B
+    successorIssued: boolean;
     successor: WbIdx;
+    successorTracker: TrkIdx;
+  end;
+
+  Tracker: record
+    valid: boolean;
+    line: Line;
+    full: boolean;
+    need: Age;
+    data: Age;
+    rank: Rank;
   end;
 
   MaintKind: enum { MaintClean, MaintCleanInv, MaintFlush };
@@ -127,6 +149,8 @@ type
     walked: boolean;
     wait: array [WbIdx] of boolean;
     caused: array [WbIdx] of boolean;
+    trackerWait: array [TrkIdx] of boolean;
+    trackerCaused: array [TrkIdx] of boolean;
     mshrSnap: array [MshrIdx] of boolean;
     flushExpect: array [Line] of Age;
   end;
@@ -137,6 +161,7 @@ type
     dirty: boolean;
     data: Age;
     bad: boolean;         -- holds a sub-block with an uncorrectable error
+    prefetched: boolean;
   end;
 
 var
@@ -145,14 +170,15 @@ var
   lastAck: array [Line] of Age;
   busy: 0..RequestCount;
   credit: 0..MshrCount;
-  ingress: array [0..IngressDepth-1] of Request;
-  ingressCount: 0..IngressDepth;
+  ingress: array [0..IngressLimit-1] of Request;
+  ingressCount: 0..IngressLimit;
   pipe: array [0..PipeDepth-1] of Op;
   pipeCount: 0..PipeDepth;
   mshr: array [MshrIdx] of Mshr;
   comp: array [0..CompCount-1] of CompEntry;
   compCount: 0..CompCount;
   wb: array [WbIdx] of WbEntry;
+  trk: array [TrkIdx] of Tracker;
   maint: Maint;
   ecc: array [0..EccQueueDepth-1] of Line;
   eccCount: EccCount;
@@ -192,6 +218,13 @@ begin
   return AgeBad;
 end;
 
+function ApplyTracker(base: Age; t: TrkIdx): Age;
+begin
+  if trk[t].full then return trk[t].data; endif;
+  if base != AgeBad & base = trk[t].need then return trk[t].data; endif;
+  return AgeBad;
+end;
+
 function Newer(a: Age; b: Age): Age;
 begin
   if a = AgeBad then return b; endif;
@@ -223,9 +256,9 @@ begin
   memory[l] := Inc(memory[l]);
   lastAck[l] := Inc(lastAck[l]);
 
-  for i: 0..IngressDepth-1 do
+  for i: 0..IngressLimit-1 do
     if i < ingressCount & ingress[i].line = l then
-      if !IsMaint(ingress[i].kind) then
+      if !IsMaint(ingress[i].kind) & ingress[i].kind != ReqPrefetch then
         ingress[i].age := Later(ingress[i].age);
       endif;
     endif;
@@ -265,6 +298,13 @@ begin
       if !isundefined(wb[e].data) then wb[e].data := Inc(wb[e].data); endif;
       if !wb[e].full then wb[e].need := Inc(wb[e].need); endif;
       if wb[e].victim then wb[e].victimData := Inc(wb[e].victimData); endif;
+    endif;
+  endfor;
+
+  for t: TrkIdx do
+    if trk[t].valid & trk[t].line = l then
+      trk[t].data := Inc(trk[t].data);
+      if !trk[t].full then trk[t].need := Inc(trk[t].need); endif;
     endif;
   endfor;
 
@@ -318,11 +358,18 @@ begin
   return false;
 end;
 
-function AnyWb(l: Line): boolean;
+function TrackerOf(l: Line): boolean;
 begin
-  return exists e: WbIdx do wb[e].valid & wb[e].line = l endexists;
+  return exists t: TrkIdx do trk[t].valid & trk[t].line = l endexists;
 end;
 
+-- Any entry or tracker of the line blocks its memory read.
+function AnyWb(l: Line): boolean;
+begin
+  return TrackerOf(l) | exists e: WbIdx do wb[e].valid & wb[e].line = l endexists;
+end;
+
+-- Without the early free an issued write keeps its entry until its B.
 function FreeCount(): 0..WbufCount;
 var n: 0..WbufCount;
 begin
@@ -330,13 +377,21 @@ begin
   for e: WbIdx do
     if !wb[e].valid then n := n + 1; endif;
   endfor;
+  if !EarlyFree then
+    for t: TrkIdx do
+      if trk[t].valid then
+        assert n > 0 "issued write without its entry";
+        n := n - 1;
+      endif;
+    endfor;
+  endif;
   return n;
 end;
 
 -- A dropped entry is neither unissued nor forwarded.
 function Unissued(e: WbIdx; l: Line): boolean;
 begin
-  return wb[e].valid & wb[e].line = l & wb[e].state = WbUnissued & !wb[e].dropped;
+  return wb[e].valid & wb[e].line = l & !wb[e].dropped;
 end;
 
 function HasUnissued(l: Line): boolean;
@@ -360,7 +415,8 @@ begin
 end;
 
 -- Forwarding source of a miss: the youngest entry of the line that is not
--- dropped, if it holds a full line whose victim data has arrived. DR4 is
+-- dropped, if it holds a full line whose victim data has arrived. A tracker
+-- holds no data, so an issued write is never forwarded. DR4 is
 -- prevented by taking the youngest. Without the rule the oldest full entry is
 -- taken.
 function IsForwardSource(e: WbIdx; l: Line): boolean;
@@ -390,13 +446,13 @@ end;
 -- DR5 is prevented by the first condition, DR2 and SR1 by the closing hold,
 -- DR7 by sending maintenance by address through this hold and keeping it
 -- behind any MSHR of its line.
-function Held(i: 0..IngressDepth-1): boolean;
+function Held(i: 0..IngressLimit-1): boolean;
 var l: Line;
 begin
   l := ingress[i].line;
   if !NoIngressOrder then
-    for j: 0..IngressDepth-1 do
-      if j < i & ingress[j].line = l then return true; endif;
+    for j: 0..IngressLimit-1 do
+      if j < i & ingress[j].line = l & ingress[j].kind != ReqPrefetch then return true; endif;
     endfor;
   endif;
   if InPipe(l) | InComp(l) then return true; endif;
@@ -412,14 +468,14 @@ end;
 
 -- While an ECC request waits, T0 grants no ingress pass, which bounds the
 -- queue. Full writes for cf_comp do not pass T0.
-function Dispatchable(i: 0..IngressDepth-1): boolean;
+function Dispatchable(i: 0..IngressLimit-1): boolean;
 begin
   if eccCount > 0 & !NoEccIngressStop
      & !(ingress[i].kind = ReqFull & !HasMshr(ingress[i].line)) then
     return false;
   endif;
   switch ingress[i].kind
-  case ReqRead:
+  case ReqRead, ReqPrefetch:
     return credit > 0 & pipeCount < PipeDepth;
   case ReqPartial:
     return ingress[i].beats & credit > 0 & pipeCount < PipeDepth;
@@ -474,9 +530,9 @@ begin
   busy := busy - 1;
 end;
 
-procedure PopIngress(i: 0..IngressDepth-1);
+procedure PopIngress(i: 0..IngressLimit-1);
 begin
-  for j: 0..IngressDepth-2 do
+  for j: 0..IngressLimit-2 do
     if j >= i & j + 1 < ingressCount then ingress[j] := ingress[j + 1]; endif;
   endfor;
   ingressCount := ingressCount - 1;
@@ -488,7 +544,9 @@ begin
   undefine pipe[pipeCount];
   pipe[pipeCount].kind := kind;
   pipe[pipeCount].line := l;
-  if kind != OpClean & kind != OpCleanInv & kind != OpEccInv then pipe[pipeCount].age := age; endif;
+  if kind != OpClean & kind != OpCleanInv & kind != OpEccInv & kind != OpPrefetch then
+    pipe[pipeCount].age := age;
+  endif;
   pipeCount := pipeCount + 1;
 end;
 
@@ -502,13 +560,15 @@ begin
 end;
 
 -- A line handed off by an MSHR of the flush snapshot stays in it.
-procedure PushComp(l: Line; data: Age; dirty: boolean; source: Source; ready: boolean; snap: boolean);
+procedure PushComp(l: Line; data: Age; dirty: boolean; source: Source; ready: boolean; snap: boolean;
+                   prefetched: boolean);
 begin
   undefine comp[compCount];
   comp[compCount].line := l;
   comp[compCount].data := data;
   comp[compCount].dirty := dirty;
   comp[compCount].source := source;
+  comp[compCount].prefetched := prefetched;
   comp[compCount].ready := ready;
   comp[compCount].issued := false;
   comp[compCount].snap := snap;
@@ -521,6 +581,7 @@ begin
   comp[compCount].line := l;
   comp[compCount].dirty := false;
   comp[compCount].source := source;
+  comp[compCount].prefetched := false;
   comp[compCount].ready := false;
   comp[compCount].issued := false;
   comp[compCount].snap := snap;
@@ -529,7 +590,7 @@ end;
 
 procedure RemoveComp(i: 0..CompCount-1);
 begin
-  for j: 0..CompCount-2 do
+  for j: 0..CompCount-1 do
     if j >= i & j + 1 < compCount then comp[j] := comp[j + 1]; endif;
   endfor;
   compCount := compCount - 1;
@@ -571,6 +632,7 @@ begin
   mshr[slot].valid := true;
   mshr[slot].line := l;
   mshr[slot].failed := false;
+  mshr[slot].prefetch := false;
   mshr[slot].count := 0;
   if fromCache & !set.bad then
     mshr[slot].source := SrcCache;
@@ -594,22 +656,52 @@ begin
   if fromCache & set.bad then mshr[slot].source := SrcCache; endif;
 end;
 
--- Entry e is freed, and a dropped entry that it replaced stops waiting for it.
--- Settle then frees every dropped entry whose own data is in.
-procedure Release(e: WbIdx);
+-- A prefetch entry reads memory and has no target.
+procedure AllocatePrefetch(l: Line);
+var found: boolean;
+var slot: MshrIdx;
 begin
-  for f: WbIdx do
-    if wb[f].valid & f != e & wb[f].line = wb[e].line & wb[f].rank > wb[e].rank then
-      wb[f].rank := wb[f].rank - 1;
+  found := false;
+  for m: MshrIdx do
+    if !found & !mshr[m].valid then
+      found := true;
+      slot := m;
     endif;
   endfor;
+  assert found "no free MSHR at the decision stage";
+  undefine mshr[slot];
+  mshr[slot].valid := true;
+  mshr[slot].line := l;
+  mshr[slot].failed := false;
+  mshr[slot].prefetch := true;
+  mshr[slot].count := 0;
+  mshr[slot].source := SrcMemory;
+  mshr[slot].state := AnyWb(l) ? MsWaitWb : MsRead;
+end;
+
+-- A write of rank r of line l has left, so the later ones move down.
+procedure Rerank(l: Line; r: Rank);
+begin
+  for f: WbIdx do
+    if wb[f].valid & wb[f].line = l & wb[f].rank > r then wb[f].rank := wb[f].rank - 1; endif;
+  endfor;
+  for t: TrkIdx do
+    if trk[t].valid & trk[t].line = l & trk[t].rank > r then trk[t].rank := trk[t].rank - 1; endif;
+  endfor;
+end;
+
+-- Dropped entry e is freed, and a dropped entry that it replaced stops
+-- waiting for it.
+procedure Release(e: WbIdx);
+begin
+  Rerank(wb[e].line, wb[e].rank);
   undefine wb[e];
   wb[e].valid := false;
   maint.wait[e] := false;
   maint.caused[e] := false;
   for f: WbIdx do
-    if wb[f].valid & wb[f].dropped then
-      if wb[f].successor = e then wb[f].dropWait := false; endif;
+    if wb[f].valid & wb[f].dropped & !wb[f].successorIssued & wb[f].successor = e then
+      wb[f].dropWait := false;
     endif;
   endfor;
 end;
@@ -623,6 +715,21 @@ begin
       endif;
     endfor;
   endfor;
+end;
+
+-- Entries and trackers of line l other than entry e, which is the rank of a
+-- new entry e.
+function Writes(l: Line; e: WbIdx): Rank;
+var n: 0..WbufCount+TrackerCount;
+begin
+  n := 0;
+  for f: WbIdx do
+    if wb[f].valid & f != e & wb[f].line = l then n := n + 1; endif;
+  endfor;
+  for t: TrkIdx do
+    if trk[t].valid & trk[t].line = l then n := n + 1; endif;
+  endfor;
+  return n;
 end;
 
 -- A write-back from T3 is a whole line, and its data comes from the data path
@@ -663,6 +770,7 @@ begin
         if e != slot & Unissued(e, l) then
           wb[e].dropped := true;
           wb[e].dropWait := true;
+          wb[e].successorIssued := false;
           wb[e].successor := slot;
         endif;
       endfor;
@@ -671,15 +779,11 @@ begin
     wb[slot].valid := true;
     wb[slot].line := l;
     wb[slot].full := true;
-    wb[slot].state := WbUnissued;
-    wb[slot].rank := 0;
     wb[slot].victim := true;
     wb[slot].victimData := victimData;
     wb[slot].dropped := false;
     wb[slot].dropWait := false;
-    for f: WbIdx do
-      if wb[f].valid & f != slot & wb[f].line = l then wb[slot].rank := wb[slot].rank + 1; endif;
-    endfor;
+    wb[slot].rank := Writes(l, slot);
   endif;
 end;
 
@@ -696,16 +800,12 @@ begin
       wb[e].valid := true;
       wb[e].line := l;
       wb[e].full := full;
-      wb[e].state := WbUnissued;
-      wb[e].rank := 0;
       wb[e].victim := false;
       wb[e].data := data;
       if !full then wb[e].need := need; endif;
       wb[e].dropped := false;
       wb[e].dropWait := false;
-      for f: WbIdx do
-        if wb[f].valid & f != e & wb[f].line = l then wb[e].rank := wb[e].rank + 1; endif;
-      endfor;
+      wb[e].rank := Writes(l, e);
     endif;
   endfor;
   assert done "no write-back entry for a partial line";
@@ -728,6 +828,10 @@ begin
     maint.wait[e] := wb[e].valid & (all | wb[e].line = maint.line)
                      & (!OwnWritebacksOnly | maint.caused[e]);
   endfor;
+  for t: TrkIdx do
+    maint.trackerWait[t] := trk[t].valid & (all | trk[t].line = maint.line)
+                            & (!OwnWritebacksOnly | maint.trackerCaused[t]);
+  endfor;
   maint.state := MtWait;
 end;
 
@@ -743,13 +847,14 @@ begin
   set.valid := false;
 end;
 
-procedure Place(l: Line; data: Age; dirty: boolean);
+procedure Place(l: Line; data: Age; dirty: boolean; prefetched: boolean);
 begin
   set.valid := true;
   set.line := l;
   set.data := data;
   set.dirty := dirty;
   set.bad := false;
+  set.prefetched := prefetched;
 end;
 
 procedure Drop();
@@ -784,11 +889,22 @@ begin
   l := op.line;
   joined := false;
   switch op.kind
+  -- A prefetch pass is dropped when its line is valid, has an MSHR entry or
+  -- has any write-back entry or tracker.
+  case OpPrefetch:
+    if !NoPrefetchDrop & (Present(l) | HasMshr(l) | AnyWb(l)) then
+      credit := credit + 1;
+    else
+      AllocatePrefetch(l);
+    endif;
+
   case OpRead, OpPartial, OpMerge:
-    -- DR1 is prevented by an MSHR match taking precedence over a tag hit.
+    -- DR1 is prevented by an MSHR match taking precedence over a tag hit. The
+    -- first demand join of a prefetch entry clears its flag (PF2).
     for m: MshrIdx do
       if mshr[m].valid & mshr[m].line = l & (!NoMshrFirst | !Present(l) | op.kind = OpMerge) then
         joined := true;
+        if !NoPrefetchJoinClear then mshr[m].prefetch := false; endif;
         if op.kind = OpRead then
           AddTarget(m, TgRead, op.age);
         else
@@ -802,6 +918,7 @@ begin
       if op.kind = OpMerge then
         error "merge finds no MSHR";
       elsif op.kind = OpRead & Present(l) then
+        set.prefetched := false;
         -- an uncorrectable error answers SLVERR and carries no data
         if set.bad then
           if !set.dirty then EccRequest(l); endif;
@@ -814,6 +931,7 @@ begin
         Allocate(l, false, slot);
         AddTarget(slot, TgRead, op.age);
       else
+        if Present(l) then set.prefetched := false; endif;
         Allocate(l, Present(l), slot);
         AddTarget(slot, TgPartial, op.age);
         Ack(l, op.age);
@@ -832,7 +950,7 @@ begin
       if op.dirty then WriteBack(l, op.age, entry); endif;
     else
       if set.valid & !Present(l) then Evict(false); endif;
-      Place(l, op.age, op.dirty);
+      Place(l, op.age, op.dirty, op.prefetched);
     endif;
     if op.source = SrcWrite then Ack(l, op.age); endif;
     assert compCount > 0 & comp[0].issued & comp[0].line = l "install is not the oldest in cf_comp";
@@ -912,10 +1030,13 @@ begin
     endif;
   endfor;
 
+  -- An entry that no demand joined installs clean with the prefetched bit
+  -- (PF2). A failed one with no target leaves nothing.
   if mshr[m].failed then
     if have then WritePartial(mshr[m].line, full, need, data); endif;
   else
-    PushComp(mshr[m].line, data, dirty, mshr[m].source, true, maint.mshrSnap[m]);
+    if mshr[m].prefetch then dirty := false; endif;
+    PushComp(mshr[m].line, data, dirty, mshr[m].source, true, maint.mshrSnap[m], mshr[m].prefetch);
   endif;
   FreeMshr(m);
 end;
@@ -939,12 +1060,9 @@ begin
   return pipeCount > 0 & !T3Ready(false);
 end;
 
--- One write per line outstanding downstream (DR4).
-function OtherOutstanding(e: WbIdx): boolean;
+function FreeTracker(): boolean;
 begin
-  return exists f: WbIdx do
-           f != e & wb[f].valid & wb[f].line = wb[e].line & wb[f].state != WbUnissued
-         endexists;
+  return exists t: TrkIdx do !trk[t].valid endexists;
 end;
 
 function CreditsHeld(): 0..MshrCount + PipeDepth + MshrCount;
@@ -955,7 +1073,8 @@ begin
     if mshr[m].valid then n := n + 1; endif;
   endfor;
   for i: 0..PipeDepth-1 do
-    if i < pipeCount & (pipe[i].kind = OpRead | pipe[i].kind = OpPartial | pipe[i].kind = OpMerge) then
+    if i < pipeCount & (pipe[i].kind = OpRead | pipe[i].kind = OpPartial | pipe[i].kind = OpMerge
+                        | pipe[i].kind = OpPrefetch) then
       n := n + 1;
     endif;
   endfor;
@@ -971,6 +1090,9 @@ begin
   if Present(l) & !set.bad then return set.data; endif;
   v := memory[l];
   for r: Rank do
+    for t: TrkIdx do
+      if trk[t].valid & trk[t].line = l & trk[t].rank = r then v := ApplyTracker(v, t); endif;
+    endfor;
     for e: WbIdx do
       if wb[e].valid & wb[e].line = l & wb[e].rank = r & !wb[e].dropped then
         v := Apply(v, e);
@@ -983,7 +1105,7 @@ end;
 function Settled(l: Line): boolean;
 begin
   if InPipe(l) | InComp(l) | HasMshr(l) then return false; endif;
-  for i: 0..IngressDepth-1 do
+  for i: 0..IngressLimit-1 do
     if i < ingressCount & ingress[i].line = l then return false; endif;
   endfor;
   return !exists e: WbIdx do wb[e].valid & wb[e].line = l & wb[e].victim endexists;
@@ -1016,6 +1138,9 @@ begin
       if wb[e].victim then v := Newer(v, wb[e].victimData); endif;
     endif;
   endfor;
+  for t: TrkIdx do
+    if trk[t].valid & trk[t].line = l then v := Newer(v, trk[t].data); endif;
+  endfor;
   return v;
 end;
 
@@ -1038,9 +1163,36 @@ begin
   return WritesInMaint | maint.state = MtIdle;
 end;
 
+function QueuedPrefetches(): 0..IngressLimit;
+var n: 0..IngressLimit;
+begin
+  n := 0;
+  for i: 0..IngressLimit-1 do
+    if i < ingressCount & ingress[i].kind = ReqPrefetch then n := n + 1; endif;
+  endfor;
+  return n;
+end;
+
+function PrefetchesOut(): 0..IngressLimit + PipeDepth;
+var n: 0..IngressLimit + PipeDepth;
+begin
+  n := QueuedPrefetches();
+  for i: 0..PipeDepth-1 do
+    if i < pipeCount & pipe[i].kind = OpPrefetch then n := n + 1; endif;
+  endfor;
+  return n;
+end;
+
+-- Demand requests have room of their own, because a prefetch is inserted only
+-- while many queue entries are free.
+function DemandRoom(count: 1..2): boolean;
+begin
+  return ingressCount - QueuedPrefetches() + count <= IngressDepth;
+end;
+
 function CanAccept(count: 1..2): boolean;
 begin
-  return busy + count <= RequestCount & ingressCount + count <= IngressDepth
+  return busy + count <= RequestCount & DemandRoom(count)
          & busy + count + AckedPending() <= InFlightLimit;
 end;
 
@@ -1082,11 +1234,19 @@ startstate
     undefine wb[e];
     wb[e].valid := false;
   endfor;
+  for t: TrkIdx do
+    undefine trk[t];
+    trk[t].valid := false;
+  endfor;
   undefine maint;
   maint.state := MtIdle;
   for e: WbIdx do
     maint.wait[e] := false;
     maint.caused[e] := false;
+  endfor;
+  for t: TrkIdx do
+    maint.trackerWait[t] := false;
+    maint.trackerCaused[t] := false;
   endfor;
   for m: MshrIdx do
     maint.mshrSnap[m] := false;
@@ -1132,10 +1292,10 @@ ruleset l: Line do
 endruleset;
 
 -- W beats arrive in AW order
-ruleset i: 0..IngressDepth-1 do
+ruleset i: 0..IngressLimit-1 do
   rule "write beats"
     i < ingressCount & IsWrite(ingress[i].kind) & !ingress[i].beats
-    & !exists j: 0..IngressDepth-1 do
+    & !exists j: 0..IngressLimit-1 do
          j < i & IsWrite(ingress[j].kind) & !ingress[j].beats
        endexists
   ==>
@@ -1144,9 +1304,24 @@ ruleset i: 0..IngressDepth-1 do
   end;
 endruleset;
 
+-- PREFETCH
+-- Any line may be prefetched at any time, which covers every trigger. The unit
+-- inserts nothing while maintenance runs.
+ruleset l: Line do
+  rule "prefetch inserted"
+    Prefetch & maint.state = MtIdle & PrefetchesOut() < PrefetchLimit
+  ==>
+  begin
+    undefine ingress[ingressCount];
+    ingress[ingressCount].kind := ReqPrefetch;
+    ingress[ingressCount].line := l;
+    ingressCount := ingressCount + 1;
+  end;
+endruleset;
+
 -- INGRESS DISPATCH
 
-ruleset i: 0..IngressDepth-1 do
+ruleset i: 0..IngressLimit-1 do
   rule "dispatch"
     i < ingressCount & !Held(i) & Dispatchable(i)
   ==>
@@ -1166,12 +1341,15 @@ ruleset i: 0..IngressDepth-1 do
         credit := credit - 1;
         PushPipe(OpMerge, request.line, request.age);
       else
-        PushComp(request.line, request.age, true, SrcWrite, true, false);
+        PushComp(request.line, request.age, true, SrcWrite, true, false, false);
       endif;
     case ReqClean:
       PushPipe(OpClean, request.line, 0);
     case ReqCleanInv:
       PushPipe(OpCleanInv, request.line, 0);
+    case ReqPrefetch:
+      credit := credit - 1;
+      PushPipe(OpPrefetch, request.line, 0);
     endswitch;
   end;
 endruleset;
@@ -1188,6 +1366,7 @@ ruleset i: 0..CompCount-1 do
     PushPipe(OpInstall, comp[i].line, comp[i].data);
     pipe[pipeCount - 1].dirty := comp[i].dirty;
     pipe[pipeCount - 1].source := comp[i].source;
+    pipe[pipeCount - 1].prefetched := comp[i].prefetched;
   end;
 endruleset;
 
@@ -1233,7 +1412,7 @@ ruleset m: MshrIdx do
       if mshr[m].failed then
         PushCompNoData(mshr[m].line, SrcMemory, maint.mshrSnap[m]);
       else
-        PushComp(mshr[m].line, mshr[m].data, false, SrcMemory, false, maint.mshrSnap[m]);
+        PushComp(mshr[m].line, mshr[m].data, false, SrcMemory, false, maint.mshrSnap[m], mshr[m].prefetch);
       endif;
     else
       mshr[m].state := MsClosing;
@@ -1297,21 +1476,62 @@ ruleset e: WbIdx do
     Settle();
   end;
 
+  -- The master takes the line, which frees the entry. Its line waits in a
+  -- tracker for B, and a newer entry of the line waits for that B (DR4).
   rule "issue write-back"
-    wb[e].valid & wb[e].state = WbUnissued & !wb[e].victim & !wb[e].dropped
-    & (NoSingleUnissued | !OtherOutstanding(e)) & Triggered(e)
+    wb[e].valid & !wb[e].victim & !wb[e].dropped & FreeTracker()
+    & (NoSingleUnissued | !TrackerOf(wb[e].line)) & Triggered(e)
   ==>
+  var done: boolean;
+  var slot: TrkIdx;
   begin
-    wb[e].state := WbIssued;
+    done := false;
+    for t: TrkIdx do
+      if !done & !trk[t].valid then
+        done := true;
+        slot := t;
+      endif;
+    endfor;
+    undefine trk[slot];
+    trk[slot].valid := true;
+    trk[slot].line := wb[e].line;
+    trk[slot].full := wb[e].full;
+    if !wb[e].full then trk[slot].need := wb[e].need; endif;
+    trk[slot].data := wb[e].data;
+    trk[slot].rank := wb[e].rank;
+    maint.trackerWait[slot] := maint.wait[e];
+    maint.trackerCaused[slot] := maint.caused[e];
+    for f: WbIdx do
+      if wb[f].valid & wb[f].dropped & !wb[f].successorIssued & wb[f].successor = e then
+        wb[f].successorIssued := true;
+        undefine wb[f].successor;
+        wb[f].successorTracker := slot;
+      endif;
+    endfor;
+    undefine wb[e];
+    wb[e].valid := false;
+    maint.wait[e] := false;
+    maint.caused[e] := false;
   end;
+endruleset;
 
-  -- memory takes the write when it sends B
+-- memory takes the write when it sends B
+ruleset t: TrkIdx do
   rule "B response"
-    wb[e].valid & wb[e].state = WbIssued
+    trk[t].valid
   ==>
   begin
-    memory[wb[e].line] := Apply(memory[wb[e].line], e);
-    Release(e);
+    memory[trk[t].line] := ApplyTracker(memory[trk[t].line], t);
+    Rerank(trk[t].line, trk[t].rank);
+    for f: WbIdx do
+      if wb[f].valid & wb[f].dropped & wb[f].successorIssued & wb[f].successorTracker = t then
+        wb[f].dropWait := false;
+      endif;
+    endfor;
+    undefine trk[t];
+    trk[t].valid := false;
+    maint.trackerWait[t] := false;
+    maint.trackerCaused[t] := false;
     Settle();
   end;
 endruleset;
@@ -1359,7 +1579,7 @@ end;
 ruleset l: Line do
   rule "clean by address"
     MaintByAddress & AddressClean & maint.state = MtIdle
-    & (NoMaintHold ? pipeCount < PipeDepth : ingressCount < IngressDepth)
+    & (NoMaintHold ? pipeCount < PipeDepth : DemandRoom(1))
   ==>
   begin
     maint.state := MtAddress;
@@ -1377,7 +1597,7 @@ ruleset l: Line do
   end;
 
   rule "clean and invalidate by address"
-    MaintByAddress & maint.state = MtIdle & (NoMaintHold ? pipeCount < PipeDepth : ingressCount < IngressDepth)
+    MaintByAddress & maint.state = MtIdle & (NoMaintHold ? pipeCount < PipeDepth : DemandRoom(1))
   ==>
   begin
     maint.state := MtAddress;
@@ -1445,6 +1665,7 @@ end;
 
 rule "maintenance completes"
   maint.state = MtWait & forall e: WbIdx do !maint.wait[e] endforall
+  & forall t: TrkIdx do !maint.trackerWait[t] endforall
 ==>
 begin
   if maint.kind = MaintFlush then
@@ -1461,6 +1682,10 @@ begin
   for e: WbIdx do
     maint.wait[e] := false;
     maint.caused[e] := false;
+  endfor;
+  for t: TrkIdx do
+    maint.trackerWait[t] := false;
+    maint.trackerCaused[t] := false;
   endfor;
   for m: MshrIdx do
     maint.mshrSnap[m] := false;
@@ -1498,6 +1723,10 @@ invariant "one cf_comp entry per line"
 
 invariant "MSHR credits balance"
   CreditsHeld() = MshrCount;
+
+-- Only an entry that no demand joined sets the prefetched bit.
+invariant "prefetched line is dirty"
+  set.valid -> !(set.prefetched & set.dirty);
 
 invariant "memory read passes a write-back"
   forall m: MshrIdx do
