@@ -111,7 +111,7 @@ module cf_slice
 
   localparam int unsigned LineAddrWidth = line_addr_width(Cfg);
   localparam int unsigned ErrSources = 3;
-  localparam int unsigned EventSources = 6;
+  localparam int unsigned EventSources = 7;
   localparam int unsigned PassWritebacks = 2 * SuperLines;
   localparam int unsigned WbufFreeWidth = $clog2(Cfg.WbufEntries + 1);
 
@@ -153,6 +153,15 @@ module cf_slice
   logic [TpReadCopies-1:0][set_width(Cfg)-1:0] tp_req_set;
   logic tp_grant_valid;
   laddr_t tp_grant_laddr;
+
+  // prefetcher
+  logic pf_trigger_valid;
+  pf_trigger_t pf_trigger;
+  logic pf_req_valid;
+  logic pf_req_ready;
+  pf_req_t pf_req;
+  logic tp_pf_credit_return;
+  logic pf_quiet;
 
   // tracker
   logic [TpStages-1:0] tp_busy_valid;
@@ -238,6 +247,7 @@ module cf_slice
   laddr_t tp_wbuf_fwd_laddr;
   logic tp_wbuf_fwd_hit;
   wbuf_idx_t tp_wbuf_fwd_idx;
+  logic tp_wbuf_line_busy;
   logic [WbufFreeWidth-1:0] tp_wbuf_free_count;
   wbuf_idx_t [PassWritebacks-1:0] tp_wbuf_free_list;
   logic [WbufFreeWidth-1:0] tp_wbuf_alloc_limit;
@@ -321,6 +331,7 @@ module cf_slice
   cf_ingress #(
       .Cfg        (Cfg),
       .tp_req_t   (tp_req_t),
+      .pf_req_t   (pf_req_t),
       .comp_in_t  (comp_in_t),
       .maint_req_t(maint_req_t),
       .ret_t      (ret_t),
@@ -402,6 +413,10 @@ module cf_slice
       .maint_req_valid_i    (maint_req_valid),
       .maint_req_ready_o    (maint_req_ready),
       .maint_req_i          (maint_req),
+      .pf_valid_i           (pf_req_valid),
+      .pf_ready_o           (pf_req_ready),
+      .pf_i                 (pf_req),
+      .tp_pf_credit_return_i(tp_pf_credit_return),
       .events_o             (events[0])
   );
 
@@ -417,6 +432,7 @@ module cf_slice
       .mshr_req_t    (mshr_req_t),
       .wb_alloc_t    (wb_alloc_t),
       .fwd_req_t     (fwd_req_t),
+      .pf_trigger_t  (pf_trigger_t),
       .ReadCopies    (TpReadCopies)
   ) u_tagpipe (
       .clk_i               (clk_i),
@@ -476,6 +492,10 @@ module cf_slice
       .quota_i             (ctrl.quota),
       .occupancy_o         (status.occupancy),
       .dcmd_idle_o         (dcmd_idle),
+      .wbuf_line_busy_i    (tp_wbuf_line_busy),
+      .pf_trigger_valid_o  (pf_trigger_valid),
+      .pf_trigger_o        (pf_trigger),
+      .pf_credit_return_o  (tp_pf_credit_return),
       .events_o            (events[1])
   );
 
@@ -669,6 +689,7 @@ module cf_slice
       .fwd_laddr_i        (tp_wbuf_fwd_laddr),
       .fwd_hit_o          (tp_wbuf_fwd_hit),
       .fwd_idx_o          (tp_wbuf_fwd_idx),
+      .fwd_line_busy_o    (tp_wbuf_line_busy),
       .free_count_o       (tp_wbuf_free_count),
       .free_list_o        (tp_wbuf_free_list),
       .tp_waiting_i       (tp_wbuf_waiting),
@@ -824,7 +845,34 @@ module cf_slice
   );
 
   assign status.init_done = init_done;
-  assign status.pf_degree = '0;
+
+  // SUPER-BLOCK PREFETCHER
+  assign pf_quiet = !init_done || status.maint_busy || status.power_busy;
+
+  cf_prefetch #(
+      .Cfg         (Cfg),
+      .pf_trigger_t(pf_trigger_t),
+      .pf_req_t    (pf_req_t)
+  ) u_prefetch (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_n),
+      .enable_i       (ctrl.pf_enable),
+      .part_mask_i    (ctrl.pf_part_mask),
+      .max_degree_i   (ctrl.pf_max_degree),
+      .low_i          (ctrl.pf_low),
+      .high_i         (ctrl.pf_high),
+      .quiet_i        (pf_quiet),
+      .trigger_valid_i(pf_trigger_valid),
+      .trigger_i      (pf_trigger),
+      .issued_i       (events[1].pf_issued),
+      .useful_i       (events[1].pf_useful),
+      .late_i         (events[3].pf_late),
+      .req_valid_o    (pf_req_valid),
+      .req_ready_i    (pf_req_ready),
+      .req_o          (pf_req),
+      .degree_o       (status.pf_degree),
+      .events_o       (events[6])
+  );
 
   // Memory attributes and QoS are accepted and ignored.
   logic unused_attributes;
