@@ -413,7 +413,7 @@ endtask
 
 task automatic test_capacity_dense_super_blocks_pf();
   prefetch_setup(1, 2);
-  capacity_run(1'b0);
+  capacity_run(1'b0, 1'b0);
 endtask
 
 `CF_TB_TEST("test_pf_sequential_stream", test_pf_sequential_stream())

@@ -197,6 +197,8 @@ function automatic addr_t dirty_stream_line(int unsigned first_tag, int unsigned
   );
 endfunction
 
+localparam int unsigned DirtyStreamDrain = 4096 + 400;  // WB_AGE at reset and a margin
+
 task automatic measure_dirty_stream(input int unsigned size, input int unsigned first_tag,
                                     input string what);
   int unsigned blocks;  // super-blocks of dirty lines in each set
@@ -266,9 +268,15 @@ task automatic measure_dirty_stream(input int unsigned size, input int unsigned 
   end
 
   // EVERY FILL EVICTED DIRTY DATA
+  // The last entries can wait below the high watermark until their age bound (WB_AGE).
   wait_idle();
   reg_read(0, RegCntEviction, evictions);
   reg_read(0, RegCntWriteBack, writebacks);
+  for (int unsigned waited = 0; writebacks < evictions && waited < DirtyStreamDrain; waited += 100
+       ) begin
+    clocks(100);
+    reg_read(0, RegCntWriteBack, writebacks);
+  end
   $display("%s: %0d lines evicted, %0d written back", what, evictions, writebacks);
   if (evictions != count || writebacks != count) begin
     fail($sformatf(
