@@ -404,11 +404,23 @@ module cf_csr
   logic mapped;
   logic [ApbDataWidth-1:0] read_data;
   logic [WordAddrWidth-1:0] counter_word;
+  logic [WordAddrWidth-1:0] read_word_q;
+
+  // The read mux selects with the address registered in the cycle before, which APB holds
+  // from the setup phase into the access phase. No path then runs from the address to the
+  // read data, and the registers read are still those of the access cycle.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_word_q <= '0;
+    end else begin
+      read_word_q <= word;
+    end
+  end
 
   // Padded to a power of two so that every index value selects an entry
   logic [CounterViews-1:0][CountWidth-1:0] counter_view;
 
-  assign counter_word = word - RegCounter;
+  assign counter_word = read_word_q - RegCounter;
 
   // The range check above the index uses the full word.
   logic unused_counter_word;
@@ -425,7 +437,7 @@ module cf_csr
   always_comb begin
     mapped = 1'b1;
     read_data = '0;
-    case (word)
+    case (read_word_q)
       RegId: read_data = IdValue;
       RegVersion: read_data = VersionValue;
       RegCtrl: read_data[0] = scrub_enable_q;
@@ -462,11 +474,13 @@ module cf_csr
       RegPfStatus: read_data[1:0] = status_i.pf_degree;
       RegCntClear: read_data = '0;
       default: begin
-        if (word >= RegQuota && word < RegQuota + WordAddrWidth'(Partitions)) begin
-          read_data[QuotaWidth-1:0] = quota_q[word[1:0]];
-        end else if (word >= RegOccupancy && word < RegOccupancy + WordAddrWidth'(Partitions)) begin
-          read_data[QuotaWidth-1:0] = status_i.occupancy[word[1:0]];
-        end else if (word >= RegCounter && word < RegCounter + WordAddrWidth'(Counters)) begin
+        if (read_word_q >= RegQuota && read_word_q < RegQuota + WordAddrWidth'(Partitions)) begin
+          read_data[QuotaWidth-1:0] = quota_q[read_word_q[1:0]];
+        end else if (read_word_q >= RegOccupancy &&
+                     read_word_q < RegOccupancy + WordAddrWidth'(Partitions)) begin
+          read_data[QuotaWidth-1:0] = status_i.occupancy[read_word_q[1:0]];
+        end else if (read_word_q >= RegCounter &&
+                     read_word_q < RegCounter + WordAddrWidth'(Counters)) begin
           read_data = counter_view[counter_word[CounterIndexWidth-1:0]];
         end else begin
           mapped = 1'b0;
@@ -490,6 +504,9 @@ module cf_csr
   ) && $stable(
       apb_pwrite_i
   ));
+
+  read_word_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) access |-> read_word_q == word);
 
   go_single_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

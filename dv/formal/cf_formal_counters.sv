@@ -122,6 +122,25 @@ module cf_formal_counters
       else assume (rst_ni);
   end
 
+  // An access phase keeps the address and direction of the cycle before it, the setup phase
+  // or an earlier access cycle, because the read data is selected with the address of that
+  // cycle.
+  logic psel_q = 1'b0;
+  logic pwrite_q = 1'b0;
+  logic [ApbAddrWidth-1:0] paddr_q = '0;
+
+  always_ff @(posedge clk_i) begin
+    psel_q   <= apb_psel_i;
+    pwrite_q <= apb_pwrite_i;
+    paddr_q  <= apb_paddr_i;
+  end
+
+  always_comb begin
+    if (started_q && apb_psel_i && apb_penable_i) begin
+      assume (psel_q && paddr_q == apb_paddr_i && pwrite_q == apb_pwrite_i);
+    end
+  end
+
   // READ CHECKS
   logic counter_read;
   logic [4:0] counter_index;
