@@ -139,13 +139,15 @@ function automatic int unsigned directed_reads(addr_t address);
   return directed_reads_of.exists(key_of(address)) ? directed_reads_of[key_of(address)] : 0;
 endfunction
 
-// Upstream idle and no valid on a downstream channel for a while, so that every prefetch
-// has been filled and installed and every event has reached its counter.
+// Upstream idle, no downstream read or write open and no valid on a downstream channel for a
+// while, so that every prefetch has been filled and installed and every event has reached its
+// counter. Quiet channels alone are not enough behind a slow memory.
 task automatic directed_settle();
   int unsigned waited;
   wait_idle(2);
   waited = 0;
-  while (cycle < directed_down_last + DirectedQuietCycles && waited < DirectedWaitLimit) begin
+  while ((directed_reads_out != 0 || mem_writes_out[0] != 0 ||
+          cycle < directed_down_last + DirectedQuietCycles) && waited < DirectedWaitLimit) begin
     @(posedge clk);
     waited++;
   end
@@ -334,10 +336,24 @@ task automatic test_pf_demand_passes_queued_prefetch();
 endtask
 
 // PF2
+// The prefetched super-block holds raw lines and the fill uses lines of one sub-block, so
+// that it is the victim that frees the most sub-blocks once it turns cold.
+task automatic directed_fill_small(input int unsigned set, input int unsigned first_tag,
+                                   input int unsigned super_blocks);
+  for (int unsigned block = 0; block < super_blocks; block++) begin
+    for (int unsigned line = 0; line < SuperLines; line++) begin
+      write_line(line_at(set, first_tag + block, line), make_line(1), 1 + line);
+    end
+  end
+endtask
+
 task automatic directed_write_joins(input bit full);
   addr_t target;
   int unsigned since;
   target = line_at(5, 9, 1);
+  for (int unsigned line = 0; line < SuperLines; line++) begin
+    directed_seed(line_at(5, 9, line), RawSize);
+  end
   set_memory(200);
   reg_write(0, RegWbAge, 64);
   prefetch_setup(1, 2);
@@ -356,7 +372,7 @@ task automatic directed_write_joins(input bit full);
 
   // eviction must write the line back
   since = cycle;
-  evict_by_filling(5, 20, 17);
+  directed_fill_small(5, 20, 24);
   directed_settle();
   if (line_cached(0, key_of(target))) begin
     fail("the joined line was not evicted by the fill");
