@@ -1,12 +1,10 @@
-// Directed tests of the super-block prefetcher, judged at the ports and through the counters.
-
 // CONSTANTS
 localparam logic [31:0] PfCtrlReset = 32'h2008_0F20;
 localparam int unsigned DirectedQuietCycles = 64;  // downstream channels idle before a count
 localparam int unsigned DirectedWaitLimit = 20000;
 localparam int unsigned DirectedSlowMemory = 400;
 localparam int unsigned DirectedIngressPrefetches = 4;
-localparam int unsigned DirectedPassSlack = 96;  // added to an idle miss in the PF1 bound
+localparam int unsigned DirectedPassSlack = 96;  // added to an idle miss for a read behind a prefetch
 localparam int unsigned DirectedQuota = 48;  // sub-blocks of partition 0 in the quota test
 
 typedef struct {
@@ -279,7 +277,7 @@ task automatic directed_expect_all_credits(input int unsigned first_tag);
   set_memory(20);
 endtask
 
-// PF1
+// DEMAND BEHIND A QUEUED PREFETCH
 task automatic test_pf_demand_passes_queued_prefetch();
   int unsigned baseline;
   int unsigned bound;
@@ -335,7 +333,7 @@ task automatic test_pf_demand_passes_queued_prefetch();
   flush_and_compare();
 endtask
 
-// PF2
+// WRITES THAT JOIN A PREFETCH
 // The prefetched super-block holds raw lines and the fill uses lines of one sub-block, so
 // that it is the victim that frees the most sub-blocks once it turns cold.
 task automatic directed_fill_small(input int unsigned set, input int unsigned first_tag,
@@ -397,7 +395,7 @@ task automatic test_pf_full_write_joins();
   directed_write_joins(1);
 endtask
 
-// PF3
+// LINE IN THE WRITE-BACK BUFFER
 task automatic test_pf_line_in_write_back_buffer();
   addr_t sent_line;
   addr_t queued_line;
@@ -998,6 +996,9 @@ task automatic test_pf_useful_and_useless();
   directed_expect_block(2, 5, -1, "after the hits");
 
   // unused lines leave by invalidation and by eviction
+  for (int unsigned line = 0; line < SuperLines; line++) begin
+    directed_seed(line_at(6, 7, line), RawSize);
+  end
   read_line(line_at(6, 7, 0), 7);
   directed_settle();
   directed_expect_block(6, 7, -1, "second prefetched super-block");
@@ -1005,7 +1006,7 @@ task automatic test_pf_useful_and_useless();
   wait_maint_done(0);
   directed_settle();
   directed_expect_pf(6, 0, 3, 0, 1, 0, "invalidation of an unused line");
-  evict_by_filling(6, 20, 17);
+  directed_fill_small(6, 20, 24);
   directed_settle();
   directed_expect_pf(6, 0, 3, 0, 3, 0, "eviction of unused lines");
   for (int unsigned line = 1; line < SuperLines; line++) begin
