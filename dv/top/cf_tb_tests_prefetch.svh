@@ -1,12 +1,10 @@
-// Directed tests of the super-block prefetcher, judged at the ports and through the counters.
-
 // CONSTANTS
 localparam logic [31:0] PfCtrlReset = 32'h2008_0F20;
 localparam int unsigned DirectedQuietCycles = 64;  // downstream channels idle before a count
 localparam int unsigned DirectedWaitLimit = 20000;
 localparam int unsigned DirectedSlowMemory = 400;
 localparam int unsigned DirectedIngressPrefetches = 4;
-localparam int unsigned DirectedPassSlack = 96;  // added to an idle miss in the PF1 bound
+localparam int unsigned DirectedPassSlack = 96;  // added to an idle miss for a read behind a prefetch
 localparam int unsigned DirectedQuota = 48;  // sub-blocks of partition 0 in the quota test
 
 typedef struct {
@@ -139,13 +137,15 @@ function automatic int unsigned directed_reads(addr_t address);
   return directed_reads_of.exists(key_of(address)) ? directed_reads_of[key_of(address)] : 0;
 endfunction
 
-// Upstream idle and no valid on a downstream channel for a while, so that every prefetch
-// has been filled and installed and every event has reached its counter.
+// Upstream idle, no downstream read or write open and no valid on a downstream channel for a
+// while, so that every prefetch has been filled and installed and every event has reached its
+// counter. Quiet channels alone are not enough behind a slow memory.
 task automatic directed_settle();
   int unsigned waited;
   wait_idle(2);
   waited = 0;
-  while (cycle < directed_down_last + DirectedQuietCycles && waited < DirectedWaitLimit) begin
+  while ((directed_reads_out != 0 || mem_writes_out[0] != 0 ||
+          cycle < directed_down_last + DirectedQuietCycles) && waited < DirectedWaitLimit) begin
     @(posedge clk);
     waited++;
   end
@@ -277,7 +277,7 @@ task automatic directed_expect_all_credits(input int unsigned first_tag);
   set_memory(20);
 endtask
 
-// PF1
+// DEMAND BEHIND A QUEUED PREFETCH
 task automatic test_pf_demand_passes_queued_prefetch();
   int unsigned baseline;
   int unsigned bound;
@@ -333,11 +333,25 @@ task automatic test_pf_demand_passes_queued_prefetch();
   flush_and_compare();
 endtask
 
-// PF2
+// WRITES THAT JOIN A PREFETCH
+// The prefetched super-block holds raw lines and the fill uses lines of one sub-block, so
+// that it is the victim that frees the most sub-blocks once it turns cold.
+task automatic directed_fill_small(input int unsigned set, input int unsigned first_tag,
+                                   input int unsigned super_blocks);
+  for (int unsigned block = 0; block < super_blocks; block++) begin
+    for (int unsigned line = 0; line < SuperLines; line++) begin
+      write_line(line_at(set, first_tag + block, line), make_line(1), 1 + line);
+    end
+  end
+endtask
+
 task automatic directed_write_joins(input bit full);
   addr_t target;
   int unsigned since;
   target = line_at(5, 9, 1);
+  for (int unsigned line = 0; line < SuperLines; line++) begin
+    directed_seed(line_at(5, 9, line), RawSize);
+  end
   set_memory(200);
   reg_write(0, RegWbAge, 64);
   prefetch_setup(1, 2);
@@ -356,7 +370,7 @@ task automatic directed_write_joins(input bit full);
 
   // eviction must write the line back
   since = cycle;
-  evict_by_filling(5, 20, 17);
+  directed_fill_small(5, 20, 24);
   directed_settle();
   if (line_cached(0, key_of(target))) begin
     fail("the joined line was not evicted by the fill");
@@ -381,7 +395,7 @@ task automatic test_pf_full_write_joins();
   directed_write_joins(1);
 endtask
 
-// PF3
+// LINE IN THE WRITE-BACK BUFFER
 task automatic test_pf_line_in_write_back_buffer();
   addr_t sent_line;
   addr_t queued_line;
@@ -982,6 +996,9 @@ task automatic test_pf_useful_and_useless();
   directed_expect_block(2, 5, -1, "after the hits");
 
   // unused lines leave by invalidation and by eviction
+  for (int unsigned line = 0; line < SuperLines; line++) begin
+    directed_seed(line_at(6, 7, line), RawSize);
+  end
   read_line(line_at(6, 7, 0), 7);
   directed_settle();
   directed_expect_block(6, 7, -1, "second prefetched super-block");
@@ -989,7 +1006,7 @@ task automatic test_pf_useful_and_useless();
   wait_maint_done(0);
   directed_settle();
   directed_expect_pf(6, 0, 3, 0, 1, 0, "invalidation of an unused line");
-  evict_by_filling(6, 20, 17);
+  directed_fill_small(6, 20, 24);
   directed_settle();
   directed_expect_pf(6, 0, 3, 0, 3, 0, "eviction of unused lines");
   for (int unsigned line = 1; line < SuperLines; line++) begin
