@@ -248,9 +248,10 @@ task automatic test_pf_random_sparse_traffic();
   $display("%s",
            $sformatf(
                {"random sparse traffic: %0d reads, after cycle %0d %0d prefetch reads against ",
-                "%0d demand misses (%0d%%, limit %0d%%), %0d prefetch reads before, degree %0d ",
-                "at the end"}, reads, SparseWarmup, prefetches, misses, percent_of(
-                 prefetches, misses), SparseLimitPct, prefetch_start, degree));
+                "%0d demand misses (%0.1f%%, limit %0d%%), %0d prefetch reads before, degree %0d ",
+                "at the end"}, reads, SparseWarmup, prefetches, misses,
+                 misses == 0 ? 0.0 : 100.0 * real'(prefetches) / real'(misses), SparseLimitPct,
+                 prefetch_start, degree));
   if (misses == 0) begin
     fail("no demand misses after the warm-up");
   end else if (prefetches * 100 >= SparseLimitPct * misses) begin
