@@ -45,6 +45,7 @@ const
   OwnWritebacksOnly: false; -- SR4
   NoEccCleanCheck: false;   -- the ECC invalidation drops the line without checking it
   NoEccIngressStop: false;  -- ingress passes are granted while ECC requests wait
+  NoTrackerWait: false;     -- an entry issues while a tracker of its line is busy
   NoPrefetchJoinClear: false; -- PF2, a joined prefetch entry keeps its flag and installs clean
   NoPrefetchDrop: false;    -- a prefetch pass allocates whatever its line has
 
@@ -1480,7 +1481,7 @@ ruleset e: WbIdx do
   -- tracker for B, and a newer entry of the line waits for that B (DR4).
   rule "issue write-back"
     wb[e].valid & !wb[e].victim & !wb[e].dropped & FreeTracker()
-    & (NoSingleUnissued | !TrackerOf(wb[e].line)) & Triggered(e)
+    & (NoSingleUnissued | NoTrackerWait | !TrackerOf(wb[e].line)) & Triggered(e)
   ==>
   var done: boolean;
   var slot: TrkIdx;

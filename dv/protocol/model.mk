@@ -35,10 +35,10 @@ MODEL_SET_msg_prefetch := TrackerCount=1 RequestCount=1 InFlightLimit=1 FullWrit
                           SameCyclePairs=false NotPlaced=false MaintByAddress=false \
                           MaintWalk=false EccErrors=false
 MODEL_SET_pipe_fill    := VictimDelay=false TrackerDelay=false EccErrors=false Prefetch=false
-MODEL_SET_pipe_victims := FastPath=false RequestCount=1 InFlightLimit=1 EccErrors=false \
-                          Prefetch=false
-MODEL_SET_pipe_ecc     := VictimDelay=false TrackerDelay=false FastPath=false RequestCount=1 \
-                          InFlightLimit=1 EccQueueDepth=2 Prefetch=false
+MODEL_SET_pipe_victims := TrackerCount=1 FastPath=false RequestCount=1 InFlightLimit=1 \
+                          EccErrors=false Prefetch=false
+MODEL_SET_pipe_ecc     := WbufCount=1 VictimDelay=false TrackerDelay=false FastPath=false \
+                          RequestCount=1 InFlightLimit=1 EccQueueDepth=2 Prefetch=false
 MODEL_SET_pipe_prefetch := VictimDelay=false TrackerDelay=false EccErrors=false RequestCount=1 \
                            InFlightLimit=1
 
@@ -50,10 +50,11 @@ MODEL_MSG_SWITCHES := msg_requests-NoMshrFirst msg_requests-NoClosingWait \
                       msg_requests-NoFastPathCheck msg_requests-NoDropOlder \
                       msg_requests-NoForwardWait msg_flush-OwnWritebacksOnly \
                       msg_clean-NoMaintMshrHold msg_ecc-NoEccCleanCheck msg_ecc-NoEccIngressStop \
-                      msg_prefetch-NoPrefetchJoinClear msg_prefetch-NoPrefetchDrop
+                      msg_trackers-NoTrackerWait msg_prefetch-NoPrefetchJoinClear \
+                      msg_prefetch-NoPrefetchDrop
 MODEL_PIPE_SWITCHES := pipe_fill-NoMshrFirst pipe_fill-NoClosingWait pipe_fill-NoFastPathCheck \
                        pipe_fill-NoClosingDelay pipe_fill-NoInterlock pipe_fill-NoForwarding \
-                       pipe_victims-NoDropOlder pipe_victims-NoForwardWait pipe_victims-NoTrackerWait \
+                       pipe_victims-NoDropOlder pipe_victims-NoForwardWait \
                        pipe_ecc-NoEccBusyCheck pipe_ecc-NoEccCleanCheck pipe_ecc-NoEccInstallWait \
                        pipe_prefetch-NoPrefetchJoinClear pipe_prefetch-NoPrefetchHitHold \
                        pipe_prefetch-NoPrefetchDrop
