@@ -5,13 +5,15 @@ Same-line ordering across ingress, the tagpipe, the MSHRs, the write-back
 buffer and memory is checked in two Murphi models before the hold logic,
 cf_mshr and cf_wbuf are written. Both run at the smallest size at which
 requests collide: one set that holds one line, two lines, two upstream IDs,
-two MSHRs with two targets each, two write-back entries and two cf_comp
-entries. Because the set holds one line, installing either line evicts the
-other. Both models follow the write-back rules of the architecture note: a
-pass takes all its write-back entries when it leaves T3, a new write-back
-drops the line's unissued entry, and victim data arrives after the pass
-because the victim reads are queued behind it. Both also hold the ECC
-invalidation pass and its request queue.
+two MSHRs with two targets each, two write-back entries, two write trackers
+and two cf_comp entries. Because the set holds one line, installing either
+line evicts the other. Both models follow the write-back rules of the
+architecture note: a pass takes all its write-back entries when it leaves T3,
+a new write-back drops the line's unissued entry, victim data arrives after
+the pass because the victim reads are queued behind it, and an issued write
+leaves its entry and waits for its B in a tracker. Both also hold the ECC
+invalidation pass and its request queue, and the prefetch pass of
+``cf_prefetch`` with its flagged MSHR entries and the prefetched bit.
 
 The message model (``dv/protocol/cf_msg.m``) treats each unit as a state
 machine that exchanges messages with the others in any order. The pipeline
@@ -56,18 +58,34 @@ The model contains these parts:
   later, for victims, cleaned lines and installs that are not placed alike.
   Data of different entries may arrive in any order, which is more than the
   in-order data path allows. A new write-back drops the line's unissued
-  entry. A dropped entry is never issued or forwarded, and is freed once its
-  data has arrived and the entry that replaced it has been freed. The buffer
-  keeps one write per line outstanding and forwards only from the youngest
-  entry of the line that is not dropped, if that entry holds a full line and
-  has its data. It issues forced entries and frees on B. A miss that finds no such entry reads memory once
-  no entry of the line is left.
+  entry. A dropped entry is never issued or forwarded. It is freed once its
+  data has arrived and the write that replaced it has had its B, and it
+  follows that write into its tracker when the write is issued.
+- An entry is issued only while a tracker is free and no tracker of its line
+  is busy. The issue frees the entry and moves the line into the tracker,
+  which waits for B. A miss forwards only from the line's unissued entry
+  (the youngest that is not dropped), if it holds a full line and has its
+  data, so an issued write is never forwarded. A miss that finds no such
+  entry reads memory once the line has no entry and no tracker left.
 - The merged writes of a failed fill take an entry of their own once the
   line has no unissued entry and two entries are free, and wait for the B of
-  any issued entry of the line.
-- Memory has AR, R, AW, W and B per MSHR and per entry, each on its own ID,
+  any tracker of the line.
+- Memory has AR, R, AW, W and B per MSHR and per tracker, each on its own ID,
   so responses reorder freely. Memory reads the line when it sends the first
-  R beat and takes a write when it sends B.
+  R beat and takes a write when it sends B. The tracker therefore keeps the
+  data of its write in the model, while the RTL has handed it to the master.
+- A prefetch of either line can be inserted into ingress at any time while
+  no maintenance runs, which covers every trigger, candidate and degree. At
+  most one prefetch is in ingress and T0 to T3. It has no ID, takes a credit
+  like a read, waits behind older demand entries of its line and never
+  counts as an older entry for them. At T3 it is dropped and returns its
+  credit when its line is present, has an MSHR or has any write-back entry
+  or tracker. Otherwise it allocates an MSHR that reads memory, with no
+  target and the prefetch flag. The first demand join clears the flag.
+- At hand-off an entry whose flag is still set installs clean with the
+  prefetched bit, and every other fill installs as before, dirty if a write
+  merged. A failed fill with no target installs nothing and writes nothing
+  back. A demand hit clears the prefetched bit.
 - Maintenance covers clean and clean-and-invalidate by address through the
   ingress hold, and a flush that drains the MSHR and cf_comp snapshot, walks
   the set and completes by the completion rule.
@@ -87,7 +105,11 @@ installed onto a present line, a maintenance operation that meets an MSHR or
 an ECC request that finds the queue full.
 
 The full model does not finish in five minutes, so ``make model`` runs it in
-five configurations that together cover every part:
+seven configurations that together cover every part. Two constants cut the
+write-back buffer down. ``EarlyFree`` set to false counts an issued write
+against the free entries until its B, as the buffer did before the trackers,
+and ``TrackerCount`` set to 1 leaves one write outstanding downstream. The
+issue still moves the write and any maintenance mark into a tracker.
 
 .. list-table::
    :header-rows: 1
@@ -96,23 +118,36 @@ five configurations that together cover every part:
      - contents
    * - msg_requests
      - reads, full and partial writes, same-cycle pairs, fast path, installs
-       not placed, no fill errors, no maintenance
+       not placed, no fill errors, no maintenance, entries kept until B
+   * - msg_trackers
+     - reads and partial writes, entries freed at issue and two trackers, one
+       cf_comp entry, no full writes, no same-cycle pairs, no fast path, no
+       fill errors, no installs left unplaced, no maintenance
    * - msg_errors
      - reads, full and partial writes, fast path, fill errors, no installs
-       left unplaced, no same-cycle pairs, no maintenance
+       left unplaced, no same-cycle pairs, no maintenance, entries kept until
+       B
    * - msg_clean
      - one upstream ID, reads and partial writes, clean-and-invalidate by
-       address, no writes accepted while it runs, no fast path
+       address, no writes accepted while it runs, no fast path, entries kept
+       until B and one tracker
    * - msg_flush
      - one upstream ID, reads and partial writes, flush started between
-       requests, no writes accepted while it runs, no fast path
+       requests, no writes accepted while it runs, no fast path, entries kept
+       until B
    * - msg_ecc
      - one upstream ID, reads and partial writes, fill errors, the ECC error,
        scrub and invalidation, a queue of two (one read and the scrub pass),
        no full writes, no same-cycle pairs, no installs left unplaced, no fast
-       path, no maintenance
+       path, no maintenance, entries kept until B and one tracker
+   * - msg_prefetch
+     - one upstream ID and one request or unmerged write in flight, reads,
+       partial writes and prefetches, fast path, fill errors, entries freed
+       at issue and one tracker, no full writes, no same-cycle pairs, no
+       installs left unplaced, no maintenance
 
-The first four runs have no ECC error. In every run an acknowledged write that has not been merged yet still counts
+Only msg_ecc has the ECC error, and only msg_prefetch has prefetches. In
+every run an acknowledged write that has not been merged yet still counts
 against the two IDs, which keeps writes from piling up in the target lists.
 
 Pipeline model
@@ -124,11 +159,21 @@ one cycle, and every decision in it reads the registers as they stood at the
 start of the cycle:
 
 - T0 arbitration takes an install, then the ECC invalidation, then ingress.
-  One bubble follows an install or an ECC invalidation, the two operations
-  here that write the set.
-- T1 reads the set. T2 compares on the set state taken from the write of the
-  older operation when there is one (same-set forwarding). T3 decides on the
-  T2 result and the exact tracker tables.
+- T1 reads the set. T2 compares on the set state at the start of the cycle,
+  which holds the write of every pass that left T3 in an earlier cycle
+  (same-set forwarding). T3 decides on the T2 result and the exact tracker
+  tables.
+- When the pass in T3 leaves and writes rows, the pass in T2 stays one more
+  cycle and recomputes, and T3 is empty in the next cycle. The hold is
+  decided from the kind of the pass in T3, its T2 hit, the prefetched bit of
+  the line it hit and its MSHR match. Installs, ECC invalidations and read
+  hits hold the pass behind. A read that misses or joins, a partial write and
+  a prefetch pass release it at once, except a partial write hit on a line
+  with the prefetched bit, which clears the bit with a tag-row write. In the
+  cycle of a hold T0 grants nothing, where the RTL can still grant a pass
+  into its holding queue.
+- A pass that writes the set must not act on a T2 result taken in a cycle in
+  which T3 wrote the set. The model checks this at T3.
 - The ingress hold covers an earlier request to the line still in ingress,
   the line in T0 to T3 or cf_comp, a closing MSHR and a full target list.
   The closing bit is registered. An entry is closing from the cycle after its
@@ -147,9 +192,17 @@ start of the cycle:
   arrives later, because the victim read waits in the data command queue
   behind the pass. The pass leaves T3 only while the buffer reports a free
   entry. A new write-back of a line drops the line's unissued entry, which is
-  freed at once if it holds its data and otherwise when the data arrives,
-  which is then discarded. A miss forwards only from an entry whose data has
-  arrived. Otherwise it reads memory once no entry of the line is left.
+  freed once its data has arrived and the write that replaced it has had its
+  B. The issue of an entry takes a free tracker and frees the entry, and
+  memory takes the data with the B in a later cycle. An entry is not issued
+  while a tracker of its line is busy. A miss forwards only from an
+  unissued entry whose data has arrived. Otherwise it reads memory once no
+  entry or tracker of the line is left.
+- A prefetch of either line can be inserted in any cycle, with room of its
+  own in the ingress queue, and at most one is in ingress and T0 to T3. It
+  follows the rules of the message model. A dropped pass returns its credit
+  from a register, so ingress can use it two cycles after the pass left T3.
+  A fast-path fill carries the flag as it stands at the last beat.
 - One uncorrectable error per run is put into the cached line while it is
   clean. A read or partial write that hits the bad line at T3 answers or
   refetches as in the message model, and its command takes one of
@@ -170,8 +223,8 @@ start of the cycle:
   offer until the grant.
 - Outside events come at most one per cycle: first or last R beat, local data
   for an MSHR, MSHR hand-off to cf_comp, victim data for a write-back entry, a
-  write-back completed, cf_comp done with a line, the uncorrectable error, or
-  a failing read leaving the data path.
+  write-back issued, a B, cf_comp done with a line, the uncorrectable error,
+  or a failing read leaving the data path.
 
 Up to three requests and unmerged acknowledged writes are in flight, so a
 target list can fill and hold ingress. T3 acts on the T2 result as the RTL does. A
@@ -188,10 +241,9 @@ We had to decide three points that the RTL does not force on a model:
   lines, so T3 may take every free entry. The message model keeps the entry
   from the cycle in which the failed fill is closing, which is earlier than
   the RTL's request.
-- A write-back is issued and completed in one step. One that completes in the
-  cycle in which T3 writes the same line back again is taken first, which
-  stands for the rule that an entry picked for issue in that cycle is kept and
-  the new entry waits for its B.
+- An entry issued in the cycle in which T3 writes the same line back again is
+  moved to its tracker first, which stands for the rule that an entry picked
+  for issue in that cycle is kept and the new entry waits for its B.
 
 Properties
 ----------
@@ -218,6 +270,14 @@ Properties
    * - ECC requests
      - no request finds the queue full, and an ECC invalidation never drops
        a line that holds data newer than memory (through the data checks)
+   * - prefetch
+     - a prefetch allocates only for a line that is absent and has no MSHR,
+       write-back entry or tracker (through the ownership checks), a line
+       with the prefetched bit is clean, and an entry that a write joined
+       installs that write (PF2, through the data checks)
+   * - interlock
+     - a pass that writes the set never acts on a T2 result taken while T3
+       wrote the set (pipeline)
    * - progress
      - deadlock check in both, and in the message model every accepted
        request, maintenance operation and ECC request can still complete from
@@ -228,7 +288,8 @@ Results
 
 Neither model finishes in five minutes as a whole, so each runs in parts that
 together cover every rule. The message runs are listed above. The pipeline
-runs are these:
+runs are these, where ``TrackerDelay`` set to false takes a write's B in the
+cycle of its issue:
 
 .. list-table::
    :header-rows: 1
@@ -236,16 +297,22 @@ runs are these:
    * - run
      - contents
    * - pipe_fill
-     - victim data reaches its entry at T3, no ECC error, everything else as
-       above
+     - victim data reaches its entry at T3, B with the issue, no ECC error,
+       no prefetches, everything else as above
    * - pipe_victims
-     - victim data arrives later, no fast path, one request or unmerged
-       write in flight at a time, no ECC error
+     - victim data arrives later, B in a later cycle with one tracker, no
+       fast path, one request or unmerged write in flight at a time, no ECC
+       error, no prefetches
    * - pipe_ecc
      - the ECC error, its invalidation and the queue (two entries), victim
-       data at T3, no fast path, one request or unmerged write in flight
+       data at T3, B with the issue, one write-back entry, no fast path, one
+       request or unmerged write in flight, no prefetches
+   * - pipe_prefetch
+     - prefetches, one upstream ID and one request or unmerged write in
+       flight, victim data at T3, B with the issue, no ECC error
 
-Trial runs that did not finish show where the limits are:
+Trial runs that did not finish, or finished over a bound, show where the
+limits are:
 
 - the whole pipeline model, stopped after 15 minutes at 1,220,000 states
 - pipe_victims with two requests in flight, stopped after 25 minutes at
@@ -255,13 +322,37 @@ Trial runs that did not finish show where the limits are:
   both before the ECC line check covered cf_comp and the MSHRs and counted
   from the fourth cycle, which together made pipe_ecc a third larger
 - msg_ecc with two upstream IDs, and with one ID but full writes, both past
-  1,600,000 states at 126 s.
+  1,600,000 states at 126 s
+- msg_requests with entries freed at issue, stopped at 2,450,000 states after
+  156 s with two trackers, and with one tracker complete at about 2,250,000
+  states
+- msg_trackers with two cf_comp entries, 1,526,315 states in 159 s, and the
+  same count with three passes in T0 to T3 instead of four
+- msg_prefetch with full writes and two requests or unmerged writes in
+  flight, stopped at 2,040,000 states after 324 s, and without full writes
+  and fill errors 1,633,464 states in 230 s
+- pipe_fill with the B in a later cycle and one tracker, stopped at 1,230,000
+  states after 313 s
+- pipe_victims with two trackers, stopped at the 300 s bound after 1,230,000
+  states
+- pipe_ecc with two write-back entries, stopped at the 300 s bound after
+  820,000 states
+- pipe_prefetch with two requests or unmerged writes in flight, stopped at
+  1,230,000 states after 326 s.
 
-``make -j2 model`` on the shared build machine gave the following, with the
-message verifiers built in the same call, which took 12 minutes of wall time.
-The machine was loaded by other jobs (a load average of 30 to 58 on eight
-cores), so the times vary. An earlier run of pipe_ecc alone took 102 s for
-the same states.
+The trackers and the hold in T2 made the runs larger. Entries freed at issue
+add a place for a write, which doubled msg_requests, so only msg_trackers and
+msg_prefetch free them there. The hold replaced a bubble at T0 that followed
+every install, so a pass can now be granted right behind an install, and
+pipe_fill grew by about 60% although its B still comes with the issue.
+
+``make -j3 model`` on the shared build machine gave the figures below for
+the message runs, pipe_fill and pipe_prefetch. pipe_victims and pipe_ecc then
+reached the 300 s bound, and the rows for them come from single runs of the
+settings above made afterwards. The machine was loaded by other jobs (a load
+average of 8 at the start and above 100 at the end on eight cores), so the
+times vary by a factor of two or more. pipe_prefetch took 96 s for the same
+states in an earlier run.
 
 .. list-table::
    :header-rows: 1
@@ -270,47 +361,60 @@ the same states.
      - states
      - time (s)
    * - msg_requests
-     - 1,176,489
-     - 89
+     - 1,176,483
+     - 108
+   * - msg_trackers
+     - 1,056,038
+     - 87
    * - msg_errors
-     - 934,741
-     - 64
+     - 935,442
+     - 79
    * - msg_clean
-     - 833,735
-     - 63
-   * - msg_flush
-     - 320,016
-     - 18
-   * - msg_ecc
-     - 1,406,746
+     - 807,795
      - 76
+   * - msg_flush
+     - 320,010
+     - 25
+   * - msg_ecc
+     - 1,371,295
+     - 97
+   * - msg_prefetch
+     - 560,653
+     - 43
    * - pipe_fill
-     - 664,032
-     - 171
+     - 1,068,642
+     - 206
    * - pipe_victims
-     - 154,399
-     - 39
+     - over 820,000
+     - stopped at 330
    * - pipe_ecc
-     - 783,886
-     - 165
+     - 383,133
+     - 147
+   * - pipe_prefetch
+     - 420,353
+     - 230
 
-Every run reported no error. ``make model`` fails on an error, an invariant,
-a deadlock, a liveness failure, a run over 300 s, a run over 1,500,000 states
-or a missing result line. The drop rule more than doubled the message runs,
-and msg_ecc is within 7% of the state bound, so a further rule in the message
-model needs another cut first. Under this load pipe_fill and pipe_ecc used more than half of
-the 300 s bound.
+pipe_victims with one tracker did not finish inside the bound under this
+load, so ``make model`` does not pass as it stands. msg_ecc is within 9% of
+the state bound and pipe_fill used two thirds of the time bound.
+
+Every run that finished reported no error. ``make model`` fails on an error,
+an invariant, a deadlock, a liveness failure, a run over 300 s, a run over
+1,500,000 states or a missing result line.
 
 Review findings
 ---------------
 
 Each finding is prevented by a rule that the models contain, and each rule has
 a constant that removes it. ``make model-switches`` sets one constant at a
-time and requires a counterexample. In the last run every one appeared, all
-but one within two seconds and after at most 12,249 states. The exception is
-``NoEccBusyCheck`` of the pipeline model (below). The verifier explores with
-two threads, so the first counterexample it reports, and its state count, can
-change from run to run. The counts below are from the last run.
+time and requires a counterexample. In its last whole run, before the
+trackers and the prefetcher, every one appeared, all but one within two
+seconds and after at most 12,249 states. The exception is ``NoEccBusyCheck``
+of the pipeline model (below). The switches added with the trackers and the
+prefetcher each gave a counterexample in a run of its own, and the whole
+target has not been run again on the present models. The verifier explores
+with two threads, so the first counterexample it reports, and its state
+count, can change from run to run. The counts below are from those runs.
 
 .. list-table::
    :header-rows: 1
@@ -376,11 +480,29 @@ change from run to run. The counts below are from the last run.
      - no ingress request enters T0 while the ECC queue holds a request
      - NoEccIngressStop
      - repeated reads of the bad line overflow the queue (both models)
+   * - trackers
+     - an entry is not issued while a tracker of its line is busy
+     - NoTrackerWait
+     - two writes of a line are outstanding and the older B comes last, so
+       memory ends with the older line (message model)
+   * - PF2
+     - the first demand join clears the prefetch flag, and only an entry
+       with the flag installs clean
+     - NoPrefetchJoinClear
+     - a partial write joins a prefetch entry, the merged line installs
+       clean and is evicted without a write-back, and the write is lost
+       (both models)
+   * - PF
+     - a prefetch pass is dropped when its line is present, has an MSHR or
+       has a write-back entry or tracker
+     - NoPrefetchDrop
+     - a prefetch of a line with a demand miss in flight takes a second
+       MSHR for the line (both models)
 
-The pipeline model also removes its own rules. Without the bubble or without
-forwarding, T3 acts on a stale set state, and an install overwrites a line it
-did not evict or a read hits on the slots of another line. Its other switches
-are these:
+The pipeline model also removes its own rules. Without the hold in T2
+(``NoInterlock``) or without forwarding (``NoForwarding``), T3 acts on a stale
+set state, and an install overwrites a line it did not evict or a read hits
+on the slots of another line. Its other switches are these:
 
 .. list-table::
    :header-rows: 1
@@ -397,6 +519,11 @@ are these:
    * - a new write-back drops the line's unissued entry
      - NoDropOlder
      - the older of two write-backs reaches memory last (5,706 states)
+   * - a partial write hit on a line with the prefetched bit holds the pass
+       behind it in T2
+     - NoPrefetchHitHold
+     - the hit clears the bit, and the install of the other line follows it
+       into T3 with its T2 result from before that write (13,132 states)
    * - a miss forwards only from an entry whose victim data has arrived
      - NoForwardWait
      - a read returns a line forwarded before its victim data arrived
@@ -421,6 +548,11 @@ are these:
 ``NoEccBusyCheck`` needs far more states than before the settle count,
 because a pass of the line has to stay in the stages for four cycles of the
 offer, which takes a stall at T3.
+
+The pipeline model also has ``NoTrackerWait``, which is not in ``make
+model-switches``, because every pipeline run has at most one tracker. With
+two trackers in pipe_victims it gave the older B last and memory ending with
+the older line (11,611 states).
 
 The ingress stop behind the ECC queue also has a constant in the pipeline
 model (``NoEccIngressStop``), but it is not in ``make model-switches``,
@@ -509,6 +641,35 @@ One path that msg_ecc holds had no top-level test, so it got one as well:
 an uncorrectable error and fails the refetch, so the merged bytes reach memory
 as a strobed write while the bad copy waits for its invalidation. It passes.
 
+With the write trackers, the release of a pass that writes no row and the
+prefetcher, both models found no counterexample under the rules of the
+architecture note but one (M2). The interlock paragraph lets every partial
+write release the pass behind it, judged from the kind, the registered tag
+match and the registered MSHR match. The prefetcher section adds a tag-row
+write to a demand hit on a line with the prefetched bit, which a partial
+write hit then makes. The pipeline model holds the pass behind such a hit,
+and ``NoPrefetchHitHold`` shows the case:
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - directed test
+   * - M2. A prefetch of X installs X clean with the prefetched bit. A read
+       miss of Y in the same set hands off, and its install waits in
+       cf_comp. A partial write hits X and reaches T3 while the install of Y
+       is in T2. The write clears the bit of X with a row write and releases
+       the install, whose T2 result still holds the bit. The install then
+       writes its rows from that stale result, which sets the bit of X again
+       in the RTL's super-tag row, and the assertion that a released pass
+       leaves without an array write fails.
+     - none yet
+
+The T2 result must therefore register the prefetched bit of the line hit, and
+the interlock must hold the pass behind a partial write hit when that bit is
+set. A prefetch pass writes no row and can release the pass behind it, which
+the architecture does not list but the pipeline model does.
+
 Rules settled by the models
 ---------------------------
 
@@ -548,9 +709,11 @@ specification must state them:
   merge takes one, which T3 returns.
 - A line whose partial write hit is still in its MSHR may be chosen as a
   victim. Its install then places the merged line again.
-- The bubble follows every operation that writes the tag or back-pointer
-  arrays. Read hits update only LRU bits and take no bubble, because a stale
-  LRU read only changes a victim choice.
+- A pass in T2 stays one more cycle behind a pass of its set that writes
+  rows. A partial write releases it at once only when it misses, joins an
+  MSHR entry or hits a line whose prefetched bit is clear, so the T2 result
+  must register the prefetched bit of the line hit. A prefetch pass writes no
+  row and releases it as well.
 
 Left out
 --------
@@ -573,13 +736,27 @@ Left out
   the failing read in the data path in the pipeline model) and checks the
   rule that makes the bound hold: no ingress request enters T0 while the
   queue holds a request.
-- Partitions, range maintenance, partition walks and region power-down.
+- Partitions, range maintenance, partition walks and region power-down, and
+  with them the hold of an install behind a pass that can change occupancy.
 - Clean by address without invalidate, writes during maintenance, the fast
   path together with maintenance, and the credit-wait case of DR5 (it needs
   three requests and unmerged writes in flight).
 - The pipeline model also leaves out full writes, maintenance, fill errors,
-  scrub, late W beats and liveness. A write-back entry is written to memory
-  and freed in one step, so the pipeline model does not see DR4, DR6 or SR2.
+  scrub, late W beats, partial lines of cf_mshr, the forced issue and
+  liveness, so it does not see DR6. Every entry may issue in any cycle.
+- The holding queue of T1. In the cycle in which T2 holds, the pipeline model
+  grants nothing at T0 and keeps T0 and T1 as they are, while the RTL can
+  grant one more pass and move the pass in T1 into the holding queue.
+- The prefetch unit itself: the trigger, the candidates, its queue, the
+  degree and the throttle, the insert conditions (8 free queue entries,
+  fewer than 4 prefetches, 9 free credits), the counters and the quiet
+  inputs other than maintenance. A prefetch of any line at any time covers
+  every trigger. The partition of a prefetch install and the rule that it
+  leaves the LRU bits alone are not modelled, because the models have
+  neither.
+- A full write that joins a prefetch entry or finds the prefetched bit,
+  because msg_prefetch has no full writes. A partial write joins in the same
+  way and is checked.
 - The message model has no cycle timing, so it cannot see M1, which needs the
   registered line check of the ECC invalidation and the grant order of T0.
 - The pipeline model has no full writes, so the part of the ECC line check
@@ -590,8 +767,16 @@ Left out
   because T0 already grants no ingress request while the queue holds one. It
   matters only with ``NoEccIngressStop``. The test
   ``test_model_ecc_pass_then_install`` covers the full-write path.
-- Each run leaves out a part: pipe_fill takes victim data at T3, pipe_victims
-  has no fast path and one request in flight, and pipe_ecc takes victim data
-  at T3 and has no fast path and one request or unmerged write in flight.
-  msg_ecc has no full writes, so an ECC invalidation meets a dirty line only
-  through a partial write hit that refetched it.
+- Each run leaves out a part: pipe_fill takes victim data at T3 and the B
+  with the issue, pipe_victims has no fast path, one tracker and one request
+  in flight, pipe_ecc takes victim data at T3 and the B with the issue and
+  has one write-back entry, no fast path and one request or unmerged write in
+  flight, and pipe_prefetch takes victim data at T3 and the B with the issue,
+  so a prefetch dropped for a busy tracker is seen only in msg_prefetch. No
+  pipeline run has two writes outstanding, so the wait of a line's newer
+  entry for its tracker is checked in the message model only. msg_ecc has no
+  full writes, so an ECC invalidation meets a dirty line only through a
+  partial write hit that refetched it. Only msg_trackers and msg_prefetch
+  free an entry at its issue, and they have no maintenance, so no model has
+  maintenance waiting while T3 takes the entry of a write whose B is still
+  due.
