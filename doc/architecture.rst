@@ -290,8 +290,9 @@ The RTL follows the stages:
   rows and T2 row
 * ``cf_tagpipe_lookup``, the T2 tag compare and super-block victim
 * ``cf_bptr``, the T2 back-pointer match and victim lines, and the T3 allocator
-* ``cf_tagpipe_decide``, the T3 decision, new rows, occupancy and tracker
-  requests
+* ``cf_tagpipe_decide``, the T3 decision, new rows, tracker requests and the
+  prefetch trigger
+* ``cf_tagpipe_occupancy``, the sub-blocks held per partition
 * ``cf_tagpipe_seq``, the T3 output sequence and the leave
 * ``cf_tagpipe_cmdq``, the data command queue.
 
@@ -1764,9 +1765,9 @@ Tag pipeline and allocation:
   show no line.
 * A pass in T2 is held one cycle when the pass leaving T3 is of the same set
   and may write its rows (every pass but a read that misses or joins an MSHR
-  entry and a partial write), or can change occupancy while the pass in T2 is
-  an install, because quotas
-  are checked at T2. A pass uses the quota and occupancy of its last cycle in
+  entry, a partial write that does not hit a prefetched line, and a prefetch
+  pass), or can change occupancy while the pass in T2 is an install, because
+  quotas are checked at T2. A pass uses the quota and occupancy of its last cycle in
   T2, so a quota write applies to passes that leave T2 from the cycle after
   the register is written.
 * The cold group is the four super-tags chosen by the root LRU bit and the bit
@@ -1796,6 +1797,16 @@ Ingress:
   exactly one unacknowledged write.
 * WREADY stays low until the write's AW has been accepted. R bursts of
   different IDs are never interleaved.
+* A queued prefetch waits for every demand request of its line, also one
+  accepted after it, so the demand is offered first. A prefetch that is already
+  in the offer register when such a request arrives can still be taken in the
+  next cycle, and is not kept there after that.
+* While a prefetch is in the offer register, no other entry of its line is
+  picked, because the pick assumes the offer is taken. A prefetch is never
+  loaded through the bypass.
+* The free entries, the prefetches queued and the credits that decide whether
+  a prefetch is taken are counted from registers. A returned prefetch credit
+  counts from the cycle after it arrives, like the other returns.
 
 Miss path:
 
@@ -1826,6 +1837,14 @@ Miss path:
   tracker, that is, for the B of every write of the line, and reads memory.
 * Downstream reads and writes use AxLEN 1, AxSIZE 5, INCR, AxCACHE 0011 and
   AxPROT 000. The read ID is the MSHR index and the write ID the tracker index.
+* A prefetch entry is allocated with an empty target list, and its fill counts
+  in ``CNT_FILL`` like any other downstream read. A demand that is already in
+  the tag pipeline can still join it after its last beat, so the error of a
+  failed prefetch fill is not logged at the beat. It is logged when the walk of
+  the entry is chosen, and only if a demand has joined by then. Otherwise
+  ``pf_failed`` is pulsed in the cycle after that choice. A late log that falls
+  in the same cycle as a logged beat error is not sent, because the error log
+  keeps one error of a cycle and both raise ``FILL_ERROR``.
 
 Data path:
 
@@ -1853,3 +1872,21 @@ Power:
 
 * One power sequence first powers up the regions released, then evicts and
   powers down the regions newly requested off, and reports done once.
+
+Prefetcher:
+
+* A trigger is taken when the unit is enabled, not quiet and its partition bit
+  is set in the cycle in which it arrives. Its candidates are found in the next
+  cycle with the degree of that cycle, and it is lost if the unit is quiet or
+  disabled by then.
+* The degree 0 sample is every sixteenth taken trigger counted from the cycle
+  in which ``PF_CTRL.ENABLE`` was set, that is the 16th, the 32nd and so on.
+* The queue is full when all 8 entries were held at the start of the cycle, so
+  a trigger is dropped even when the oldest entry leaves in that cycle. A line
+  that a merge adds in the cycle in which the same line leaves for the ingress
+  is not queued again.
+* The request to the ingress comes from a register and is withdrawn when the
+  unit becomes quiet or disabled. At most one line is inserted per cycle.
+* Issued, useful and late events enter the window in the cycle after their
+  pulse. ``PF_STATUS.DEGREE`` reads 0 while the unit is disabled, and a
+  ``MAX_DEGREE`` below the degree in use lowers it in the next cycle.

@@ -16,6 +16,8 @@ ${CF_ROOT}/rtl/cf_tagpipe_lookup.sv
 ${CF_ROOT}/rtl/cf_tagpipe_arb.sv
 ${CF_ROOT}/rtl/cf_tagpipe_flow.sv
 ${CF_ROOT}/rtl/cf_bptr.sv
+${CF_ROOT}/rtl/cf_tagpipe_bound.sv
+${CF_ROOT}/rtl/cf_tagpipe_occupancy.sv
 ${CF_ROOT}/rtl/cf_tagpipe_decide.sv
 ${CF_ROOT}/rtl/cf_tagpipe_seq.sv
 ${CF_ROOT}/rtl/cf_tagpipe_cmdq.sv
@@ -30,5 +32,6 @@ ${CF_ROOT}/rtl/cf_wbuf_offer.sv
 ${CF_ROOT}/rtl/cf_wbuf.sv
 ${CF_ROOT}/rtl/cf_axim.sv
 ${CF_ROOT}/rtl/cf_maint.sv
+${CF_ROOT}/rtl/cf_prefetch.sv
 ${CF_ROOT}/rtl/cf_csr.sv
 ${CF_ROOT}/rtl/cf_slice.sv

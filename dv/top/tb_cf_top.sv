@@ -383,7 +383,8 @@ module tb_cf_top;
         .fwd_req_t     (fwd_req_t),
         .wb_alloc_t    (wb_alloc_t),
         .wb_part_t     (wb_part_t),
-        .wb_req_t      (wb_req_t)
+        .wb_req_t      (wb_req_t),
+        .tp_req_t      (tp_req_t)
     ) u_monitor (
         .clk_i               (clk),
         .rst_ni              (rst_n),
@@ -443,6 +444,7 @@ module tb_cf_top;
         .comp_release_entry_i(u_slice.comp_release_entry),
         .tp_req_valid_i      (u_slice.tp_req_valid),
         .tp_req_ready_i      (u_slice.tp_req_ready),
+        .tp_req_i            (u_slice.tp_req),
         .install_valid_i     (u_slice.install_valid),
         .install_ready_i     (u_slice.install_ready),
         .install_i           (u_slice.install),
@@ -530,7 +532,10 @@ module tb_cf_top;
         .pwrite_i    (apb_pwrite),
         .paddr_i     (apb_paddr),
         .pwdata_i    (apb_pwdata),
-        .pready_i    (apb_pready[slice])
+        .pready_i    (apb_pready[slice]),
+        .pf_degree_i (u_slice.u_prefetch.degree_o),
+        .pf_drop_i   (u_slice.u_prefetch.window_drop),
+        .pf_merge_i  (u_slice.u_prefetch.merge)
     );
   end
 
@@ -579,5 +584,8 @@ module tb_cf_top;
   `include "cf_tb_tests_coverage.svh"
   `include "cf_tb_tests_model.svh"
   `include "cf_tb_tests_tracker.svh"
+  `include "cf_tb_tests_prefetch_random.svh"
+  `include "cf_tb_tests_prefetch.svh"
+  `include "cf_tb_tests_pf_targets.svh"
 
 endmodule
