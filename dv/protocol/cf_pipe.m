@@ -384,7 +384,7 @@ end;
 
 procedure RemoveComp(i: 0..CompCount-1);
 begin
-  for j: 0..CompCount-2 do
+  for j: 0..CompCount-1 do
     if j >= i & j + 1 < compCount then comp[j] := comp[j + 1]; endif;
   endfor;
   compCount := compCount - 1;
@@ -925,9 +925,12 @@ procedure Cycle(arrival: Arrival; l: Line; event: Event; m: MshrIdx; e: WbIdx; t
     if event = EvWbDone then Complete(t); endif;
 
     -- T0 arbitration: installs, then the ECC invalidation, then ingress
-    install := compCount > 0 & !comp[0].issued & comp[0].ready;
-    for i: 1..CompCount-1 do
-      if i < compCount & comp[i - 1].issued & !comp[i].issued & comp[i].ready then install := true; endif;
+    install := false;
+    for i: 0..CompCount-1 do
+      if i < compCount & !comp[i].issued & comp[i].ready
+         & forall j: 0..CompCount-1 do j < i -> comp[j].issued endforall then
+        install := true;
+      endif;
     endfor;
     -- While the ECC queue offers a request, T0 grants no ingress pass. The
     -- request itself waits for its registered line check.

@@ -31,12 +31,12 @@ MODEL_SET_msg_flush    := EarlyFree=false RequestCount=1 FullWrites=false SameCy
 MODEL_SET_msg_ecc      := EarlyFree=false TrackerCount=1 RequestCount=1 EccQueueDepth=2 \
                           FullWrites=false SameCyclePairs=false NotPlaced=false FastPath=false \
                           MaintByAddress=false MaintWalk=false Prefetch=false
-MODEL_SET_msg_prefetch := TrackerCount=1 RequestCount=1 InFlightLimit=1 FullWrites=false \
-                          SameCyclePairs=false NotPlaced=false MaintByAddress=false \
-                          MaintWalk=false EccErrors=false
-MODEL_SET_pipe_fill    := VictimDelay=false TrackerDelay=false EccErrors=false Prefetch=false
-MODEL_SET_pipe_victims := TrackerCount=1 FastPath=false RequestCount=1 InFlightLimit=1 \
-                          EccErrors=false Prefetch=false
+MODEL_SET_msg_prefetch := TrackerCount=1 RequestCount=1 InFlightLimit=1 SameCyclePairs=false \
+                          NotPlaced=false MaintByAddress=false MaintWalk=false EccErrors=false
+MODEL_SET_pipe_fill    := CompCount=1 VictimDelay=false TrackerDelay=false EccErrors=false \
+                          Prefetch=false
+MODEL_SET_pipe_victims := TrackerCount=1 CompCount=1 FastPath=false RequestCount=1 \
+                          InFlightLimit=1 EccErrors=false Prefetch=false
 MODEL_SET_pipe_ecc     := WbufCount=1 VictimDelay=false TrackerDelay=false FastPath=false \
                           RequestCount=1 InFlightLimit=1 EccQueueDepth=2 Prefetch=false
 MODEL_SET_pipe_prefetch := VictimDelay=false TrackerDelay=false EccErrors=false RequestCount=1 \
