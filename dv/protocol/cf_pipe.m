@@ -968,8 +968,6 @@ procedure Cycle(arrival: Arrival; l: Line; event: Event; m: MshrIdx; e: WbIdx; t
         if NoForwarding then
           stage[2].hit := stage[2].readValid & stage[2].readLine = stage[2].line;
           stage[2].occupied := stage[2].readValid & stage[2].readLine != stage[2].line;
-          undefine stage[2].readValid;
-          undefine stage[2].readLine;
         else
           stage[2].hit := startSet.valid & startSet.line = stage[2].line;
           stage[2].occupied := startSet.valid & startSet.line != stage[2].line;
@@ -985,9 +983,12 @@ procedure Cycle(arrival: Arrival; l: Line; event: Event; m: MshrIdx; e: WbIdx; t
       endif;
     endif;
 
-    -- advance, unless T3 stalls or T2 recomputes in the next cycle with T3 empty
+    -- advance, unless T3 stalls or T2 recomputes in the next cycle with T3 empty.
+    -- A held pass keeps its T1 read.
     if !stall & !hold then
       stage[3] := stage[2];
+      undefine stage[3].readValid;
+      undefine stage[3].readLine;
       stage[2] := stage[1];
       stage[1] := stage[0];
       undefine entering;
