@@ -142,8 +142,8 @@ issue still moves the write and any maintenance mark into a tracker.
        path, no maintenance, entries kept until B and one tracker
    * - msg_prefetch
      - one upstream ID and one request or unmerged write in flight, reads,
-       partial writes and prefetches, fast path, fill errors, entries freed
-       at issue and one tracker, no full writes, no same-cycle pairs, no
+       full and partial writes and prefetches, fast path, fill errors,
+       entries freed at issue and one tracker, no same-cycle pairs, no
        installs left unplaced, no maintenance
 
 Only msg_ecc has the ECC error, and only msg_prefetch has prefetches. In
@@ -297,12 +297,12 @@ cycle of its issue:
    * - run
      - contents
    * - pipe_fill
-     - victim data reaches its entry at T3, B with the issue, no ECC error,
-       no prefetches, everything else as above
+     - victim data reaches its entry at T3, B with the issue, one cf_comp
+       entry, no ECC error, no prefetches, everything else as above
    * - pipe_victims
-     - victim data arrives later, B in a later cycle with one tracker, no
-       fast path, one request or unmerged write in flight at a time, no ECC
-       error, no prefetches
+     - victim data arrives later, B in a later cycle with one tracker, one
+       cf_comp entry, no fast path, one request or unmerged write in flight
+       at a time, no ECC error, no prefetches
    * - pipe_ecc
      - the ECC error, its invalidation and the queue (two entries), victim
        data at T3, B with the issue, one write-back entry, no fast path, one
@@ -330,11 +330,15 @@ limits are:
   same count with three passes in T0 to T3 instead of four
 - msg_prefetch with full writes and two requests or unmerged writes in
   flight, stopped at 2,040,000 states after 324 s, and without full writes
-  and fill errors 1,633,464 states in 230 s
+  and fill errors 1,633,464 states in 230 s. With one request or unmerged
+  write in flight and no full writes it took 560,653 states
 - pipe_fill with the B in a later cycle and one tracker, stopped at 1,230,000
-  states after 313 s
+  states after 313 s, with the B at the issue and two cf_comp entries
+  1,068,642 states in 206 s, and with two cf_comp entries but two requests
+  or unmerged writes in flight 617,904 states in 216 s
 - pipe_victims with two trackers, stopped at the 300 s bound after 1,230,000
-  states
+  states, and with one tracker and two cf_comp entries stopped at 330 s
+  after 820,000 states
 - pipe_ecc with two write-back entries, stopped at the 300 s bound after
   820,000 states
 - pipe_prefetch with two requests or unmerged writes in flight, stopped at
@@ -346,13 +350,12 @@ msg_prefetch free them there. The hold replaced a bubble at T0 that followed
 every install, so a pass can now be granted right behind an install, and
 pipe_fill grew by about 60% although its B still comes with the issue.
 
-``make -j3 model`` on the shared build machine gave the figures below for
-the message runs, pipe_fill and pipe_prefetch. pipe_victims and pipe_ecc then
-reached the 300 s bound, and the rows for them come from single runs of the
-settings above made afterwards. The machine was loaded by other jobs (a load
-average of 8 at the start and above 100 at the end on eight cores), so the
-times vary by a factor of two or more. pipe_prefetch took 96 s for the same
-states in an earlier run.
+``make -j4 model model-switches`` on the shared build machine gave the
+figures below, with all verifiers built in the same call, which took 32
+minutes of wall time. The machine was loaded by other jobs (a load average of
+7 to 50 on eight cores), so the times vary. In earlier single runs under a
+load average near 70, pipe_fill took 251 s and pipe_victims 176 s for the
+same states.
 
 .. list-table::
    :header-rows: 1
@@ -362,43 +365,42 @@ states in an earlier run.
      - time (s)
    * - msg_requests
      - 1,176,483
-     - 108
+     - 173
    * - msg_trackers
      - 1,056,038
-     - 87
+     - 135
    * - msg_errors
      - 935,442
-     - 79
+     - 108
    * - msg_clean
      - 807,795
-     - 76
+     - 95
    * - msg_flush
      - 320,010
-     - 25
+     - 35
    * - msg_ecc
      - 1,371,295
-     - 97
+     - 163
    * - msg_prefetch
-     - 560,653
-     - 43
+     - 1,069,199
+     - 128
    * - pipe_fill
-     - 1,068,642
-     - 206
+     - 785,980
+     - 170
    * - pipe_victims
-     - over 820,000
-     - stopped at 330
+     - 622,762
+     - 104
    * - pipe_ecc
      - 383,133
-     - 147
+     - 56
    * - pipe_prefetch
      - 420,353
-     - 230
+     - 99
 
-pipe_victims with one tracker did not finish inside the bound under this
-load, so ``make model`` does not pass as it stands. msg_ecc is within 9% of
-the state bound and pipe_fill used two thirds of the time bound.
+msg_ecc is within 9% of the state bound, and msg_requests, msg_ecc and
+pipe_fill used more than half of the time bound in this run.
 
-Every run that finished reported no error. ``make model`` fails on an error,
+Every run reported no error. ``make model`` fails on an error,
 an invariant, a deadlock, a liveness failure, a run over 300 s, a run over
 1,500,000 states or a missing result line.
 
@@ -407,14 +409,13 @@ Review findings
 
 Each finding is prevented by a rule that the models contain, and each rule has
 a constant that removes it. ``make model-switches`` sets one constant at a
-time and requires a counterexample. In its last whole run, before the
-trackers and the prefetcher, every one appeared, all but one within two
-seconds and after at most 12,249 states. The exception is ``NoEccBusyCheck``
-of the pipeline model (below). The switches added with the trackers and the
-prefetcher each gave a counterexample in a run of its own, and the whole
-target has not been run again on the present models. The verifier explores
-with two threads, so the first counterexample it reports, and its state
-count, can change from run to run. The counts below are from those runs.
+time and requires a counterexample. In the last run every one appeared
+within seconds and after at most 39,075 states. The verifier explores with
+two threads, so the first counterexample it reports, and its state count, can
+change from run to run. In that run ``NoIngressOrder`` ended on the model's
+own bound on pending versions, which a read reaches when writes to its line
+keep passing it, and ``NoFastPathCheck`` of the message model on a line held
+by an MSHR and cf_comp at once. The counts below are from that run.
 
 .. list-table::
    :header-rows: 1
@@ -515,49 +516,51 @@ on the slots of another line. Its other switches are these:
      - NoClosingDelay
      - a read dispatched in the cycle in which a forwarded line arrives is
        not seen by the walk, and later returns data without the write it
-       should see (9,376 states)
+       should see (19,952 states)
    * - a new write-back drops the line's unissued entry
      - NoDropOlder
-     - the older of two write-backs reaches memory last (5,706 states)
+     - the older of two write-backs reaches memory last (5,433 states)
    * - a partial write hit on a line with the prefetched bit holds the pass
        behind it in T2
      - NoPrefetchHitHold
      - the hit clears the bit, and the install of the other line follows it
-       into T3 with its T2 result from before that write (13,132 states)
+       into T3 with its T2 result from before that write (7,628 states)
    * - a miss forwards only from an entry whose victim data has arrived
      - NoForwardWait
      - a read returns a line forwarded before its victim data arrived
-       (938 states)
+       (1,546 states)
    * - T0 grants an ECC invalidation only after a registered check that its
        line is in no stage
      - NoEccBusyCheck
      - a read of the line is in T2 behind an install that T3 holds for a
        write-back entry, and the invalidation is granted, so two passes of
-       one line are in T0 to T3 (201,896 states, 21 s)
+       one line are in T0 to T3 (39,075 states)
    * - an ECC invalidation drops its line only if it is still clean and bad
      - NoEccCleanCheck
      - the invalidation drops a line that a partial write made dirty, and
-       the write is lost (12,249 states)
+       the write is lost (17,268 states)
    * - T0 grants an ECC invalidation only when its line has no cf_comp or
        MSHR entry (case M1 below)
      - NoEccInstallWait
      - the refetch of a partial write hit is installed behind the
        invalidation of its line, so two passes of one line are in T0 to T3
-       (3,141 states)
+       (4,091 states)
 
-``NoEccBusyCheck`` needs far more states than before the settle count,
-because a pass of the line has to stay in the stages for four cycles of the
-offer, which takes a stall at T3.
+``NoEccBusyCheck`` needs the most states, because a pass of the line has to
+stay in the stages for four cycles of the offer, which takes a stall at T3.
+With one write-back entry in pipe_ecc that stall comes sooner than with two,
+which took 201,896 states.
 
 The pipeline model also has ``NoTrackerWait``, which is not in ``make
-model-switches``, because every pipeline run has at most one tracker. With
-two trackers in pipe_victims it gave the older B last and memory ending with
-the older line (11,611 states).
+model-switches``, because every pipeline run has at most one tracker. Run by
+hand with two trackers and two cf_comp entries in pipe_victims, it gave the
+older B last and memory ending with the older line (11,611 states).
 
 The ingress stop behind the ECC queue also has a constant in the pipeline
 model (``NoEccIngressStop``), but it is not in ``make model-switches``,
-because it gives no counterexample. With the pipe_ecc settings it completes
-with no error (866,525 states, 221 s, run by hand outside ``make``), and with
+because it gives no counterexample. With the pipe_ecc settings before the
+trackers it completed with no error (866,525 states, 221 s, run by hand
+outside ``make``), and with
 two requests in flight it reached the 300 s bound at 1,630,000 states before
 the new ECC line check. With one request in flight the queue of two cannot
 fill. The message model, which leaves the T0 order free, shows the overflow.
@@ -667,8 +670,11 @@ and ``NoPrefetchHitHold`` shows the case:
 
 The T2 result must therefore register the prefetched bit of the line hit, and
 the interlock must hold the pass behind a partial write hit when that bit is
-set. A prefetch pass writes no row and can release the pass behind it, which
-the architecture does not list but the pipeline model does.
+set. The merged ``cf_tagpipe_decide`` already does so, because its rows-kept
+fact excludes a demand write's first hit on a prefetched line, so the case
+stands against the architecture text only. A prefetch pass writes no row and
+can release the pass behind it, which the RTL does and the architecture does
+not list.
 
 Rules settled by the models
 ---------------------------
@@ -754,9 +760,6 @@ Left out
   every trigger. The partition of a prefetch install and the rule that it
   leaves the LRU bits alone are not modelled, because the models have
   neither.
-- A full write that joins a prefetch entry or finds the prefetched bit,
-  because msg_prefetch has no full writes. A partial write joins in the same
-  way and is checked.
 - The message model has no cycle timing, so it cannot see M1, which needs the
   registered line check of the ECC invalidation and the grant order of T0.
 - The pipeline model has no full writes, so the part of the ECC line check
@@ -768,11 +771,12 @@ Left out
   matters only with ``NoEccIngressStop``. The test
   ``test_model_ecc_pass_then_install`` covers the full-write path.
 - Each run leaves out a part: pipe_fill takes victim data at T3 and the B
-  with the issue, pipe_victims has no fast path, one tracker and one request
-  in flight, pipe_ecc takes victim data at T3 and the B with the issue and
-  has one write-back entry, no fast path and one request or unmerged write in
-  flight, and pipe_prefetch takes victim data at T3 and the B with the issue,
-  so a prefetch dropped for a busy tracker is seen only in msg_prefetch. No
+  with the issue and has one cf_comp entry, pipe_victims has no fast path,
+  one tracker, one cf_comp entry and one request in flight, pipe_ecc takes
+  victim data at T3 and the B with the issue and has one write-back entry,
+  no fast path and one request or unmerged write in flight, and
+  pipe_prefetch takes victim data at T3 and the B with the issue, so a
+  prefetch dropped for a busy tracker is seen only in msg_prefetch. No
   pipeline run has two writes outstanding, so the wait of a line's newer
   entry for its tracker is checked in the message model only. msg_ecc has no
   full writes, so an ECC invalidation meets a dirty line only through a
