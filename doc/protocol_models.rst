@@ -671,10 +671,11 @@ and ``NoPrefetchHitHold`` shows the case:
 The T2 result must therefore register the prefetched bit of the line hit, and
 the interlock must hold the pass behind a partial write hit when that bit is
 set. The merged ``cf_tagpipe_decide`` already does so, because its rows-kept
-fact excludes a demand write's first hit on a prefetched line, so the case
-stands against the architecture text only. A prefetch pass writes no row and
-can release the pass behind it, which the RTL does and the architecture does
-not list.
+fact excludes a demand write's first hit on a prefetched line, and the rule
+list at the end of the architecture note names the exception and the
+prefetch pass. The paragraph on the interlock still lets every partial write
+release and does not name the prefetch pass, so the case stands against that
+paragraph only.
 
 Rules settled by the models
 ---------------------------
