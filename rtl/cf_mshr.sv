@@ -579,7 +579,10 @@ module cf_mshr
   // demand that was already in the pipeline can still join it after the last beat. The
   // target count is final by then. A late log that meets a beat error in the same cycle is
   // dropped, because the register block keeps only one error of a cycle and both raise the
-  // same interrupt.
+  // same interrupt. The choice is taken from a register, a cycle after it is made, because
+  // the walker's choice is late and drives the start of the walk. The entry cannot be joined
+  // or freed in between.
+  entry_mask_t chosen_q;
   logic     beat_log;
   logic     late_log;
   logic     prefetch_failed;
@@ -593,13 +596,13 @@ module cf_mshr
   logic     pf_failed_q;
 
   assign beat_log = beat_take && beat_upper && beat_error && !prefetch_q[beat_idx];
-  assign late_log = (walk_chosen & silent_q & ~prefetch_q) != '0;
-  assign prefetch_failed = (walk_chosen & silent_q & prefetch_q) != '0;
+  assign late_log = (chosen_q & silent_q & ~prefetch_q) != '0;
+  assign prefetch_failed = (chosen_q & silent_q & prefetch_q) != '0;
 
   always_comb begin
     chosen_laddr = '0;
     for (int unsigned entry = 0; entry < Entries; entry++) begin
-      chosen_laddr |= walk_chosen[entry] ? laddr_q[entry] : '0;
+      chosen_laddr |= chosen_q[entry] ? laddr_q[entry] : '0;
     end
   end
 
@@ -607,6 +610,7 @@ module cf_mshr
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      chosen_q    <= '0;
       err_valid_q <= 1'b0;
       err_q       <= '0;
       fill_q      <= 1'b0;
@@ -614,6 +618,7 @@ module cf_mshr
       pf_late_q   <= 1'b0;
       pf_failed_q <= 1'b0;
     end else begin
+      chosen_q    <= walk_chosen;
       err_valid_q <= beat_log || late_log;
       if (beat_log || late_log) begin
         err_q.kind  <= ErrFill;
@@ -699,6 +704,10 @@ module cf_mshr
     silent_only_after_failed_fill :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       silent_q[entry] |-> valid_q[entry] && error_q[entry]);
+
+    chosen_entry_kept_for_log :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      chosen_q[entry] |-> valid_q[entry] && !(req_valid_i && !req_i.alloc && req_i.idx == idx_t'(entry)));
   end
 
   late_only_on_prefetch_join :
