@@ -61,6 +61,9 @@ set_false_path -from [get_ports rst_ni]
 # The region power acknowledge is asynchronous and enters through two-flop synchronizers.
 set_false_path -from [get_ports pd_ack_i*]
 
+# The slice number is tied off by the integrator and never changes.
+set_false_path -from [get_ports slice_id_i*]
+
 # The synchronized reset reaches every flop with a reset, and it is buffered only during
 # placement. Its recovery and removal are left out until the clock tree is built, where
 # syn/cts_reset.tcl removes this exception.

@@ -6,10 +6,11 @@
 # with 60 ps more in hand than the rest. For this repair alone the hold uncertainty towards
 # the output clock rises from the 20 ps of the constraints to 80 ps, and it is removed
 # before the constraints are written.
-# Paths from the inputs to the flops keep the margin of the flow. They gained slack after
-# routing (the worst from 85.3 ps to 157.8 ps), and their padding also delays the
-# long paths behind the same ports. With the larger margin on them too, the path from
-# s_axi_arlen_i to the ingress backlog count missed setup at WC by 88.8 ps.
+# Paths from the inputs to the flops get less than the margin of the flow (input_hold.tcl),
+# which the hook before global routing set up and which ends here.
+source [file join [file dirname [info script]] input_hold.tcl]
+input_hold_relief 0
+
 set output_hold_uncertainty 80
 set output_pairs {{clk clk_port_out} {clk_port clk_port_out}}
 foreach pair $output_pairs {

@@ -1,0 +1,2 @@
+source [file join [file dirname [info script]] input_hold.tcl]
+input_hold_relief 1
