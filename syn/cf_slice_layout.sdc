@@ -20,10 +20,11 @@ set_clock_latency 400 [get_clocks clk]
 # therefore the extremes of our own tree at BC, from report_clock_latency in the final report
 # of make pnr (section clock_tree_bc of 6_signoff.rpt). The layout report fails when the
 # tree leaves them, and both must then be set again from its clock tree line, because the
-# port clocks in turn shape the tree. The layout of the release RTL with figures of 200 ps
-# and 341 ps gave a rising edge at the flops from 199.1 ps to 374.1 ps at BC. Each figure
-# below is taken 10 ps or more outward from these, because the tree moves between runs.
-set tree_earliest_bc 190
+# port clocks in turn shape the tree. Layouts gave rising edges at the flops from 199.1 ps to
+# 374.1 ps at BC (release RTL, figures of 200 ps and 341 ps), from 193.1 ps to 374.1 ps and
+# from 189.9 ps to 362.9 ps (figures of 190 ps and 390 ps). Each figure below is taken 10 ps
+# or more outward from these, because the tree moves between runs.
+set tree_earliest_bc 180
 set tree_latest_bc 390
 
 # Inputs launch at the early latency for hold and at the late one for setup.
