@@ -97,10 +97,12 @@ LAYOUT           = command -v $(LAYOUT_TOOL) > /dev/null \
 # $(1) top, $(2) folder of a synthesis with units (SYNTH_UNITS), $(3) run folder, $(4) for a
 # routed netlist its file. tools/eqcheck.sh writes the reference of each unit and its job,
 # runs EQCHECK_PARALLEL jobs at a time and passes on exit 0 of every job only.
-# Two jobs of two threads and 6 GB each leave the shared machine room. The memory budget
-# stops a run that would otherwise take the machine's last memory, and such a stop fails like
-# any run without a verdict.
-EQCHECK_WALL     ?= 3600
+# Two jobs of two threads and 6 GB each leave the shared machine room. The longest job,
+# cf_data at full size, took 1,603 s in a run beside a layout and eight simulations, and
+# once gave no verdict at 3,600 s on a loaded machine, so the wall budget is 5,400 s. The
+# memory budget stops a run that would otherwise take the machine's last memory, and such a
+# stop fails like any run without a verdict.
+EQCHECK_WALL     ?= 5400
 EQCHECK_RSS      ?= 6
 EQCHECK_THREADS  ?= 2
 EQCHECK_PARALLEL ?= 2
