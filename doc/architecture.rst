@@ -361,10 +361,11 @@ pass in T3 leaves, a pass in T2 of the same set stays one more cycle and
 recomputes from the forwarded rows, and T3 is empty in the next cycle. The set
 compare is registered when the pass enters T2. A pass that writes no row of its
 set releases the pass behind it at once. These are a read that misses or joins
-an MSHR entry, and a partial write, whose passes only allocate or join an MSHR
-entry. Both facts come from T3 registers (the kind, the registered tag match and
-the registered MSHR match), so the interlock still uses no outcome of T3's
-decision. The rows of the set are then unchanged, and the pass in T2 looks up
+an MSHR entry, a partial write, whose passes only allocate or join an MSHR
+entry, and a prefetch pass. A partial write that hits a line whose prefetched
+bit is set is the exception, because it clears the bit with a tag-row write. These facts come from T3 registers (the kind, the registered tag match,
+the registered line state with its prefetched bit and the registered MSHR
+match), so the interlock still uses no outcome of T3's decision. The rows of the set are then unchanged, and the pass in T2 looks up
 its own line, which differs from the older pass's line, so its MSHR match is
 unchanged as well. Streaming misses into one super-block therefore pass T3 in
 consecutive cycles. An assertion checks that such a pass leaves without an array

@@ -135,9 +135,14 @@ run_proof() {
   fi
   cp "$root/$file" "$target"
 
+  # A proof is a SymbiYosys miter (.sby) or an equivalence job of eqy (.eqy) whose gate is
+  # the mutant. eqy has no file section, so its jobs name the RTL from the proof's folder.
+  # Both write DONE lines of the same form to logfile.txt.
+  local prover=sby
+  [[ $proof == *.eqy ]] && prover=eqy
   start=$(date +%s)
   (cd "$(dirname "$mutant")" &&
-    timeout -k 30 "$time_limit" sby -f "$(basename "$proof")" -d "$dir/proof" > /dev/null 2>&1)
+    timeout -k 30 "$time_limit" $prover -f "$(basename "$proof")" -d "$dir/proof" > /dev/null 2>&1)
   status=$?
   seconds=$(($(date +%s) - start))
   if ((status == 124 || status == 137)); then
