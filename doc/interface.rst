@@ -604,7 +604,9 @@ beat. Exclusive access is never used.
 
 An error response (SLVERR or DECERR) on R fails the fill as described above. It
 is counted in ``CNT_DOWN_READ_ERROR`` once per fill, logged and raises
-``FILL_ERROR``. An error response on B is counted in ``CNT_DOWN_WRITE_ERROR``,
+``FILL_ERROR``. A failed prefetch fill that no demand request joined is counted
+in ``CNT_DOWN_READ_ERROR`` and ``CNT_PF_FAILED``, and is neither logged nor
+raises an interrupt. An error response on B is counted in ``CNT_DOWN_WRITE_ERROR``,
 logged with the line address and raises ``WB_ERROR``. The write's tracker is
 freed and the data is not retried. A later read that misses gets memory's contents, and a
 line still cached keeps its data. The error does not make a cached line dirty

@@ -8,28 +8,29 @@ side, keeps 32 misses in flight and runs on one 320 MHz clock in ASAP7. Eight sl
 placed side by side, interleaved by address on 256-byte super-blocks (address bits
 [10:8]).
 
-This is release 1.0 of the slice. Every feature of the specification is in the RTL. The
-targets it misses are listed under Known issues with their best figures.
+This is version 1.1 of the slice: release 1.0 with the super-block prefetcher, the first of
+the later features. Every feature of the specification is in the RTL. The targets it misses
+are listed under Known issues with their best figures.
 
 ## Block diagram
 
 ```
         upstream AXI4 (256-bit)                         APB --> cf_csr: registers,
                |                                             counters, interrupt
-        +------v-------+                                          |
-        |  cf_ingress  |                                   +------v------+
-        | return buf,  |<--- maintenance by address -------|   cf_maint  |
-        | write buf,   |--- full writes ---+               | walks, scrub|
-        | order, offer |                   |               | power seq.  |
-        |              |                   |               +------+------+
-        +--+--------^--+            +------v-------+              | walks, scrub
-   reads,  |        | R and B data  |   cf_comp    |              |
-   partial |        |               |  2 engines   |              |
-   writes  |        |               +------+-------+              |
-        +--v--------+---+  installs        |                      |
-        |  cf_tagpipe   |<-----------------+                      |
-        |  T0..T3,      |<----------------------------------------+
-        |  holding queue|
+        +------v-------+  prefetches  +-------------+             |
+        |  cf_ingress  |<-------------| cf_prefetch |<---+  +------v------+
+        | return buf,  |              +-------------+    |  |   cf_maint  |
+        | write buf,   |<---- maintenance by address ----+--|  walks,     |
+        | order, offer |--- full writes ---+             |  |  scrub,     |
+        |              |                   |             |  |  power seq. |
+        +--+--------^--+            +------v-------+     |  +------+------+
+   reads,  |        | R and B data  |   cf_comp    |     |         | walks, scrub
+   partial |        |               |  2 engines   |     |         |
+   writes  |        |               +------+-------+     |triggers |
+        +--v--------+---+  installs        |             |         |
+        |  cf_tagpipe   |<-----------------+             |         |
+        |  T0..T3,      |--------------------------------+         |
+        |  holding queue|<-----------------------------------------+
         |  + cf_bptr    |
         +--+-------+----+------------------+
  command   |       | MSHR alloc and join   | write-back allocation
@@ -68,6 +69,12 @@ targets it misses are listed under Known issues with their best figures.
   one cycle ahead, so no array pin waits on a compare across the request queue. A read
   miss, an MSHR join or a partial write writes no row of its set, so the next pass of the
   set follows it through T3 without a bubble.
+- A super-block prefetcher (`cf_prefetch`, off at reset). A demand miss that goes to
+  memory queues the missing lines of its super-block, at degree 0, 1 or 2, and they enter
+  the request queue as prefetches that never hold a demand request back. A prefetched line
+  is installed clean with a per-line prefetched bit, and a throttle over windows of 64
+  issued prefetches drops the degree to 0 when too few of them are used. Its control,
+  status and six counters are APB registers (`PF_CTRL`, `PF_STATUS`, `CNT_PF_*`).
 - Per-ID ordering of R and B, same-line ordering of every request, and SLVERR for illegal
   requests, uncorrectable errors and failed fills.
 - Clean, invalidate and clean-and-invalidate by address, range, partition and whole slice.
@@ -148,12 +155,16 @@ The tools, their versions and the step that each one runs are listed in
 
 ## Layout
 
-The layout and gate-level figures under Measured results were measured by `make pnr` and
-`make gate` on the release 1.0 RTL, with the port constraints of that release. The present
-RTL (write trackers, the T3 bound registered at T2, the release of a same-set pass behind a
-read miss) and the present port constraints have not been laid out together. The
-equivalence figures come from `make eqcheck` on the RTL before the write trackers and the
-T2 bound.
+The layout, gate-level and equivalence figures under Measured results were measured by
+`make pnr`, `make gate` and `make eqcheck` on the RTL before the super-block prefetcher,
+which is release 1.0 with the write trackers, the T3 bound registered at T2 and the release
+of a same-set pass behind a read miss. The layout comes from the second of two runs. The
+first, `make pnr`, synthesized the netlist and laid it out with the earlier port
+constraints and missed setup at WC (see Known issues). The second, `make pnr-layout`, laid
+out the same netlist with the present ones, except that the earliest port clock was still
+190 ps. `make eqcheck` and `make gate` ran on that layout. The RTL with the prefetcher has
+been synthesized at full size (`make synth`), and has not been laid out or proved
+equivalent.
 
 The layout takes `cf_slice_layout` (`syn/cf_slice_layout.sv`), which is the slice at 64 sets
 with every other size the product's and the two slice-select bits of the four-slice
@@ -168,7 +179,8 @@ and fails on a negative setup or hold slack at WC or BC, a negative recovery or 
 slack, negative hold at a port, a clock tree at BC outside the figures that the constraints
 assume, a router DRC or antenna violation left, or a report or section that it cannot
 read. It is not part of CI. It took 14 minutes on the release RTL on four cores of an
-otherwise quiet machine, and needs about 7 GB of free memory. The constraints are the
+otherwise quiet machine, 50 minutes beside other heavy jobs, and needs about 7 GB of free
+memory. The constraints are the
 following:
 
 - One 3,125 ps clock, with 60 ps of setup and 20 ps of hold uncertainty.
@@ -177,15 +189,19 @@ following:
   clocks with 400 ps (inputs) and 250 ps (outputs) of latency, which stand for the clock
   trees of the neighbouring blocks.
 - Hold at the ports is timed against our own clock tree at BC: the inputs against a
-  sending clock as early as our earliest flop (190 ps) and the outputs against a receiving
-  clock as late as our latest flop (390 ps). The figures come from the clock tree report
-  of a layout (199.1 ps to 374.1 ps at BC), widened by at least 10 ps because the tree moves
-  between runs, and the report fails when the tree leaves them.
+  sending clock as early as our earliest flop (180 ps) and the outputs against a receiving
+  clock as late as our latest flop (390 ps). The figures come from the clock tree reports
+  of three layouts (the earliest flop at 189.9 ps, the latest at 374.1 ps, at BC), widened
+  by at least 10 ps because the tree moves between runs, and the report fails when the
+  tree leaves them.
 - Hold is repaired with a margin of 40 ps (`HOLD_SLACK_MARGIN`), and the output paths are
   repaired once more after global routing (`syn/port_hold.tcl`), because the flow does no
-  hold repair after detailed routing.
-- The reset port and the power acknowledge are false paths. Recovery and removal of the
-  synchronized reset are timed from the clock tree on (`syn/cts_reset.tcl`).
+  hold repair after detailed routing. The repairs after the clock tree and after global
+  routing see the inputs 60 ps later than the constraints (`syn/input_hold.tcl`), because
+  input paths gain that much hold slack once routed, and their padding delays the long
+  paths behind the same ports. The final report times them as constrained.
+- The reset port, the power acknowledge and the slice number are false paths. Recovery and
+  removal of the synchronized reset are timed from the clock tree on (`syn/cts_reset.tcl`).
 
 Synthesis keeps the borders of the units (`cf_ingress`, `cf_tagpipe` with `cf_bptr`,
 `cf_data`, `cf_comp`, `cf_decomp`, `cf_mshr`, `cf_wbuf`, `cf_axim`, `cf_maint`, `cf_csr`,
@@ -195,8 +211,27 @@ unit's netlist against its RTL with the other units as black boxes on both sides
 as the wiring of the units, and the flat netlist against the netlist with units. A routed
 netlist is proved against its flat synthesized netlist register by register, and through
 it against the RTL. Every job has a wall-clock and a memory budget, and a job that ends
-without a verdict fails the target. The method and its limits are in
-[tools/README.rst](tools/README.rst).
+without a verdict fails the target (5,400 s and 6 GB for each job, two jobs of two threads
+side by side). The method and its limits are in [tools/README.rst](tools/README.rst).
+
+The jobs of the last `make eqcheck` took the following wall times, with the machine shared
+with a layout run and simulations. Every job ended `EQUIVALENT`.
+
+| Job | Full size, synthesized netlist | 64 sets, synthesized and routed netlists |
+| --- | --- | --- |
+| top as the wiring of the units | 13.7 s, 0.6 GB | 8.3 s, 0.6 GB |
+| `cf_ingress` | 521.9 s, 0.9 GB | 229.0 s, 0.8 GB |
+| `cf_tagpipe` | 1,201.6 s, 1.5 GB | 464.6 s, 1.3 GB |
+| `cf_data` | 1,603.4 s, 2.1 GB | 1,185.2 s, 2.1 GB |
+| `cf_comp` | 308.1 s, 0.8 GB | 88.1 s, 0.8 GB |
+| `cf_decomp` | 25.3 s, 0.6 GB | 46.1 s, 0.7 GB |
+| `cf_mshr` | 49.8 s, 0.8 GB | 72.2 s, 0.7 GB |
+| `cf_wbuf` | 42.8 s, 0.8 GB | 66.1 s, 0.8 GB |
+| `cf_axim` | 7.4 s, 0.5 GB | 10.9 s, 0.6 GB |
+| `cf_maint` | 6.2 s, 0.5 GB | 21.4 s, 0.6 GB |
+| `cf_csr` | 16.9 s, 0.6 GB | 43.7 s, 0.6 GB |
+| flat netlist against the netlist with units | 24.4 s, 1.3 GB | 60.1 s, 1.1 GB |
+| routed netlist against the flat synthesized netlist | | 95.2 s, 1.5 GB |
 
 `make gate` runs top-level tests in the simulator on the routed netlist, with the PDK's cell
 models and our own macro models (`dv/gate/cf_gate_macros.sv`). The build defines
@@ -211,37 +246,43 @@ checks that every control output (valid, ready, `pd_req_o`, `irq_o`, `pready` an
 ## Measured results
 
 Each figure below comes from the make target and test named in its row, run on the present
-RTL, except the layout, gate-level and equivalence rows, which name their RTL or were
-measured on the release 1.0 RTL (see Layout). The targets are those of the specification.
+RTL, except the layout, gate-level and equivalence rows, which were measured on the RTL
+before the prefetcher (see Layout). The targets are those of the specification. Each release
+target is measured with the prefetcher off and again, by the test of the same name ending in
+`_pf`, with it enabled at degree 2.
 
 | Target | Required | Measured | Make target | Test |
 | --- | --- | --- | --- | --- |
-| Idle read hit, raw or zero line, AR handshake to first R beat | 8 cycles or less | 7 | `make test` | `test_dr9_idle_hit_latency` |
-| Idle read hit, compressed line, lower half first | 11 cycles or less | 10 | `make test` | `test_dr9_idle_hit_latency` |
-| Idle read hit, compressed line, upper half first | 11 cycles or less | 11 | `make test` | `test_dr9_idle_hit_latency` |
-| Upstream R beats on random two-beat hits from 16 IDs, over 4,000 cycles | 90% | 92% | `make test` | `test_dr12_line_read_utilization` |
-| Downstream R beats on streaming misses, 60-cycle memory with backpressure | 85% | 87% | `make test` | `test_dr11_streaming_miss_utilization` |
-| Downstream R beats on streaming misses whose every fill evicts dirty data, compressed lines of one sub-block | 85% | 87% | `make test` | `test_dr11_streaming_dirty_utilization` |
-| The same with raw lines | 85% | 88% | `make test` | `test_dr11_streaming_dirty_utilization` |
-| Effective capacity at steady state, 16 sets, sizes of one and two sub-blocks | 2.2x | 2.84x (45.5 valid lines per set) | `make test` | `test_capacity_dense_super_blocks` |
-| SRAM activity: tag and back-pointer arrays read once per pass, region reads and writes as the line sizes of the reference model and the data commands name them | exact | no difference | `make test` | the end-of-test check of every `tb_cf_top` test of `dv/tests/tests.list` (`doc/testbench.rst`) |
+| Idle read hit, raw or zero line, AR handshake to first R beat | 8 cycles or less | 7, and 7 with the prefetcher | `make test` | `test_dr9_idle_hit_latency`, `test_dr9_idle_hit_latency_pf` |
+| Idle read hit, compressed line, lower half first | 11 cycles or less | 10, and 10 with the prefetcher | `make test` | `test_dr9_idle_hit_latency`, `test_dr9_idle_hit_latency_pf` |
+| Idle read hit, compressed line, upper half first | 11 cycles or less | 11, and 11 with the prefetcher | `make test` | `test_dr9_idle_hit_latency`, `test_dr9_idle_hit_latency_pf` |
+| Upstream R beats on random two-beat hits from 16 IDs, over 4,000 cycles | 90% | 92%, and 91% with the prefetcher | `make test` | `test_dr12_line_read_utilization`, `test_dr12_line_read_utilization_pf` |
+| Downstream R beats on streaming misses, 60-cycle memory with backpressure | 85% | 87%, and 87% with the prefetcher | `make test` | `test_dr11_streaming_miss_utilization`, `test_dr11_streaming_miss_utilization_pf` |
+| Downstream R beats on streaming misses whose every fill evicts dirty data, compressed lines of one sub-block | 85% | 87%, and 88% with the prefetcher | `make test` | `test_dr11_streaming_dirty_utilization`, `test_dr11_streaming_dirty_utilization_pf` |
+| The same with raw lines | 85% | 88%, and 88% with the prefetcher | `make test` | `test_dr11_streaming_dirty_utilization`, `test_dr11_streaming_dirty_utilization_pf` |
+| Effective capacity at steady state, 16 sets, sizes of one and two sub-blocks | 2.2x | 2.84x (45.5 valid lines per set), and 2.86x with the prefetcher | `make test` | `test_capacity_dense_super_blocks`, `test_capacity_dense_super_blocks_pf` |
+| SRAM activity: tag and back-pointer arrays read once per pass, region reads and writes as the line sizes of the reference model and the data commands name them, prefetch installs, and one tag-row write for the first demand hit on a prefetched line | exact | no difference | `make test` | the end-of-test check of every `tb_cf_top` test of `dv/tests/tests.list` (`doc/testbench.rst`), among them the random profiles with the prefetcher on |
 | Compressor rate, two engines at 4 words per cycle | one line per two cycles | one line per two cycles | `make test` | `comp_roundtrip` |
 | Decompressor rate | 8 words per cycle | 8 words per cycle in each of two stages, so one line per cycle | `make test` | `comp_roundtrip` |
 | Round trip through the compressor and decompressor | 100,000 generated lines | 100,000 lines, no mismatch, seeds 1 and 2 | `make test` | `comp_roundtrip`, `comp_roundtrip_s2` |
+| Prefetcher: cold sequential stream of one-line reads from one ID, one at a time, 60-cycle memory, degree 2, demand reads finding their line valid or in a prefetch MSHR entry | 70% | 75% (192 of 256) | `make test` | `test_pf_sequential_stream` |
+| Prefetcher: the same stream, mean AR-to-first-R latency against the prefetcher off | 40% lower | 62.6% lower (29.1 against 77.7 cycles) | `make test` | `test_pf_sequential_stream` |
+| Prefetcher: random one-line reads from 16 IDs with 4 in flight each, one line per super-block, footprint 16 times the capacity, degree 2, prefetch reads downstream after cycle 2,000 against demand misses | under 10% | 0.6% (24 against 4,073) | `make test` | `test_pf_random_sparse_traffic` |
+| Prefetcher throttle: one window of 64 issued prefetches with fewer useful ones than `LOW` sets the degree from 2 to 0 | one window | one window | `make test` | `test_pf_throttle_window_drop` |
 | Line and branch coverage of the RTL of `cf_slice` | 90% and 90% | 97.2% line, 99.4% branch, 105 of 105 covergroup bins (release RTL, not measured on the present RTL) | `make coverage` | the Verilator runs of `make test` |
 | Mutants caught | 30 rows, at most 2 waived | 34 of 37 rows caught, 1 proved equivalent, 2 waived, none undecided | `make mutants` | `dv/mutants/table.tsv` |
 | Formal proofs of ownership and tracker uniqueness, depth stated | decided | every property of 24 jobs proved: the 8 ownership properties by one-step induction (2 cycles from a free state, `line_size_a` split in three jobs by pass kind), MSHR uniqueness and R and B order by induction (abc pdr), the counters by k-induction, and the write-back buffer's 8 properties over 4 entries and 2 write trackers bounded at 12 cycles, 2 of them also by induction (abc pdr); 806 s with 3 jobs side by side on a loaded machine | `make formal` | `dv/formal/jobs.tsv` |
-| Worst setup slack, full size, slow corner, 3,125 ps | 0 ps or more | +19.8 ps (no failing endpoint) | `make synth` | |
-| Cells and area of `cf_slice`, full size | | 348,923 cells (48,894 registers), 998,640 um2 | `make synth` | |
-| Layout at 64 sets, setup WNS and TNS at WC | 0 ps or more | +331.0 ps, 0 ps (release RTL and constraints); -88.8 ps, -178.3 ps with the port hold constraints and an extra input hold margin (RTL before the write trackers) | `make pnr` | |
-| Layout at 64 sets, hold WNS and TNS at BC | 0 ps or more | +29.6 ps, 0 ps (release); +27.9 ps, 0 ps with hold timed against our own tree at the ports (RTL before the write trackers) | `make pnr` | |
-| Layout at 64 sets, setup at BC, hold at WC, recovery and removal of the reset | 0 ps or more | +696.4 ps, +34.6 ps, +74.5 ps (release); +587.3 ps, +34.7 ps, +106.8 ps (RTL before the write trackers) | `make pnr` | |
-| Layout at 64 sets, router DRC and antenna violations | 0 | 0 and 0 | `make pnr` | |
-| Layout at 64 sets, core area, utilization, macros, cells | | 163,479 um2, 56.0%, 148, 921,972 instances (426,682 without tap and fill cells) (release); 163,479 um2, 57.0%, 148, 941,140 instances (RTL before the write trackers) | `make pnr` | |
-| Equivalence of the full-size synthesized netlist with the RTL, unit by unit | proved | every unit, the top wiring and the flat netlist proved in one run (longest `cf_tagpipe` 1,136 s, 1.2 GB); in a second run of the same netlist `cf_data` had no verdict at its 3,600 s budget (RTL before the write trackers) | `make eqcheck` | |
-| Equivalence of the routed 64-set netlist with its synthesized netlist, register by register | proved | proved in 166 s (RTL before the write trackers, port constraints of the first attempt) | `make eqcheck` | |
-| Equivalence of the routed 64-set netlist with the RTL through the units | proved | not run, no layout of the netlist with units | `make eqcheck` | |
-| Top-level tests on the routed 64-set netlist | pass | pass (release, and RTL before the write trackers) | `make gate` | `test_read_hit_raw`, `test_read_miss_fill`, `test_full_write_hit`, `test_partial_write_miss`, `test_size_grow`, `test_random` (seed 1) |
+| Worst setup slack, full size, slow corner, 3,125 ps | 0 ps or more | +31.8 ps (no failing endpoint), from `s_axi_arlen_i` into the ingress queue; worst in `cf_prefetch` +882.7 ps, in `cf_tagpipe` +137.0 ps, in `cf_mshr` +120.9 ps | `make synth` | |
+| Cells and area of `cf_slice`, full size | | 355,541 cells (50,305 registers), 1,008,501 um2 | `make synth` | |
+| Layout at 64 sets, setup WNS and TNS at WC | 0 ps or more | +32.6 ps, 0 ps (RTL before the prefetcher); the first run of that RTL, with the earlier constraints, gave -112.8 ps | `make pnr`, `make pnr-layout` | |
+| Layout at 64 sets, hold WNS and TNS at BC | 0 ps or more | +21.9 ps, 0 ps; at the ports +57.0 ps on the inputs (earliest port clock 190 ps) and +21.9 ps on the outputs (latest 390 ps) | `make pnr-layout` | |
+| Layout at 64 sets, setup at BC, hold at WC, recovery and removal of the reset | 0 ps or more | +550.5 ps, +41.3 ps, +82.1 ps | `make pnr-layout` | |
+| Layout at 64 sets, router DRC and antenna violations | 0 | 0 and 0 | `make pnr-layout` | |
+| Layout at 64 sets, core area, utilization, macros, cells | | 169,160 um2, 57.0%, 148, 992,667 instances (478,437 without tap and fill cells) | `make pnr-layout` | |
+| Equivalence of the full-size synthesized netlist with the RTL, unit by unit | proved | every unit, the top wiring and the flat netlist proved, longest `cf_data` 1,603 s (table under Layout) | `make eqcheck` | |
+| Equivalence of the routed 64-set netlist with its synthesized netlist, register by register | proved | proved in 95 s | `make eqcheck` | |
+| Equivalence of the routed 64-set netlist with the RTL through the units | proved | every unit, the top wiring and the flat netlist of its synthesized netlist proved, longest `cf_data` 1,185 s | `make eqcheck` | |
+| Top-level tests on the routed 64-set netlist | pass | pass | `make gate` | `test_read_hit_raw`, `test_read_miss_fill`, `test_full_write_hit`, `test_partial_write_miss`, `test_size_grow`, `test_random` (seed 1) |
 | Synthesized and routed 64-set netlists from unknown values, control outputs known from reset on | known | known | `make gate` | `tb_cf_gate_reset` |
 
 One-beat hit reads of compressed lines reach 45% of the R beats
@@ -251,47 +292,54 @@ cycles. This is reported, not held to the target. Seeds 1 to 4 of the two-beat s
 
 ## Known issues
 
-- `make synth` at full size meets the clock, but with little margin: the worst setup slack
-  is +19.8 ps, from the T3 decision (`u_tagpipe.u_flow.t3_op_q`) into the write-back
-  buffer's allocation register (`u_wbuf.alloc_new_q`). The release missed by -150.6 ps on
-  the buffer's next offer. Two attempts closed that here. The partial line's compare and
-  entry choice moved a cycle ahead into registers (`part_block_q`, `part_resv_q`), and the
-  bound on a pass's write-backs is registered at T2, so T3's leave and the limit it gives
-  the buffer start at registers. Synthesis now also keeps the unit borders for the
-  equivalence check, which cost about 22 ps on the release RTL. We aimed at 150 ps of
-  margin on the restructured paths and did not reach it on all of them: the new T2 bound
-  path from the tag forward register to `u_decide.bound_q` came out between +9 and +131 ps
-  in four trial runs, and small RTL changes have moved the worst slack by tens of
-  picoseconds.
-- The present RTL has not been laid out. The port hold constraints were changed to time
-  hold against our own clock tree at BC, and one layout with them (figures 200 ps and
-  341 ps, with an extra repair margin on the input paths, on the RTL before the write
-  trackers) ran to the end with hold met (+27.9 ps worst at BC, on both sides) but setup
-  missed at WC by -88.8 ps (TNS -178.3 ps, 3 endpoints, `s_axi_arlen_i` into
-  `illegal_backlog_q`), which the extra input margin caused. `make gate` passed on that
-  netlist. The second attempt, with the shipped figures (190 ps and 390 ps) and without the
-  input margin, was stopped twice for lack of memory and gave no figures. Its clock tree at
-  WC came out about 60 ps earlier than in the first run, so the 190 ps input figure may be
-  too late for the tree and the report would then fail until it is set again.
-- `make eqcheck` has not been run on the present RTL. On the RTL before the write trackers
-  every unit, the top wiring and the flat netlist were proved at full size in one run, and
-  in a second run of the same netlist `cf_data` ended without a verdict at its 3,600 s
-  budget while the machine was loaded, which fails the target. The unit jobs run with the
-  control rule off, and the references are written by the synthesis tool from the linked
-  RTL. The routed 64-set netlist has not been proved through the units, because no layout
-  of the netlist with units has been made.
-- Line and branch coverage has not been measured on the present RTL, because its one
-  clean-clone run lost the Verilator build (see Running the checks). The Verilator runs of
-  the new and changed tests passed.
-- The protocol models of `doc/protocol_models.rst` have not been brought to the write
-  trackers or to the release of a same-set pass behind a pass that writes no row. The
-  message model keeps a write-back buffer entry until its B, and the pipeline model still
-  holds every same-set pass, which is stricter than the RTL. `make model` was not run.
+- `make synth` at full size meets the clock with the prefetcher, but with little margin:
+  the worst setup slack is +31.8 ps, on an input path (`s_axi_arlen_i` into the ingress
+  queue). Synthesis results move by tens of picoseconds between small RTL changes. On the
+  RTL before the prefetcher the worst was +19.8 ps, from the T3 decision into the write-back
+  buffer's allocation register, and runs of intermediate prefetcher RTL missed by -97.5 ps
+  (tag pipeline busy lines into the MSHR walker, fixed by registering the walk choice that
+  the held-back fill error log reads) and, in one run, by -228.9 ps on that T3 path. We
+  aimed at 150 ps of margin on the restructured paths and did not reach it on all of them.
+- The layout, `make eqcheck` and `make gate` ran on the RTL before the prefetcher, not on
+  the present RTL. The signed-off layout came from `make pnr-layout` on the netlist of the
+  first run, with the earliest port clock at 190 ps. Its report failed on one check alone:
+  the clock tree reached a flop at 189.9 ps at BC, 0.1 ps before that figure. The figure is
+  now 180 ps, as its rule says. Moving the sending clock 10 ps earlier lowers every input
+  hold slack by exactly 10 ps, so the inputs keep 47.0 ps, but no layout has been run with
+  180 ps. The first run of that RTL (`make pnr`, without the slice number as a false path
+  and without the input hold relief) missed setup at WC by -112.8 ps (TNS -500.7 ps, 11
+  endpoints): `slice_id_i` through the range walk setup of `cf_maint`, and `s_axi_arlen_i`
+  and `s_axi_araddr_i` into the ingress, behind up to 700 ps of hold padding. The unit jobs
+  of `make eqcheck` run with the control rule off, and the references are written by the
+  synthesis tool from the linked RTL.
+- The protocol models cut sizes to stay under five minutes, and some runs free a write-back
+  entry only at its B (`doc/protocol_models.rst` lists what each run leaves out). They found
+  one fault of the architecture note's interlock paragraph (a partial-write hit that
+  clears a prefetched bit writes a row, so it must not release the pass behind it), which
+  the RTL already handled and the note now states.
 - The formal ownership jobs were not rerun by hand on the tag pipeline with the bound
   registered at T2 before the final run of `make formal` (see Measured results). The
   write-back buffer proofs cover 4 entries and 2 trackers, and six of their eight
   properties are bounded at 12 cycles. The deliberate bug of the WT1 case is caught only at
   step 11.
+- Prefetcher decisions that the plan left open, as the RTL now has them (rules settled in
+  the implementation in `doc/architecture.rst`, and `doc/interface.rst`): a failed prefetch fill
+  counts in `CNT_FILL` and `CNT_DOWN_READ_ERROR` like any downstream read. Its error log is
+  held until its walk is chosen, because a demand can still join it, and such a late log
+  that meets a beat error of another entry in the same cycle is dropped (both raise the
+  same interrupt, and the log keeps one error). A full write that cannot be placed and
+  drops its own prefetched line counts as useful, not useless. A prefetch already in the
+  ingress offer register can still go in the cycle after a demand of its line arrives, and
+  the demand then joins it as a late prefetch.
+- Prefetcher verification gaps: `CNT_PF_DROPPED`, `CNT_PF_USELESS` and `CNT_PF_FAILED` are
+  compared with bounds, not exactly (`doc/testbench.rst`). The sparse-traffic target is met
+  because prefetches seldom find 9 free credits under that load, so its first throttle
+  window never ends and the throttle is tested by `test_pf_throttle_window_drop` alone. The
+  sequential-stream test counts a read as found only if the prefetch's downstream read came
+  first, which errs low, and runs on slice 0 only. The protocol models check the prefetch
+  pass and the joined-flag rule but not the prefetch unit's queue, degree or throttle. The
+  mutant rows drawn for the feature lie in `cf_prefetch` only. The directed tests' eviction
+  cases rely on the release victim policy.
 - In the gate-level build the SRAM activity checks are skipped and the data command checks
   of the monitor see no traffic, because a netlist has none of the signals they watch.
 - The layout skips the A-to-Y timing groups of `XOR2x1`, `XOR2x2`, `XNOR2x1` and `XNOR2x2`
