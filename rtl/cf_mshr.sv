@@ -583,17 +583,17 @@ module cf_mshr
   // the walker's choice is late and drives the start of the walk. The entry cannot be joined
   // or freed in between.
   entry_mask_t chosen_q;
-  logic     beat_log;
-  logic     late_log;
-  logic     prefetch_failed;
-  laddr_t   chosen_laddr;
-  logic     err_valid_q;
-  err_log_t err_q;
-  logic     fill_q;
-  logic     forward_q;
-  logic     prefetch_join;
-  logic     pf_late_q;
-  logic     pf_failed_q;
+  logic        beat_log;
+  logic        late_log;
+  logic        prefetch_failed;
+  laddr_t      chosen_laddr;
+  logic        err_valid_q;
+  err_log_t    err_q;
+  logic        fill_q;
+  logic        forward_q;
+  logic        prefetch_join;
+  logic        pf_late_q;
+  logic        pf_failed_q;
 
   assign beat_log = beat_take && beat_upper && beat_error && !prefetch_q[beat_idx];
   assign late_log = (chosen_q & silent_q & ~prefetch_q) != '0;

@@ -147,17 +147,17 @@ package cf_pkg;
   // TAGPIPE OPERATIONS
   typedef enum logic [3:0] {
     TpNone            = 4'd0,
-    TpRead            = 4'd1,  // upstream read
-    TpWrite           = 4'd2,  // partial write, or full write merging into an MSHR
-    TpInstall         = 4'd3,  // line from the compressor
+    TpRead            = 4'd1,   // upstream read
+    TpWrite           = 4'd2,   // partial write, or full write merging into an MSHR
+    TpInstall         = 4'd3,   // line from the compressor
     TpClean           = 4'd4,
     TpInvalidate      = 4'd5,
     TpCleanInvalidate = 4'd6,
-    TpEvictRegions    = 4'd7,  // power-down walk
+    TpEvictRegions    = 4'd7,   // power-down walk
     TpScrub           = 4'd8,
-    TpEccInvalidate   = 4'd9,  // clean line after an uncorrectable error
-    TpInit            = 4'd10, // reset walk
-    TpPrefetch        = 4'd11  // line fetch from cf_prefetch, no target
+    TpEccInvalidate   = 4'd9,   // clean line after an uncorrectable error
+    TpInit            = 4'd10,  // reset walk
+    TpPrefetch        = 4'd11   // line fetch from cf_prefetch, no target
   } tp_kind_e;
 
   // MSHR data source
