@@ -6,7 +6,5 @@ prep -top cf_equiv_prefetch
 read_slang -I ../../../rtl -D CF_EQUIV_PREFETCH=cf_prefetch_mutant ../../../rtl/cf_pkg.sv mutant.sv cf_equiv_prefetch.sv --top cf_equiv_prefetch
 prep -top cf_equiv_prefetch
 
-[strategy sby]
-use sby
-depth 2
-engine smtbmc bitwuzla
+[strategy sat]
+use sat
