@@ -139,16 +139,21 @@ simulator's runs starved it. Runs now take a lower priority than builds, and a b
 hour. The checks were then run by target on the present RTL (see Measured results), not as
 one `.ci/run`.
 
-The mutant table holds 37 rows across the units: 29 from the earlier draws and 8 drawn over
-the write-back buffer with its write trackers, the T3 leave sequencer and maintenance.
-`make mutants` kills 34 of them, proves row 42 equivalent, and waives 2 with their reasons
-in `dv/mutants/waivers.tsv`. Rows 20, 22, 23, 26, 28, 29 and 31 left the table when the
+The mutant table holds 41 rows across the units: 29 from the earlier draws, 8 drawn over
+the write-back buffer with its write trackers, the T3 leave sequencer and maintenance, and
+4 drawn over `cf_prefetch` (rows 45 to 48, against its unit testbench). `make mutants`
+kills 37 of them, proves rows 42 and 47 equivalent, and waives 2 with their reasons in
+`dv/mutants/waivers.tsv`. Rows 20, 22, 23, 26, 28, 29 and 31 left the table when the
 lines they named were removed from the RTL, rows 26 and 28 with the write trackers. A row
 that survives its test but cannot reach any output is listed in
 `dv/mutants/equivalent.tsv` with an equivalence proof, which runs in place of the test and
 must pass. Row 42, which changes only the reset value of a register that T3 masks, is
 cleared this way by k-induction at depth 4 in about 3 s. The same proof applied to row 41,
-which changes the leave, fails with a counterexample in the first cycle.
+which changes the leave, fails with a counterexample in the first cycle. Row 47 narrows
+the cast of a one-bit pulse inside a wider sum, and an eqy job with its SAT strategy
+proves the mutated `cf_prefetch` equal to the original (about a minute of solver time).
+The same job applied to row 45's fault, which inverts the queue's super-block compare,
+ends in a failed proof.
 
 The tools, their versions and the step that each one runs are listed in
 [tools/README.rst](tools/README.rst).
