@@ -132,12 +132,13 @@ the mutants and the formal proofs. `make help` lists every target. Build product
 | `make eqcheck` | equivalence of the full-size synthesized netlist with the RTL, and of the routed 64-set netlist with its synthesized netlist and through it with the RTL (not part of CI) |
 | `make gate` | top-level tests on the routed 64-set netlist and a reset from unknown state of its synthesized and routed netlists (not part of CI) |
 
-On the release RTL `.ci/run` took 23 minutes on a clean clone here, on eight cores. On
-the present RTL a clean-clone run gave every simulator and two-state result as a pass and
-then lost its Verilator build of the top-level testbench to the build time-out, because the
-simulator's runs starved it. Runs now take a lower priority than builds, and a build has an
-hour. The checks were then run by target on the present RTL (see Measured results), not as
-one `.ci/run`.
+On the present RTL `.ci/run` took 77 minutes on a clean clone here, on eight cores that
+two small proof jobs shared for part of the run, against 23 minutes on the release RTL and the half hour that CI aims
+at. It passed: lint clean, 574 test runs passed and none failed or was skipped (every test
+in the simulator, from a random two-state start and in Verilator), coverage as under
+Measured results, elaboration clean, the mutants as below, and every formal property
+proved. The prefetcher's tests and the random profiles with the prefetcher on make up most
+of the added time. Runs take a lower priority than builds, and a build has an hour.
 
 The mutant table holds 41 rows across the units: 29 from the earlier draws, 8 drawn over
 the write-back buffer with its write trackers, the T3 leave sequencer and maintenance, and
@@ -151,9 +152,10 @@ must pass. Row 42, which changes only the reset value of a register that T3 mask
 cleared this way by k-induction at depth 4 in about 3 s. The same proof applied to row 41,
 which changes the leave, fails with a counterexample in the first cycle. Row 47 narrows
 the cast of a one-bit pulse inside a wider sum, and an eqy job with its SAT strategy
-proves the mutated `cf_prefetch` equal to the original (about a minute of solver time).
-The same job applied to row 45's fault, which inverts the queue's super-block compare,
-ends in a failed proof.
+proves the mutated `cf_prefetch` equal to the original in 56 s (`dv/mutants/run.sh` on that
+row alone; the clean-clone `.ci/run` above ran the job with its SymbiYosys strategy, which
+proved it in 315 s). The same job applied to row 45's fault, which inverts the queue's
+super-block compare, ends in a failed proof.
 
 The tools, their versions and the step that each one runs are listed in
 [tools/README.rst](tools/README.rst).
@@ -274,9 +276,9 @@ target is measured with the prefetcher off and again, by the test of the same na
 | Prefetcher: the same stream, mean AR-to-first-R latency against the prefetcher off | 40% lower | 62.6% lower (29.1 against 77.7 cycles) | `make test` | `test_pf_sequential_stream` |
 | Prefetcher: random one-line reads from 16 IDs with 4 in flight each, one line per super-block, footprint 16 times the capacity, degree 2, prefetch reads downstream after cycle 2,000 against demand misses | under 10% | 0.6% (24 against 4,073) | `make test` | `test_pf_random_sparse_traffic` |
 | Prefetcher throttle: one window of 64 issued prefetches with fewer useful ones than `LOW` sets the degree from 2 to 0 | one window | one window | `make test` | `test_pf_throttle_window_drop` |
-| Line and branch coverage of the RTL of `cf_slice` | 90% and 90% | 97.2% line, 99.4% branch, 105 of 105 covergroup bins (release RTL, not measured on the present RTL) | `make coverage` | the Verilator runs of `make test` |
+| Line and branch coverage of the RTL of `cf_slice` | 90% and 90% | 97.6% line, 99.2% branch, 110 of 110 covergroup bins, among them each prefetch degree, the window drop and the queue merge | `make coverage` | the Verilator runs of `make test` |
 | Mutants caught | 30 rows, at most 2 waived | 34 of 37 rows caught, 1 proved equivalent, 2 waived, none undecided | `make mutants` | `dv/mutants/table.tsv` |
-| Formal proofs of ownership and tracker uniqueness, depth stated | decided | every property of 24 jobs proved: the 8 ownership properties by one-step induction (2 cycles from a free state, `line_size_a` split in three jobs by pass kind), MSHR uniqueness and R and B order by induction (abc pdr), the counters by k-induction, and the write-back buffer's 8 properties over 4 entries and 2 write trackers bounded at 12 cycles, 2 of them also by induction (abc pdr); 806 s with 3 jobs side by side on a loaded machine | `make formal` | `dv/formal/jobs.tsv` |
+| Formal proofs of ownership and tracker uniqueness, depth stated | decided | every property of 24 jobs proved: the 8 ownership properties by one-step induction (2 cycles from a free state, `line_size_a` split in three jobs by pass kind), MSHR uniqueness with the prefetch flag and its late event by induction (abc pdr), R and B order by induction, the 20 counters by k-induction, and the write-back buffer's 8 properties over 4 entries and 2 write trackers bounded at 12 cycles, 2 of them also by induction (abc pdr); the ownership proofs take prefetch passes; 391 s with 8 jobs side by side in a clean-clone `.ci/run` | `make formal` | `dv/formal/jobs.tsv` |
 | Worst setup slack, full size, slow corner, 3,125 ps | 0 ps or more | +31.8 ps (no failing endpoint), from `s_axi_arlen_i` into the ingress queue; worst in `cf_prefetch` +882.7 ps, in `cf_tagpipe` +137.0 ps, in `cf_mshr` +120.9 ps | `make synth` | |
 | Cells and area of `cf_slice`, full size | | 355,541 cells (50,305 registers), 1,008,501 um2 | `make synth` | |
 | Layout at 64 sets, setup WNS and TNS at WC | 0 ps or more | +32.6 ps, 0 ps (RTL before the prefetcher); the first run of that RTL, with the earlier constraints, gave -112.8 ps | `make pnr`, `make pnr-layout` | |
