@@ -324,9 +324,7 @@ cycles. This is reported, not held to the target. Seeds 1 to 4 of the two-beat s
   one fault of the architecture note's interlock paragraph (a partial-write hit that
   clears a prefetched bit writes a row, so it must not release the pass behind it), which
   the RTL already handled and the note now states.
-- The formal ownership jobs were not rerun by hand on the tag pipeline with the bound
-  registered at T2 before the final run of `make formal` (see Measured results). The
-  write-back buffer proofs cover 4 entries and 2 trackers, and six of their eight
+- The write-back buffer proofs cover 4 entries and 2 trackers, and six of their eight
   properties are bounded at 12 cycles. The deliberate bug of the WT1 case is caught only at
   step 11.
 - Prefetcher decisions that the plan left open, as the RTL now has them (rules settled in
