@@ -324,6 +324,10 @@ cycles. This is reported, not held to the target. Seeds 1 to 4 of the two-beat s
   one fault of the architecture note's interlock paragraph (a partial-write hit that
   clears a prefetched bit writes a row, so it must not release the pass behind it), which
   the RTL already handled and the note now states.
+- A clean-clone `.ci/run` takes 77 minutes on eight cores, over the half hour that CI aims
+  at (and under its 120-minute limit). Every test runs three times (simulator, random
+  two-state start, Verilator), and the prefetcher's tests and random profiles added about
+  45 tests.
 - The write-back buffer proofs cover 4 entries and 2 trackers, and six of their eight
   properties are bounded at 12 cycles. The deliberate bug of the WT1 case is caught only at
   step 11.
