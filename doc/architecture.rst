@@ -1728,6 +1728,141 @@ useless stream stops prefetching after one window rather than several (PF4).
 Setting ``PF_CTRL.ENABLE`` starts the unit at the maximum degree with an empty
 window.
 
+Compressibility-aware bypass and insertion
+------------------------------------------
+
+A raw line costs four sub-blocks, four times a line that compresses to one.
+When such a line is not reused, installing it can evict up to four lines or a
+whole super-block that would have been reused, writes four region rows and can
+cause dirty write-backs. The aware insertion policy keeps these lines out of
+the cache when installing them would evict something, and inserts them at low
+priority when they fit in free space. Set dueling decides in each slice whether
+the policy helps the present traffic. Only clean fills from memory are ever
+bypassed, and memory then holds the line's data, so every decision below is a
+performance choice and none can make a request see other data.
+
+Candidates
+~~~~~~~~~~
+
+A candidate is an install that meets all of the following:
+
+* it is the fill of an MSHR entry whose source was memory, into which no write
+  merged, that was not poisoned and whose fill did not fail (reads joined or
+  none, prefetch fills included). ``cf_mshr`` sets ``clean_fill`` in the line
+  it hands to ``cf_comp``, and the install carries it to the tag pipeline
+* its compressed size is at least ``BYPASS_CTRL.MIN_SIZE`` (1 to 4 sub-blocks,
+  4 at reset, so only raw lines)
+* its line is not valid in the set at T2.
+
+Fills sourced from the write-back buffer are never candidates, because after a
+write-back error the installed copy is the only good one (BY3). Full writes,
+merged and poisoned fills, refetches of partial-write hits (source cache),
+rewrites, invalidations and scrub passes are never candidates either.
+
+A candidate needs a victim when its install would evict a line or a
+super-block, for any of three reasons:
+
+* fewer allocatable regions have a free slot than its size
+* its super-block has no super-tag in the set and no super-tag is free
+* its partition is at quota.
+
+Policies
+~~~~~~~~
+
+Under the normal policy every install behaves as in the sections above. Under
+the aware policy a candidate that needs a victim is bypassed, except that every
+32nd such candidate in the slice is installed. A candidate installed under the
+aware policy, with or without a victim, is inserted at low priority: it leaves
+the LRU bits unchanged, even when it allocates its super-tag, and writes no LRU
+row. Everything that is not a candidate is installed as usual under both
+policies.
+
+A slice-wide 5-bit install count decides the every-32nd rule. It advances when
+a candidate that needs a victim moves from T2 into T3 under the aware policy,
+so a pass held in T2 by the interlock advances it once. The candidate that
+moves while the count is 31 is installed and the count wraps to 0. The count is
+cleared at reset and while the mode is off, so that after a write of the aware
+mode the 32nd candidate that needs a victim is the first one installed.
+
+Decision at T2
+~~~~~~~~~~~~~~
+
+The decision is made at T2 from the set state that the pass leaves T2 with,
+the same state that the write-back bound uses. The free-region count and the
+super-tag result give the victim need without quota, and the quota check
+selects last between that need and "needs a victim". The policy of the set,
+the install count and the registered mode and minimum size complete it. The
+pass uses the mode and minimum size of its last cycle in T2, so a write of
+``BYPASS_CTRL`` takes effect for every pass that enters T2 after the write.
+
+The outcome is registered into T3 with the pass, as two bits: bypass and low
+priority. A bypassed pass has a bound of zero. T3 never rechecks the decision,
+even when its allocatable regions differ from those of T2, because either
+outcome is correct. No late path of T3 gains a gate: the bypass bit masks the
+row, LRU, command and write-back requests of the pass where they are formed
+from T3 registers, and the low-priority bit masks the LRU write.
+
+Bypass
+~~~~~~
+
+A bypassed install leaves T3 in its first cycle with no tag, back-pointer or
+LRU row write, no data command, no write-back, no occupancy change and no
+prefetched bit. It sends ``install_done`` with no data due, so the compressor
+frees its entry, and it leaves the tracker as every install does when it
+leaves T3. The fill's reads were answered before the install, at the walk or
+on the fast path, so nothing changes upstream. The next request to the line
+misses and reads memory, which holds the same data. A bypassed prefetch fill
+counts as a useless prefetch.
+
+A bypassed install writes no row and changes no occupancy, so it releases the
+pass behind it like a read miss: a pass of its own set in T2 follows it into
+T3 without a bubble, and so does an install of any set. The interlock reads
+the registered bypass bit, not an outcome of T3.
+
+Set dueling
+~~~~~~~~~~~
+
+Each policy has ``Cfg.LeaderSets`` leader sets (L, a power of two, 32 at full
+size and 4 at 64 sets), which always use their own policy. The other sets are
+followers. Let the set index s have W = log2(Sets) bits and let K = log2(L),
+with 2K no more than W. The top K bits of s are the constituency c and the low
+W - K bits are the offset o. Set s is
+
+* a normal leader when o equals c zero-extended to W - K bits
+* an aware leader when o equals the bitwise complement of that value
+* a follower otherwise.
+
+Each constituency of Sets / L sets therefore holds one leader of each kind,
+and a power-of-two stride of sets does not fall on one kind alone. At full size
+(W = 11, K = 5) the normal leaders are {c, 0, c} and the aware leaders
+{c, 1, ~c}. At 64 sets with 4 leaders per policy the normal leaders are sets 0,
+17, 34 and 51 and the aware leaders sets 15, 30, 45 and 60. With one leader per
+policy set 0 is the normal leader and the last set the aware one.
+
+The selector is a saturating counter of K + 4 bits (9 at full size, 6 at 64
+sets) whose midpoint is 2^(K+3). ``cf_mshr`` reports every downstream read
+that an MSHR entry hands to the read queue of ``cf_axim``, with its line
+address. In dueling mode the selector counts up by one for a read whose set is
+a normal leader and down by one for a read whose set is an aware leader, unless
+the entry is a prefetch entry that no demand has joined when the read is
+handed over. The refetch of a partial-write hit whose old copy had an
+uncorrectable error counts like any other read (BY4). Installs and maintenance
+never count. The read queue issues in order, so the selector follows the order
+of the AR handshakes. The follower sets use the aware policy while the
+selector is above its midpoint. With the prefetcher off every downstream read
+counts, so the selector can be predicted exactly from the AR addresses.
+
+In mode off every set uses the normal policy and the selector is held at its
+midpoint. In aware mode every set uses the aware policy and the selector holds
+its value. Dueling mode starts from the value held.
+
+SRAM activity
+~~~~~~~~~~~~~
+
+A bypassed install reads the tags and back pointers once, as every pass does,
+and enables no array for writing. A low-priority insertion writes its tag and
+back-pointer rows and its data as usual but no LRU row.
+
 Reset
 -----
 

@@ -722,7 +722,7 @@ Reserved bits read zero and ignore writes. In the table, "sets" is
    * - 0x004
      - ``VERSION``
      - RO
-     - 0x00000101
+     - 0x00000102
      - [15:8] MAJOR, [7:0] MINOR
    * - 0x008
      - ``CTRL``
@@ -842,19 +842,29 @@ Reserved bits read zero and ignore writes. In the table, "sets" is
      - RO
      - 0
      - [1:0] DEGREE
+   * - 0x098
+     - ``BYPASS_CTRL``
+     - RW
+     - 0x00000040
+     - [1:0] MODE, [6:4] MIN_SIZE
+   * - 0x09C
+     - ``BYPASS_STATUS``
+     - RO
+     - midpoint
+     - [11:0] SELECTOR, [16] AWARE
    * - 0x0FC
      - ``CNT_CLEAR``
      - WO
      - 0
      - [0] CLEAR, write 1 to clear every counter. Reads zero.
-   * - 0x100 to 0x14C
+   * - 0x100 to 0x154
      - ``CNT_*``
      - RO
      - 0
      - [31:0] event counters, see below
 
 Mapped offsets are 0x000 to 0x054 in steps of 4, 0x060, 0x064, 0x070, 0x074,
-0x080 to 0x088, 0x090, 0x094, 0x0FC and 0x100 to 0x14C. Every other offset is
+0x080 to 0x088, 0x090 to 0x09C, 0x0FC and 0x100 to 0x154. Every other offset is
 unmapped.
 
 Control, status and the write-back buffer
@@ -1025,6 +1035,70 @@ and reads 0 while ENABLE is 0.
 While ``STATUS.INIT_DONE`` is 0, or a maintenance operation or power sequence
 is running, no prefetch is started and the waiting ones are discarded.
 Prefetches already sent to the tag pipeline finish.
+
+Compressibility-aware bypass
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A clean fill from memory whose compressed size is at least MIN_SIZE is a
+candidate. Under the aware policy a candidate whose install would evict a line
+or a super-block, or whose partition is at quota, is not installed (bypassed),
+except every 32nd such candidate of the slice. Candidates that are installed
+under the aware policy leave the LRU bits unchanged. The policy changes no
+response, read data, write-back or line size. Its effects are which lines stay
+cached, downstream read traffic, region activity, occupancy and its counters. A
+bypassed prefetch fill counts in ``CNT_PF_USELESS``. The exact rules are in the
+architecture note, section "Compressibility-aware bypass and insertion".
+
+.. list-table:: ``BYPASS_CTRL`` fields
+   :header-rows: 1
+   :widths: 18 10 10 62
+
+   * - field
+     - bits
+     - reset
+     - meaning
+   * - MODE
+     - [1:0]
+     - 0
+     - 0 off (normal policy in every set), 1 dueling, 2 aware in every set.
+       A write of 3 is stored as 0.
+   * - MIN_SIZE
+     - [6:4]
+     - 4
+     - smallest candidate size in sub-blocks. A write of 0 is stored as 1, and
+       a write above 4 as 4.
+
+A write of ``BYPASS_CTRL`` takes effect for every pass that enters T2 after the
+write. The count of candidates that needed a victim, which selects every 32nd
+one, is cleared while MODE is 0.
+
+.. list-table:: ``BYPASS_STATUS`` fields
+   :header-rows: 1
+   :widths: 18 10 10 62
+
+   * - field
+     - bits
+     - reset
+     - meaning
+   * - SELECTOR
+     - [11:0]
+     - midpoint
+     - the policy selector, log2(``Cfg.LeaderSets``) + 4 bits wide (9 at full
+       size, 6 at 64 sets), zero-extended. Its midpoint is half its range
+       (256 at full size, 32 at 64 sets).
+   * - AWARE
+     - [16]
+     - 0
+     - the follower sets use the aware policy: 1 in mode 2, SELECTOR above the
+       midpoint in mode 1, 0 in mode 0
+
+The selector is held at its midpoint in mode 0 and holds its value in mode 2.
+In mode 1 it counts every downstream read that an MSHR entry issues, up for a
+line in a normal leader set and down for one in an aware leader set, and
+saturates at 0 and at its top value. A read of a prefetch that no demand has
+joined does not count. With 4 leader sets per policy at 64 sets, the normal
+leaders are sets 0, 17, 34 and 51 and the aware leaders sets 15, 30, 45 and
+60. The general rule is in the architecture note.
 
 Interrupts and the error log
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1210,6 +1284,13 @@ starts again with the events of that cycle.
    * - 0x14C
      - ``CNT_PF_FAILED``
      - prefetch fills with an error response that no demand request waited on
+   * - 0x150
+     - ``CNT_BYPASS``
+     - candidate installs bypassed, counted when they leave T3
+   * - 0x154
+     - ``CNT_LOW_PRIORITY``
+     - candidate installs placed at low priority under the aware policy,
+       counted when they leave T3 having placed their line
 
 Software
 ~~~~~~~~

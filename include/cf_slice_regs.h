@@ -19,7 +19,7 @@
 #define CF_VERSION_MINOR_MASK         0x000000FFu
 #define CF_VERSION_MAJOR_SHIFT        8u
 #define CF_VERSION_MAJOR_MASK         0x0000FF00u
-#define CF_VERSION_VALUE              0x00000101u
+#define CF_VERSION_VALUE              0x00000102u
 
 /* CONTROL AND STATUS */
 #define CF_REG_CTRL                   0x008u
@@ -169,6 +169,27 @@
 #define CF_PF_STATUS_DEGREE_SHIFT     0u
 #define CF_PF_STATUS_DEGREE_MASK      0x00000003u
 
+/* COMPRESSIBILITY-AWARE BYPASS */
+#define CF_REG_BYPASS_CTRL            0x098u
+#define CF_BYPASS_CTRL_MODE_SHIFT     0u
+#define CF_BYPASS_CTRL_MODE_MASK      0x00000003u
+#define CF_BYPASS_CTRL_MIN_SIZE_SHIFT 4u
+#define CF_BYPASS_CTRL_MIN_SIZE_MASK  0x00000070u
+#define CF_BYPASS_CTRL_RESET          0x00000040u
+#define CF_BYPASS_MODE_OFF            0u
+#define CF_BYPASS_MODE_DUELING        1u
+#define CF_BYPASS_MODE_AWARE          2u
+#define CF_BYPASS_MIN_SIZE_RESET      4u
+
+#define CF_REG_BYPASS_STATUS          0x09Cu
+#define CF_BYPASS_STATUS_SELECTOR_SHIFT 0u
+#define CF_BYPASS_STATUS_SELECTOR_MASK  0x00000FFFu
+#define CF_BYPASS_STATUS_AWARE_SHIFT  16u
+#define CF_BYPASS_STATUS_AWARE_MASK   0x00010000u
+#define CF_LEADER_SETS                32u
+#define CF_SELECTOR_BITS              9u
+#define CF_SELECTOR_MIDPOINT          256u
+
 /* EVENT COUNTERS */
 #define CF_REG_CNT_CLEAR              0x0FCu
 #define CF_CNT_CLEAR_SHIFT            0u
@@ -195,6 +216,8 @@
 #define CF_REG_CNT_PF_LATE            0x144u
 #define CF_REG_CNT_PF_USELESS         0x148u
 #define CF_REG_CNT_PF_FAILED          0x14Cu
-#define CF_COUNTERS                   20u
+#define CF_REG_CNT_BYPASS             0x150u
+#define CF_REG_CNT_LOW_PRIORITY       0x154u
+#define CF_COUNTERS                   22u
 
 #endif

@@ -205,6 +205,7 @@ module cf_comp
     install_o.ack = request_q[head_entry].ack;
     install_o.wslot = request_q[head_entry].wslot;
     install_o.prefetch = request_q[head_entry].prefetch;
+    install_o.clean_fill = request_q[head_entry].clean_fill;
   end
 
   // ENTRY LIFE CYCLE

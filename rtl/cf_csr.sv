@@ -226,6 +226,8 @@ module cf_csr
     ctrl_o.pf_max_degree  = pf_max_degree_q;
     ctrl_o.pf_low         = pf_low_q;
     ctrl_o.pf_high        = pf_high_q;
+    ctrl_o.bypass_mode    = BypassOff;
+    ctrl_o.bypass_min_size = size_t'(RawSize);
   end
 
   // ERROR LOG

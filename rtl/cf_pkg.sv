@@ -18,6 +18,7 @@ package cf_pkg;
     int unsigned ReadQueue;         // downstream read queue depth
     int unsigned CompEntries;       // lines held by the compressor
     int unsigned ScrubStarveLimit;  // cycles a scrub pass may wait at T0
+    int unsigned LeaderSets;        // leader sets per insertion policy, power of two
   } cf_cfg_t;
 
   localparam cf_cfg_t CfDefaultCfg = '{
@@ -35,7 +36,8 @@ package cf_pkg;
       WbufTrackers: 16,
       ReadQueue: 32,
       CompEntries: 8,
-      ScrubStarveLimit: 64
+      ScrubStarveLimit: 64,
+      LeaderSets: 32
   };
 
   // Reduced set count for simulation and layout trials; four slices interleaved.
@@ -54,7 +56,8 @@ package cf_pkg;
       WbufTrackers: 16,
       ReadQueue: 32,
       CompEntries: 8,
-      ScrubStarveLimit: 64
+      ScrubStarveLimit: 64,
+      LeaderSets: 4
   };
 
   // FIXED GEOMETRY
@@ -113,6 +116,11 @@ package cf_pkg;
 
   function automatic int unsigned index_width(int unsigned depth);
     return (depth > 1) ? $clog2(depth) : 1;
+  endfunction
+
+  // Policy selector: log2 of the leader sets per policy plus four bits.
+  function automatic int unsigned selector_width(cf_cfg_t cfg);
+    return $clog2(cfg.LeaderSets) + SelectorExtraBits;
   endfunction
 
   function automatic int unsigned slice_width_min1(cf_cfg_t cfg);
@@ -216,6 +224,18 @@ package cf_pkg;
   typedef logic [DegreeWidth-1:0] degree_t;
   typedef logic [ThresholdWidth-1:0] threshold_t;
 
+  // COMPRESSIBILITY-AWARE BYPASS
+  typedef enum logic [1:0] {
+    BypassOff     = 2'd0,  // normal policy everywhere, selector at its midpoint
+    BypassDueling = 2'd1,
+    BypassAware   = 2'd2
+  } bypass_mode_e;
+
+  localparam int unsigned InstallPeriod = 32;  // every 32nd candidate that needs a victim
+  localparam int unsigned InstallCountWidth = 5;
+  localparam int unsigned SelectorExtraBits = 4;
+  localparam int unsigned SelectorFieldWidth = 12;  // status field, up to 256 leader sets
+
   // REGISTER CONTROL AND STATUS
   localparam int unsigned QuotaWidth = 18;  // up to 64 x 2048 sub-blocks
   localparam int unsigned WbufMarkWidth = 5;
@@ -242,6 +262,8 @@ package cf_pkg;
     degree_t pf_max_degree;
     threshold_t pf_low;
     threshold_t pf_high;
+    bypass_mode_e bypass_mode;
+    size_t bypass_min_size;  // 1 to 4 sub-blocks
   } cf_ctrl_t;
 
   typedef struct packed {
@@ -253,6 +275,8 @@ package cf_pkg;
     region_mask_t regions_off;
     logic [Partitions-1:0][QuotaWidth-1:0] occupancy;
     degree_t pf_degree;
+    logic [SelectorFieldWidth-1:0] bypass_selector;  // zero-extended
+    logic bypass_follower_aware;  // follower sets use the aware policy
   } cf_status_t;
 
   localparam int unsigned EvictionLinesWidth = 4;
@@ -280,6 +304,8 @@ package cf_pkg;
     logic pf_late;  // first demand join of a prefetch MSHR entry
     logic [EvictionLinesWidth-1:0] pf_useless;  // prefetched lines removed unused
     logic pf_failed;  // failed prefetch fill with no target
+    logic bypass;  // candidate install that left T3 without writing
+    logic low_priority;  // candidate installed with the LRU bits unchanged
   } cf_events_t;
 
 endpackage

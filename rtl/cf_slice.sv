@@ -845,6 +845,8 @@ module cf_slice
   );
 
   assign status.init_done = init_done;
+  assign status.bypass_selector = '0;
+  assign status.bypass_follower_aware = 1'b0;
 
   // SUPER-BLOCK PREFETCHER
   assign pf_quiet = !init_done || status.maint_busy || status.power_busy;

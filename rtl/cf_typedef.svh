@@ -48,6 +48,7 @@
     logic ack; \
     wslot_t wslot; \
     logic prefetch; \
+    logic clean_fill; \
   } comp_in_t; \
   \
   typedef struct packed { \
@@ -60,6 +61,7 @@
     logic ack; \
     wslot_t wslot; \
     logic prefetch; \
+    logic clean_fill; \
   } install_t; \
   \
   typedef struct packed { \

@@ -19,7 +19,8 @@ module cf_slice_layout
         WbufTrackers: 16,
         ReadQueue: 32,
         CompEntries: 8,
-        ScrubStarveLimit: 64
+        ScrubStarveLimit: 64,
+        LeaderSets: 4
     },
     localparam int unsigned UpIdWidth = Cfg.UpIdWidth,
     localparam int unsigned DnIdWidth = Cfg.DnIdWidth,

@@ -17,7 +17,8 @@ module cf_formal_mshr
         WbufTrackers: 2,
         ReadQueue: 2,
         CompEntries: 2,
-        ScrubStarveLimit: 4
+        ScrubStarveLimit: 4,
+        LeaderSets: 1
     },
     parameter int unsigned Passes = 2,  // passes on distinct lines in the pipeline
     localparam int unsigned LineAddrWidth = line_addr_width(Cfg),

@@ -19,7 +19,8 @@ package cf_formal_ownership_pkg;
       WbufTrackers: 4,
       ReadQueue: 4,
       CompEntries: 2,
-      ScrubStarveLimit: 4
+      ScrubStarveLimit: 4,
+      LeaderSets: 1
   };
 
   `include "cf_typedef.svh"

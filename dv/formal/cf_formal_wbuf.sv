@@ -18,7 +18,8 @@ module cf_formal_wbuf
         WbufTrackers: 2,
         ReadQueue: 2,
         CompEntries: 2,
-        ScrubStarveLimit: 4
+        ScrubStarveLimit: 4,
+        LeaderSets: 1
     },
     localparam int unsigned LineAddrWidth = line_addr_width(Cfg),
     localparam int unsigned WbufWidth = index_width(Cfg.WbufEntries),

@@ -25,7 +25,8 @@ package cf_tb_pkg;
       WbufTrackers: CfTestCfg.WbufTrackers,
       ReadQueue: CfTestCfg.ReadQueue,
       CompEntries: CfTestCfg.CompEntries,
-      ScrubStarveLimit: CfTestCfg.ScrubStarveLimit
+      ScrubStarveLimit: CfTestCfg.ScrubStarveLimit,
+      LeaderSets: CfTestCfg.LeaderSets
   };
   localparam int unsigned TbSetWidth = 6;
 `else
