@@ -57,6 +57,21 @@ def mutate(text):
     return None
 
 
+def added_lines(path, since):
+    """Line numbers of path that differ from revision since, or None for every line."""
+    if since is None:
+        return None
+    diff = subprocess.run(
+        ["git", "-C", str(ROOT), "diff", "-U0", since, "--", str(path.relative_to(ROOT))],
+        check=True, capture_output=True, text=True,
+    ).stdout
+    numbers = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.MULTILINE):
+        first, count = int(match.group(1)), int(match.group(2) or 1)
+        numbers.update(range(first, first + count))
+    return numbers
+
+
 def candidates(path):
     """Yield (line number, text, new text, control) for every line that can take a fault.
 
@@ -107,6 +122,7 @@ def main():
     parser.add_argument("--test", required=True)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--table", type=Path, default=ROOT / "dv/mutants/table.tsv")
+    parser.add_argument("--since", help="draw only lines added or changed since this revision")
     parser.add_argument("units", nargs="+")
     args = parser.parse_args()
 
@@ -126,7 +142,10 @@ def main():
             sys.exit(f"draw: no RTL file for unit {unit}")
         for path in files:
             name = str(path.relative_to(ROOT))
+            fresh = added_lines(path, args.since)
             for number, old, new, is_control in candidates(path):
+                if fresh is not None and number not in fresh:
+                    continue
                 if (name, str(number)) not in taken:
                     (control if is_control else data).append((name, number, old, new))
 
