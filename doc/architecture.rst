@@ -1751,8 +1751,12 @@ A candidate is an install that meets all of the following:
   none, prefetch fills included). ``cf_mshr`` sets ``clean_fill`` in the line
   it hands to ``cf_comp``, and the install carries it to the tag pipeline
 * its compressed size is at least ``BYPASS_CTRL.MIN_SIZE`` (1 to 4 sub-blocks,
-  4 at reset, so only raw lines)
+  4 at reset, so only raw lines), and no more than the number of allocatable
+  regions
 * its line is not valid in the set at T2.
+
+A line larger than the allocatable regions can be placed by neither policy, so
+it is not a candidate, counts nowhere and is not installed, as before.
 
 Fills sourced from the write-back buffer are never candidates, because after a
 write-back error the installed copy is the only good one (BY3). Full writes,
@@ -1781,8 +1785,10 @@ A slice-wide 5-bit install count decides the every-32nd rule. It advances when
 a candidate that needs a victim moves from T2 into T3 under the aware policy,
 so a pass held in T2 by the interlock advances it once. The candidate that
 moves while the count is 31 is installed and the count wraps to 0. The count is
-cleared at reset and while the mode is off, so that after a write of the aware
-mode the 32nd candidate that needs a victim is the first one installed.
+cleared at reset and while the mode is off, and the clear wins over an advance
+in the same cycle. After a write of the aware or the dueling mode from mode off,
+the 32nd candidate that needs a victim under the aware policy is the first one
+installed.
 
 Decision at T2
 ~~~~~~~~~~~~~~
@@ -1791,9 +1797,11 @@ The decision is made at T2 from the set state that the pass leaves T2 with,
 the same state that the write-back bound uses. The free-region count and the
 super-tag result give the victim need without quota, and the quota check
 selects last between that need and "needs a victim". The policy of the set,
-the install count and the registered mode and minimum size complete it. The
-pass uses the mode and minimum size of its last cycle in T2, so a write of
-``BYPASS_CTRL`` takes effect for every pass that enters T2 after the write.
+the install count and the registered mode and minimum size complete it.
+``BYPASS_CTRL`` changes at the end of the APB access cycle of the write. A pass
+uses the mode and minimum size of its last cycle in T2, so every pass that
+enters T2 after the write uses the new values, and a pass held in T2 across
+the write may use either.
 
 The outcome is registered into T3 with the pass, as two bits: bypass and low
 priority. A bypassed pass has a bound of zero. T3 never rechecks the decision,
@@ -1812,7 +1820,9 @@ frees its entry, and it leaves the tracker as every install does when it
 leaves T3. The fill's reads were answered before the install, at the walk or
 on the fast path, so nothing changes upstream. The next request to the line
 misses and reads memory, which holds the same data. A bypassed prefetch fill
-counts as a useless prefetch.
+whose prefetch flag was still set at hand-off counts as a useless prefetch. A
+prefetch entry that a demand joined installs as a demand fill and has already
+counted as late, so its bypass is not counted again.
 
 A bypassed install writes no row and changes no occupancy, so it releases the
 pass behind it like a read miss: a pass of its own set in T2 follows it into
@@ -1832,25 +1842,59 @@ W - K bits are the offset o. Set s is
 * an aware leader when o equals the bitwise complement of that value
 * a follower otherwise.
 
-Each constituency of Sets / L sets therefore holds one leader of each kind,
-and a power-of-two stride of sets does not fall on one kind alone. At full size
+Each constituency of Sets / L sets therefore holds one leader of each kind.
+A stream of sets at a stride of 2^j meets leaders of both kinds for j up to 5 at
+full size and up to 2 at 64 sets. A larger power-of-two stride meets only one
+kind. At full size
 (W = 11, K = 5) the normal leaders are {c, 0, c} and the aware leaders
-{c, 1, ~c}. At 64 sets with 4 leaders per policy the normal leaders are sets 0,
-17, 34 and 51 and the aware leaders sets 15, 30, 45 and 60. With one leader per
-policy set 0 is the normal leader and the last set the aware one.
+{c, 1, ~c}. The reduced configurations are these:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 10 29 29
+
+   * - configuration
+     - sets
+     - L
+     - normal leaders
+     - aware leaders
+   * - testbench and layout
+     - 64
+     - 4
+     - 0, 17, 34, 51
+     - 15, 30, 45, 60
+   * - ``CfTestCfg``
+     - 16
+     - 4
+     - 0, 5, 10, 15
+     - 3, 6, 9, 12
+   * - formal
+     - 2
+     - 1
+     - 0
+     - 1
+
+At 16 and 64 sets half or more of the sets are followers. The formal
+configuration has no follower, and its proofs do not need one. Elaboration
+fails when 2K exceeds W.
 
 The selector is a saturating counter of K + 4 bits (9 at full size, 6 at 64
-sets) whose midpoint is 2^(K+3). ``cf_mshr`` reports every downstream read
+sets) whose midpoint is 2^(K+3) (256 at full size, 32 at 64 sets), which is
+also its reset value. ``cf_mshr`` reports every downstream read
 that an MSHR entry hands to the read queue of ``cf_axim``, with its line
 address. In dueling mode the selector counts up by one for a read whose set is
 a normal leader and down by one for a read whose set is an aware leader, unless
 the entry is a prefetch entry that no demand has joined when the read is
 handed over. The refetch of a partial-write hit whose old copy had an
 uncorrectable error counts like any other read (BY4). Installs and maintenance
-never count. The read queue issues in order, so the selector follows the order
-of the AR handshakes. The follower sets use the aware policy while the
-selector is above its midpoint. With the prefetcher off every downstream read
-counts, so the selector can be predicted exactly from the AR addresses.
+never count. The read queue issues in order, so the selector sees the reads in
+the order of their AR handshakes, and the mode of each read's hand-over decides
+whether it counts. A read that waits in the queue when the mode is written may
+therefore count under the old mode. The follower sets use the aware policy
+while the selector is above its midpoint. With the prefetcher disabled and no
+prefetch entry in flight every downstream read counts, so the selector can be
+predicted exactly from the AR addresses, provided that the mode is written only
+while no downstream read is outstanding.
 
 In mode off every set uses the normal policy and the selector is held at its
 midpoint. In aware mode every set uses the aware policy and the selector holds

@@ -850,7 +850,7 @@ Reserved bits read zero and ignore writes. In the table, "sets" is
    * - 0x09C
      - ``BYPASS_STATUS``
      - RO
-     - midpoint
+     - 0x100
      - [11:0] SELECTOR, [16] AWARE
    * - 0x0FC
      - ``CNT_CLEAR``
@@ -1046,7 +1046,7 @@ except every 32nd such candidate of the slice. Candidates that are installed
 under the aware policy leave the LRU bits unchanged. The policy changes no
 response, read data, write-back or line size. Its effects are which lines stay
 cached, downstream read traffic, region activity, occupancy and its counters. A
-bypassed prefetch fill counts in ``CNT_PF_USELESS``. The exact rules are in the
+bypassed prefetch fill that no demand joined counts in ``CNT_PF_USELESS``. The exact rules are in the
 architecture note, section "Compressibility-aware bypass and insertion".
 
 .. list-table:: ``BYPASS_CTRL`` fields
@@ -1069,8 +1069,10 @@ architecture note, section "Compressibility-aware bypass and insertion".
        a write above 4 as 4.
 
 A write of ``BYPASS_CTRL`` takes effect for every pass that enters T2 after the
-write. The count of candidates that needed a victim, which selects every 32nd
-one, is cleared while MODE is 0.
+write, and a pass already in T2 may use the old or the new value. The count of
+candidates that needed a victim, which selects every 32nd one, is cleared while
+MODE is 0. A line larger than the number of allocatable regions is never a
+candidate.
 
 .. list-table:: ``BYPASS_STATUS`` fields
    :header-rows: 1
@@ -1082,7 +1084,7 @@ one, is cleared while MODE is 0.
      - meaning
    * - SELECTOR
      - [11:0]
-     - midpoint
+     - 0x100
      - the policy selector, log2(``Cfg.LeaderSets``) + 4 bits wide (9 at full
        size, 6 at 64 sets), zero-extended. Its midpoint is half its range
        (256 at full size, 32 at 64 sets).
@@ -1096,7 +1098,11 @@ The selector is held at its midpoint in mode 0 and holds its value in mode 2.
 In mode 1 it counts every downstream read that an MSHR entry issues, up for a
 line in a normal leader set and down for one in an aware leader set, and
 saturates at 0 and at its top value. A read of a prefetch that no demand has
-joined does not count. With 4 leader sets per policy at 64 sets, the normal
+joined does not count. The count is made when the MSHR entry hands the read to
+the downstream read queue, under the mode of that cycle, and the reads leave
+the queue in order. A read that is still queued when the mode is written can
+therefore count under the old mode. The reset value is the midpoint, 0x100 at
+full size and 0x020 at 64 sets. With 4 leader sets per policy at 64 sets, the normal
 leaders are sets 0, 17, 34 and 51 and the aware leaders sets 15, 30, 45 and
 60. The general rule is in the architecture note.
 
