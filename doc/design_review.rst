@@ -53,6 +53,15 @@ plan, got the requirements, the architecture and interface notes and the plan,
 worked cases by reading only and ran nothing. Four faults were found, and the
 plan was fixed as the rows say.
 
+BY1 to BY4 come from a review of the compressibility-aware bypass plan
+before its RTL was written. One reviewer who had no part in the plan got the
+requirements, the architecture and interface notes and the plan, and worked
+cases by reading and with a small model of the plan's replacement rules. BY5
+to BY10 come from a second review of the same feature as written into the
+architecture and interface notes, by another reviewer with no part in it, who
+got the requirements and the changed notes, worked cases by reading only and
+ran nothing. The notes were fixed as the rows say before the RTL was merged.
+
 UR28 to UR30 come from a second review, of the wait of an ECC invalidation
 behind every source of an install of its line, of the request stage in front
 of the ECC request queue, and of the write-back buffer offer ranked over the
@@ -790,3 +799,98 @@ known issues of the README. Checks marked "not run" have not been done.
      - A window under the low threshold sets the degree to 0. The target is
        stated with 16 IDs and 4 reads in flight each.
      - test_pf_random_sparse_traffic, test_pf_throttle_window_drop
+   * - BY1
+     - Mixed traffic with mode off at 64 sets, 16 one-sub-block working-set
+       lines per set, one per super-block. A raw line takes the cold group's
+       super-block victim, a working-set line, but the next raw install in
+       that group evicts the raw line, since it frees 4 sub-blocks against 1.
+       With 8 or more raw lines per set per round the reduction that the
+       policy gives falls to 26% and below.
+     - medium
+     - The mixed-traffic target uses 16 working-set lines and 2 raw lines per
+       set per round, where a model of the rules gave 49% (dueling) and 53%
+       (aware) fewer downstream reads and about 90% fewer row writes, against
+       targets of 35%, 40% and 50%.
+     - test_bypass_target_mixed in modes off, dueling and aware
+   * - BY2
+     - Phase change from a saturated 8-bit selector with 4 leader sets per
+       policy. Only the 4 aware leader sets count down, so the followers
+       return to normal in round 6 to 11, and follower hits in round 8 can be
+       21%.
+     - medium
+     - The selector is log2 of the leader sets per policy plus 4 bits (6 bits
+       at 64 sets, 9 at full size). The second phase starts from a saturated
+       selector with a working set of at most half the cache.
+     - test_bypass_target_phase
+   * - BY3
+     - Dirty raw X is evicted to an unissued entry E. A read of X is sourced
+       from E and answered, and its install is bypassed. E's write-back gets
+       SLVERR. The next read of X misses and returns memory's old contents.
+     - low
+     - Only fills whose MSHR entry had source memory are candidates.
+     - test_bypass_forward_write_back_error
+   * - BY4
+     - Prefetcher off, in a leader set. A partial write hits a clean line whose
+       old copy has an uncorrectable error and refetches from memory with
+       source cache. That read makes no selector count, so a selector
+       predicted from downstream reads is off by one.
+     - low
+     - The selector counts every downstream read that an MSHR entry issues,
+       unless the entry is a prefetch entry that no demand has joined.
+     - test_bypass_refetch_counts
+   * - BY5
+     - Mode 1. Three misses in normal leader sets are handed to the read queue
+       while memory holds ARREADY low, and the selector counts them. MODE is
+       then written to 2, and the ARs complete later. A selector predicted
+       from AR handshakes misses those three counts, and every later follower
+       decision differs.
+     - medium
+     - The count is made at the hand-over to the read queue under the mode of
+       that cycle, and the notes say so. The selector is predicted exactly
+       only where the mode is written with no downstream read outstanding and
+       the prefetcher disabled, and within bounds elsewhere.
+     - the selector check of the random profiles, test_bypass_mode_changes
+   * - BY6
+     - A region is powered down. A raw candidate always has fewer allocatable
+       regions with a free slot than its size, so it counted as needing a
+       victim, advanced the install count and counted as bypassed although no
+       victim could make room. At a count of 31 it was chosen for install,
+       placed nowhere and counted nowhere.
+     - low
+     - A line larger than the number of allocatable regions is not a
+       candidate.
+     - test_bypass_power_down_traffic
+   * - BY7
+     - The note claimed that no power-of-two stride of sets falls on one
+       leader kind alone. A stride of 64 sets at full size, or of 16 at 64
+       sets, fixes the offset and meets one leader kind only.
+     - low
+     - The note gives the strides that meet both kinds (up to 2^5 sets at full
+       size, 2^2 at 64 sets).
+     - not a behaviour, no test
+   * - BY8
+     - A pass held in T2 across a write of ``BYPASS_CTRL`` could use either
+       value, the interface said "enter T2 after the write", and a candidate
+       moving to T3 in the cycle that MODE became 0 left open whether the
+       clear or the advance of the install count wins.
+     - low
+     - The register changes at the end of the APB access cycle, a pass uses
+       the values of its last T2 cycle, the clear wins, and the every-32nd
+       rule is stated from mode off.
+     - test_bypass_every_32nd, test_bypass_mode_changes
+   * - BY9
+     - A prefetch entry that a demand joined counts as late. Its fill installs
+       as a demand fill and, when bypassed, was counted useless as well.
+     - low
+     - Only a bypassed prefetch fill whose flag was still set at hand-off
+       counts as useless.
+     - test_bypass_prefetch_fill
+   * - BY10
+     - The leader sets of the reduced configurations were not given, the
+       formal configuration has no follower set, and the reset value of
+       ``BYPASS_STATUS`` was given as "midpoint".
+     - low
+     - The architecture note lists the leaders of each configuration,
+       elaboration fails when 2K exceeds W, and the reset value is 0x100 at
+       full size (0x020 at 64 sets).
+     - leader decode unit test, test_registers
