@@ -118,11 +118,6 @@ package cf_pkg;
     return (depth > 1) ? $clog2(depth) : 1;
   endfunction
 
-  // Policy selector: log2 of the leader sets per policy plus four bits.
-  function automatic int unsigned selector_width(cf_cfg_t cfg);
-    return $clog2(cfg.LeaderSets) + SelectorExtraBits;
-  endfunction
-
   function automatic int unsigned slice_width_min1(cf_cfg_t cfg);
     return (cfg.SliceWidth > 0) ? cfg.SliceWidth : 1;
   endfunction
@@ -235,6 +230,11 @@ package cf_pkg;
   localparam int unsigned InstallCountWidth = 5;
   localparam int unsigned SelectorExtraBits = 4;
   localparam int unsigned SelectorFieldWidth = 12;  // status field, up to 256 leader sets
+
+  // Policy selector: log2 of the leader sets per policy plus four bits.
+  function automatic int unsigned selector_width(cf_cfg_t cfg);
+    return $clog2(cfg.LeaderSets) + SelectorExtraBits;
+  endfunction
 
   // REGISTER CONTROL AND STATUS
   localparam int unsigned QuotaWidth = 18;  // up to 64 x 2048 sub-blocks
