@@ -44,6 +44,9 @@ module cf_mshr
     output logic       rd_beat_ready_o,
     input  fill_beat_t rd_beat_i,
 
+    output logic                     read_issue_valid_o,
+    output logic [LineAddrWidth-1:0] read_issue_laddr_o,
+
     output logic                     wbuf_lookup_valid_o,
     output logic [LineAddrWidth-1:0] wbuf_lookup_laddr_o,
     input  logic                     wbuf_lookup_hit_i,
@@ -135,6 +138,7 @@ module cf_mshr
   count_t [Entries-1:0] write_end_q;  // position after the last write target, 0 if none
   entry_mask_t prefetch_q;  // prefetch entry that no demand has joined
   entry_mask_t silent_q;  // failed fill of a prefetch entry, log held back
+  entry_mask_t refetch_q;  // cached copy was bad, line read from memory instead
 
   // TAGPIPE BUSY COMPARE
   function automatic logic line_in_tagpipe(laddr_t laddr, logic [TpStages-1:0] busy_valid,
@@ -340,6 +344,28 @@ module cf_mshr
   assign rd_req_o.mshr = request_idx_q;
   assign rd_req_o.laddr = request_laddr_q;
 
+  // READ ISSUE REPORT
+  // Registered to keep the read queue's ready off the policy selector. A prefetch entry that
+  // no demand has joined by the handshake is left out, and a join in that same cycle comes
+  // too late to count.
+  logic   read_issue_valid_q;
+  laddr_t read_issue_laddr_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_issue_valid_q <= 1'b0;
+      read_issue_laddr_q <= '0;
+    end else begin
+      read_issue_valid_q <= read_sent && (request_mask_q & prefetch_q) == '0;
+      if (read_sent) begin
+        read_issue_laddr_q <= request_laddr_q;
+      end
+    end
+  end
+
+  assign read_issue_valid_o = read_issue_valid_q;
+  assign read_issue_laddr_o = read_issue_laddr_q;
+
   // LINE BUFFERS
   logic  hold_valid;  // old line from the cache, written one cycle late
   idx_t  hold_idx;
@@ -412,6 +438,7 @@ module cf_mshr
       .entry_count_i        (count_q),
       .entry_write_end_i    (write_end_q),
       .entry_prefetch_i     (prefetch_q),
+      .entry_refetch_i      (refetch_q),
       .walk_ready_i         (complete_q & line_clear_q),
       .req_valid_i          (req_target),
       .req_write_i          (req_i.write),
@@ -491,6 +518,7 @@ module cf_mshr
       write_end_q  <= '0;
       prefetch_q   <= '0;
       silent_q     <= '0;
+      refetch_q    <= '0;
     end else begin
       for (int unsigned entry = 0; entry < Entries; entry++) begin
         if (allocated[entry]) begin
@@ -509,6 +537,7 @@ module cf_mshr
           write_end_q[entry]  <= req_i.write && !req_prefetch ? count_t'(1) : '0;
           prefetch_q[entry]   <= req_prefetch;
           silent_q[entry]     <= 1'b0;
+          refetch_q[entry]    <= 1'b0;
         end else begin
           if (freed[entry]) begin
             valid_q[entry]   <= 1'b0;
@@ -555,6 +584,7 @@ module cf_mshr
             if (hold_refetch) begin
               src_q[entry]       <= SrcMemory;
               need_read_q[entry] <= 1'b1;
+              refetch_q[entry]   <= 1'b1;
             end else begin
               complete_q[entry] <= 1'b1;
               closing_q[entry]  <= 1'b1;
@@ -686,6 +716,17 @@ module cf_mshr
   list_never_overflows :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     req_valid_i && !req_i.alloc |-> count_q[req_i.idx] < count_t'(Targets));
+
+  refetch_from_cache :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    hold_valid && hold_refetch |-> src_q[hold_idx] == SrcCache && !refetch_q[hold_idx]);
+
+  read_issue_follows_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) read_issue_valid_o |-> $past(
+      read_sent
+  ) && read_issue_laddr_o == $past(
+      request_laddr_q
+  ));
 
   prefetch_from_memory :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

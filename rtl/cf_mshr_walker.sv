@@ -28,6 +28,7 @@ module cf_mshr_walker
     input logic [Cfg.Mshrs-1:0][CountWidth-1:0] entry_count_i,
     input logic [Cfg.Mshrs-1:0][CountWidth-1:0] entry_write_end_i,
     input logic [Cfg.Mshrs-1:0] entry_prefetch_i,  // no demand joined, no target
+    input logic [Cfg.Mshrs-1:0] entry_refetch_i,  // cached copy was bad, line read again
     input logic [Cfg.Mshrs-1:0] walk_ready_i,  // line complete and clear of the tagpipe
 
     input logic                 req_valid_i,
@@ -207,6 +208,7 @@ module cf_mshr_walker
   logic                         walk_poison_q;
   logic                         walk_dirty_q;
   logic                         walk_prefetch_q;
+  logic                         walk_clean_q;  // clean fill from memory
   logic                         walk_fill_error;
   logic                         run;
   logic                         targets_left;
@@ -257,7 +259,7 @@ module cf_mshr_walker
   assign comp_o.ack = 1'b0;
   assign comp_o.wslot = '0;
   assign comp_o.prefetch = walk_prefetch_q;
-  assign comp_o.clean_fill = 1'b0;
+  assign comp_o.clean_fill = walk_clean_q;
 
   assign wb_part_o.laddr = walk_laddr_q;
   assign wb_part_o.part = walk_part_q;
@@ -374,6 +376,7 @@ module cf_mshr_walker
       walk_poison_q    <= 1'b0;
       walk_dirty_q     <= 1'b0;
       walk_prefetch_q  <= 1'b0;
+      walk_clean_q     <= 1'b0;
       exec_ptr_q       <= '0;
       pending_q        <= 1'b0;
       pending_wslot_q  <= '0;
@@ -393,6 +396,9 @@ module cf_mshr_walker
         walk_poison_q <= entry_poison_i[walk_start_idx];
         walk_dirty_q <= entry_src_i[walk_start_idx] == SrcCache && entry_dirty_i[walk_start_idx];
         walk_prefetch_q <= entry_prefetch_i[walk_start_idx];
+        walk_clean_q <= entry_src_i[walk_start_idx] == SrcMemory &&
+            !entry_refetch_i[walk_start_idx] && entry_write_end_i[walk_start_idx] == '0 &&
+            !entry_error_i[walk_start_idx] && !entry_poison_i[walk_start_idx];
         walk_first_q <= normal_start;
         exec_ptr_q <= '0;
         handed_q <= 1'b0;
@@ -455,6 +461,10 @@ module cf_mshr_walker
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (normal_start || fast_load) && entry_prefetch_i[walk_start_idx] |->
         !(req_valid_i && req_idx_i == walk_start_idx));
+
+  clean_fill_plain :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    comp_valid_o && comp_o.clean_fill |-> !comp_o.dirty && !comp_o.poison);
 
   prefetch_walk_empty :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
