@@ -34,7 +34,7 @@ module cf_csr
   `include "cf_typedef.svh"
   `CF_TYPEDEF_INDEX(Cfg)
 
-  localparam int unsigned Counters = 20;
+  localparam int unsigned Counters = 22;
   localparam int unsigned CountWidth = 32;
   localparam int unsigned IrqBits = 5;
   localparam int unsigned WordAddrWidth = ApbAddrWidth - 2;
@@ -45,9 +45,10 @@ module cf_csr
       EventSources * (2 ** EvictionLinesWidth - 1) + 1
   );
   localparam logic [31:0] IdValue = 32'h4346_534C;
-  localparam logic [31:0] VersionValue = 32'h0000_0101;
+  localparam logic [31:0] VersionValue = 32'h0000_0102;
   localparam logic [QuotaWidth-1:0] QuotaReset = QuotaWidth'(64 * Cfg.Sets);
   localparam degree_t PfTopDegree = 2'd2;
+  localparam size_t BypassMinSizeReset = size_t'(RawSize);
 
   // Word offsets
   localparam logic [WordAddrWidth-1:0] RegId = 10'h000;
@@ -75,8 +76,10 @@ module cf_csr
   localparam logic [WordAddrWidth-1:0] RegErrInfo = 10'h022;
   localparam logic [WordAddrWidth-1:0] RegPfCtrl = 10'h024;
   localparam logic [WordAddrWidth-1:0] RegPfStatus = 10'h025;
+  localparam logic [WordAddrWidth-1:0] RegBypassCtrl = 10'h026;
+  localparam logic [WordAddrWidth-1:0] RegBypassStatus = 10'h027;
   localparam logic [WordAddrWidth-1:0] RegCntClear = 10'h03F;
-  localparam logic [WordAddrWidth-1:0] RegCounter = 10'h040;  // twenty words
+  localparam logic [WordAddrWidth-1:0] RegCounter = 10'h040;  // twenty-two words
 
   // Counter indices, at offset 0x100 + 4 x index
   localparam int unsigned CntEviction = 5;
@@ -135,6 +138,10 @@ module cf_csr
   threshold_t pf_low_q;
   threshold_t pf_high_q;
   degree_t pf_max_degree_write;
+  bypass_mode_e bypass_mode_q;
+  size_t bypass_min_size_q;
+  bypass_mode_e bypass_mode_write;
+  size_t bypass_min_size_write;
   logic go_request;
 
   // A new command is ignored while one is running; operation 3 is not defined.
@@ -144,28 +151,46 @@ module cf_csr
   // A maximum degree of 3 is stored as 2.
   assign pf_max_degree_write = apb_pwdata_i[5:4] > PfTopDegree ? PfTopDegree : apb_pwdata_i[5:4];
 
+  // Bypass mode 3 is stored as off, and the minimum size is kept within 1 to 4 sub-blocks.
+  always_comb begin
+    case (apb_pwdata_i[1:0])
+      2'd1: bypass_mode_write = BypassDueling;
+      2'd2: bypass_mode_write = BypassAware;
+      default: bypass_mode_write = BypassOff;
+    endcase
+    if (apb_pwdata_i[6:4] == '0) begin
+      bypass_min_size_write = size_t'(1);
+    end else if (apb_pwdata_i[6:4] > size_t'(RawSize)) begin
+      bypass_min_size_write = size_t'(RawSize);
+    end else begin
+      bypass_min_size_write = apb_pwdata_i[6:4];
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      scrub_enable_q   <= 1'b0;
-      wbuf_high_q      <= WbufMarkWidth'(12);
-      wbuf_low_q       <= WbufMarkWidth'(4);
-      wbuf_age_q       <= AgeWidth'(4096);
-      scrub_interval_q <= '0;
-      quota_q          <= {Partitions{QuotaReset}};
-      maint_op_q       <= MaintClean;
-      maint_scope_q    <= ScopeAddress;
-      maint_part_q     <= '0;
-      maint_start_q    <= '0;
-      maint_end_q      <= '0;
-      maint_go_q       <= 1'b0;
-      maint_done_q     <= 1'b0;
-      power_down_q     <= '0;
-      irq_enable_q     <= '0;
-      pf_enable_q      <= 1'b0;
-      pf_part_mask_q   <= '1;
-      pf_max_degree_q  <= PfTopDegree;
-      pf_low_q         <= ThresholdWidth'(8);
-      pf_high_q        <= ThresholdWidth'(32);
+      scrub_enable_q    <= 1'b0;
+      wbuf_high_q       <= WbufMarkWidth'(12);
+      wbuf_low_q        <= WbufMarkWidth'(4);
+      wbuf_age_q        <= AgeWidth'(4096);
+      scrub_interval_q  <= '0;
+      quota_q           <= {Partitions{QuotaReset}};
+      maint_op_q        <= MaintClean;
+      maint_scope_q     <= ScopeAddress;
+      maint_part_q      <= '0;
+      maint_start_q     <= '0;
+      maint_end_q       <= '0;
+      maint_go_q        <= 1'b0;
+      maint_done_q      <= 1'b0;
+      power_down_q      <= '0;
+      irq_enable_q      <= '0;
+      pf_enable_q       <= 1'b0;
+      pf_part_mask_q    <= '1;
+      pf_max_degree_q   <= PfTopDegree;
+      pf_low_q          <= ThresholdWidth'(8);
+      pf_high_q         <= ThresholdWidth'(32);
+      bypass_mode_q     <= BypassOff;
+      bypass_min_size_q <= BypassMinSizeReset;
     end else begin
       maint_go_q <= go_request || (maint_go_q && !status_i.maint_busy);
       if (write && word == RegCtrl) scrub_enable_q <= apb_pwdata_i[0];
@@ -203,31 +228,35 @@ module cf_csr
         pf_low_q        <= apb_pwdata_i[16+:ThresholdWidth];
         pf_high_q       <= apb_pwdata_i[24+:ThresholdWidth];
       end
+      if (write && word == RegBypassCtrl) begin
+        bypass_mode_q     <= bypass_mode_write;
+        bypass_min_size_q <= bypass_min_size_write;
+      end
     end
   end
 
   always_comb begin
-    ctrl_o                = '0;
-    ctrl_o.wbuf_high      = wbuf_high_q;
-    ctrl_o.wbuf_low       = wbuf_low_q;
-    ctrl_o.wbuf_age       = wbuf_age_q;
-    ctrl_o.scrub_enable   = scrub_enable_q;
-    ctrl_o.scrub_interval = scrub_interval_q;
-    ctrl_o.quota          = quota_q;
-    ctrl_o.maint_go       = maint_go_q;
-    ctrl_o.maint_op       = maint_op_q;
-    ctrl_o.maint_scope    = maint_scope_q;
-    ctrl_o.maint_part     = maint_part_q;
-    ctrl_o.maint_start    = maint_start_q;
-    ctrl_o.maint_end      = maint_end_q;
-    ctrl_o.power_down     = power_down_q;
-    ctrl_o.pf_enable      = pf_enable_q;
-    ctrl_o.pf_part_mask   = pf_part_mask_q;
-    ctrl_o.pf_max_degree  = pf_max_degree_q;
-    ctrl_o.pf_low         = pf_low_q;
-    ctrl_o.pf_high        = pf_high_q;
-    ctrl_o.bypass_mode    = BypassOff;
-    ctrl_o.bypass_min_size = size_t'(RawSize);
+    ctrl_o                 = '0;
+    ctrl_o.wbuf_high       = wbuf_high_q;
+    ctrl_o.wbuf_low        = wbuf_low_q;
+    ctrl_o.wbuf_age        = wbuf_age_q;
+    ctrl_o.scrub_enable    = scrub_enable_q;
+    ctrl_o.scrub_interval  = scrub_interval_q;
+    ctrl_o.quota           = quota_q;
+    ctrl_o.maint_go        = maint_go_q;
+    ctrl_o.maint_op        = maint_op_q;
+    ctrl_o.maint_scope     = maint_scope_q;
+    ctrl_o.maint_part      = maint_part_q;
+    ctrl_o.maint_start     = maint_start_q;
+    ctrl_o.maint_end       = maint_end_q;
+    ctrl_o.power_down      = power_down_q;
+    ctrl_o.pf_enable       = pf_enable_q;
+    ctrl_o.pf_part_mask    = pf_part_mask_q;
+    ctrl_o.pf_max_degree   = pf_max_degree_q;
+    ctrl_o.pf_low          = pf_low_q;
+    ctrl_o.pf_high         = pf_high_q;
+    ctrl_o.bypass_mode     = bypass_mode_q;
+    ctrl_o.bypass_min_size = bypass_min_size_q;
   end
 
   // ERROR LOG
@@ -337,6 +366,8 @@ module cf_csr
 
   for (genvar source = 0; source < EventSources; source++) begin : g_counted
     assign counted[source] = {
+      events_i[source].low_priority,
+      events_i[source].bypass,
       events_i[source].pf_failed,
       1'b0,
       events_i[source].pf_late,
@@ -474,6 +505,14 @@ module cf_csr
         read_data[24+:ThresholdWidth] = pf_high_q;
       end
       RegPfStatus: read_data[1:0] = status_i.pf_degree;
+      RegBypassCtrl: begin
+        read_data[1:0] = bypass_mode_q;
+        read_data[6:4] = bypass_min_size_q;
+      end
+      RegBypassStatus: begin
+        read_data[SelectorFieldWidth-1:0] = status_i.bypass_selector;
+        read_data[16] = status_i.bypass_follower_aware;
+      end
       RegCntClear: read_data = '0;
       default: begin
         if (read_word_q >= RegQuota && read_word_q < RegQuota + WordAddrWidth'(Partitions)) begin
@@ -519,6 +558,18 @@ module cf_csr
 
   pf_degree_range_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pf_max_degree_q <= PfTopDegree);
+
+  bypass_mode_defined_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      bypass_mode_q inside {BypassOff, BypassDueling, BypassAware});
+
+  bypass_min_size_range_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      bypass_min_size_q >= size_t'(1) && bypass_min_size_q <= size_t'(RawSize));
+
+  bypass_mode_three_off_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      write && word == RegBypassCtrl && apb_pwdata_i[1:0] == 2'd3 |=> bypass_mode_q == BypassOff);
 `endif
 
 endmodule
