@@ -556,7 +556,9 @@ module cf_maint
     ctrl_i.pf_part_mask,
     ctrl_i.pf_max_degree,
     ctrl_i.pf_low,
-    ctrl_i.pf_high
+    ctrl_i.pf_high,
+    ctrl_i.bypass_mode,
+    ctrl_i.bypass_min_size
   };
 
   // ASSERTIONS
