@@ -242,6 +242,8 @@ module cf_slice
   mshr_idx_t mshr_free_idx;
   logic mshr_req_valid;
   mshr_req_t mshr_req;
+  logic read_issue_valid;  // downstream reads for the policy selector
+  laddr_t read_issue_laddr;
 
   // tagpipe to write-back buffer
   laddr_t tp_wbuf_fwd_laddr;
@@ -640,6 +642,8 @@ module cf_slice
       .rd_beat_valid_i      (fill_beat_valid),
       .rd_beat_ready_o      (fill_beat_ready),
       .rd_beat_i            (fill_beat),
+      .read_issue_valid_o   (read_issue_valid),
+      .read_issue_laddr_o   (read_issue_laddr),
       .wbuf_lookup_valid_o  (mshr_wbuf_lookup_valid),
       .wbuf_lookup_laddr_o  (mshr_wbuf_lookup_laddr),
       .wbuf_lookup_hit_i    (mshr_wbuf_lookup_hit),
@@ -847,6 +851,9 @@ module cf_slice
   assign status.init_done = init_done;
   assign status.bypass_selector = '0;
   assign status.bypass_follower_aware = 1'b0;
+
+  logic unused_read_issue;
+  assign unused_read_issue = ^{read_issue_valid, read_issue_laddr};
 
   // SUPER-BLOCK PREFETCHER
   assign pf_quiet = !init_done || status.maint_busy || status.power_busy;
