@@ -21,7 +21,7 @@ module cf_formal_counters
   `include "cf_typedef.svh"
   `CF_TYPEDEF_ALL(Cfg)
 
-  localparam int unsigned Counters = 20;
+  localparam int unsigned Counters = 22;
   localparam int unsigned CountWidth = 32;
   localparam int unsigned CntEviction = 5;
   localparam logic [ApbAddrWidth-1:0] CntClearAddr = 12'h0FC;
@@ -94,6 +94,8 @@ module cf_formal_counters
       pulses[17] += count_t'(events_i[source].pf_late);
       pulses[18] += count_t'(events_i[source].pf_useless);
       pulses[19] += count_t'(events_i[source].pf_failed);
+      pulses[20] += count_t'(events_i[source].bypass);
+      pulses[21] += count_t'(events_i[source].low_priority);
     end
   end
 

@@ -1,6 +1,6 @@
 // Event counters against a wrapping reference, in simulation.
 module cf_sva_counters #(
-    parameter int unsigned Counters = 20,
+    parameter int unsigned Counters = 22,
     parameter int unsigned EventSources = 1
 ) (
     input logic                                        clk_i,
@@ -40,6 +40,8 @@ module cf_sva_counters #(
       pulses[17] += count_t'(events_i[source].pf_late);
       pulses[18] += count_t'(events_i[source].pf_useless);
       pulses[19] += count_t'(events_i[source].pf_failed);
+      pulses[20] += count_t'(events_i[source].bypass);
+      pulses[21] += count_t'(events_i[source].low_priority);
     end
   end
 
