@@ -1184,6 +1184,18 @@ the memory read picks. ``cf_mshr_walker`` takes the fill beats, the fast path,
 the walks with their merges and the hand-offs, and ``cf_mshr_lines`` holds the
 line buffers.
 
+The hand-off marks a clean fill (``clean_fill``) when the entry's source was
+memory from its allocation, no write merged, the line is not poisoned and the
+fill did not fail. An entry whose cached copy was bad keeps a refetch bit, so
+the read it then makes from memory never yields a clean fill. The mark is taken
+with the rest of the entry state when the walk or the fast path starts.
+
+``cf_mshr`` reports every read that it hands to the read queue, with its line
+address, one cycle after the handshake and in handshake order. The read of a
+prefetch entry that no demand has joined before the handshake is not reported.
+A demand that joins in the handshake cycle itself is too late to make the read
+count, because the report is formed from the entry flags of that cycle.
+
 Fast path
 ~~~~~~~~~
 
