@@ -1249,7 +1249,7 @@ task automatic test_registers();
   pf_reset = (32'd32 << PfHighShift) | (32'd8 << PfLowShift) | (32'hF << PfPartMaskShift) |
       (32'd2 << PfMaxDegreeShift);
   expect_reg(0, RegId, 32'h4346534C, "ID");
-  expect_reg(0, RegVersion, 32'h101, "VERSION");
+  expect_reg(0, RegVersion, 32'h102, "VERSION");
   expect_reg(0, RegWbHigh, 12, "WB_HIGH");
   expect_reg(0, RegWbLow, 4, "WB_LOW");
   expect_reg(0, RegWbAge, 4096, "WB_AGE");
