@@ -661,6 +661,9 @@ module tb_cf_comp;
     item.data.ack = rand_bit();
     item.data.wslot = wslot_t'(rand32());
     item.data.prefetch = !item.data.dirty && !item.data.ack && !poison && rand_bit();
+    // Taken from the line number, so that the random draws stay as they were.
+    item.data.clean_fill = !item.data.dirty && !item.data.ack && !poison &&
+        (item.data.prefetch || item.id % 3 == 0);
     item.length = encoded.length;
     if (poison) begin
       item.size   = size_t'(RawSize);
@@ -808,11 +811,12 @@ module tb_cf_comp;
 
     if (install.part != item.data.part || install.dirty != item.data.dirty ||
         install.poison != item.data.poison || install.ack != item.data.ack ||
-        install.wslot != item.data.wslot || install.prefetch != item.data.prefetch) begin
+        install.wslot != item.data.wslot || install.prefetch != item.data.prefetch ||
+        install.clean_fill != item.data.clean_fill) begin
       fail(CheckHeaderField, $sformatf(
            {
-             "laddr %h part/dirty/poison/ack/wslot/prefetch %0d/%0d/%0d/%0d/%0d/%0d, ",
-             "expected %0d/%0d/%0d/%0d/%0d/%0d"
+             "laddr %h part/dirty/poison/ack/wslot/prefetch/clean %0d/%0d/%0d/%0d/%0d/%0d/%0d, ",
+             "expected %0d/%0d/%0d/%0d/%0d/%0d/%0d"
            },
            install.laddr,
            install.part,
@@ -821,12 +825,14 @@ module tb_cf_comp;
            install.ack,
            install.wslot,
            install.prefetch,
+           install.clean_fill,
            item.data.part,
            item.data.dirty,
            item.data.poison,
            item.data.ack,
            item.data.wslot,
-           item.data.prefetch
+           item.data.prefetch,
+           item.data.clean_fill
            ));
     end
     if (install.size != item.size) begin
