@@ -1268,6 +1268,21 @@ task automatic test_registers();
   expect_reg(0, RegPfCtrl, 32'd1 << PfMaxDegreeShift, "PF_CTRL with MAX_DEGREE 1");
   reg_write(0, RegPfCtrl, pf_reset);
   expect_reg(0, RegPfCtrl, pf_reset, "PF_CTRL restored");
+
+  // BYPASS_CTRL stores MODE 3 as 0, MIN_SIZE 0 as 1 and MIN_SIZE above 4 as 4
+  expect_reg(0, 12'h098, 32'h40, "BYPASS_CTRL");
+  reg_write(0, 12'h098, 32'h21);
+  expect_reg(0, 12'h098, 32'h21, "BYPASS_CTRL with MODE 1 and MIN_SIZE 2");
+  reg_write(0, 12'h098, 32'hFFFF_FF52);
+  expect_reg(0, 12'h098, 32'h42, "BYPASS_CTRL with MODE 2 and MIN_SIZE 5");
+  reg_write(0, 12'h098, 32'h33);
+  expect_reg(0, 12'h098, 32'h30, "BYPASS_CTRL with MODE 3 and MIN_SIZE 3");
+  reg_write(0, 12'h098, 32'h60);
+  expect_reg(0, 12'h098, 32'h40, "BYPASS_CTRL with MIN_SIZE 6");
+  reg_write(0, 12'h098, 32'h0);
+  expect_reg(0, 12'h098, 32'h10, "BYPASS_CTRL with MIN_SIZE 0");
+  reg_write(0, 12'h098, 32'h40);
+  expect_reg(0, 12'h098, 32'h40, "BYPASS_CTRL restored");
   finish_test();
 endtask
 
