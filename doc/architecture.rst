@@ -1151,6 +1151,13 @@ into the offer register. It is still inserted into the queue, and T0 can take
 it in cycle 1, as in `Idle read-hit latency`_. Writes never bypass, because
 they wait for W.
 
+Every AR and AW handshake writes its request into a free queue entry, and the
+field checks decide only whether that entry becomes valid. An illegal request
+therefore leaves its entry free, is never offered and is answered from its
+return or write slot alone. The checks arrive late in the cycle from the
+upstream ports, so we let them reach the valid bits, the same-line bits and the
+bypass as data and keep them off the write enables of the entry fields.
+
 The eligibility, the pick and the bypass end at the offer register. Their paths
 hold the compare of every queue entry with 32 MSHR lines and the pick, but none
 of them reaches an array pin.
