@@ -152,6 +152,7 @@ module cf_ingress
   logic                           pf_fire;
   logic                           prefetch_room;
   laddr_t                         read_insert_laddr;
+  logic                           read_insert_legal;
   part_t                          read_insert_part;
 
   logic   [       QueueDepth-1:0] queue_free;
@@ -250,7 +251,9 @@ module cf_ingress
   // REQUEST QUEUE AND DISPATCH
   // The AR address is the outer choice of the read insert mux and keeps a single level on
   // the bypass path. A prefetch is refused while maintenance is valid, so the inner choice
-  // needs no handshake.
+  // needs no handshake. Maintenance requests and prefetches are always legal.
+  assign read_insert_legal = ar_legal || !ar_fire;
+
   always_comb begin
     if (ar_fire) begin
       read_insert_laddr = line_address(s_axi_araddr_i);
@@ -274,12 +277,14 @@ module cf_ingress
   ) u_queue (
       .clk_i                  (clk_i),
       .rst_ni                 (rst_ni),
-      .write_insert_valid_i   (aw_fire && aw_legal),
+      .write_insert_valid_i   (aw_fire),
+      .write_insert_legal_i   (aw_legal),
       .write_insert_entry_i   (write_entry),
       .write_insert_laddr_i   (line_address(s_axi_awaddr_i)),
       .write_insert_part_i    (s_axi_awuser_i),
       .write_insert_slot_i    (wslot),
-      .read_insert_valid_i    ((ar_fire && ar_legal) || maint_fire),
+      .read_insert_valid_i    (ar_fire || maint_fire),
+      .read_insert_legal_i    (read_insert_legal),
       .read_insert_entry_i    (read_entry),
       .read_insert_maint_i    (maint_fire),
       .read_insert_op_i       (maint_req_i.op),

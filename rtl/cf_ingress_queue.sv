@@ -19,11 +19,13 @@ module cf_ingress_queue
 
     // writes are inserted ahead of a read or maintenance request of the same cycle
     input  logic                          write_insert_valid_i,
+    input  logic                          write_insert_legal_i,     // an illegal AW takes no entry
     input  logic      [   EntryWidth-1:0] write_insert_entry_i,
     input  logic      [LineAddrWidth-1:0] write_insert_laddr_i,
     input  part_t                         write_insert_part_i,
     input  logic      [   WslotWidth-1:0] write_insert_slot_i,
     input  logic                          read_insert_valid_i,
+    input  logic                          read_insert_legal_i,      // an illegal AR takes no entry
     input  logic      [   EntryWidth-1:0] read_insert_entry_i,
     input  logic                          read_insert_maint_i,
     input  maint_op_e                     read_insert_op_i,
@@ -248,6 +250,7 @@ module cf_ingress_queue
   logic incoming_older;
   logic incoming_held;
   logic incoming_eligible;
+  logic write_pairs_read;  // write and read side inserts of one line together
 
   always_comb begin
     for (int unsigned entry = 0; entry < Depth; entry++) begin
@@ -255,11 +258,13 @@ module cf_ingress_queue
     end
   end
 
+  assign write_pairs_read = write_insert_valid_i && write_insert_legal_i
+      && write_insert_laddr_i == read_insert_laddr_i;
   assign incoming_older = (read_same_line & (~prefetch | offer_select_valid)) != '0
-      || (write_insert_valid_i && write_insert_laddr_i == read_insert_laddr_i);
+      || write_pairs_read;
   assign incoming_held = read_insert_maint_i ? mshr_hit[Incoming]
       : mshr_closing[Incoming] || mshr_full[Incoming];
-  assign incoming_eligible = read_insert_valid_i && !incoming_older && !line_busy[Incoming]
+  assign incoming_eligible = read_insert_valid_i && read_insert_legal_i && !incoming_older && !line_busy[Incoming]
       && !incoming_held && (read_insert_maint_i || credit_left);
 
   // PICK
@@ -497,11 +502,13 @@ module cf_ingress_queue
   // A demand entry waits for the older demand entries of its line. A prefetch waits for every
   // demand entry of its line, older or younger, so a new demand request is added to the
   // prefetches of its line and is offered first. Only entries that stay past this cycle count.
+  //
+  // Every accepted request is written into its free entry, and an illegal one leaves the
+  // entry invalid. The field checks of AR and AW arrive late, so they reach only the valid
+  // and same-line bits as data and never the write enables of the entry fields.
   logic read_insert;
-  logic write_pairs_read;  // write and read side inserts of one line together
 
   assign read_insert = read_insert_valid_i || prefetch_insert_valid_i;
-  assign write_pairs_read = write_insert_valid_i && write_insert_laddr_i == read_insert_laddr_i;
 
   always_comb begin
     for (int unsigned entry = 0; entry < Depth; entry++) begin
@@ -545,7 +552,7 @@ module cf_ingress_queue
 
       // write side
       if (write_insert_valid_i) begin
-        valid_q[write_insert_entry_i] <= 1'b1;
+        valid_q[write_insert_entry_i] <= write_insert_legal_i;
         done_q[write_insert_entry_i] <= 1'b0;
         full_q[write_insert_entry_i] <= 1'b0;
         sent_q[write_insert_entry_i] <= 1'b0;
@@ -553,14 +560,14 @@ module cf_ingress_queue
         line_prefetch_q[write_insert_entry_i] <= write_older_prefetch;
         for (int unsigned entry = 0; entry < Depth; entry++) begin
           if (write_older_prefetch[entry]) begin
-            older_q[entry][write_insert_entry_i] <= 1'b1;
+            older_q[entry][write_insert_entry_i] <= write_insert_legal_i;
           end
         end
       end
 
       // read side, after the write of the same cycle
       if (read_insert) begin
-        valid_q[read_insert_entry_i] <= 1'b1;
+        valid_q[read_insert_entry_i] <= read_insert_legal_i;
         done_q[read_insert_entry_i] <= 1'b1;
         full_q[read_insert_entry_i] <= 1'b0;
         sent_q[read_insert_entry_i] <= 1'b0;
@@ -571,7 +578,7 @@ module cf_ingress_queue
             line_prefetch_q[entry][read_insert_entry_i] <= 1'b1;
           end
           if (!prefetch_insert_valid_i && read_older_prefetch[entry]) begin
-            older_q[entry][read_insert_entry_i] <= 1'b1;
+            older_q[entry][read_insert_entry_i] <= read_insert_legal_i;
           end
         end
       end
@@ -738,6 +745,10 @@ module cf_ingress_queue
   one_read_side_insert :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     !(read_insert_valid_i && prefetch_insert_valid_i));
+
+  prefetch_insert_legal :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    prefetch_insert_valid_i |-> read_insert_legal_i);
 
   prefetch_leaves_with_credit :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
