@@ -30,7 +30,8 @@ module cf_bptr
     input  part_t                                        charge_part_i,
     input  cold_group_t                                  cold_group_i,
     input  slot_t                                        scrub_slot_i,
-    output region_mask_t [          1:0]                 dirty_victims_o, // without, at quota
+    output region_mask_t [          1:0]                 dirty_victims_o,  // without, at quota
+    output region_mask_t                                 free_regions_o,   // a slot is free
 
     // T3 VIEW OF THE SET
     output location_t                  own_o,
@@ -88,6 +89,10 @@ module cf_bptr
     end
     for (int unsigned region = 0; region < Regions; region++) begin
       scrub_owner[region] = row[region*RegionSlots+32'(scrub_slot_i)];
+      free_regions_o[region] = 1'b0;
+      for (int unsigned slot = 0; slot < RegionSlots; slot++) begin
+        free_regions_o[region] |= !row[region*RegionSlots+slot].valid;
+      end
     end
   end
 

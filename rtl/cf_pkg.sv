@@ -119,6 +119,8 @@ package cf_pkg;
   endfunction
 
   // Policy selector: log2 of the leader sets per policy plus four bits.
+  localparam int unsigned SelectorExtraBits = 4;
+
   function automatic int unsigned selector_width(cf_cfg_t cfg);
     return $clog2(cfg.LeaderSets) + SelectorExtraBits;
   endfunction
@@ -233,7 +235,6 @@ package cf_pkg;
 
   localparam int unsigned InstallPeriod = 32;  // every 32nd candidate that needs a victim
   localparam int unsigned InstallCountWidth = 5;
-  localparam int unsigned SelectorExtraBits = 4;
   localparam int unsigned SelectorFieldWidth = 12;  // status field, up to 256 leader sets
 
   // REGISTER CONTROL AND STATUS

@@ -19,6 +19,7 @@ ${CF_ROOT}/rtl/cf_bptr.sv
 ${CF_ROOT}/rtl/cf_tagpipe_bound.sv
 ${CF_ROOT}/rtl/cf_tagpipe_occupancy.sv
 ${CF_ROOT}/rtl/cf_tagpipe_decide.sv
+${CF_ROOT}/rtl/cf_tagpipe_bypass.sv
 ${CF_ROOT}/rtl/cf_tagpipe_seq.sv
 ${CF_ROOT}/rtl/cf_tagpipe_cmdq.sv
 ${CF_ROOT}/rtl/cf_tagpipe.sv

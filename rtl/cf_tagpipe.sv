@@ -100,6 +100,13 @@ module cf_tagpipe
     input  logic         [Partitions-1:0][QuotaWidth-1:0] quota_i,
     output logic         [Partitions-1:0][QuotaWidth-1:0] occupancy_o,
 
+    input  bypass_mode_e                          bypass_mode_i,
+    input  size_t                                 bypass_min_size_i,
+    input  logic                                  read_issue_valid_i,
+    input  logic         [     LineAddrWidth-1:0] read_issue_laddr_i,
+    output logic         [SelectorFieldWidth-1:0] bypass_selector_o,
+    output logic                                  bypass_follower_aware_o,
+
     output cf_events_t events_o
 );
 
@@ -161,6 +168,7 @@ module cf_tagpipe
     logic          poison;
     logic          ack;
     logic          prefetch;     // install of a prefetch fill
+    logic          clean_fill;   // install that may be bypassed
     entry_t        entry;
     way_t          way;
     logic          part_valid;
@@ -426,6 +434,7 @@ module cf_tagpipe
   victim_t [Regions-1:0] victim;
   bptr_t [Regions-1:0] scrub_owner;
   region_mask_t [1:0] dirty_victims;
+  region_mask_t free_regions;
   logic place;
   logic block;
   logic restrict_victims;
@@ -463,6 +472,7 @@ module cf_tagpipe
       .cold_group_i   (cold_group),
       .scrub_slot_i   (t2_op.scrub_slot),
       .dirty_victims_o(dirty_victims),
+      .free_regions_o (free_regions),
       .own_o          (own),
       .group_o        (group),
       .victim_o       (victim),
@@ -481,6 +491,73 @@ module cf_tagpipe
       .alloc_o        (alloc),
       .victim_evict_o (victim_evict),
       .new_row_o      (new_bptr)
+  );
+
+  // COMPRESSIBILITY-AWARE BYPASS
+  logic [1:0] t2_bypass;
+  logic t3_bypass;
+  logic t3_low_priority;
+  logic bypass_move;
+  logic bypass_need_free;
+  logic bypass_need_tag;
+  logic bypass_need_quota;
+  logic bypass_aware;
+  logic bypass_decided;
+  logic bypass_low_priority;
+  logic bypass_leader_normal;
+  logic bypass_leader_aware;
+  logic [InstallCountWidth-1:0] bypass_install_count;
+
+  // The decision of the T2 pass is also tapped by the testbench.
+  logic unused_bypass_taps;
+  assign unused_bypass_taps = ^{
+    bypass_move,
+    bypass_need_free,
+    bypass_need_tag,
+    bypass_need_quota,
+    bypass_aware,
+    bypass_decided,
+    bypass_low_priority,
+    bypass_leader_normal,
+    bypass_leader_aware,
+    bypass_install_count
+  };
+
+  cf_tagpipe_bypass #(
+      .Cfg(Cfg)
+  ) u_bypass (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .mode_i            (bypass_mode_i),
+      .min_size_i        (bypass_min_size_i),
+      .read_issue_valid_i(read_issue_valid_i),
+      .read_issue_laddr_i(read_issue_laddr_i),
+      .t2_move_i         (stage.t2_move),
+      .t2_set_i          (t2_op.laddr[SetMsb:SetLsb]),
+      .t2_install_i      (t2_op.kind == TpInstall),
+      .t2_clean_fill_i   (t2_op.clean_fill),
+      .t2_size_i         (t2_op.size),
+      .t2_present_i      (t2_look.present),
+      .t2_match_found_i  (t2_look.match_found),
+      .t2_free_tag_i     (t2_look.free_tag),
+      .t2_at_quota_i     (t2_look.at_quota),
+      .t2_free_regions_i (free_regions),
+      .region_alloc_i    (region_alloc_i),
+      .move_o            (bypass_move),
+      .need_free_o       (bypass_need_free),
+      .need_tag_o        (bypass_need_tag),
+      .need_quota_o      (bypass_need_quota),
+      .aware_o           (bypass_aware),
+      .bypass_o          (bypass_decided),
+      .low_priority_o    (bypass_low_priority),
+      .bypass_of_o       (t2_bypass),
+      .leader_normal_o   (bypass_leader_normal),
+      .leader_aware_o    (bypass_leader_aware),
+      .install_count_o   (bypass_install_count),
+      .t3_bypass_o       (t3_bypass),
+      .t3_low_priority_o (t3_low_priority),
+      .selector_o        (bypass_selector_o),
+      .follower_aware_o  (bypass_follower_aware_o)
   );
 
   // T3 DECISION
@@ -515,10 +592,13 @@ module cf_tagpipe
       .mshr_lookup_idx_i   (mshr_lookup_idx_i),
       .t2_super_ways_i     (super_ways),
       .t2_dirty_victims_i  (dirty_victims),
+      .t2_bypass_i         (t2_bypass),
       .t3_valid_i          (t3_valid),
       .t3_op_i             (t3_op),
       .leave_i             (leave),
       .committed_i         (committed),
+      .t3_bypass_i         (t3_bypass),
+      .t3_low_priority_i   (t3_low_priority),
       .own_i               (own),
       .group_i             (group),
       .victim_i            (victim),
@@ -577,6 +657,7 @@ module cf_tagpipe
   assign commit = leave && (tags_write || bptr_write || lru_write);
 
   // T3 LEAVE AND COMMAND QUEUE
+  // A bypassed install has no command, so it leaves without queue room.
   logic  cmd_room;
   logic  cmd_push;
   pass_t cmd;
@@ -605,7 +686,7 @@ module cf_tagpipe
       .alloc_limit_o   (wbuf_alloc_limit_o),
       .wb_alloc_valid_o(wb_alloc_valid_o),
       .wb_alloc_o      (wb_alloc_o),
-      .cmd_room_i      (cmd_room),
+      .cmd_room_i      (cmd_room || t3_bypass),
       .cmd_push_o      (cmd_push),
       .cmd_o           (cmd)
   );
@@ -725,6 +806,28 @@ module cf_tagpipe
   assert property (@(posedge clk_i) disable iff (!rst_ni) pf_credit_return_o == $past(
       prefetch_leave && !mshr_req_valid_o
   ));
+
+  // BYPASSED INSTALLS
+  logic bypass_moves;
+
+  assign bypass_moves = stage.t2_move && bypass_decided;
+
+  bypass_only_clean_fill_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      t3_valid && t3_bypass |-> t3_op.kind == TpInstall && t3_op.clean_fill && !t3_low_priority);
+
+  bypass_leaves_at_once_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      bypass_moves |=> leave && !commit && !cmd_push && wbuf_alloc_limit_o == '0 &&
+      wb_alloc_valid_o == '0 && install_done_valid_o && !install_done_o.data_needed &&
+      !mshr_req_valid_o && !fwd_req_valid_o && !wr_ack_valid_o && events_o.bypass
+      ##1 gained == '0 && lost == '0);
+
+  bypass_releases_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) leave && t3_bypass |-> !interlock);
+
+  low_priority_writes_no_lru_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) leave && t3_low_priority |-> !lru_write);
 
   // One pass leaves per cycle, so one trigger at most.
   trigger_source_a :

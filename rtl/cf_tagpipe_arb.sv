@@ -107,6 +107,7 @@ module cf_tagpipe_arb
     install_op.poison = install_q.poison;
     install_op.ack = install_q.ack;
     install_op.prefetch = install_q.prefetch;
+    install_op.clean_fill = install_q.clean_fill;
     install_op.wslot = install_q.wslot;
     install_op.entry = install_q.entry;
 

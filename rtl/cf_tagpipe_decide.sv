@@ -31,13 +31,16 @@ module cf_tagpipe_decide
     input lru_t                         t2_lru_i,
     input logic                         mshr_lookup_hit_i,
     input logic         [MshrWidth-1:0] mshr_lookup_idx_i,
-    input way_t         [          1:0] t2_super_ways_i,    // without, at quota
-    input region_mask_t [          1:0] t2_dirty_victims_i, // regions whose victim line counts
+    input way_t         [          1:0] t2_super_ways_i,     // without, at quota
+    input region_mask_t [          1:0] t2_dirty_victims_i,  // regions whose victim line counts
+    input logic         [          1:0] t2_bypass_i,         // without, at quota
 
     input logic t3_valid_i,
-    input op_t  t3_op_i,
+    input op_t t3_op_i,
     input logic leave_i,
-    input logic committed_i, // the pass stays in T3 past its first cycle
+    input logic committed_i,  // the pass stays in T3 past its first cycle
+    input logic t3_bypass_i,
+    input logic t3_low_priority_i,
 
     // BACK POINTERS
     input  location_t                     own_i,
@@ -173,6 +176,7 @@ module cf_tagpipe_decide
   logic is_read;
   logic is_write;
   logic is_install;
+  logic fills;  // an install that is not bypassed
   logic is_prefetch;
   logic is_scrub;
   logic line_maint;
@@ -180,7 +184,9 @@ module cf_tagpipe_decide
   logic writeback_kind;
 
   assign op = t3_op_i;
-  assign unused_fields = ^{op.way, op.range_first, op.range_last, op.range_valid, op.has_line};
+  assign unused_fields = ^{
+    op.way, op.range_first, op.range_last, op.range_valid, op.has_line, op.clean_fill
+  };
   assign set3 = op.laddr[SetMsb:SetLsb];
   assign tag3 = op.laddr[LineAddrWidth-1:TagLsb];
   assign line3 = op.laddr[LineIndexWidth-1:0];
@@ -188,6 +194,7 @@ module cf_tagpipe_decide
   assign is_read = op.kind == TpRead;
   assign is_write = op.kind == TpWrite;
   assign is_install = op.kind == TpInstall;
+  assign fills = is_install && !t3_bypass_i;
   assign is_prefetch = op.kind == TpPrefetch;
   assign is_scrub = op.kind == TpScrub;
   assign line_maint = op.kind == TpClean || op.kind == TpInvalidate ||
@@ -231,20 +238,20 @@ module cf_tagpipe_decide
   assign first_hit = (is_read || is_write) && !t3_mshr_hit_q && look.present &&
       look.line.prefetched;
 
-  assign in_place = is_install && look.present && look.line.size == op.size &&
+  assign in_place = fills && look.present && look.line.size == op.size &&
       (own_i.regions & ~alloc_regions) == '0;
-  assign super_needed = is_install && !look.match_found && !look.free_tag;
+  assign super_needed = fills && !look.match_found && !look.free_tag;
   assign target_way_o = look.match_found ? look.match_way :
       (look.free_tag ? look.free_way : look.super_way);
-  assign place_o = t3_valid_i && is_install && !in_place;
+  assign place_o = t3_valid_i && fills && !in_place;
   assign block_o = super_needed && look.super_fail;
   assign restrict_o = look.at_quota;
-  assign own_free_o = t3_valid_i && is_install && look.present && !in_place;
-  assign installed = is_install && (in_place || placed_i);
-  assign not_installed = is_install && !installed;
+  assign own_free_o = t3_valid_i && fills && look.present && !in_place;
+  assign installed = fills && (in_place || placed_i);
+  assign not_installed = fills && !installed;
   assign new_part = look.present ? look.line.part : op.part;
   assign new_dirty = op.dirty || look.line.dirty;
-  assign lru_install = installed && (!op.prefetch || !look.match_found);
+  assign lru_install = installed && !t3_low_priority_i && (!op.prefetch || !look.match_found);
   assign from_comp_wb = not_installed && new_dirty;
 
   always_comb begin
@@ -355,6 +362,7 @@ module cf_tagpipe_decide
       .t2_tags_i         (t2_tags_i),
       .t2_super_ways_i   (t2_super_ways_i),
       .t2_dirty_victims_i(t2_dirty_victims_i),
+      .t2_bypass_i       (t2_bypass_i),
       .bound_o           (bound_o)
   );
 
@@ -454,19 +462,20 @@ module cf_tagpipe_decide
     end
   end
 
-  assign tags_write_o = is_install || |line_sel || first_hit;
+  assign tags_write_o = fills || |line_sel || first_hit;
   assign bptr_write_o = own_free_o || placed_i || |evict_group_o;
-  assign lru_write_o  = lru_install || read_hit;
-  assign rows_kept_o  = (is_read && !read_hit) || (is_write && !first_hit) || is_prefetch;
+  assign lru_write_o = lru_install || read_hit;
+  assign rows_kept_o  = (is_read && !read_hit) || (is_write && !first_hit) || is_prefetch ||
+      (is_install && t3_bypass_i);
 
   // OCCUPANCY
   size_term_t gain;
   size_term_t [LossTerms-1:0] losses;
 
   always_comb begin
-    gain = '{valid: is_install && !in_place && installed, part: new_part, size: op.size};
+    gain = '{valid: fills && !in_place && installed, part: new_part, size: op.size};
     losses[0] = '{
-        valid: is_install && !in_place && look.present,
+        valid: fills && !in_place && look.present,
         part: look.line.part,
         size: look.line.size
     };
@@ -600,7 +609,10 @@ module cf_tagpipe_decide
       events_o.pf_dropped = prefetch_drop;
       events_o.pf_useful = first_hit || (is_install && op.ack && look.line.prefetched);
       events_o.pf_useless = EvictionLinesWidth'($countones(group_gone & group_prefetched)) +
-          EvictionLinesWidth'($countones(victim_evict_i & victim_prefetched));
+          EvictionLinesWidth'($countones(victim_evict_i & victim_prefetched)) +
+          EvictionLinesWidth'(is_install && t3_bypass_i && op.prefetch);
+      events_o.bypass = is_install && t3_bypass_i;
+      events_o.low_priority = installed && t3_low_priority_i;
     end
   end
 
@@ -654,11 +666,11 @@ module cf_tagpipe_decide
           repeated = 1'b1;
         end
       end
-      if (is_install && victim_i[region].valid && victim_state[region].dirty && !repeated) begin
+      if (fills && victim_i[region].valid && victim_state[region].dirty && !repeated) begin
         bound_t3 = bound_t3 + 1'b1;
       end
     end
-    if (is_install && (op.dirty || look.line.dirty)) begin
+    if (fills && (op.dirty || look.line.dirty)) begin
       bound_t3 = bound_t3 + 1'b1;
     end
   end
@@ -670,6 +682,17 @@ module cf_tagpipe_decide
   assert property (@(posedge clk_i) disable iff (!rst_ni) leave_i && lru_write_o |-> !$isunknown(
       new_lru_o
   ));
+
+  bypass_writes_nothing_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      t3_valid_i && is_install && t3_bypass_i |->
+      !tags_write_o && !bptr_write_o && !lru_write_o && !final_valid_o && item_need_o == '0 &&
+      !gain.valid && !losses[0].valid && group_gone == '0 && victim_evict_i == '0 &&
+      bound_o == '0);
+
+  low_priority_keeps_lru_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      t3_valid_i && t3_low_priority_i |-> is_install && !t3_bypass_i && !lru_write_o);
 
   rows_kept_writes_nothing_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -15,7 +15,7 @@ module cf_tagpipe_flow
     input  op_t  grant_op_i,
 
     input logic leave_i,  // the T3 pass leaves
-    input logic rows_kept_i,  // the T3 pass writes no row of its set
+    input logic rows_kept_i,  // the T3 pass writes no row of its set and keeps occupancy
     output logic interlock_o,
 
     output stage_ctrl_t stage_o,
@@ -115,7 +115,8 @@ module cf_tagpipe_flow
   // pass leaves, a pass of its set, or an install behind an occupancy change, stays one
   // cycle in T2 and recomputes from the forwarded rows. A leaving pass that writes no row
   // (a read miss or join, a partial write that clears no prefetched bit, a prefetch pass)
-  // releases a pass of its set at once.
+  // releases a pass of its set at once. A bypassed install writes no row and changes no
+  // occupancy, so it releases both.
   logic same_set_q;
   logic quota_stale_q;
   op_t entering;
@@ -127,7 +128,7 @@ module cf_tagpipe_flow
   assign ahead_set = stage.t2_move ? t2_op_q.laddr[SetMsb:SetLsb] : t3_op_q.laddr[SetMsb:SetLsb];
   assign ahead_kind = stage.t2_move ? t2_op_q.kind : t3_op_q.kind;
   assign ahead_valid = stage.t2_move || (t3_valid_q && !leave_i);
-  assign interlock = t2_valid_q && leave_i && ((same_set_q && !rows_kept_i) || quota_stale_q);
+  assign interlock = t2_valid_q && leave_i && (same_set_q || quota_stale_q) && !rows_kept_i;
   assign interlock_o = interlock;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
