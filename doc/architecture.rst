@@ -290,6 +290,9 @@ The RTL follows the stages:
   rows and T2 row
 * ``cf_tagpipe_lookup``, the T2 tag compare and super-block victim
 * ``cf_bptr``, the T2 back-pointer match and victim lines, and the T3 allocator
+* ``cf_tagpipe_bypass``, the bypass candidate and its victim need at T2, the
+  leader sets, the selector, the install count and the two decision bits of T3
+  (see `Compressibility-aware bypass and insertion`_)
 * ``cf_tagpipe_decide``, the T3 decision, new rows, tracker requests and the
   prefetch trigger
 * ``cf_tagpipe_occupancy``, the sub-blocks held per partition
@@ -1901,8 +1904,9 @@ Tag pipeline and allocation:
   show no line.
 * A pass in T2 is held one cycle when the pass leaving T3 is of the same set
   and may write its rows (every pass but a read that misses or joins an MSHR
-  entry, a partial write that does not hit a prefetched line, and a prefetch
-  pass), or can change occupancy while the pass in T2 is an install, because
+  entry, a partial write that does not hit a prefetched line, a prefetch
+  pass and a bypassed install), or can change occupancy while the pass in T2
+  is an install and the pass leaving is not a bypassed install, because
   quotas are checked at T2. A pass uses the quota and occupancy of its last cycle in
   T2, so a quota write applies to passes that leave T2 from the cycle after
   the register is written.
@@ -1916,6 +1920,11 @@ Tag pipeline and allocation:
   so a region under power-down never receives new data.
 * The new dirty bit of an install is its own dirty bit or that of the line it
   replaces. A line keeps the partition it was installed with.
+* The victim need of a bypass candidate for lack of free slots is taken from
+  the back-pointer row at T2. A region counts when it is allocatable in that
+  cycle and holds a slot whose back pointer is not valid.
+* A bypassed install has no data command, so it leaves T3 in its first cycle
+  even when the command queue is full.
 * ``install_done`` is sent when the install leaves T3. When a data command of
   the install still reads the compressor entry, the entry is freed by the
   release of ``cf_data`` in the cycle that it takes that command from the head
