@@ -390,13 +390,23 @@ module tb_cf_tagpipe_insert;
     expect_value("read after a bypass misses", read_hits, 0);
     mshr_lines.delete();
 
-    // A fill below the minimum size, a dirty-free fill without the bit and a full write are
-    // installed as usual
+    // A fill below the minimum size and a fill without the clean-fill bit are installed as
+    // usual
     clear_counts();
     put(line_of(41, 2, 0), 3, 1'b1);
     put(line_of(42, 2, 0), size_t'(RawSize), 1'b0);
     expect_counts("not candidates", 0, 0, 2);
     expect_value("not candidates: LRU writes", lru_writes, 2);
+
+    // Sixteen lines of one sub-block fill region 0, so a raw fill with a free super-tag
+    // lacks free slots
+    for (int unsigned line = 0; line < 16; line++) begin
+      put(line_of(60 + line / SuperLines, 5, line % SuperLines), 1, 1'b0);
+    end
+    clear_counts();
+    put(line_of(70, 5, 0), size_t'(RawSize), 1'b1);
+    expect_counts("aware, region 0 full", 1, 0, 0);
+    expect_value("aware, region 0 full: evicted lines", evictions, 0);
 
     // A bypassed prefetch fill counts as useless
     fill_tags(3, 16);
