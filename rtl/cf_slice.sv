@@ -495,8 +495,8 @@ module cf_slice
       .occupancy_o            (status.occupancy),
       .bypass_mode_i          (ctrl.bypass_mode),
       .bypass_min_size_i      (ctrl.bypass_min_size),
-      .read_issue_valid_i     (1'b0),
-      .read_issue_laddr_i     ('0),
+      .read_issue_valid_i     (read_issue_valid),
+      .read_issue_laddr_i     (read_issue_laddr),
       .bypass_selector_o      (status.bypass_selector),
       .bypass_follower_aware_o(status.bypass_follower_aware),
       .dcmd_idle_o            (dcmd_idle),
@@ -855,9 +855,6 @@ module cf_slice
   );
 
   assign status.init_done = init_done;
-
-  logic unused_read_issue;
-  assign unused_read_issue = ^{read_issue_valid, read_issue_laddr};
 
   // SUPER-BLOCK PREFETCHER
   assign pf_quiet = !init_done || status.maint_busy || status.power_busy;

@@ -136,13 +136,17 @@ module cf_tagpipe_bypass
   // check ends last in T2, so both outcomes are formed and it only selects.
   install_count_t count_q;
   logic candidate;
+  logic fits;
   logic need_free;
   logic need_tag;
   logic need;
   logic last;
   logic [1:0] low_of;
 
-  assign candidate = t2_install_i && t2_clean_fill_i && t2_size_i >= min_size_i && !t2_present_i;
+  // A line larger than the allocatable regions can be placed by neither policy.
+  assign fits = 32'(t2_size_i) <= 32'(region_count(region_alloc_i));
+  assign candidate = t2_install_i && t2_clean_fill_i && t2_size_i >= min_size_i && fits &&
+      !t2_present_i;
   assign need_free = 32'(region_count(t2_free_regions_i & region_alloc_i)) < 32'(t2_size_i);
   assign need_tag = !t2_match_found_i && !t2_free_tag_i;
   assign last = count_q == LastCount;
