@@ -209,6 +209,7 @@ module cf_mshr_walker
   logic                         walk_dirty_q;
   logic                         walk_prefetch_q;
   logic                         walk_clean_q;  // clean fill from memory
+  logic        [ Cfg.Mshrs-1:0] entry_clean;
   logic                         walk_fill_error;
   logic                         run;
   logic                         targets_left;
@@ -322,8 +323,17 @@ module cf_mshr_walker
   assign wb_part_next_laddr_o = run ? walk_laddr_q : entry_laddr_i[next_idx_q];
 
   assign walk_start_idx = normal_start ? next_idx_q : low_idx_q;
+
+  // The start choice ends late, so the clean mark of both candidates is formed first and the
+  // choice only selects.
+  always_comb begin
+    for (int unsigned entry = 0; entry < Cfg.Mshrs; entry++) begin
+      entry_clean[entry] = entry_src_i[entry] == SrcMemory && !entry_refetch_i[entry] &&
+          entry_write_end_i[entry] == '0 && !entry_error_i[entry] && !entry_poison_i[entry];
+    end
+  end
   assign buffer_read_o = normal_start;
-  assign buffer_idx_o = next_idx_q;
+  assign buffer_idx_o  = next_idx_q;
 
   always_comb begin
     target_read_o = 1'b0;
@@ -396,9 +406,7 @@ module cf_mshr_walker
         walk_poison_q <= entry_poison_i[walk_start_idx];
         walk_dirty_q <= entry_src_i[walk_start_idx] == SrcCache && entry_dirty_i[walk_start_idx];
         walk_prefetch_q <= entry_prefetch_i[walk_start_idx];
-        walk_clean_q <= entry_src_i[walk_start_idx] == SrcMemory &&
-            !entry_refetch_i[walk_start_idx] && entry_write_end_i[walk_start_idx] == '0 &&
-            !entry_error_i[walk_start_idx] && !entry_poison_i[walk_start_idx];
+        walk_clean_q <= normal_start ? entry_clean[next_idx_q] : entry_clean[low_idx_q];
         walk_first_q <= normal_start;
         exec_ptr_q <= '0;
         handed_q <= 1'b0;
