@@ -6,6 +6,7 @@ localparam int unsigned StreamFoundPct = 70;
 localparam int unsigned StreamLatencyCutPct = 40;
 localparam int unsigned StreamOffTag = 300;
 localparam int unsigned StreamOnTag = 310;
+localparam int unsigned StreamOtherSlice = 3;  // both select bits set
 localparam int unsigned SparseIds = 16;
 localparam int unsigned SparseDepth = 4;  // reads in flight per ID
 localparam int unsigned SparseBlocks = 16 * TbSets * SetSlots / RawSize;
@@ -13,6 +14,9 @@ localparam int unsigned SparseTag = 1000;
 localparam int unsigned SparseWarmup = 2000;
 localparam int unsigned SparseCycles = 12000;
 localparam int unsigned SparseLimitPct = 10;
+localparam int unsigned ThrottleSparseIds = 4;
+localparam int unsigned ThrottleSparseDepth = 1;  // reads in flight per ID
+localparam int unsigned ThrottleSparseCycles = 30000;
 localparam int unsigned ThrottleDropTag = 400;
 localparam int unsigned ThrottleWalkTag = 500;
 localparam int unsigned WalkStreams = 16;
@@ -20,10 +24,21 @@ localparam int unsigned WalkFirstId = 16;
 localparam int unsigned PfLow = 8;
 localparam int unsigned PfHigh = 32;
 
-// PORT VIEW OF SLICE 0
+// PORT VIEW OF ONE SLICE
 // A downstream read of a line that no demand read has asked for yet is counted as a
 // prefetch. A demand read finds its line when that line's last downstream AR came before the
-// demand's own AR, which is decided when its last R beat is taken.
+// demand's own AR, which is decided when its last R beat is taken. The view watches slice 0
+// unless a test selects another before its first read.
+int unsigned pf_slice = 0;
+logic [Slices-1:0] pf_down_ar;
+key_t pf_down_key[Slices];
+
+for (genvar slice = 0; slice < Slices; slice++) begin : g_pf_down
+  assign pf_down_ar[slice] = g_slice[slice].m_arvalid === 1'b1 &&
+      g_slice[slice].m_arready === 1'b1;
+  assign pf_down_key[slice] = key_of(g_slice[slice].m_araddr);
+end
+
 int unsigned pf_first_demand[key_t];  // cycle of the first demand AR of a line
 int unsigned pf_open_ar[UpIds][$];  // AR cycle of each open read, per ID
 key_t pf_open_key[UpIds][$];
@@ -43,7 +58,7 @@ always @(posedge clk or negedge rst_n) begin
       pf_done[id]   = 0;
     end
   end else begin
-    if (s_arvalid[0] === 1'b1 && s_arready[0] === 1'b1) begin
+    if (s_arvalid[pf_slice] === 1'b1 && s_arready[pf_slice] === 1'b1) begin
       key_t key;
       key = key_of(f_araddr);
       if (!pf_first_demand.exists(key)) begin
@@ -53,8 +68,8 @@ always @(posedge clk or negedge rst_n) begin
       pf_open_key[f_arid].push_back(key);
     end
 
-    if (g_slice[0].m_arvalid === 1'b1 && g_slice[0].m_arready === 1'b1) begin
-      if (pf_first_demand.exists(key_of(g_slice[0].m_araddr))) begin
+    if (pf_down_ar[pf_slice]) begin
+      if (pf_first_demand.exists(pf_down_key[pf_slice])) begin
         pf_demand_reads++;
       end else begin
         pf_prefetch_reads++;
@@ -62,18 +77,18 @@ always @(posedge clk or negedge rst_n) begin
       pf_last_down_ar = cycle;
     end
 
-    if (s_rvalid[0] === 1'b1 && s_rready[0] === 1'b1 && s_rlast[0] === 1'b1 &&
-        pf_open_key[s_rid[0]].size() != 0) begin
+    if (s_rvalid[pf_slice] === 1'b1 && s_rready[pf_slice] === 1'b1 &&
+        s_rlast[pf_slice] === 1'b1 && pf_open_key[s_rid[pf_slice]].size() != 0) begin
       key_t key;
       int unsigned ar_cycle;
-      key = pf_open_key[s_rid[0]].pop_front();
-      ar_cycle = pf_open_ar[s_rid[0]].pop_front();
+      key = pf_open_key[s_rid[pf_slice]].pop_front();
+      ar_cycle = pf_open_ar[s_rid[pf_slice]].pop_front();
       if (pf_first_demand[key] == ar_cycle && mem_ar_cycle.exists(
               key
           ) && mem_ar_cycle[key] < ar_cycle) begin
         pf_found++;
       end
-      pf_done[s_rid[0]]++;
+      pf_done[s_rid[pf_slice]]++;
     end
   end
 end
@@ -104,18 +119,18 @@ task automatic pf_wait_reads(input int unsigned id);
   end
 endtask
 
-// Waits until upstream traffic has drained and slice 0 has no downstream read left.
+// Waits until upstream traffic has drained and the watched slice has no downstream read left.
 task automatic pf_settle();
   int unsigned waited;
   wait_idle(0);
   waited = 0;
-  while ((cycle - pf_last_down_ar < PfQuietCycles || mem_r_beats[0] != 2 * mem_reads[0]) &&
-         waited < PfWaitLimit) begin
+  while ((cycle - pf_last_down_ar < PfQuietCycles ||
+          mem_r_beats[pf_slice] != 2 * mem_reads[pf_slice]) && waited < PfWaitLimit) begin
     @(posedge clk);
     waited++;
   end
   if (waited >= PfWaitLimit) begin
-    fail("downstream reads of slice 0 did not settle");
+    fail($sformatf("downstream reads of slice %0d did not settle", pf_slice));
     summary();
   end
 endtask
@@ -126,7 +141,7 @@ endfunction
 
 task automatic read_degree(output int unsigned degree);
   logic [31:0] value;
-  reg_read(0, RegPfStatus, value);
+  reg_read(pf_slice, RegPfStatus, value);
   degree = int'(value[1:0]);
 endtask
 
@@ -141,8 +156,8 @@ task automatic expect_degree(input int unsigned expected, input string when);
 endtask
 
 // SEQUENTIAL STREAM
-// The lines of slice 0 in order of their line address, so that every fourth read opens a
-// new super-block. Returns the reads that found their line and the summed latency.
+// The lines of the watched slice in order of their line address, so that every fourth read
+// opens a new super-block. Returns the reads that found their line and the summed latency.
 task automatic sequential_stream(input int unsigned first_tag, output int unsigned found,
                                  output longint unsigned latency_sum);
   int unsigned found_before;
@@ -151,7 +166,7 @@ task automatic sequential_stream(input int unsigned first_tag, output int unsign
   for (int unsigned index = 0; index < StreamReads; index++) begin
     addr_t address;
     address = line_at((index / SuperLines) % TbSets, first_tag + index / (SuperLines * TbSets),
-                      index % SuperLines);
+                      index % SuperLines, pf_slice);
     pf_read(address, 3);
     pf_wait_reads(3);
     latency_sum += last_read_latency;
@@ -159,7 +174,7 @@ task automatic sequential_stream(input int unsigned first_tag, output int unsign
   found = pf_found - found_before;
 endtask
 
-task automatic test_pf_sequential_stream();
+task automatic test_pf_sequential_stream(input int unsigned slice = 0);
   int unsigned off_found;
   int unsigned on_found;
   longint unsigned off_sum;
@@ -168,6 +183,8 @@ task automatic test_pf_sequential_stream();
   real on_mean;
   real cut_pct;
 
+  active[slice] = 1'b1;
+  pf_slice = slice;
   set_memory(60);
   sequential_stream(StreamOffTag, off_found, off_sum);
   pf_settle();
@@ -176,8 +193,8 @@ task automatic test_pf_sequential_stream();
   end
 
   // Both runs start from an empty slice.
-  maint_start(0, MaintCleanInvalidate, ScopeAll);
-  wait_maint_done(0);
+  maint_start(slice, MaintCleanInvalidate, ScopeAll);
+  wait_maint_done(slice);
   prefetch_setup(1, 2);
   sequential_stream(StreamOnTag, on_found, on_sum);
   pf_settle();
@@ -187,10 +204,11 @@ task automatic test_pf_sequential_stream();
   cut_pct  = off_mean > 0.0 ? 100.0 * (off_mean - on_mean) / off_mean : 0.0;
   $display("%s",
            $sformatf(
-               {"sequential stream: %0d of %0d reads found their line (%0d%%, target %0d%%), ",
-                "mean AR to first R %0.1f cycles at degree 2 against %0.1f off, %0.1f%% lower ",
-                "(target %0d%%)"}, on_found, StreamReads, percent_of(on_found, StreamReads),
-                 StreamFoundPct, on_mean, off_mean, cut_pct, StreamLatencyCutPct));
+               {"sequential stream on slice %0d: %0d of %0d reads found their line (%0d%%, ",
+                "target %0d%%), mean AR to first R %0.1f cycles at degree 2 against %0.1f off, ",
+                "%0.1f%% lower (target %0d%%)"}, slice, on_found, StreamReads,
+                 percent_of(on_found, StreamReads), StreamFoundPct, on_mean, off_mean, cut_pct,
+                 StreamLatencyCutPct));
   if (on_found * 100 < StreamFoundPct * StreamReads) begin
     fail($sformatf("only %0d of %0d stream reads found their line", on_found, StreamReads));
   end
@@ -257,6 +275,121 @@ task automatic test_pf_random_sparse_traffic();
   end else if (prefetches * 100 >= SparseLimitPct * misses) begin
     fail($sformatf(
          "%0d prefetch reads reach %0d%% of %0d demand misses",
+         prefetches,
+         percent_of(
+             prefetches, misses
+         ),
+         misses
+         ));
+  end
+  finish_test();
+endtask
+
+// SPARSE TRAFFIC WITH THE THROTTLE
+// The same sparse reads, but only four in flight, so that the prefetches of every miss find
+// their credits and the first window of 64 issued prefetches ends early. None of them can be
+// used, so that window sets the degree to 0 and no later window raises it. A second process
+// polls CNT_PF_ISSUED to find the end of the first window, and PF_STATUS from then on.
+task automatic test_pf_sparse_throttle();
+  logic [31:0] value;
+  int unsigned issued_base;
+  int unsigned issued;
+  int unsigned window_cycle;
+  int unsigned prefetch_start;
+  int unsigned demand_start;
+  int unsigned prefetches;
+  int unsigned misses;
+  int unsigned reads;
+  int unsigned degree_reads;
+  int unsigned degree_wrong;
+  int unsigned degree;
+  bit window_ended;
+  bit traffic_done;
+
+  set_memory(60);
+  reg_read(0, RegCntPfIssued, value);
+  issued_base = value;
+  prefetch_setup(1, 2);
+  expect_degree(2, "after ENABLE");
+  reads = 0;
+  degree_reads = 0;
+  degree_wrong = 0;
+  window_ended = 0;
+  traffic_done = 0;
+
+  fork
+    begin
+      int unsigned start_cycle;
+      start_cycle = cycle;
+      while (cycle - start_cycle < ThrottleSparseCycles) begin
+        for (int unsigned id = 0; id < ThrottleSparseIds; id++) begin
+          while (pf_in_flight(
+              id
+          ) < ThrottleSparseDepth) begin
+            int unsigned block;
+            block = $urandom_range(SparseBlocks - 1);
+            pf_read(line_at(block % TbSets, SparseTag + block / TbSets, sparse_line(block)), id);
+            reads++;
+          end
+        end
+        @(posedge clk);
+      end
+      traffic_done = 1;
+    end
+    begin
+      while (!traffic_done) begin
+        if (!window_ended) begin
+          reg_read(0, RegCntPfIssued, value);
+          if (value - issued_base >= PrefetchWindow) begin
+            window_ended   = 1;
+            window_cycle   = cycle;
+            prefetch_start = pf_prefetch_reads;
+            demand_start   = pf_demand_reads;
+          end
+        end else begin
+          read_degree(degree);
+          degree_reads++;
+          if (degree != 0) begin
+            if (degree_wrong == 0) begin
+              fail($sformatf(
+                   "PF_STATUS.DEGREE reads %0d after the first window, expected 0", degree));
+            end
+            degree_wrong++;
+          end
+        end
+      end
+    end
+  join
+  pf_settle();
+
+  reg_read(0, RegCntPfIssued, value);
+  issued = value - issued_base;
+  if (!window_ended) begin
+    fail($sformatf(
+         "the first throttle window never ended: %0d prefetches issued in %0d reads", issued, reads
+         ));
+    finish_test();
+  end
+  expect_degree(0, "at the end of the sparse traffic");
+  prefetches = pf_prefetch_reads - prefetch_start;
+  misses = pf_demand_reads - demand_start;
+  $display("%s",
+           $sformatf(
+               {"sparse traffic with the throttle: %0d reads, first window ended in cycle %0d, ",
+                "%0d prefetches issued (%0d windows), after the first window %0d prefetch reads ",
+                "against %0d demand misses (%0.1f%%, limit %0d%%), degree read %0d times, %0d ",
+                "of them not 0"}, reads, window_cycle, issued, issued / PrefetchWindow,
+                 prefetches, misses,
+                 misses == 0 ? 0.0 : 100.0 * real'(prefetches) / real'(misses), SparseLimitPct,
+                 degree_reads, degree_wrong));
+  if (degree_reads == 0) begin
+    fail("PF_STATUS was never read after the first window");
+  end
+  if (misses == 0) begin
+    fail("no demand misses after the first window");
+  end else if (prefetches * 100 >= SparseLimitPct * misses) begin
+    fail($sformatf(
+         "%0d prefetch reads after the first window reach %0d%% of %0d demand misses",
          prefetches,
          percent_of(
              prefetches, misses
@@ -418,7 +551,9 @@ task automatic test_capacity_dense_super_blocks_pf();
 endtask
 
 `CF_TB_TEST("test_pf_sequential_stream", test_pf_sequential_stream())
+`CF_TB_TEST("test_pf_sequential_stream_slice3", test_pf_sequential_stream(StreamOtherSlice))
 `CF_TB_TEST("test_pf_random_sparse_traffic", test_pf_random_sparse_traffic())
+`CF_TB_TEST_SEEDS("test_pf_sparse_throttle", test_pf_sparse_throttle())
 `CF_TB_TEST("test_pf_throttle_window_drop", test_pf_throttle_window_drop())
 `CF_TB_TEST("test_dr9_idle_hit_latency_pf", test_dr9_idle_hit_latency_pf())
 `CF_TB_TEST("test_dr12_line_read_utilization_pf", test_dr12_line_read_utilization_pf())
