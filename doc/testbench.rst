@@ -296,6 +296,41 @@ other counters keep their rules, so a prefetch fill counts in ``CNT_FILL``
 and the victims of a prefetch install in ``CNT_EVICTION``. ``PF_STATUS`` must
 read a degree of at most 2 at every comparison.
 
+Prefetcher targets
+~~~~~~~~~~~~~~~~~~
+
+The target tests watch the upstream and downstream ports of one slice. A
+downstream read of a line that no demand read has asked for is counted as a
+prefetch read, and every other downstream read as a demand miss. A demand
+read finds its line when the line's last downstream AR came before the
+demand's own AR.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - test
+     - what it checks
+   * - ``test_pf_sequential_stream``, ``test_pf_sequential_stream_slice3``
+     - One ID reads 256 lines of the slice in address order, one read at a
+       time, against a 60-cycle memory, first with the prefetcher off and then
+       at degree 2 from an empty slice. At least 70% of the reads must find
+       their line, and the mean latency from AR to the first R beat must fall
+       by at least 40%. The first test runs on slice 0 and the second on slice
+       3, whose two select bits are both set, so that every prefetch address
+       must carry them back to memory.
+   * - ``test_pf_sparse_throttle_s1``, ``test_pf_sparse_throttle_s2``
+     - Random one-line reads, one line per super-block over a footprint of 16
+       times the capacity, from four IDs with one read in flight each, at
+       degree 2 with ``LOW`` at 8. With so few misses open every prefetch finds
+       its credits. None of the prefetches can be used, so the first window
+       of 64 issued prefetches must set the degree to 0, and no later window
+       may raise it. A second process polls ``CNT_PF_ISSUED`` until it has
+       risen by 64 and fails the test if that never happens within the 30,000
+       cycles of traffic. From then on every read of ``PF_STATUS`` must give
+       degree 0, and the prefetch reads must stay under 10% of the demand
+       misses.
+
 Downstream writes and trackers
 ------------------------------
 
