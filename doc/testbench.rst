@@ -416,6 +416,7 @@ and fails below the count given.
        presented through the reset are accepted 18 to 23 edges after its
        release at 16 sets, as in ``test_first_access_after_init``, and later
        write-backs start from free trackers.
+
 Write-back buffer offer
 -----------------------
 
@@ -451,3 +452,61 @@ whole-slice clean and a comparison of memory with the model.
   400 cycles while a downstream read is queued behind a stalled AR, the buffer
   is below ``WB_HIGH`` and more than eight entries are free. None may be
   written before the read leaves, and all four must be written after it.
+
+Deliberate test bugs
+--------------------
+
+Three checks of the offer tests are shown to catch a fault by deliberate test
+bugs: no entry taken twice, withheld entries offered again, and the partial
+line announced a cycle ahead. Each row of ``dv/tests/test_bugs.tsv`` gives a
+file, a text of it and the text that replaces it, the test that holds the
+check and the message that the check prints. ``dv/tests/run_test_bugs.sh``
+plants each row in its own copy of ``rtl/``, ``dv/`` and ``include/`` and runs
+the test there through ``dv/run_one.sh`` with ``TREE`` set to the copy, in the
+simulator by default. A row is caught when the test fails and its log holds
+the message. The bugs are never planted in the product, and the table is not
+part of ``make test`` or ``make mutants``.
+
+.. list-table:: Deliberate test bugs and their runs in the simulator
+   :header-rows: 1
+   :widths: 14 36 18 32
+
+   * - bug
+     - fault planted
+     - test
+     - result
+   * - ``take_twice``
+     - ``cf_wbuf`` drops the reserved partial-line entry from what its next
+       offer holds back, so T3 is offered the entry that a partial line holds
+       or has just taken.
+     - ``test_wb_resv_part_same_entry``
+     - Caught. A partial line took entry 1, which was offered to T3 in the
+       take cycle (cycle 4,308). That check failed 14 times and the check of
+       an entry taken by T3 while held 3 times, and 4 lines reached memory
+       with wrong data. The buffer's own assertion on the reserved entry fired
+       before the first of them.
+   * - ``withheld_late``
+     - In a cycle after an allocating leave, ``cf_wbuf`` holds back every
+       entry that is neither offered nor valid, so the entries that a leave
+       withheld come back a cycle late, or later while leaves follow each
+       other.
+     - ``test_wb_resv_withheld_return``
+     - Caught. Entry 4, withheld in cycle 4,266, was not offered two cycles
+       later, and 183 more errors of the same check followed. No other check
+       and no assertion fired.
+   * - ``unannounced``
+     - The MSHR walker announces a partial line only in the cycle in which
+       its walk starts, and not while it holds the line before presenting it.
+     - ``test_wb_resv_part_last_free``
+     - Caught. A partial line was presented without its announcement in the
+       cycle before (cycle 1,176). The buffer's assertion then fired, and the
+       partial line was never taken, so the hang check and the drain wait
+       failed too.
+   * - ``withheld_lost``
+     - The hold of ``withheld_late`` in every cycle, so that a withheld entry
+       is never offered again.
+     - ``test_wb_resv_withheld_return``
+     - Caught by the hang check alone (T3 waited 3,000 cycles for write-back
+       entries). Every entry is lost while the test fills its sets, before
+       the shadow starts, so no leave with a spare limit is left for the
+       check of withheld entries to see.
