@@ -507,6 +507,7 @@ part of ``make test`` or ``make mutants``.
        is never offered again.
      - ``test_wb_resv_withheld_return``
      - Caught by the hang check alone (T3 waited 3,000 cycles for write-back
-       entries). Every entry is lost while the test fills its sets, before
-       the shadow starts, so no leave with a spare limit is left for the
-       check of withheld entries to see.
+       entries). Every entry is lost while the test fills its sets, and the
+       offer is already empty when the shadow starts in cycle 4,296, so no
+       leave with a spare limit is left for the check of withheld entries to
+       see.
