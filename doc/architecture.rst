@@ -1855,7 +1855,7 @@ Set dueling
 ~~~~~~~~~~~
 
 Each policy has ``Cfg.LeaderSets`` leader sets (L, a power of two, 32 at full
-size and 4 at 64 sets), which always use their own policy. The other sets are
+size and 4 at 16 and 64 sets), which always use their own policy. The other sets are
 followers. Let the set index s have W = log2(Sets) bits and let K = log2(L),
 with 2K no more than W. The top K bits of s are the constituency c and the low
 W - K bits are the offset o. Set s is
@@ -1880,12 +1880,12 @@ kind. At full size
      - L
      - normal leaders
      - aware leaders
-   * - testbench and layout
+   * - gate-level build and layout
      - 64
      - 4
      - 0, 17, 34, 51
      - 15, 30, 45, 60
-   * - ``CfTestCfg``
+   * - top-level testbench (``CfTestCfg``)
      - 16
      - 4
      - 0, 5, 10, 15
@@ -1902,7 +1902,7 @@ fails when 2K exceeds W.
 
 The selector is a saturating counter of K + 4 bits (9 at full size, 6 at 64
 sets) whose midpoint is 2^(K+3) (256 at full size, 32 at 64 sets), which is
-also its reset value. ``cf_mshr`` reports every downstream read
+also its reset value. It is 6 bits wide with midpoint 32 at 16 sets as well. ``cf_mshr`` reports every downstream read
 that an MSHR entry hands to the read queue of ``cf_axim``, with its line
 address. In dueling mode the selector counts up by one for a read whose set is
 a normal leader and down by one for a read whose set is an aware leader, unless

@@ -850,7 +850,7 @@ Reserved bits read zero and ignore writes. In the table, "sets" is
    * - 0x09C
      - ``BYPASS_STATUS``
      - RO
-     - 0x100
+     - midpoint
      - [11:0] SELECTOR, [16] AWARE
    * - 0x0FC
      - ``CNT_CLEAR``
@@ -1084,7 +1084,7 @@ candidate.
      - meaning
    * - SELECTOR
      - [11:0]
-     - 0x100
+     - midpoint
      - the policy selector, log2(``Cfg.LeaderSets``) + 4 bits wide (9 at full
        size, 6 at 64 sets), zero-extended. Its midpoint is half its range
        (256 at full size, 32 at 64 sets).
@@ -1102,9 +1102,10 @@ joined does not count. The count is made when the MSHR entry hands the read to
 the downstream read queue, under the mode of that cycle, and the reads leave
 the queue in order. A read that is still queued when the mode is written can
 therefore count under the old mode. The reset value is the midpoint, 0x100 at
-full size and 0x020 at 64 sets. With 4 leader sets per policy at 64 sets, the normal
-leaders are sets 0, 17, 34 and 51 and the aware leaders sets 15, 30, 45 and
-60. The general rule is in the architecture note.
+full size and 0x020 at 16 and 64 sets with 4 leader sets per policy. At 16 sets
+the normal leaders are sets 0, 5, 10 and 15 and the aware leaders sets 3, 6, 9
+and 12, and at 64 sets they are 0, 17, 34 and 51 and 15, 30, 45 and 60. The
+general rule is in the architecture note.
 
 Interrupts and the error log
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
