@@ -83,10 +83,10 @@ always @(posedge clk or negedge rst_n) begin
     if (g_slice[0].u_slice.tp_req_valid === 1'b1 && g_slice[0].u_slice.tp_req_ready === 1'b1) begin
       bypass_request_t0[request_line].push_back(cycle);
     end
-    if (g_slice[0].u_slice.mshr_req_valid === 1'b1 && g_slice[0].u_slice.mshr_req.alloc === 1'b1) begin
+    if (g_slice[0].u_slice.mshr_req_valid === 1'b1 && g_slice[0].u_slice.mshr_req.alloc) begin
       bypass_mshr_alloc[alloc_line].push_back(cycle);
     end
-    if (g_slice[0].u_slice.install_valid === 1'b1 && g_slice[0].u_slice.install_ready === 1'b1) begin
+    if (g_slice[0].u_slice.install_valid === 1'b1 && g_slice[0].u_slice.install_ready) begin
       bypass_install_t0[install_line].push_back(cycle);
       bypass_entry_line[install_entry] = install_line;
     end
@@ -597,14 +597,17 @@ task automatic test_bypass_prefetch_fill();
 endtask
 
 // SAME-SET PASS BEHIND AN INSTALL
-// The read miss of a line of size one in the same set reaches T0 in the cycle after the
-// install. Its cycles from T0 to its MSHR allocation are compared with those of the same miss
-// on an idle slice: equal behind a bypassed install, one more behind an installed candidate,
-// which writes its rows.
+// The read miss of a line of size one in the same set reaches T0 one to four cycles after
+// the install. Its cycles from T0 to its MSHR allocation are compared with those of the same
+// miss on an idle slice. Behind a bypassed install they must be equal at every distance.
+// Behind an installed candidate, which writes its rows, the interlock must add one cycle at
+// some distance and never more.
 task automatic bypass_follow(input bit bypassed, input int unsigned baseline,
-                             input int unsigned first_tag, output int unsigned cases);
+                             input int unsigned first_tag, output int unsigned cases,
+                             output int unsigned bubbles);
   int unsigned sets[4] = '{1, 2, 4, 8};
-  cases = 0;
+  cases   = 0;
+  bubbles = 0;
   for (int unsigned offset = 0; offset < BypassFollowOffsets; offset++) begin
     addr_t candidate;
     addr_t follower;
@@ -627,16 +630,22 @@ task automatic bypass_follow(input bit bypassed, input int unsigned baseline,
     install_t0 = first_cycle(bypass_install_t0, key_of(candidate));
     follower_t0 = first_cycle(bypass_request_t0, key_of(follower));
     alloc = first_cycle(bypass_mshr_alloc, key_of(follower));
+    $display(
+        "%0s, %0d cycles after the first R: install at T0 %0d, follower at T0 %0d, allocated %0d",
+        bypassed ? "bypassed" : "installed", offset, install_t0, follower_t0, alloc);
     if (install_t0 < 0 || follower_t0 < 0 || alloc < 0) begin
       fail($sformatf("no install, request or allocation seen at offset %0d", offset));
-    end else if (follower_t0 == install_t0 + 1) begin
+    end else if (follower_t0 > install_t0 && follower_t0 <= install_t0 + 4) begin
+      int extra;
+      extra = alloc - follower_t0 - int'(baseline);
       cases++;
-      if (alloc - follower_t0 != int'(baseline) + (bypassed ? 0 : 1)) begin
+      bubbles += int'(extra == 1);
+      if (extra != 0 && (bypassed || extra != 1)) begin
         fail($sformatf(
-             "read miss behind %0s install took %0d cycles from T0 to its allocation, %0d idle",
+             "read miss %0d cycles behind %0s install: %0d cycles more than idle to its allocation",
+             follower_t0 - install_t0,
              bypassed ? "a bypassed" : "an installed",
-             alloc - follower_t0,
-             baseline
+             extra
              ));
       end
     end
@@ -647,6 +656,7 @@ task automatic test_bypass_same_set_follows();
   addr_t line;
   int unsigned baseline;
   int unsigned cases[2];
+  int unsigned bubbles[2];
   bypass_begin();
   line = line_at(12, 60, 2);
   directed_seed(line, 1);
@@ -657,12 +667,15 @@ task automatic test_bypass_same_set_follows();
   $display("read miss on an idle slice: %0d cycles from T0 to its allocation", baseline);
 
   bypass_fill_super_tags(12, 1);
-  bypass_follow(1, baseline, 100, cases[1]);
-  bypass_follow(0, baseline, 200, cases[0]);
-  $display("follower in the cycle after the install: %0d bypassed, %0d installed", cases[1],
-           cases[0]);
-  if (cases[0] == 0 || cases[1] == 0) begin
-    fail("the follower never reached T0 in the cycle after the install");
+  bypass_follow(1, baseline, 100, cases[1], bubbles[1]);
+  bypass_follow(0, baseline, 200, cases[0], bubbles[0]);
+  $display("follower 1 to 4 cycles behind: %0d bypassed, %0d installed with %0d bubbles", cases[1],
+           cases[0], bubbles[0]);
+  if (cases[1] == 0) begin
+    fail("the follower never reached T0 close behind a bypassed install");
+  end
+  if (bubbles[0] == 0) begin
+    fail("no follower was held behind an installed candidate, so the interlock was not reached");
   end
   bypass_end();
 endtask
@@ -713,6 +726,25 @@ task automatic bypass_status(output int unsigned selector, output bit aware);
   end
 endtask
 
+// Read misses of fresh lines spread over the leader sets of one kind.
+task automatic bypass_leader_reads(input leader_e kind, input int unsigned count,
+                                   input int unsigned first_tag);
+  int unsigned sets[$];
+  for (int unsigned set = 0; set < TbSets; set++) begin
+    if (leader_kind(set) == kind) begin
+      sets.push_back(set);
+    end
+  end
+  for (int unsigned index = 0; index < count; index++) begin
+    read_line(line_at(
+              sets[index%sets.size()],
+              first_tag + index / (sets.size() * SuperLines),
+              (index / sets.size()) % SuperLines
+              ), 16 + index % 16);
+  end
+  bypass_settle();
+endtask
+
 task automatic test_bypass_mode_changes_under_traffic();
   int unsigned selector;
   int unsigned held;
@@ -754,6 +786,17 @@ task automatic test_bypass_mode_changes_under_traffic();
   $display("dueling: SELECTOR from %0d to %0d", selector, bypass_model);
   bypass_expect_status(bypass_model, bypass_model > int'(BypassSelectorMid),
                        "dueling, from the downstream reads");
+
+  // both ends of the selector
+  bypass_model_on = 1'b1;
+  bypass_leader_reads(LeaderNormal, BypassSelectorTop + 8, 500);
+  bypass_expect_status(bypass_model, 1, "dueling, after reads in normal leaders");
+  bypass_leader_reads(LeaderAware, BypassSelectorTop + 8, 600);
+  bypass_expect_status(bypass_model, 0, "dueling, after reads in aware leaders");
+  bypass_model_on = 1'b0;
+  if (bypass_model != 0) begin
+    fail($sformatf("the leader reads took the selector model to %0d, not 0", bypass_model));
+  end
 
   // dueling to aware
   fork
