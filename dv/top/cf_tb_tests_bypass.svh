@@ -19,16 +19,15 @@ localparam int unsigned BypassFollowOffsets = 21;
 localparam int unsigned BypassWaitLimit = 5000;
 
 typedef enum int {
-  LeaderNone,
-  LeaderNormal,
-  LeaderAware
-} leader_e;
+  BypassFollower,
+  BypassNormalLeader,
+  BypassAwareLeader
+} bypass_leader_e;
 
 typedef struct {
   int unsigned bypass;
   int unsigned low_priority;
   int unsigned read_hit;
-  int unsigned read_miss;
 } bypass_counts_t;
 
 // WIRING WATCH
@@ -43,18 +42,18 @@ key_t bypass_entry_line[int unsigned];  // compressor entry of each install in f
 bit bypass_model_on;  // the selector model follows the downstream reads
 int bypass_model;  // predicted SELECTOR
 
-function automatic leader_e leader_kind(int unsigned set);
+function automatic bypass_leader_e bypass_leader(int unsigned set);
   int unsigned constituency;
   int unsigned offset;
   constituency = set >> BypassOffsetBits;
   offset = set % (2 ** BypassOffsetBits);
   if (offset == constituency) begin
-    return LeaderNormal;
+    return BypassNormalLeader;
   end
   if (offset == (~constituency) % (2 ** BypassOffsetBits)) begin
-    return LeaderAware;
+    return BypassAwareLeader;
   end
-  return LeaderNone;
+  return BypassFollower;
 endfunction
 
 always @(posedge clk or negedge rst_n) begin
@@ -66,13 +65,13 @@ always @(posedge clk or negedge rst_n) begin
     key_t install_line;
     int unsigned install_entry;
     int unsigned done_entry;
-    leader_e kind;
+    bypass_leader_e kind;
     request_line = key_of_laddr(0, tb_laddr_t'(g_slice[0].u_slice.tp_req.laddr));
     alloc_line = key_of_laddr(0, tb_laddr_t'(g_slice[0].u_slice.mshr_req.laddr));
     install_line = key_of_laddr(0, tb_laddr_t'(g_slice[0].u_slice.install.laddr));
     install_entry = int'(g_slice[0].u_slice.install.entry);
     done_entry = int'(g_slice[0].u_slice.install_done.entry);
-    kind = leader_kind(set_of_key(key_of(g_slice[0].m_araddr)));
+    kind = bypass_leader(set_of_key(key_of(g_slice[0].m_araddr)));
 
     if (s_arvalid[0] === 1'b1 && s_arready[0] === 1'b1) begin
       bypass_arrival[key_of(f_araddr)].push_back(cycle);
@@ -98,9 +97,9 @@ always @(posedge clk or negedge rst_n) begin
 
     // selector model, saturating in AR order
     if (bypass_model_on && g_slice[0].m_arvalid === 1'b1 && g_slice[0].m_arready === 1'b1) begin
-      if (kind == LeaderNormal && bypass_model < int'(BypassSelectorTop)) begin
+      if (kind == BypassNormalLeader && bypass_model < int'(BypassSelectorTop)) begin
         bypass_model++;
-      end else if (kind == LeaderAware && bypass_model > 0) begin
+      end else if (kind == BypassAwareLeader && bypass_model > 0) begin
         bypass_model--;
       end
     end
@@ -130,7 +129,6 @@ task automatic bypass_read_counts(output bypass_counts_t counts);
   read_counter(0, BypassRegCount, counts.bypass);
   read_counter(0, BypassRegLowPriority, counts.low_priority);
   read_counter(0, RegCntReadHit, counts.read_hit);
-  read_counter(0, RegCntReadMiss, counts.read_miss);
 endtask
 
 task automatic bypass_expect(input int unsigned bypassed, input int unsigned low_priority,
@@ -476,7 +474,7 @@ task automatic test_bypass_refetch_counts_in_selector();
   addr_t aware;
   normal = line_at(5, 1, 1);
   aware  = line_at(6, 1, 1);
-  if (leader_kind(5) != LeaderNormal || leader_kind(6) != LeaderAware) begin
+  if (bypass_leader(5) != BypassNormalLeader || bypass_leader(6) != BypassAwareLeader) begin
     fail("sets 5 and 6 are not a normal and an aware leader");
   end
   bypass_begin(BypassModeOff);
@@ -727,11 +725,11 @@ task automatic bypass_status(output int unsigned selector, output bit aware);
 endtask
 
 // Read misses of fresh lines spread over the leader sets of one kind.
-task automatic bypass_leader_reads(input leader_e kind, input int unsigned count,
+task automatic bypass_leader_reads(input bypass_leader_e kind, input int unsigned count,
                                    input int unsigned first_tag);
   int unsigned sets[$];
   for (int unsigned set = 0; set < TbSets; set++) begin
-    if (leader_kind(set) == kind) begin
+    if (bypass_leader(set) == kind) begin
       sets.push_back(set);
     end
   end
@@ -789,9 +787,9 @@ task automatic test_bypass_mode_changes_under_traffic();
 
   // both ends of the selector
   bypass_model_on = 1'b1;
-  bypass_leader_reads(LeaderNormal, BypassSelectorTop + 8, 500);
+  bypass_leader_reads(BypassNormalLeader, BypassSelectorTop + 8, 500);
   bypass_expect_status(bypass_model, 1, "dueling, after reads in normal leaders");
-  bypass_leader_reads(LeaderAware, BypassSelectorTop + 8, 600);
+  bypass_leader_reads(BypassAwareLeader, BypassSelectorTop + 8, 600);
   bypass_expect_status(bypass_model, 0, "dueling, after reads in aware leaders");
   bypass_model_on = 1'b0;
   if (bypass_model != 0) begin
