@@ -71,7 +71,7 @@ always @(posedge clk or negedge rst_n) begin
     install_line = key_of_laddr(0, tb_laddr_t'(g_slice[0].u_slice.install.laddr));
     install_entry = int'(g_slice[0].u_slice.install.entry);
     done_entry = int'(g_slice[0].u_slice.install_done.entry);
-    kind = bypass_leader(set_of_key(key_of(g_slice[0].m_araddr)));
+    kind = bypass_leader(int'(g_slice[0].m_araddr[10+:TbSetWidth]));
 
     if (s_arvalid[0] === 1'b1 && s_arready[0] === 1'b1) begin
       bypass_arrival[key_of(f_araddr)].push_back(cycle);
@@ -469,14 +469,23 @@ task automatic bypass_refetch(input addr_t line, input string what);
   bypass_expect_status(bypass_model, bypass_model > int'(BypassSelectorMid), what);
 endtask
 
+// The first leader set of a kind.
+function automatic int unsigned bypass_first_leader(bypass_leader_e kind);
+  for (int unsigned set = 0; set < TbSets; set++) begin
+    if (bypass_leader(set) == kind) begin
+      return set;
+    end
+  end
+  return 0;
+endfunction
+
 task automatic test_bypass_refetch_counts_in_selector();
   addr_t normal;
   addr_t aware;
-  normal = line_at(5, 1, 1);
-  aware  = line_at(6, 1, 1);
-  if (bypass_leader(5) != BypassNormalLeader || bypass_leader(6) != BypassAwareLeader) begin
-    fail("sets 5 and 6 are not a normal and an aware leader");
-  end
+  normal = line_at(bypass_first_leader(BypassNormalLeader), 1, 1);
+  aware  = line_at(bypass_first_leader(BypassAwareLeader), 1, 1);
+  $display("leader sets: normal %0d, aware %0d", bypass_first_leader(BypassNormalLeader),
+           bypass_first_leader(BypassAwareLeader));
   bypass_begin(BypassModeOff);
   directed_seed(normal, 2);
   directed_seed(aware, 2);
@@ -679,9 +688,12 @@ task automatic test_bypass_same_set_follows();
 endtask
 
 // POWER
+// A line larger than the allocatable regions is no candidate, so raw lines are never
+// bypassed while a region is down. The minimum size is lowered to 2 to keep candidates.
 task automatic test_bypass_power_down_under_traffic();
   int unsigned bypassed;
-  bypass_begin();
+  mark_counter_base();
+  bypass_mode(BypassModeAware, 2);
   power_warm_up();
   power_step(4'b0100, 200);
   power_step(4'b1110, 200);
