@@ -290,6 +290,9 @@ The RTL follows the stages:
   rows and T2 row
 * ``cf_tagpipe_lookup``, the T2 tag compare and super-block victim
 * ``cf_bptr``, the T2 back-pointer match and victim lines, and the T3 allocator
+* ``cf_tagpipe_bypass``, the bypass candidate and its victim need at T2, the
+  leader sets, the selector, the install count and the two decision bits of T3
+  (see `Compressibility-aware bypass and insertion`_)
 * ``cf_tagpipe_decide``, the T3 decision, new rows, tracker requests and the
   prefetch trigger
 * ``cf_tagpipe_occupancy``, the sub-blocks held per partition
@@ -1151,6 +1154,13 @@ into the offer register. It is still inserted into the queue, and T0 can take
 it in cycle 1, as in `Idle read-hit latency`_. Writes never bypass, because
 they wait for W.
 
+Every AR and AW handshake writes its request into a free queue entry, and the
+field checks decide only whether that entry becomes valid. An illegal request
+therefore leaves its entry free, is never offered and is answered from its
+return or write slot alone. The checks arrive late in the cycle from the
+upstream ports, so we let them reach the valid bits, the same-line bits and the
+bypass as data and keep them off the write enables of the entry fields.
+
 The eligibility, the pick and the bypass end at the offer register. Their paths
 hold the compare of every queue entry with 32 MSHR lines and the pick, but none
 of them reaches an array pin.
@@ -1183,6 +1193,18 @@ The RTL of ``cf_mshr`` holds the entry table, the target list, the lookups and
 the memory read picks. ``cf_mshr_walker`` takes the fill beats, the fast path,
 the walks with their merges and the hand-offs, and ``cf_mshr_lines`` holds the
 line buffers.
+
+The hand-off marks a clean fill (``clean_fill``) when the entry's source was
+memory from its allocation, no write merged, the line is not poisoned and the
+fill did not fail. An entry whose cached copy was bad keeps a refetch bit, so
+the read it then makes from memory never yields a clean fill. The mark is taken
+with the rest of the entry state when the walk or the fast path starts.
+
+``cf_mshr`` reports every read that it hands to the read queue, with its line
+address, one cycle after the handshake and in handshake order. The read of a
+prefetch entry that no demand has joined before the handshake is not reported.
+A demand that joins in the handshake cycle itself is too late to make the read
+count, because the report is formed from the entry flags of that cycle.
 
 Fast path
 ~~~~~~~~~
@@ -1751,8 +1773,12 @@ A candidate is an install that meets all of the following:
   none, prefetch fills included). ``cf_mshr`` sets ``clean_fill`` in the line
   it hands to ``cf_comp``, and the install carries it to the tag pipeline
 * its compressed size is at least ``BYPASS_CTRL.MIN_SIZE`` (1 to 4 sub-blocks,
-  4 at reset, so only raw lines)
+  4 at reset, so only raw lines), and no more than the number of allocatable
+  regions
 * its line is not valid in the set at T2.
+
+A line larger than the allocatable regions can be placed by neither policy, so
+it is not a candidate, counts nowhere and is not installed, as before.
 
 Fills sourced from the write-back buffer are never candidates, because after a
 write-back error the installed copy is the only good one (BY3). Full writes,
@@ -1781,8 +1807,10 @@ A slice-wide 5-bit install count decides the every-32nd rule. It advances when
 a candidate that needs a victim moves from T2 into T3 under the aware policy,
 so a pass held in T2 by the interlock advances it once. The candidate that
 moves while the count is 31 is installed and the count wraps to 0. The count is
-cleared at reset and while the mode is off, so that after a write of the aware
-mode the 32nd candidate that needs a victim is the first one installed.
+cleared at reset and while the mode is off, and the clear wins over an advance
+in the same cycle. After a write of the aware or the dueling mode from mode off,
+the 32nd candidate that needs a victim under the aware policy is the first one
+installed.
 
 Decision at T2
 ~~~~~~~~~~~~~~
@@ -1791,9 +1819,11 @@ The decision is made at T2 from the set state that the pass leaves T2 with,
 the same state that the write-back bound uses. The free-region count and the
 super-tag result give the victim need without quota, and the quota check
 selects last between that need and "needs a victim". The policy of the set,
-the install count and the registered mode and minimum size complete it. The
-pass uses the mode and minimum size of its last cycle in T2, so a write of
-``BYPASS_CTRL`` takes effect for every pass that enters T2 after the write.
+the install count and the registered mode and minimum size complete it.
+``BYPASS_CTRL`` changes at the end of the APB access cycle of the write. A pass
+uses the mode and minimum size of its last cycle in T2, so every pass that
+enters T2 after the write uses the new values, and a pass held in T2 across
+the write may use either.
 
 The outcome is registered into T3 with the pass, as two bits: bypass and low
 priority. A bypassed pass has a bound of zero. T3 never rechecks the decision,
@@ -1812,7 +1842,9 @@ frees its entry, and it leaves the tracker as every install does when it
 leaves T3. The fill's reads were answered before the install, at the walk or
 on the fast path, so nothing changes upstream. The next request to the line
 misses and reads memory, which holds the same data. A bypassed prefetch fill
-counts as a useless prefetch.
+whose prefetch flag was still set at hand-off counts as a useless prefetch. A
+prefetch entry that a demand joined installs as a demand fill and has already
+counted as late, so its bypass is not counted again.
 
 A bypassed install writes no row and changes no occupancy, so it releases the
 pass behind it like a read miss: a pass of its own set in T2 follows it into
@@ -1832,25 +1864,59 @@ W - K bits are the offset o. Set s is
 * an aware leader when o equals the bitwise complement of that value
 * a follower otherwise.
 
-Each constituency of Sets / L sets therefore holds one leader of each kind,
-and a power-of-two stride of sets does not fall on one kind alone. At full size
+Each constituency of Sets / L sets therefore holds one leader of each kind.
+A stream of sets at a stride of 2^j meets leaders of both kinds for j up to 5 at
+full size and up to 2 at 64 sets. A larger power-of-two stride meets only one
+kind. At full size
 (W = 11, K = 5) the normal leaders are {c, 0, c} and the aware leaders
-{c, 1, ~c}. At 64 sets with 4 leaders per policy the normal leaders are sets 0,
-17, 34 and 51 and the aware leaders sets 15, 30, 45 and 60. With one leader per
-policy set 0 is the normal leader and the last set the aware one.
+{c, 1, ~c}. The reduced configurations are these:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 10 29 29
+
+   * - configuration
+     - sets
+     - L
+     - normal leaders
+     - aware leaders
+   * - testbench and layout
+     - 64
+     - 4
+     - 0, 17, 34, 51
+     - 15, 30, 45, 60
+   * - ``CfTestCfg``
+     - 16
+     - 4
+     - 0, 5, 10, 15
+     - 3, 6, 9, 12
+   * - formal
+     - 2
+     - 1
+     - 0
+     - 1
+
+At 16 and 64 sets half or more of the sets are followers. The formal
+configuration has no follower, and its proofs do not need one. Elaboration
+fails when 2K exceeds W.
 
 The selector is a saturating counter of K + 4 bits (9 at full size, 6 at 64
-sets) whose midpoint is 2^(K+3). ``cf_mshr`` reports every downstream read
+sets) whose midpoint is 2^(K+3) (256 at full size, 32 at 64 sets), which is
+also its reset value. ``cf_mshr`` reports every downstream read
 that an MSHR entry hands to the read queue of ``cf_axim``, with its line
 address. In dueling mode the selector counts up by one for a read whose set is
 a normal leader and down by one for a read whose set is an aware leader, unless
 the entry is a prefetch entry that no demand has joined when the read is
 handed over. The refetch of a partial-write hit whose old copy had an
 uncorrectable error counts like any other read (BY4). Installs and maintenance
-never count. The read queue issues in order, so the selector follows the order
-of the AR handshakes. The follower sets use the aware policy while the
-selector is above its midpoint. With the prefetcher off every downstream read
-counts, so the selector can be predicted exactly from the AR addresses.
+never count. The read queue issues in order, so the selector sees the reads in
+the order of their AR handshakes, and the mode of each read's hand-over decides
+whether it counts. A read that waits in the queue when the mode is written may
+therefore count under the old mode. The follower sets use the aware policy
+while the selector is above its midpoint. With the prefetcher disabled and no
+prefetch entry in flight every downstream read counts, so the selector can be
+predicted exactly from the AR addresses, provided that the mode is written only
+while no downstream read is outstanding.
 
 In mode off every set uses the normal policy and the selector is held at its
 midpoint. In aware mode every set uses the aware policy and the selector holds
@@ -1901,8 +1967,9 @@ Tag pipeline and allocation:
   show no line.
 * A pass in T2 is held one cycle when the pass leaving T3 is of the same set
   and may write its rows (every pass but a read that misses or joins an MSHR
-  entry, a partial write that does not hit a prefetched line, and a prefetch
-  pass), or can change occupancy while the pass in T2 is an install, because
+  entry, a partial write that does not hit a prefetched line, a prefetch
+  pass and a bypassed install), or can change occupancy while the pass in T2
+  is an install and the pass leaving is not a bypassed install, because
   quotas are checked at T2. A pass uses the quota and occupancy of its last cycle in
   T2, so a quota write applies to passes that leave T2 from the cycle after
   the register is written.
@@ -1916,6 +1983,11 @@ Tag pipeline and allocation:
   so a region under power-down never receives new data.
 * The new dirty bit of an install is its own dirty bit or that of the line it
   replaces. A line keeps the partition it was installed with.
+* The victim need of a bypass candidate for lack of free slots is taken from
+  the back-pointer row at T2. A region counts when it is allocatable in that
+  cycle and holds a slot whose back pointer is not valid.
+* A bypassed install has no data command, so it leaves T3 in its first cycle
+  even when the command queue is full.
 * ``install_done`` is sent when the install leaves T3. When a data command of
   the install still reads the compressor entry, the entry is freed by the
   release of ``cf_data`` in the cycle that it takes that command from the head
