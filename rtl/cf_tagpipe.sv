@@ -511,6 +511,7 @@ module cf_tagpipe
   // The decision of the T2 pass is also tapped by the testbench.
   logic unused_bypass_taps;
   assign unused_bypass_taps = ^{
+    t2_bypass,
     bypass_move,
     bypass_need_free,
     bypass_need_tag,
@@ -592,7 +593,6 @@ module cf_tagpipe
       .mshr_lookup_idx_i   (mshr_lookup_idx_i),
       .t2_super_ways_i     (super_ways),
       .t2_dirty_victims_i  (dirty_victims),
-      .t2_bypass_i         (t2_bypass),
       .t3_valid_i          (t3_valid),
       .t3_op_i             (t3_op),
       .leave_i             (leave),

@@ -17,7 +17,6 @@ module cf_tagpipe_bound
     input  tag_row_t                      t2_tags_i,
     input  way_t         [           1:0] t2_super_ways_i,     // without, at quota
     input  region_mask_t [           1:0] t2_dirty_victims_i,  // regions whose victim counts
-    input  logic         [           1:0] t2_bypass_i,         // without, at quota
     output logic         [BoundWidth-1:0] bound_o              // registered into T3
 );
 
@@ -26,8 +25,7 @@ module cf_tagpipe_bound
   // that the pass may write back, the dirty victim candidates of the regions once per line,
   // and an install's own line. The group's way and the quota check end late at T2, so the
   // dirty lines of every super-tag are counted from the row alone, both outcomes of the
-  // quota check are summed, and the check selects last. A bypassed install has a bound of
-  // zero, decided for both outcomes of the check as well. A super-block victim is only needed
+  // quota check are summed, and the check selects last. A super-block victim is only needed
   // without a super-tag, where the install is charged to its own partition and the quota
   // check of the victims is the one of the super-block choice.
   typedef logic [BoundWidth-1:0] bound_t;
@@ -87,9 +85,6 @@ module cf_tagpipe_bound
         if (victims_are[quota][count]) begin
           bound_of[quota] = bound_of[quota] | sum_of[quota][count];
         end
-      end
-      if (t2_bypass_i[quota]) begin
-        bound_of[quota] = '0;
       end
     end
     bound_next = bound_of[t2_look_i.at_quota];

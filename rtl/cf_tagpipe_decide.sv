@@ -31,9 +31,8 @@ module cf_tagpipe_decide
     input lru_t                         t2_lru_i,
     input logic                         mshr_lookup_hit_i,
     input logic         [MshrWidth-1:0] mshr_lookup_idx_i,
-    input way_t         [          1:0] t2_super_ways_i,     // without, at quota
-    input region_mask_t [          1:0] t2_dirty_victims_i,  // regions whose victim line counts
-    input logic         [          1:0] t2_bypass_i,         // without, at quota
+    input way_t         [          1:0] t2_super_ways_i,    // without, at quota
+    input region_mask_t [          1:0] t2_dirty_victims_i, // regions whose victim line counts
 
     input logic t3_valid_i,
     input op_t t3_op_i,
@@ -349,6 +348,12 @@ module cf_tagpipe_decide
   end
 
   // WRITE-BACK BOUND
+  // A bypassed install takes its bound of zero from the T3 register, because a mask at the
+  // end of T2 would lengthen the bound's path, the longest of T2.
+  logic [BoundWidth-1:0] bound_kept;
+
+  assign bound_o = t3_bypass_i ? '0 : bound_kept;
+
   cf_tagpipe_bound #(
       .op_t     (op_t),
       .lookup_t (lookup_t),
@@ -362,8 +367,7 @@ module cf_tagpipe_decide
       .t2_tags_i         (t2_tags_i),
       .t2_super_ways_i   (t2_super_ways_i),
       .t2_dirty_victims_i(t2_dirty_victims_i),
-      .t2_bypass_i       (t2_bypass_i),
-      .bound_o           (bound_o)
+      .bound_o           (bound_kept)
   );
 
   // FINAL COMMAND

@@ -208,7 +208,6 @@ module cf_formal_ownership
       .mshr_lookup_idx_i   (mshr_lookup_idx_i),
       .t2_super_ways_i     (super_ways),
       .t2_dirty_victims_i  (dirty_victims),
-      .t2_bypass_i         (2'b00),
       .t3_valid_i          (t3_q),
       .t3_op_i             (op),
       .leave_i             (leave_i),
