@@ -164,8 +164,22 @@ module cf_tagpipe_flow
   assign t3_op_o = t3_op_q;
 
   // BUSY LINES
-  logic   retire_valid_q;
+  // The holding entries export their lines from a copy of their own. The copy keeps the
+  // compares of the MSHR walker off the fanout of the pass registers, which once left that
+  // path 84 ps over the clock.
+  logic retire_valid_q;
   laddr_t retire_laddr_q;
+  (* keep *) laddr_t [HoldDepth-1:0] hold_busy_laddr_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned entry = 0; entry < HoldDepth; entry++) begin
+      if (stage.hold_load[entry]) begin
+        hold_busy_laddr_q[entry] <= t1_op_q.laddr;
+      end else if (stage.hold_shift && entry + 1 < HoldDepth) begin
+        hold_busy_laddr_q[entry] <= hold_busy_laddr_q[(entry+1)%HoldDepth];
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -192,7 +206,7 @@ module cf_tagpipe_flow
     busy_laddr_o[3] = retire_laddr_q;
     for (int unsigned entry = 0; entry < HoldDepth; entry++) begin
       busy_valid_o[4+entry] = held_q > hold_count_t'(entry) && hold_op_q[entry].has_line;
-      busy_laddr_o[4+entry] = hold_op_q[entry].laddr;
+      busy_laddr_o[4+entry] = hold_busy_laddr_q[entry];
     end
   end
 
@@ -239,6 +253,12 @@ module cf_tagpipe_flow
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       t2_valid_q && t3_valid_q |->
       same_set_q == (t2_op_q.laddr[SetMsb:SetLsb] == t3_op_q.laddr[SetMsb:SetLsb]));
+
+  for (genvar entry = 0; entry < HoldDepth; entry++) begin : g_busy_copy
+    busy_copy_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        held_q > hold_count_t'(entry) |-> hold_busy_laddr_q[entry] == hold_op_q[entry].laddr);
+  end
 
   hold_only_behind_t2_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) held_q != '0 |-> t2_valid_q);
