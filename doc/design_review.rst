@@ -828,7 +828,7 @@ known issues of the README. Checks marked "not run" have not been done.
        SLVERR. The next read of X misses and returns memory's old contents.
      - low
      - Only fills whose MSHR entry had source memory are candidates.
-     - test_bypass_forward_write_back_error
+     - test_bypass_forwarded_fill_write_back_error
    * - BY4
      - Prefetcher off, in a leader set. A partial write hits a clean line whose
        old copy has an uncorrectable error and refetches from memory with
@@ -837,7 +837,7 @@ known issues of the README. Checks marked "not run" have not been done.
      - low
      - The selector counts every downstream read that an MSHR entry issues,
        unless the entry is a prefetch entry that no demand has joined.
-     - test_bypass_refetch_counts
+     - test_bypass_refetch_counts_in_selector
    * - BY5
      - Mode 1. Three misses in normal leader sets are handed to the read queue
        while memory holds ARREADY low, and the selector counts them. MODE is
@@ -849,7 +849,8 @@ known issues of the README. Checks marked "not run" have not been done.
        that cycle, and the notes say so. The selector is predicted exactly
        only where the mode is written with no downstream read outstanding and
        the prefetcher disabled, and within bounds elsewhere.
-     - the selector check of the random profiles, test_bypass_mode_changes
+     - the selector check of the random profiles,
+       test_bypass_mode_changes_under_traffic
    * - BY6
      - A region is powered down. A raw candidate always has fewer allocatable
        regions with a free slot than its size, so it counted as needing a
@@ -859,7 +860,7 @@ known issues of the README. Checks marked "not run" have not been done.
      - low
      - A line larger than the number of allocatable regions is not a
        candidate.
-     - test_bypass_power_down_traffic
+     - test_bypass_power_down_under_traffic
    * - BY7
      - The note claimed that no power-of-two stride of sets falls on one
        leader kind alone. A stride of 64 sets at full size, or of 16 at 64
@@ -877,7 +878,7 @@ known issues of the README. Checks marked "not run" have not been done.
      - The register changes at the end of the APB access cycle, a pass uses
        the values of its last T2 cycle, the clear wins, and the every-32nd
        rule is stated from mode off.
-     - test_bypass_every_32nd, test_bypass_mode_changes
+     - test_bypass_every_32nd, test_bypass_mode_changes_under_traffic
    * - BY9
      - A prefetch entry that a demand joined counts as late. Its fill installs
        as a demand fill and, when bypassed, was counted useless as well.
@@ -893,4 +894,5 @@ known issues of the README. Checks marked "not run" have not been done.
      - The architecture note lists the leaders of each configuration,
        elaboration fails when 2K exceeds W, and the reset value is 0x100 at
        full size (0x020 at 64 sets).
-     - leader decode unit test, test_registers
+     - tagpipe_bypass (leader decode at 16, 64 and 2,048 sets),
+       test_register_map
