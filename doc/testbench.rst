@@ -22,36 +22,11 @@ is checked in the cycle after the write:
 
 A slot holds one back pointer, so it never has two owners, and owned plus free
 slots are 64 by construction. The testbench decodes a tag row as eight
-
-``tb_cf_top`` runs four slices at 16 sets behind an address interleaver. An AXI4
-master and an APB master drive them, and each slice has its own memory model.
-Monitors on the upstream ports feed the transaction-level reference model in
-``cf_tb_pkg``, which keeps every version of every line, so that each read and
-each downstream write is checked against the data that its line held. Probes
-bound into the RAM wrappers count the enables of every array, and the probes of
-the tag and back-pointer arrays keep a shadow of the rows written through the
-array write ports.
-
-Ownership invariant
--------------------
-
-Once the reset walk has ended, every set written through the array write ports
-is checked in the cycle after the write:
-
-* every valid line owns exactly as many slots as its size, zero lines none
-* the slots of a line lie in distinct regions
-* no slot is owned by a line whose valid bit is clear.
-
-A slot holds one back pointer, so it never has two owners, and owned plus free
-slots are 64 by construction. The testbench decodes a tag row as eight
-<<<<<<< HEAD
-super-tags, super-tag 0 lowest, each with its four line states below the tag.
-A line state is 8 bits, and its width is taken from ``cf_tagpipe_pkg``. This layout is not part of the interface, and a wrong decode shows up as
-=======
 super-tags, super-tag 0 lowest, each with its four line states below the
 tag. The width of a line state is taken from the tag pipeline's own type, so
-the prefetched bit widens the decode without a change here. This layout is not part of the interface, and a wrong decode shows up as
-a broken invariant on the first install, not as a miscount.
+the prefetched bit widens the decode without a change here. This layout is not
+part of the interface, and a wrong decode shows up as a broken invariant on the
+first install, not as a miscount.
 
 SRAM activity
 -------------
