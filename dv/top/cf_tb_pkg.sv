@@ -91,6 +91,10 @@ package cf_tb_pkg;
   localparam logic [11:0] RegCntPfLate = 12'h144;
   localparam logic [11:0] RegCntPfUseless = 12'h148;
   localparam logic [11:0] RegCntPfFailed = 12'h14C;
+  localparam logic [11:0] RegBypassCtrl = 12'h098;
+  localparam logic [11:0] RegBypassStatus = 12'h09C;
+  localparam logic [11:0] RegCntBypass = 12'h150;
+  localparam logic [11:0] RegCntLowPriority = 12'h154;
 
   // PF_CTRL fields
   localparam int unsigned PfEnableShift = 0;
@@ -98,6 +102,12 @@ package cf_tb_pkg;
   localparam int unsigned PfPartMaskShift = 8;
   localparam int unsigned PfLowShift = 16;
   localparam int unsigned PfHighShift = 24;
+
+  // BYPASS_CTRL and BYPASS_STATUS fields
+  localparam int unsigned BypassModeShift = 0;
+  localparam int unsigned BypassMinSizeShift = 4;
+  localparam int unsigned BypassAwareBit = 16;
+  localparam logic [31:0] BypassCtrlReset = 32'h0000_0040;
 
   localparam logic [31:0] MaintGo = 32'h8000_0000;
   localparam int unsigned MaintScopeShift = 4;
@@ -923,6 +933,15 @@ package cf_tb_pkg;
     return found;
   endfunction
 
+  function automatic int unsigned lru_rows(int unsigned slice);
+    int unsigned found;
+    found = 0;
+    foreach (probe_slice[index]) begin
+      found += int'(probe_slice[index] == slice && is_lru_row(index));
+    end
+    return found;
+  endfunction
+
   // SRAM activity against the reference sizes of the lines that the data commands install and
   // read, the rows that scrub commands check and correct, and the tagpipe passes.
   function automatic void check_activity(int unsigned slice);
@@ -970,6 +989,9 @@ package cf_tb_pkg;
     if (arrays_found < 2) begin
       fail($sformatf("slice %0d has %0d set-indexed arrays in the tagpipe", slice, arrays_found));
     end
+    if (lru_rows(slice) != 1) begin
+      fail($sformatf("slice %0d has %0d LRU arrays, 1 expected", slice, lru_rows(slice)));
+    end
     if (shadow_rows(slice) != 3) begin
       fail($sformatf(
            "slice %0d has %0d tag and back-pointer arrays for the shadow, 3 expected",
@@ -1006,6 +1028,7 @@ package cf_tb_pkg;
            ));
     end
     report_prefetch(slice);
+    report_bypass(slice);
     $display("passes slice %0d: %0d requests, %0d installs, %0d maintenance, %0d scrub", slice,
              pass_kinds[slice][0], pass_kinds[slice][1], pass_kinds[slice][2],
              pass_kinds[slice][3]);
@@ -1095,6 +1118,11 @@ package cf_tb_pkg;
         probe_width[index] == TagRowBits && probe_digit(probe_path[index], "g_tags[") >= 0;
   endfunction
 
+  function automatic bit is_lru_row(int unsigned index);
+    return probe_dual[index] && probe_depth[index] == TbSets && probe_width[index] == LruBits &&
+        path_has(probe_path[index], "u_tagpipe");
+  endfunction
+
   function automatic bit is_bptr_row(int unsigned index);
     return probe_dual[index] && probe_depth[index] == TbSets &&
         probe_width[index] == BptrRowBits && path_has(probe_path[index], "u_bptr");
@@ -1120,6 +1148,9 @@ package cf_tb_pkg;
           is_bptr_row(index) ? BptrKind : -1;
     end
     slice = probe_slice[index];
+    if (slice < Slices && is_lru_row(index)) begin
+      note_lru_write(slice);
+    end
     if (slice >= Slices || set >= TbSets || shadow_kind[index] < 0) begin
       return;
     end
@@ -1197,6 +1228,13 @@ package cf_tb_pkg;
     SeenPfFailedOpen,  // of those, entries that a target joined after the failed fill
     SeenPfInstall,  // prefetch installs leaving T3
     SeenPfClear,  // tag-row writes that cleared the prefetched bit of a hit
+    SeenBypass,  // candidate installs that left T3 bypassed
+    SeenLowPriority,  // candidates placed at low priority
+    SeenBypassPrefetch,  // of the bypassed installs, prefetch fills
+    SeenBypassPeriod,  // candidates that needed a victim and were installed as the 32nd
+    SeenCandidate,  // candidate installs leaving T3, by the testbench's own rule
+    SeenLruAfterInstall,  // placed installs with an LRU row write in the next cycle
+    SeenPlacedInstall,  // placed installs other than the low-priority ones
     SeenCount
   } seen_e;
 
@@ -1564,6 +1602,209 @@ package cf_tb_pkg;
       ecc_expected[slice][1]++;
     end else if (worst == 1) begin
       ecc_expected[slice][0]++;
+    end
+  endfunction
+
+  // COMPRESSIBILITY-AWARE BYPASS
+  // The testbench keeps its own view of the mode, the leader sets and the selector of each
+  // slice. The selector is kept as the interval of values that the downstream reads allow,
+  // which is one value while every read is known to count or not.
+  localparam int unsigned LeaderBits = $clog2(TbCfg.LeaderSets);
+  localparam int unsigned SelectorBits = LeaderBits + 4;
+  localparam int unsigned SelectorTop = 2 ** SelectorBits - 1;
+  localparam int unsigned SelectorMid = 2 ** (SelectorBits - 1);
+  localparam int unsigned InstallEvery = 32;
+  localparam int unsigned BypassSettle = 4;  // cycles around a register write with either value
+  localparam int unsigned SetLsb = LineIndexWidth + SliceBits;  // of a key
+
+  typedef enum int {
+    SetFollower,
+    SetNormalLeader,
+    SetAwareLeader
+  } set_kind_e;
+
+  typedef enum int {
+    ModeOff,
+    ModeDueling,
+    ModeAware
+  } tb_bypass_mode_e;
+
+  typedef enum int {
+    BypassCoverBypass,
+    BypassCoverLowPriority,
+    BypassCoverPrefetch,
+    BypassCoverPeriod,
+    BypassCoverFree,
+    BypassCoverTag,
+    BypassCoverQuota
+  } bypass_cover_e;
+
+  // A move of a candidate from T2 into T3, as the bypass unit reports it.
+  typedef struct {
+    int unsigned cycle;
+    bit bypass;
+    bit low_priority;
+    bit need_free;
+    bit need_tag;
+    bit need_quota;
+    bit aware;
+    int unsigned count;
+    bit leader_normal;
+    bit leader_aware;
+  } bypass_move_t;
+
+  tb_bypass_mode_e bypass_mode[Slices];  // as last written
+  int unsigned bypass_min_size[Slices];
+  tb_bypass_mode_e bypass_mode_before[Slices];  // before the last write
+  int unsigned bypass_min_before[Slices];
+  int unsigned bypass_ctrl_cycle[Slices];  // of the last write
+  int unsigned selector_low[Slices];
+  int unsigned selector_high[Slices];
+  int unsigned selector_counted[Slices];  // reads that moved the prediction
+  int unsigned selector_unsure[Slices];  // reads that may or may not have counted
+  int unsigned install_count[Slices];  // candidates that needed a victim, modulo 32
+  bypass_move_t bypass_moves[Slices][$];  // from the probe, not yet taken by the monitor
+  int unsigned bypass_probes[Slices];  // probes bound into the bypass unit of each slice
+  int unsigned bypass_selector_now[Slices];  // the unit's selector in the last cycle
+  bit bypass_follower_now[Slices];
+  bit lru_written[Slices][int unsigned];  // cycles with an LRU row write
+  bypass_cover_e bypass_cover[Slices][$];  // decisions for the cover points
+
+  function automatic int unsigned slice_of_path(string path);
+    for (int unsigned position = 0; position + 10 <= path.len(); position++) begin
+      if (path.substr(position, position + 7) == "g_slice[") begin
+        return int'(path.getc(position + 8)) - int'("0");
+      end
+    end
+    return Slices;
+  endfunction
+
+  function automatic int unsigned set_of_line(key_t key);
+    return int'(key[SetLsb+:TbSetWidth]);
+  endfunction
+
+  // The leader rule of the architecture note: the top LeaderBits bits of the set index are the
+  // constituency and the others the offset. The offset equal to the constituency marks a normal
+  // leader, and the offset equal to its complement an aware leader.
+  function automatic set_kind_e set_kind(int unsigned set);
+    int unsigned offset_bits;
+    int unsigned offset_ones;
+    int unsigned constituency;
+    int unsigned offset;
+    offset_bits = TbSetWidth - LeaderBits;
+    offset_ones = (1 << offset_bits) - 1;
+    constituency = set >> offset_bits;
+    offset = set & offset_ones;
+    if (offset == constituency) begin
+      return SetNormalLeader;
+    end
+    if (offset == (offset_ones ^ constituency)) begin
+      return SetAwareLeader;
+    end
+    return SetFollower;
+  endfunction
+
+  function automatic int unsigned selector_step(int unsigned value, bit up);
+    if (up) begin
+      return value == SelectorTop ? value : value + 1;
+    end
+    return value == 0 ? 0 : value - 1;
+  endfunction
+
+  // A downstream read of a leader set in dueling mode. A read that surely counts moves both
+  // ends of the interval, and one that may not count moves only the end it points at.
+  function automatic void selector_read(int unsigned slice, key_t key, bit sure);
+    set_kind_e kind;
+    bit up;
+    kind = set_kind(set_of_line(key));
+    if (bypass_mode[slice] != ModeDueling || kind == SetFollower) begin
+      return;
+    end
+    up = kind == SetNormalLeader;
+    if (sure) begin
+      selector_low[slice]  = selector_step(selector_low[slice], up);
+      selector_high[slice] = selector_step(selector_high[slice], up);
+      selector_counted[slice]++;
+    end else begin
+      if (up) begin
+        selector_high[slice] = selector_step(selector_high[slice], 1'b1);
+      end else begin
+        selector_low[slice] = selector_step(selector_low[slice], 1'b0);
+      end
+      selector_unsure[slice]++;
+    end
+  endfunction
+
+  // A write of BYPASS_CTRL, stored with the clamps of the interface note. Mode off holds the
+  // selector at its midpoint and clears the count, and the other modes start from the value
+  // held.
+  function automatic void bypass_ctrl_write(int unsigned slice, logic [31:0] data);
+    int unsigned min_size;
+    bypass_mode_before[slice] = bypass_mode[slice];
+    bypass_min_before[slice] = bypass_min_size[slice];
+    bypass_mode[slice] = data[1:0] == 2'd3 ? ModeOff : tb_bypass_mode_e'(int'(data[1:0]));
+    min_size = int'(data[6:4]);
+    bypass_min_size[slice] = min_size == 0 ? 1 : min_size > RawSize ? RawSize : min_size;
+    bypass_ctrl_cycle[slice] = cycle;
+    if (bypass_mode[slice] == ModeOff) begin
+      selector_low[slice]  = SelectorMid;
+      selector_high[slice] = SelectorMid;
+      install_count[slice] = 0;
+    end
+  endfunction
+
+  function automatic void bypass_reset(int unsigned slice);
+    bypass_mode[slice] = ModeOff;
+    bypass_min_size[slice] = RawSize;
+    bypass_mode_before[slice] = ModeOff;
+    bypass_min_before[slice] = RawSize;
+    selector_low[slice] = SelectorMid;
+    selector_high[slice] = SelectorMid;
+    install_count[slice] = 0;
+    bypass_moves[slice].delete();
+    lru_written[slice].delete();
+  endfunction
+
+  function automatic bit bypass_settled(int unsigned slice);
+    return cycle > bypass_ctrl_cycle[slice] + BypassSettle;
+  endfunction
+
+  function automatic void note_lru_write(int unsigned slice);
+    int unsigned old;
+    lru_written[slice][cycle] = 1'b1;
+    while (lru_written[slice].first(
+        old
+    ) != 0 && old + 16 < cycle) begin
+      lru_written[slice].delete(old);
+    end
+  endfunction
+
+  // Follower policy that the interval allows: 0 normal, 1 aware, -1 either.
+  function automatic int follower_aware(tb_bypass_mode_e mode, int unsigned low, int unsigned high);
+    if (mode == ModeAware) begin
+      return 1;
+    end
+    if (mode == ModeOff) begin
+      return 0;
+    end
+    if (low > SelectorMid) begin
+      return 1;
+    end
+    if (high <= SelectorMid) begin
+      return 0;
+    end
+    return -1;
+  endfunction
+
+  function automatic void report_bypass(int unsigned slice);
+    if (seen[slice][SeenCandidate] != 0 || bypass_mode[slice] != ModeOff) begin
+      $display(
+          "bypass slice %0d: mode %s min size %0d, %0d candidates, %0d bypassed (%0d prefetch fills), %0d at low priority (%0d as the 32nd), selector %0d to %0d after %0d counted and %0d uncertain reads, LRU row written after %0d of %0d other placed installs",
+          slice, bypass_mode[slice].name(), bypass_min_size[slice], seen[slice][SeenCandidate],
+          seen[slice][SeenBypass], seen[slice][SeenBypassPrefetch], seen[slice][SeenLowPriority],
+          seen[slice][SeenBypassPeriod], selector_low[slice], selector_high[slice],
+          selector_counted[slice], selector_unsure[slice], seen[slice][SeenLruAfterInstall],
+          seen[slice][SeenPlacedInstall]);
     end
   endfunction
 

@@ -66,6 +66,7 @@ module cf_tb_slice_monitor
     input logic [5:0] m_bid_i,
     input logic m_bvalid_i,
     input logic m_bready_i,
+    input logic [5:0] m_arid_i,
     input logic [TbAddrWidth-1:0] m_araddr_i,
     input logic m_arvalid_i,
     input logic m_arready_i,
@@ -119,7 +120,17 @@ module cf_tb_slice_monitor
     input logic maint_op_valid_i,
     input logic maint_op_ready_i,
     input logic scrub_valid_i,
-    input logic scrub_ready_i
+    input logic scrub_ready_i,
+
+    // registers and region power
+    input logic psel_i,
+    input logic penable_i,
+    input logic pwrite_i,
+    input logic [ApbAddrWidth-1:0] paddr_i,
+    input logic [ApbDataWidth-1:0] pwdata_i,
+    input logic pready_i,
+    input region_mask_t pd_req_i,
+    input region_mask_t pd_ack_i
 );
 
   typedef struct {
@@ -196,6 +207,31 @@ module cf_tb_slice_monitor
   bit down_write_busy[DownIds];  // AWID from AW to B
   key_t down_write_line[DownIds];
   int unsigned damage_before[int unsigned];
+
+  // BYPASS STATE
+  localparam int unsigned PowerSettle = 8;
+  bit mshr_from_prefetch[TbCfg.Mshrs];  // allocated by a prefetch pass
+  bit mshr_wrote[TbCfg.Mshrs];  // a write allocated or joined the entry
+  mshr_src_e mshr_src[TbCfg.Mshrs];
+  bit mshr_read_sent[TbCfg.Mshrs];  // its downstream read has had its AR
+  bit handoff_clean[key_t][$];  // clean fill from memory, by the testbench's rule
+  int unsigned handoff_size[key_t][$];  // reference size of the handed-off line
+  bit install_clean[TbCfg.CompEntries];
+  int unsigned install_size[TbCfg.CompEntries];
+  part_t install_part[TbCfg.CompEntries];
+  bit t3_decided;  // the pass in T3 moved as a candidate
+  bypass_move_t t3_move;
+  int unsigned t3_low;  // selector values that its decision may have seen
+  int unsigned t3_high;
+  int unsigned bypass_row_checks[$];  // leaves of bypassed installs
+  key_t bypass_row_lines[$];
+  int unsigned lru_checks[$];  // leaves of low-priority installs
+  int unsigned lru_samples[$];  // leaves of other placed installs
+  int unsigned bypassed_lines[key_t];  // leave of the bypass that left the line out
+  logic [QuotaWidth-1:0] quota[Partitions];
+  int unsigned quota_cycle;
+  region_mask_t power_requested;
+  int unsigned power_busy_cycle;  // last cycle with a region requested, powered or acknowledged
 
   function automatic int unsigned popcount(region_mask_t mask);
     int unsigned count;
@@ -289,6 +325,9 @@ module cf_tb_slice_monitor
     end
     if (!request.alloc) begin
       seen[Slice][request.write?SeenWriteMerge : SeenReadMerge]++;
+      if (request.write) begin
+        mshr_wrote[index] = 1'b1;
+      end
       if (mshr_prefetch[index]) begin
         seen[Slice][SeenPfLate]++;
         mshr_prefetch[index] = 1'b0;
@@ -386,6 +425,10 @@ module cf_tb_slice_monitor
     mshr_failed[index] = 1'b0;
     mshr_prefetch[index] = request.prefetch;
     mshr_part[index] = request.part;
+    mshr_from_prefetch[index] = request.prefetch;
+    mshr_wrote[index] = request.write;
+    mshr_src[index] = request.src;
+    mshr_read_sent[index] = 1'b0;
   endfunction
 
   function automatic int close_mshr(key_t key, string how);
@@ -446,9 +489,27 @@ module cf_tb_slice_monitor
   function automatic void on_handoff(comp_in_t handoff);
     key_t key;
     int   index;
+    bit   clean;
     key   = key_of_laddr(Slice, tb_laddr_t'(handoff.laddr));
     index = close_mshr(key, "hand-off");
+    clean = 1'b0;
     if (index >= 0) begin
+      clean = mshr_src[index] == SrcMemory && !mshr_wrote[index] && !mshr_failed[index] &&
+          handoff.poison !== 1'b1;
+      if (handoff.clean_fill !== clean) begin
+        fail($sformatf(
+             "slice %0d hand-off of %h from MSHR entry %0d has clean_fill %b, expected %0d (source %0d, write %0d, failed %0d, poison %b)",
+             Slice,
+             key,
+             index,
+             handoff.clean_fill,
+             clean,
+             mshr_src[index],
+             mshr_wrote[index],
+             mshr_failed[index],
+             handoff.poison
+             ));
+      end
       if (handoff.prefetch !== mshr_prefetch[index]) begin
         fail($sformatf(
              "slice %0d hand-off of %h from MSHR entry %0d has prefetch bit %0d, expected %0d",
@@ -489,6 +550,8 @@ module cf_tb_slice_monitor
     end
     handoff_prefetch[key].push_back(handoff.prefetch === 1'b1);
     handoff_part[key].push_back(handoff.part);
+    handoff_clean[key].push_back(clean);
+    handoff_size[key].push_back(ref_size(handoff.line));
   endfunction
 
   // An install of a hand-off carries the hand-off's prefetch bit, and a full write never has
@@ -496,21 +559,30 @@ module cf_tb_slice_monitor
   function automatic void on_install_header(key_t key, install_t install);
     bit expected;
     bit known;
+    bit clean;
+    int unsigned size;
     part_t part;
     known = 1'b1;
     expected = 1'b0;
+    clean = 1'b0;
+    size = RawSize;
     part = install.part;
     if (!install.ack) begin
       known = handoff_prefetch.exists(key);
       if (known) begin
         expected = handoff_prefetch[key].pop_front();
         part = handoff_part[key].pop_front();
+        clean = handoff_clean[key].pop_front();
+        size = handoff_size[key].pop_front();
         if (handoff_prefetch[key].size() == 0) begin
           handoff_prefetch.delete(key);
           handoff_part.delete(key);
+          handoff_clean.delete(key);
+          handoff_size.delete(key);
         end
       end
     end
+    check_install_clean(key, install, known, clean, size);
     if (expected && install.part != part) begin
       fail($sformatf(
            "slice %0d prefetch install of %h in partition %0d, handed off in %0d",
@@ -564,6 +636,486 @@ module cf_tb_slice_monitor
       count += int'(mshr_open[index] && mshr_prefetch[index] && !mshr_failed[index]);
     end
     return count;
+  endfunction
+
+  // BYPASS
+  // The clean-fill bit follows the testbench's own record of each MSHR entry. A full write
+  // never has it, and a clean fill carries the reference size of its line.
+  function automatic void check_install_clean(key_t key, install_t install, bit known, bit clean,
+                                              int unsigned size);
+    int unsigned entry;
+    entry = int'(install.entry);
+    install_clean[entry] = known && clean;
+    install_size[entry] = size;
+    install_part[entry] = install.part;
+    if (known && install.clean_fill !== clean) begin
+      fail($sformatf(
+           "slice %0d install of %h has clean_fill %b, expected %0d from its %s",
+           Slice,
+           key,
+           install.clean_fill,
+           clean,
+           install.ack ? "full write" : "hand-off"
+           ));
+    end
+    if (known && clean && int'(install.size) != size) begin
+      fail($sformatf(
+           "slice %0d clean fill of %h installs size %0d, the reference gives %0d",
+           Slice,
+           key,
+           install.size,
+           size
+           ));
+    end
+  endfunction
+
+  // In dueling mode a read of a leader set counts, except a read of a prefetch entry that no
+  // demand has joined when the read is handed to the read queue. The monitor sees the AR, so a
+  // prefetch entry that is still unjoined there did not count, and one joined before its AR
+  // may or may not have.
+  function automatic void on_selector_read(key_t key, int unsigned id);
+    if (id >= TbCfg.Mshrs) begin
+      selector_read(Slice, key, 1'b0);
+      return;
+    end
+    mshr_read_sent[id] = 1'b1;
+    if (mshr_prefetch[id]) begin
+      return;
+    end
+    selector_read(Slice, key, !mshr_from_prefetch[id]);
+  endfunction
+
+  // Reads not yet seen on AR may already have moved the selector that a decision at T2 used.
+  function automatic void widen_for_pending(inout int unsigned low, inout int unsigned high);
+    if (bypass_mode[Slice] != ModeDueling) begin
+      return;
+    end
+    for (int unsigned index = 0; index < TbCfg.Mshrs; index++) begin
+      if (mshr_open[index] && !mshr_read_sent[index] && mshr_src[index] != SrcWbuf) begin
+        case (set_kind(
+            set_of_line(mshr_line[index])
+        ))
+          SetNormalLeader: high = selector_step(high, 1'b1);
+          SetAwareLeader:  low = selector_step(low, 1'b0);
+          default: begin
+          end
+        endcase
+      end
+    end
+  endfunction
+
+  // A move reported at an earlier edge belongs to the next pass that leaves T3, because T3
+  // holds one pass and the pass ahead leaves no later than the cycle of the move.
+  function automatic void take_bypass_moves();
+    while (bypass_moves[Slice].size() != 0 && bypass_moves[Slice][0].cycle < cycle) begin
+      bypass_move_t move;
+      move = bypass_moves[Slice].pop_front();
+      if (t3_decided) begin
+        fail($sformatf(
+             "slice %0d candidates moved into T3 in cycles %0d and %0d with no leave between",
+             Slice,
+             t3_move.cycle,
+             move.cycle
+             ));
+      end
+      t3_decided = 1'b1;
+      t3_move = move;
+      t3_low = selector_low[Slice];
+      t3_high = selector_high[Slice];
+      widen_for_pending(t3_low, t3_high);
+    end
+  endfunction
+
+  function automatic bit regions_settled();
+    return power_requested == '0 && cycle > power_busy_cycle + PowerSettle;
+  endfunction
+
+  // Victim reasons from the shadows: regions with a free slot, a super-tag for the super-block
+  // or a free one, and the partition's occupancy against its quota.
+  function automatic int unsigned free_regions(int unsigned set);
+    int unsigned count;
+    count = 0;
+    for (int unsigned region = 0; region < Regions; region++) begin
+      bit free;
+      free = 1'b0;
+      for (int unsigned slot = 0; slot < RegionSlots; slot++) begin
+        free |= bptr_shadow[Slice][set][region*RegionSlots+slot].valid !== 1'b1;
+      end
+      count += int'(free);
+    end
+    return count;
+  endfunction
+
+  function automatic bit tag_needed(key_t key);
+    tb_laddr_t laddr;
+    int unsigned set;
+    bit found;
+    laddr = {key[KeyWidth-1:SliceBits+LineIndexWidth], key[LineIndexWidth-1:0]};
+    set   = set_of_line(key);
+    found = 1'b0;
+    for (int unsigned way = 0; way < SuperTags; way++) begin
+      bit used;
+      used = 1'b0;
+      for (int unsigned line = 0; line < SuperLines; line++) begin
+        used |= tag_shadow[Slice][set][way].state[line].valid === 1'b1;
+      end
+      if (!used || tag_shadow[Slice][set][way].tag === laddr[TbLineAddrWidth-1-:TagBits]) begin
+        found = 1'b1;
+      end
+    end
+    return !found;
+  endfunction
+
+  function automatic int unsigned occupancy(part_t part);
+    int unsigned total;
+    total = 0;
+    for (int unsigned set = 0; set < TbSets; set++) begin
+      for (int unsigned way = 0; way < SuperTags; way++) begin
+        for (int unsigned line = 0; line < SuperLines; line++) begin
+          cf_tagpipe_pkg::line_state_t state;
+          state = tag_shadow[Slice][set][way].state[line];
+          if (state.valid === 1'b1 && state.part === part) begin
+            total += int'(state.size);
+          end
+        end
+      end
+    end
+    return total;
+  endfunction
+
+  // The testbench's rule: a clean fill from memory of at least the minimum size whose line
+  // the tags do not hold.
+  function automatic bit is_candidate(int unsigned entry, key_t key, int unsigned min_size);
+    return install_clean[entry] && install_size[entry] >= min_size && !line_cached(Slice, key);
+  endfunction
+
+  function automatic void check_decision(int unsigned entry, key_t key, bypass_move_t move);
+    set_kind_e kind;
+    int policy;
+    bit need;
+    bit expect_bypass;
+    bit expect_low;
+    bit settled;
+    bit quota_known;
+    bit expect_quota;
+    bit expect_free;
+    bit expect_tag;
+    tb_bypass_mode_e mode;
+    int unsigned set;
+    set = set_of_line(key);
+    kind = set_kind(set);
+    settled = move.cycle > bypass_ctrl_cycle[Slice] + BypassSettle;
+    mode = bypass_mode[Slice];
+    if (move.bypass && move.low_priority) begin
+      fail($sformatf("slice %0d install of %h both bypassed and at low priority", Slice, key));
+    end
+    if (move.leader_normal != (kind == SetNormalLeader) ||
+        move.leader_aware != (kind == SetAwareLeader)) begin
+      fail($sformatf(
+           "slice %0d set %0d reported as normal leader %0d aware leader %0d, the leader rule gives %s",
+           Slice,
+           set,
+           move.leader_normal,
+           move.leader_aware,
+           kind.name()
+           ));
+    end
+
+    // victim reasons
+    // The quota check selects last, so the other two reasons are compared only where the
+    // partition is known to be below its quota.
+    quota_known = cycle > quota_cycle + BypassSettle && move.cycle > quota_cycle + BypassSettle;
+    expect_quota = occupancy(install_part[entry]) + install_size[entry] >
+        int'(quota[install_part[entry]]);
+    expect_free = free_regions(set) < install_size[entry];
+    expect_tag = tag_needed(key);
+    if (quota_known && move.need_quota != expect_quota) begin
+      fail($sformatf(
+           "slice %0d candidate %h of size %0d in partition %0d: need_quota %0d, occupancy %0d and quota %0d",
+           Slice,
+           key,
+           install_size[entry],
+           install_part[entry],
+           move.need_quota,
+           occupancy(
+               install_part[entry]
+           ),
+           quota[install_part[entry]]
+           ));
+    end
+    if (quota_known && !expect_quota && regions_settled() && move.need_free != expect_free) begin
+      fail($sformatf(
+           "slice %0d candidate %h of size %0d in set %0d: need_free %0d with %0d regions free",
+           Slice,
+           key,
+           install_size[entry],
+           set,
+           move.need_free,
+           free_regions(
+               set
+           )
+           ));
+    end
+    if (quota_known && !expect_quota && move.need_tag != expect_tag) begin
+      fail($sformatf(
+           "slice %0d candidate %h in set %0d: need_tag %0d, the tag shadow gives %0d",
+           Slice,
+           key,
+           set,
+           move.need_tag,
+           expect_tag
+           ));
+    end
+    need = move.need_free || move.need_tag || move.need_quota;
+    if (quota_known && regions_settled() && need != (expect_free || expect_tag || expect_quota))
+    begin
+      fail($sformatf(
+           "slice %0d candidate %h in set %0d: needs a victim %0d, the shadows give %0d",
+           Slice,
+           key,
+           set,
+           need,
+           expect_free || expect_tag || expect_quota
+           ));
+    end
+    if (move.need_free) begin
+      bypass_cover[Slice].push_back(BypassCoverFree);
+    end
+    if (move.need_tag) begin
+      bypass_cover[Slice].push_back(BypassCoverTag);
+    end
+    if (move.need_quota) begin
+      bypass_cover[Slice].push_back(BypassCoverQuota);
+    end
+
+    // policy of the set
+    if (!settled) begin
+      policy = -1;
+    end else if (mode == ModeDueling && kind != SetFollower) begin
+      policy = kind == SetAwareLeader;
+    end else begin
+      policy = follower_aware(mode, t3_low, t3_high);
+    end
+    if (policy >= 0 && move.aware != policy) begin
+      fail($sformatf(
+           "slice %0d candidate %h in %s set %0d under mode %s: aware %0d, expected %0d (selector %0d to %0d)",
+           Slice,
+           key,
+           kind.name(),
+           set,
+           mode.name(),
+           move.aware,
+           policy,
+           t3_low,
+           t3_high
+           ));
+    end
+    if (policy < 0) begin
+      policy = move.aware;
+    end
+
+    // outcome, with the testbench's own count of candidates that needed a victim
+    if (!settled) begin
+      // either setting may apply, so the count follows the unit
+      if (move.bypass) begin
+        install_count[Slice] = (install_count[Slice] + 1) % InstallEvery;
+      end else if (move.low_priority && need) begin
+        install_count[Slice] = 0;
+      end
+      return;
+    end
+    expect_bypass = 1'b0;
+    expect_low = 1'b0;
+    if (policy == 1 && need && install_count[Slice] == InstallEvery - 1) begin
+      expect_low = 1'b1;
+      seen[Slice][SeenBypassPeriod]++;
+      bypass_cover[Slice].push_back(BypassCoverPeriod);
+    end else if (policy == 1) begin
+      expect_bypass = need;
+      expect_low = !need;
+    end
+    if (move.bypass != expect_bypass || move.low_priority != expect_low) begin
+      fail($sformatf(
+           "slice %0d candidate %h (set %0d, need %0d, count %0d, unit count %0d): bypass %0d low priority %0d, expected %0d and %0d",
+           Slice,
+           key,
+           set,
+           need,
+           install_count[Slice],
+           move.count,
+           move.bypass,
+           move.low_priority,
+           expect_bypass,
+           expect_low
+           ));
+    end
+    if (policy == 1 && need) begin
+      install_count[Slice] = (install_count[Slice] + 1) % InstallEvery;
+    end
+  endfunction
+
+  // The leave of an install. A candidate must have its decision from T2 in mode 1 or 2, and a
+  // decision is made only for a candidate. Returns whether the install was bypassed.
+  function automatic bit on_bypass_leave(int unsigned entry, key_t key, bit data_needed);
+    bit decided;
+    bit candidate;
+    bypass_move_t move;
+    decided = t3_decided && t3_move.cycle < cycle;
+    move = t3_move;
+    if (decided) begin
+      t3_decided = 1'b0;
+    end
+    candidate = is_candidate(entry, key, bypass_min_size[Slice]);
+    if (decided && !bypass_settled(Slice)) begin
+      candidate = candidate || is_candidate(entry, key, bypass_min_before[Slice]);
+    end
+    if (candidate) begin
+      seen[Slice][SeenCandidate]++;
+    end
+    if (!decided) begin
+      if (candidate && bypass_mode[Slice] != ModeOff && bypass_settled(Slice)) begin
+        fail($sformatf(
+             "slice %0d candidate %h of size %0d left T3 in mode %s with no decision at T2%s",
+             Slice,
+             key,
+             install_size[entry],
+             bypass_mode[Slice].name(),
+             bypass_probes[Slice] == 0 ? " (no bypass unit found)" : ""
+             ));
+      end
+      bypassed_lines.delete(key);
+      note_lru_sample(data_needed);
+      return 1'b0;
+    end
+    if (!candidate) begin
+      fail($sformatf(
+           "slice %0d install of %h (clean %0d, reference size %0d, cached %0d) decided at T2 as a candidate",
+           Slice,
+           key,
+           install_clean[entry],
+           install_size[entry],
+           line_cached(
+               Slice, key
+           )
+           ));
+    end
+    check_decision(entry, key, move);
+    if (move.bypass) begin
+      seen[Slice][SeenBypass]++;
+      bypass_cover[Slice].push_back(BypassCoverBypass);
+      if (install_prefetch[entry]) begin
+        seen[Slice][SeenBypassPrefetch]++;
+        bypass_cover[Slice].push_back(BypassCoverPrefetch);
+      end
+      if (data_needed) begin
+        fail($sformatf("slice %0d bypassed install of %h has data due", Slice, key));
+      end
+      if (wb_alloc_valid_i != '0) begin
+        fail($sformatf("slice %0d bypassed install of %h took write-back entries", Slice, key));
+      end
+      bypass_row_checks.push_back(cycle);
+      bypass_row_lines.push_back(key);
+      bypassed_lines[key] = cycle;
+      return 1'b1;
+    end
+    bypassed_lines.delete(key);
+    if (move.low_priority && data_needed) begin
+      seen[Slice][SeenLowPriority]++;
+      bypass_cover[Slice].push_back(BypassCoverLowPriority);
+      lru_checks.push_back(cycle);
+    end else begin
+      note_lru_sample(data_needed);
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic void note_lru_sample(bit placed);
+    if (placed) begin
+      lru_samples.push_back(cycle);
+    end
+  endfunction
+
+  // Rows are written in the cycle after the leave. A bypassed install writes none and leaves
+  // its line out, and a low-priority one writes no LRU row.
+  function automatic void check_bypass_rows();
+    while (bypass_row_checks.size() != 0 && bypass_row_checks[0] + 2 <= cycle) begin
+      int unsigned leave;
+      key_t key;
+      leave = bypass_row_checks.pop_front();
+      key   = bypass_row_lines.pop_front();
+      if (tagpipe_written[Slice].exists(leave + 1)) begin
+        fail($sformatf(
+             "slice %0d bypassed install of %h that left T3 in cycle %0d wrote a tagpipe row",
+             Slice,
+             key,
+             leave
+             ));
+      end
+      if (line_cached(Slice, key)) begin
+        fail($sformatf("slice %0d bypassed line %h is held by the tags", Slice, key));
+      end
+    end
+    while (lru_checks.size() != 0 && lru_checks[0] + 2 <= cycle) begin
+      int unsigned leave;
+      leave = lru_checks.pop_front();
+      if (lru_written[Slice].exists(leave + 1)) begin
+        fail($sformatf(
+             "slice %0d low-priority install that left T3 in cycle %0d wrote the LRU row",
+             Slice,
+             leave
+             ));
+      end
+    end
+    while (lru_samples.size() != 0 && lru_samples[0] + 2 <= cycle) begin
+      int unsigned leave;
+      leave = lru_samples.pop_front();
+      seen[Slice][SeenPlacedInstall]++;
+      seen[Slice][SeenLruAfterInstall] += int'(lru_written[Slice].exists(leave + 1));
+    end
+  endfunction
+
+  // A bypassed line is absent, so no read hit and no data write of it may follow until another
+  // install of the line leaves T3.
+  function automatic void check_bypassed_line(key_t key, string what);
+    if (bypassed_lines.exists(key)) begin
+      fail($sformatf(
+           "slice %0d %s of %h, which an install bypassed in cycle %0d",
+           Slice,
+           what,
+           key,
+           bypassed_lines[key]
+           ));
+      bypassed_lines.delete(key);
+    end
+  endfunction
+
+  function automatic void on_register_write(logic [ApbAddrWidth-1:0] address, logic [31:0] data);
+    case (address & 12'hFFC)
+      RegBypassCtrl: bypass_ctrl_write(Slice, data);
+      RegPowerCtrl:  power_requested = region_mask_t'(data & 32'hE);
+      default: begin
+        if ((address & 12'hFF0) == RegQuota0) begin
+          quota[int'(address[3:2])] = data[QuotaWidth-1:0];
+          quota_cycle = cycle;
+        end
+      end
+    endcase
+  endfunction
+
+  function automatic void clear_bypass_shadow();
+    t3_decided = 1'b0;
+    bypass_row_checks.delete();
+    bypass_row_lines.delete();
+    lru_checks.delete();
+    lru_samples.delete();
+    bypassed_lines.delete();
+    for (int unsigned part = 0; part < Partitions; part++) begin
+      quota[part] = QuotaWidth'(SetSlots * TbSets);
+    end
+    quota_cycle = cycle;
+    power_requested = '0;
+    power_busy_cycle = cycle;
+    bypass_reset(Slice);
   endfunction
 
   // FORWARDS
@@ -898,7 +1450,8 @@ module cf_tb_slice_monitor
 
   // No read of a line while the buffer holds a queued, issued or sent entry of it, a busy
   // tracker or a write without B.
-  function automatic void on_down_ar(key_t key);
+  function automatic void on_down_ar(key_t key, int unsigned id);
+    on_selector_read(key, id);
     for (int unsigned id = 0; id < DownIds; id++) begin
       if (down_write_busy[id] && down_write_line[id] == key) begin
         fail(
@@ -931,8 +1484,15 @@ module cf_tb_slice_monitor
     key_t key;
     int unsigned old;
     key = install_line[entry];
-    prefetch_install_leave(Slice, key, install_prefetch[entry], install_full[entry], line_cached(
-                           Slice, key));
+    if (on_bypass_leave(entry, key, data_needed)) begin
+      if (install_prefetch[entry]) begin
+        seen[Slice][SeenPfUseless]++;
+        prefetch_busy[Slice] = cycle;
+      end
+    end else begin
+      prefetch_install_leave(Slice, key, install_prefetch[entry], install_full[entry], line_cached(
+                             Slice, key));
+    end
     if (!data_needed) begin
       zero_installed[Slice][key] = cycle;
       if (line_is_current(key, '0)) begin
@@ -958,6 +1518,9 @@ module cf_tb_slice_monitor
       mshr_open[index] = 1'b0;
       mshr_failed[index] = 1'b0;
       mshr_prefetch[index] = 1'b0;
+      mshr_from_prefetch[index] = 1'b0;
+      mshr_wrote[index] = 1'b0;
+      mshr_read_sent[index] = 1'b0;
     end
     for (int unsigned index = 0; index < DownIds; index++) begin
       fill_error[index] = 1'b0;
@@ -979,6 +1542,9 @@ module cf_tb_slice_monitor
     install_leaves[Slice].delete();
     handoff_prefetch.delete();
     handoff_part.delete();
+    handoff_clean.delete();
+    handoff_size.delete();
+    clear_bypass_shadow();
     row_checks.delete();
     buffer_checks.delete();
     trigger_parts.delete();
@@ -1005,6 +1571,15 @@ module cf_tb_slice_monitor
       init_done_q <= 1'b0;
     end else begin
       init_done_q <= init_done_i;
+      take_bypass_moves();
+
+      // REGISTERS AND REGION POWER
+      if (psel_i === 1'b1 && penable_i === 1'b1 && pwrite_i === 1'b1 && pready_i === 1'b1) begin
+        on_register_write(paddr_i, pwdata_i);
+      end
+      if (pd_req_i !== '0 || pd_ack_i !== '0 || power_requested != '0) begin
+        power_busy_cycle = cycle;
+      end
 
       // The reset walk rewrites every set, so rows written before it ends are not checked.
       if (init_done_i === 1'b1) begin
@@ -1089,7 +1664,7 @@ module cf_tb_slice_monitor
         on_down_aw(int'(m_awid_i), key_of(m_awaddr_i));
       end
       if (m_arvalid_i === 1'b1 && m_arready_i === 1'b1) begin
-        on_down_ar(key_of(m_araddr_i));
+        on_down_ar(key_of(m_araddr_i), int'(m_arid_i));
       end
       if (m_rvalid_i === 1'b1 && m_rready_i === 1'b1) begin
         fill_error[m_rid_i] |= m_rresp_i != RespOkay;
@@ -1138,6 +1713,7 @@ module cf_tb_slice_monitor
             install_check_t install;
             recent_write_t recent;
             placement_t placement;
+            check_bypassed_line(key, "data write");
             if (int'(dcmd_i.size) != popcount(dcmd_i.mask)) begin
               fail($sformatf(
                    "slice %0d install of %h has size %0d and region mask %b",
@@ -1176,6 +1752,7 @@ module cf_tb_slice_monitor
             if (dcmd_i.sink == SinkReturn) begin
               seen[Slice][SeenReadHit]++;
               prefetch_demand_hit(Slice, key);
+              check_bypassed_line(key, "read hit");
             end
             expected_region_reads[Slice] += popcount(dcmd_i.mask);
             note_line_read(Slice, key, popcount(dcmd_i.mask));
@@ -1246,6 +1823,7 @@ module cf_tb_slice_monitor
 
       // PREFETCH ROWS AND ENTRIES
       check_prefetch_rows();
+      check_bypass_rows();
       prefetch_open[Slice] = open_prefetches();
 
       // COMPRESSOR ENTRIES

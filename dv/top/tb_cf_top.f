@@ -4,6 +4,7 @@ ${CF_ROOT}/dv/model/cf_ref_comp_pkg.sv
 ${CF_ROOT}/dv/top/cf_tb_pkg.sv
 ${CF_ROOT}/dv/top/cf_tb_ram_probe.sv
 ${CF_ROOT}/dv/top/cf_tb_regfile_probe.sv
+${CF_ROOT}/dv/top/cf_tb_bypass_probe.sv
 ${CF_ROOT}/dv/top/cf_tb_axi_master.sv
 ${CF_ROOT}/dv/top/cf_tb_interleaver.sv
 ${CF_ROOT}/dv/top/cf_tb_axi_memory.sv

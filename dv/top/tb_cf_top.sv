@@ -426,6 +426,7 @@ module tb_cf_top;
         .m_bid_i             (m_bid),
         .m_bvalid_i          (m_bvalid),
         .m_bready_i          (m_bready),
+        .m_arid_i            (m_arid),
         .m_araddr_i          (m_araddr),
         .m_arvalid_i         (m_arvalid),
         .m_arready_i         (m_arready),
@@ -477,7 +478,15 @@ module tb_cf_top;
         .maint_op_valid_i    (u_slice.maint_op_valid),
         .maint_op_ready_i    (u_slice.maint_op_ready),
         .scrub_valid_i       (u_slice.scrub_valid),
-        .scrub_ready_i       (u_slice.scrub_ready)
+        .scrub_ready_i       (u_slice.scrub_ready),
+        .psel_i              (apb_psel[slice]),
+        .penable_i           (apb_penable),
+        .pwrite_i            (apb_pwrite),
+        .paddr_i             (apb_paddr),
+        .pwdata_i            (apb_pwdata),
+        .pready_i            (apb_pready[slice]),
+        .pd_req_i            (pd_req[slice]),
+        .pd_ack_i            (pd_ack[slice])
     );
 
     cf_tb_cover #(
@@ -561,6 +570,28 @@ module tb_cf_top;
       .waddr_i(waddr_i),
       .wdata_i(wdata_i)
   );
+
+  // The bypass unit of the tag pipeline reports its decisions at T2. A netlist has no such
+  // unit, and a target that is not elaborated leaves the bind without effect.
+`ifndef CF_NETLIST
+  bind cf_tagpipe_bypass cf_tb_bypass_probe #(
+      .CountWidth   ($bits(install_count_o)),
+      .SelectorWidth($bits(selector_o))
+  ) u_tb_bypass (
+      .move_i          (move_o),
+      .bypass_i        (bypass_o),
+      .low_priority_i  (low_priority_o),
+      .need_free_i     (need_free_o),
+      .need_tag_i      (need_tag_o),
+      .need_quota_i    (need_quota_o),
+      .aware_i         (aware_o),
+      .install_count_i (install_count_o),
+      .selector_i      (selector_o),
+      .follower_aware_i(follower_aware_o),
+      .leader_normal_i (leader_normal_o),
+      .leader_aware_i  (leader_aware_o)
+  );
+`endif
 
   // WATCHDOG
   always @(posedge clk) begin
