@@ -204,6 +204,13 @@ module cf_tb_cover
   bit sample_busy;
   int unsigned sample_degree;
   int unsigned sample_pf_event;
+  int unsigned sample_mode;
+  int unsigned sample_follower;
+  int unsigned sample_selector;
+  int unsigned sample_decision;
+  bit follower_q;
+  int unsigned selector_q;
+  bit dueling_q;
 
   // COVER POINTS
   covergroup install_cg;
@@ -274,6 +281,30 @@ module cf_tb_cover
     kind: coverpoint sample_pf_event {bins window_drop = {0}; bins merge = {1};}
   endgroup
 
+  covergroup bypass_mode_cg;
+    mode: coverpoint sample_mode {bins off = {0}; bins dueling = {1}; bins aware = {2};}
+  endgroup
+
+  covergroup bypass_follower_cg;
+    follower: coverpoint sample_follower {bins normal = {0}; bins aware = {1};}
+  endgroup
+
+  covergroup bypass_selector_cg;
+    selector: coverpoint sample_selector {bins bottom = {0}; bins top = {SelectorTop};}
+  endgroup
+
+  covergroup bypass_decision_cg;
+    decision: coverpoint sample_decision {
+      bins bypass = {BypassCoverBypass};
+      bins low_priority = {BypassCoverLowPriority};
+      bins prefetch_fill = {BypassCoverPrefetch};
+      bins every_32nd = {BypassCoverPeriod};
+      bins free_regions = {BypassCoverFree};
+      bins super_tag = {BypassCoverTag};
+      bins quota = {BypassCoverQuota};
+    }
+  endgroup
+
   install_cg install_cover = new();
   request_cg request_cover = new();
   strobe_cg strobe_cover = new();
@@ -286,6 +317,10 @@ module cf_tb_cover
   reset_cg reset_cover = new();
   prefetch_degree_cg prefetch_degree_cover = new();
   prefetch_event_cg prefetch_event_cover = new();
+  bypass_mode_cg bypass_mode_cover = new();
+  bypass_follower_cg bypass_follower_cover = new();
+  bypass_selector_cg bypass_selector_cover = new();
+  bypass_decision_cg bypass_decision_cover = new();
 
   // HELPERS
   function automatic int unsigned slot_index(int unsigned region, int unsigned slot);
@@ -703,6 +738,27 @@ module cf_tb_cover
         prefetch_event_cover.sample();
       end
 
+      // bypass
+      // The selector and the follower policy are sampled when they change in dueling mode,
+      // and only where the bypass unit is there to report them.
+      if (bypass_probes[Slice] != 0 && bypass_mode[Slice] == ModeDueling) begin
+        if (!dueling_q || bypass_follower_now[Slice] != follower_q) begin
+          sample_follower = int'(bypass_follower_now[Slice]);
+          bypass_follower_cover.sample();
+        end
+        if (!dueling_q || bypass_selector_now[Slice] != selector_q) begin
+          sample_selector = bypass_selector_now[Slice];
+          bypass_selector_cover.sample();
+        end
+      end
+      dueling_q  = bypass_mode[Slice] == ModeDueling;
+      follower_q = bypass_follower_now[Slice];
+      selector_q = bypass_selector_now[Slice];
+      while (bypass_cover[Slice].size() != 0) begin
+        sample_decision = int'(bypass_cover[Slice].pop_front());
+        bypass_decision_cover.sample();
+      end
+
       // register writes
       if (psel_i === 1'b1 && penable_i === 1'b1 && pwrite_i === 1'b1 && pready_i === 1'b1) begin
         case (paddr_i & 12'hFFC)
@@ -722,6 +778,10 @@ module cf_tb_cover
           end
           RegWbHigh: wb_high = int'(pwdata_i[4:0]);
           RegPfCtrl: pf_enabled = pwdata_i[PfEnableShift];
+          RegBypassCtrl: begin
+            sample_mode = pwdata_i[1:0] == 2'd3 ? 0 : int'(pwdata_i[1:0]);
+            bypass_mode_cover.sample();
+          end
           RegCtrl: begin
             if (pwdata_i[0]) begin
               events[Slice][EvScrubOn]++;
