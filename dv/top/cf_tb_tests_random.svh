@@ -5,6 +5,7 @@ import cf_tb_cover_pkg::*;
 // PROFILE SETTINGS
 localparam int unsigned CounterCount = 14;
 localparam int unsigned PfCounterCount = 6;
+localparam int unsigned BypassCounterCount = 2;
 localparam int unsigned CapacitySets = 3;
 localparam int unsigned CapacityBlocks = 48;  // three times the super-tags of a set
 localparam int unsigned HotSet = 5;
@@ -42,6 +43,8 @@ typedef enum int {
 // PROFILE STATE
 longint unsigned counter_totals[CounterCount];
 longint unsigned pf_counter_totals[PfCounterCount];
+longint unsigned bypass_counter_totals[BypassCounterCount];
+int unsigned bypass_checks_done;
 bit profile_prefetch;  // the even seeds run with the prefetcher on
 int unsigned counter_base[Slices][EvCount];
 int unsigned seen_base[Slices][SeenCount];
@@ -227,6 +230,118 @@ task automatic compare_prefetch_counters(input int unsigned slice,
            status);
 endtask
 
+// BYPASS
+// Both counters count decisions that the monitor takes from the bypass unit at T2 and checks
+// against its own rules, at the leave of their installs.
+task automatic compare_bypass_counters(input int unsigned slice,
+                                       input int unsigned values[BypassCounterCount]);
+  if (values[0] != window_seen(slice, SeenBypass)) begin
+    fail($sformatf("slice %0d CNT_BYPASS reads %0d, the bypassed installs give %0d", slice,
+                   values[0], window_seen(slice, SeenBypass)));
+  end
+  if (values[1] != window_seen(slice, SeenLowPriority)) begin
+    fail($sformatf("slice %0d CNT_LOW_PRIORITY reads %0d, the placed low-priority installs give %0d",
+                   slice, values[1], window_seen(slice, SeenLowPriority)));
+  end
+endtask
+
+// BYPASS_STATUS of every active slice against the testbench's selector, at a point where no
+// transaction is open. With every read known to count or not the prediction is one value.
+// Otherwise it is the range that the uncertain reads allow, and AWARE is checked only where the
+// whole range gives one answer.
+task automatic check_bypass_status();
+  for (int unsigned slice = 0; slice < Slices; slice++) begin
+    logic [31:0] status;
+    logic [31:0] control;
+    int aware;
+    if (!active[slice]) begin
+      continue;
+    end
+    reg_read(slice, RegBypassCtrl, control);
+    if (control !== (32'(bypass_mode[slice]) << BypassModeShift |
+                     32'(bypass_min_size[slice]) << BypassMinSizeShift)) begin
+      fail($sformatf("slice %0d BYPASS_CTRL reads %h, mode %0d and minimum size %0d written",
+                     slice, control, bypass_mode[slice], bypass_min_size[slice]));
+    end
+    reg_read(slice, RegBypassStatus, status);
+    aware = follower_aware(bypass_mode[slice], selector_low[slice], selector_high[slice]);
+    if (int'(status[11:0]) < selector_low[slice] || int'(status[11:0]) > selector_high[slice] ||
+        (status & ~32'h0001_0FFF) != '0 || (aware >= 0 && status[BypassAwareBit] != aware[0])) begin
+      fail($sformatf(
+           "slice %0d BYPASS_STATUS reads selector %0d aware %0d (%h) in mode %s, the reads give %0d to %0d and aware %0d",
+           slice,
+           status[11:0],
+           status[BypassAwareBit],
+           status,
+           bypass_mode[slice].name(),
+           selector_low[slice],
+           selector_high[slice],
+           aware
+           ));
+    end
+    if (!profile_prefetch && selector_low[slice] != selector_high[slice]) begin
+      fail($sformatf("slice %0d selector prediction %0d to %0d with the prefetcher off", slice,
+                     selector_low[slice], selector_high[slice]));
+    end
+    bypass_checks_done++;
+  end
+endtask
+
+// The mode of a profile follows its seed and its kind, so that each of the three modes meets
+// the prefetcher both on and off. The minimum size goes below 4 in most seeds, so that
+// compressed lines become candidates too.
+function automatic int unsigned profile_kind();
+  case (seed_stem(test_name))
+    "test_rand_capacity": return 0;
+    "test_rand_hot_lines": return 1;
+    "test_rand_streaming": return 2;
+    "test_rand_everything": return 3;
+    default: return 4;
+  endcase
+endfunction
+
+function automatic int unsigned profile_seed();
+  if (seed_stem(test_name) == test_name) begin
+    return 0;
+  end
+  return int'(test_name[test_name.len()-1]) - int'("0");
+endfunction
+
+function automatic tb_bypass_mode_e seed_bypass_mode();
+  if (profile_kind() == 4 || profile_seed() == 0) begin
+    return ModeOff;
+  end
+  return tb_bypass_mode_e'((profile_seed() + profile_kind()) % 3);
+endfunction
+
+function automatic int unsigned seed_min_size();
+  int unsigned sizes[7] = '{4, 4, 2, 1, 3, 2, 1};
+  return sizes[profile_seed()%7];
+endfunction
+
+task automatic bypass_setup(input tb_bypass_mode_e mode, input int unsigned min_size);
+  for (int unsigned slice = 0; slice < Slices; slice++) begin
+    reg_write(slice, RegBypassCtrl, 32'(mode) << BypassModeShift |
+              32'(min_size) << BypassMinSizeShift);
+  end
+  $display("[%0d] bypass mode %s, minimum size %0d", cycle, mode.name(), min_size);
+endtask
+
+task automatic profile_bypass_setup();
+  bypass_setup(seed_bypass_mode(), seed_min_size());
+endtask
+
+// The next mode in turn, written at a point where no transaction is open.
+task automatic profile_bypass_rotate();
+  bypass_setup(tb_bypass_mode_e'((bypass_mode[0] + 1) % 3), seed_min_size());
+endtask
+
+task automatic report_bypass_totals();
+  $display("counter CNT_BYPASS: %0d", bypass_counter_totals[0]);
+  $display("counter CNT_LOW_PRIORITY: %0d", bypass_counter_totals[1]);
+  $display("bypass status checked %0d times", bypass_checks_done);
+endtask
+
 // Waits until no downstream channel of any slice has had a valid for a while, so that no
 // event is on its way to a counter.
 task automatic wait_downstream_quiet();
@@ -276,6 +391,20 @@ task automatic gather_counters(input bit compare, input bit total = 1'b1);
     if (compare) begin
       compare_counters(slice, values);
     end
+    begin
+      int unsigned bypass_values[BypassCounterCount];
+      for (int unsigned index = 0; index < BypassCounterCount; index++) begin
+        logic [31:0] value;
+        reg_read(slice, RegCntBypass + 12'(4 * index), value);
+        bypass_values[index] = int'(value);
+        if (total) begin
+          bypass_counter_totals[index] += value;
+        end
+      end
+      if (compare) begin
+        compare_bypass_counters(slice, bypass_values);
+      end
+    end
     if (profile_prefetch) begin
       int unsigned pf_values[PfCounterCount];
       for (int unsigned index = 0; index < PfCounterCount; index++) begin
@@ -291,6 +420,9 @@ task automatic gather_counters(input bit compare, input bit total = 1'b1);
       end
     end
   end
+  if (compare) begin
+    check_bypass_status();
+  end
 endtask
 
 task automatic report_events();
@@ -305,6 +437,7 @@ task automatic report_events();
   end
   $display("counters compared at %0d points inside the profile and at its end", checkpoints_done);
   report_prefetch_totals();
+  report_bypass_totals();
 endtask
 
 task automatic report_prefetch_totals();
@@ -371,8 +504,13 @@ task automatic profile_start();
   for (int unsigned index = 0; index < PfCounterCount; index++) begin
     pf_counter_totals[index] = 0;
   end
+  for (int unsigned index = 0; index < BypassCounterCount; index++) begin
+    bypass_counter_totals[index] = 0;
+  end
+  bypass_checks_done = 0;
   profile_prefetch = prefetch_seed();
   profile_prefetch_setup();
+  profile_bypass_setup();
   for (int unsigned episode = 0; episode < EpisodeCount; episode++) begin
     episodes_done[episode] = 0;
   end
@@ -814,6 +952,7 @@ task automatic reset_episode();
   wait_init();
   power_mask = 0;
   profile_prefetch_setup();
+  profile_bypass_setup();
   mark_counter_base();
 endtask
 
@@ -846,10 +985,33 @@ task automatic profile_finish();
 endtask
 
 // PROFILES
+// The first set of a capacity window that holds an aware leader and no normal one, so that
+// the selector of a dueling run falls to 0.
+function automatic int unsigned aware_window();
+  int unsigned bases[$];
+  for (int unsigned base = 0; base < TbSets; base++) begin
+    int unsigned aware;
+    int unsigned normal;
+    aware  = 0;
+    normal = 0;
+    for (int unsigned offset = 0; offset < CapacitySets; offset++) begin
+      aware  += int'(set_kind((base + offset) % TbSets) == SetAwareLeader);
+      normal += int'(set_kind((base + offset) % TbSets) == SetNormalLeader);
+    end
+    if (aware != 0 && normal == 0) begin
+      bases.push_back(base);
+    end
+  end
+  return bases.size() == 0 ? 0 : bases[$urandom_range(bases.size() - 1)];
+endfunction
+
 task automatic test_rand_capacity();
   int unsigned set_base;
   profile_start();
   set_base = $urandom_range(TbSets - 1);
+  if (seed_bypass_mode() == ModeDueling) begin
+    set_base = aware_window();
+  end
   for (int unsigned round = 0; round < ProfileRounds; round++) begin
     capacity_traffic(1000, set_base);
     if (round % 2 == 1) begin
@@ -929,6 +1091,7 @@ task automatic test_rand_everything();
     run_episode(order[index]);
     if (index % 8 == 7) begin
       counter_checkpoint(1'b1);
+      profile_bypass_rotate();
       start_stall_toggle(500);
     end
   end
