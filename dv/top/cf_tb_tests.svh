@@ -1249,7 +1249,7 @@ task automatic test_registers();
   pf_reset = (32'd32 << PfHighShift) | (32'd8 << PfLowShift) | (32'hF << PfPartMaskShift) |
       (32'd2 << PfMaxDegreeShift);
   expect_reg(0, RegId, 32'h4346534C, "ID");
-  expect_reg(0, RegVersion, 32'h101, "VERSION");
+  expect_reg(0, RegVersion, 32'h102, "VERSION");
   expect_reg(0, RegWbHigh, 12, "WB_HIGH");
   expect_reg(0, RegWbLow, 4, "WB_LOW");
   expect_reg(0, RegWbAge, 4096, "WB_AGE");
@@ -1268,7 +1268,35 @@ task automatic test_registers();
   expect_reg(0, RegPfCtrl, 32'd1 << PfMaxDegreeShift, "PF_CTRL with MAX_DEGREE 1");
   reg_write(0, RegPfCtrl, pf_reset);
   expect_reg(0, RegPfCtrl, pf_reset, "PF_CTRL restored");
+  test_bypass_registers();
   finish_test();
+endtask
+
+// MODE 3 is stored as 0, MIN_SIZE 0 as 1 and above 4 as 4, and the selector rests at its
+// midpoint with no traffic.
+task automatic test_bypass_registers();
+  expect_reg(0, RegBypassCtrl, BypassCtrlReset, "BYPASS_CTRL");
+  expect_reg(0, RegBypassStatus, SelectorMid, "BYPASS_STATUS");
+  expect_reg(0, RegCntBypass, 0, "CNT_BYPASS");
+  expect_reg(0, RegCntLowPriority, 0, "CNT_LOW_PRIORITY");
+  reg_write(0, RegBypassCtrl, 32'hFFFF_FFFF);
+  expect_reg(0, RegBypassCtrl, 32'h40, "BYPASS_CTRL after ones");
+  reg_write(0, RegBypassCtrl, 32'h23);
+  expect_reg(0, RegBypassCtrl, 32'h20, "BYPASS_CTRL with MODE 3");
+  reg_write(0, RegBypassCtrl, 32'h01);
+  expect_reg(0, RegBypassCtrl, 32'h11, "BYPASS_CTRL with MIN_SIZE 0");
+  reg_write(0, RegBypassCtrl, 32'h52);
+  expect_reg(0, RegBypassCtrl, 32'h42, "BYPASS_CTRL with MIN_SIZE 5");
+  expect_reg(0, RegBypassStatus, SelectorMid | 32'h1_0000, "BYPASS_STATUS in aware mode");
+  reg_write(0, RegBypassCtrl, 32'h31);
+  expect_reg(0, RegBypassCtrl, 32'h31, "BYPASS_CTRL with MODE 1 and MIN_SIZE 3");
+  expect_reg(0, RegBypassStatus, SelectorMid, "BYPASS_STATUS in dueling mode");
+  reg_write(0, RegBypassStatus, 32'hFFFF_FFFF);
+  expect_reg(0, RegBypassStatus, SelectorMid, "BYPASS_STATUS after a write");
+  reg_write(0, RegBypassCtrl, BypassCtrlReset);
+  expect_reg(0, RegBypassCtrl, BypassCtrlReset, "BYPASS_CTRL restored");
+  expect_reg(0, RegBypassStatus, SelectorMid, "BYPASS_STATUS in mode 0");
+  check_bypass_status();
 endtask
 
 // DISPATCH

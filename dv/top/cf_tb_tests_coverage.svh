@@ -9,8 +9,9 @@ typedef struct {
 
 function automatic bit offset_mapped(logic [11:0] offset);
   return offset <= 12'h054 || offset == 12'h060 || offset == 12'h064 || offset == 12'h070 ||
-      offset == 12'h074 || (offset >= 12'h080 && offset <= 12'h088) || offset == 12'h090 ||
-      offset == 12'h094 || offset == 12'h0FC || (offset >= 12'h100 && offset <= 12'h14C);
+      offset == 12'h074 || (offset >= 12'h080 && offset <= 12'h088) ||
+      (offset >= 12'h090 && offset <= 12'h09C) || offset == 12'h0FC ||
+      (offset >= 12'h100 && offset <= 12'h154);
 endfunction
 
 // Power control is left out, because a write starts a power sequence.
@@ -21,7 +22,7 @@ function automatic reg_spec_t register_spec(logic [11:0] offset);
   spec.writable = '0;
   case (offset)
     12'h000: spec.reset = 32'h4346534C;
-    12'h004: spec.reset = 32'h0000_0101;
+    12'h004: spec.reset = 32'h0000_0102;
     12'h008: spec.writable = 32'h1;
     12'h00C: spec.reset = 32'h1;
     12'h010: begin
@@ -45,6 +46,11 @@ function automatic reg_spec_t register_spec(logic [11:0] offset);
       spec.reset = 32'h2008_0F20;
       spec.writable = 32'h7F7F_0F31;
     end
+    12'h098: begin
+      spec.reset = BypassCtrlReset;
+      spec.writable = 32'h73;
+    end
+    12'h09C: spec.reset = SelectorMid;
     default: begin
       if (offset >= 12'h020 && offset <= 12'h02C) begin
         spec.reset = 64 * TbSets;
@@ -56,7 +62,7 @@ function automatic reg_spec_t register_spec(logic [11:0] offset);
 endfunction
 
 task automatic check_register_resets(input string when);
-  for (int unsigned word = 0; word < 12'h150 / 4; word++) begin
+  for (int unsigned word = 0; word < 12'h158 / 4; word++) begin
     logic [11:0] offset;
     offset = 12'(word * 4);
     if (offset_mapped(offset) && offset != RegPowerCtrl) begin
@@ -72,7 +78,7 @@ task automatic test_register_map();
   check_register_resets("after reset");
 
   // writable fields and read-only bits
-  for (int unsigned word = 0; word < 12'h150 / 4; word++) begin
+  for (int unsigned word = 0; word < 12'h158 / 4; word++) begin
     reg_spec_t spec;
     logic [11:0] offset;
     logic [31:0] expected;
@@ -85,10 +91,13 @@ task automatic test_register_map();
     if (offset == RegPfCtrl) begin
       expected[PfMaxDegreeShift+:2] = 2'd2;  // a maximum degree of 3 is stored as 2
     end
+    if (offset == RegBypassCtrl) begin
+      expected = 32'h40;  // MODE 3 is stored as 0 and MIN_SIZE 7 as 4
+    end
     reg_write(0, offset, 32'hFFFF_FFFF);
     expect_reg(0, offset, expected, $sformatf("offset %h after writing ones", offset));
     reg_write(0, offset, 32'h0);
-    expect_reg(0, offset, spec.reset & ~spec.writable, $sformatf(
+    expect_reg(0, offset, offset == RegBypassCtrl ? 32'h10 : spec.reset & ~spec.writable, $sformatf(
                "offset %h after writing zero", offset));
     reg_write(0, offset, spec.reset);
   end
