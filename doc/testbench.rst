@@ -64,7 +64,9 @@ Event counters in the random profiles
 
 The profiles (``test_rand_*``) compare all fourteen counters of every slice
 exactly, and none only as a bound. With the prefetcher on they also compare
-its six counters (see `Prefetcher`_). They read them through APB at the end, after a whole-slice clean, and
+its six counters (see `Prefetcher`_), and they always compare the two bypass
+counters (see `Compressibility-aware bypass`_). They read them through APB at
+the end, after a whole-slice clean, and
 at a few points inside the profile where the traffic has been stopped. Before
 each reading the downstream channels of every slice must have shown no valid
 for 64 cycles, so that no event is still on its way to a counter. The window
@@ -270,6 +272,183 @@ the sums of hits, misses and merges still equal the requests accepted. The
 other counters keep their rules, so a prefetch fill counts in ``CNT_FILL``
 and the victims of a prefetch install in ``CNT_EVICTION``. ``PF_STATUS`` must
 read a degree of at most 2 at every comparison.
+
+Compressibility-aware bypass
+----------------------------
+
+The monitor takes each decision from the bypass unit of the tag pipeline
+through a probe bound into it (``move_o``, ``bypass_o``, ``low_priority_o``,
+the three ``need_*_o`` reasons, ``aware_o`` and the two leader outputs). It
+checks every decision against its own rules, which it computes from the slice
+wiring, the tag and back-pointer shadows, the reference model and the
+register writes it sees on APB. A move from T2 into T3 belongs to the next
+install that leaves T3, because T3 holds one pass and the pass ahead of it
+leaves no later than the cycle of the move.
+
+Candidates
+~~~~~~~~~~
+
+The monitor records for every MSHR entry its source, whether a write
+allocated or joined it and whether its fill failed. A hand-off must carry
+``clean_fill`` exactly when the source was memory, no write merged, the fill
+did not fail and the line is not poisoned. Its install must carry the same bit,
+and a full write never has it. The install of a clean fill must also have the
+reference size of the handed-off line.
+
+An install is a candidate when it is a clean fill whose reference size is at
+least ``MIN_SIZE`` and whose line the tag shadow does not hold when it leaves
+T3. In modes 1 and 2 every candidate must have a decision, and in every mode a
+decision must belong to a candidate.
+
+Decisions
+~~~~~~~~~
+
+Each decision is checked as follows:
+
+* The leader outputs match the leader rule of the architecture note, which
+  the testbench decodes on its own (sets 0, 5, 10 and 15 are normal leaders
+  and sets 3, 6, 9 and 12 aware leaders at 16 sets).
+* ``need_free`` matches the regions with a free slot in the back-pointer
+  shadow against the reference size. This is checked only while no region is
+  requested off and ``pd_req`` and ``pd_ack`` have been low for 8 cycles.
+* ``need_tag`` matches the tag shadow, where a super-tag without a valid line
+  is free.
+* ``need_quota`` matches the partition's occupancy, summed from the tag
+  shadow, plus the size against the last quota written, except within 4 cycles
+  of a quota write.
+* ``aware`` matches the policy of the set: normal in mode 0, aware in mode 2,
+  the leader's own policy for a leader in mode 1, and for a follower in mode 1
+  the side of the midpoint on which the whole selector range lies (see below).
+  Where the range spans the midpoint, the unit's policy is taken.
+* Under the aware policy a candidate that needs a victim is bypassed unless
+  the testbench's own count of such candidates stands at 31, in which case it
+  is placed at low priority and the count wraps. A candidate without a victim
+  is placed at low priority. Under the normal policy neither bit is set. The
+  count is cleared at reset and by a write of mode 0.
+
+A decision within 4 cycles of a ``BYPASS_CTRL`` write may have used either
+setting, so only the candidate rule is checked, under either minimum size, and
+the count follows the unit.
+
+After the leave of a bypassed install we check that no data is due, that no
+write-back entry is allocated in the cycle of the leave, that no array of the
+tag pipeline is written in the next cycle and that the tag shadow then lacks
+the line. A read hit or a data write of the line fails until another install
+of it leaves T3. A low-priority install must not write the LRU row in the
+cycle after its leave. The log gives how many other placed installs did write
+it, which shows that the LRU probe sees those writes.
+
+The SRAM activity check needs no change for a bypassed install. It is an
+install pass, so the tag and back-pointer arrays count its one read, and it
+sends no data command, so no region write is expected.
+
+Selector prediction
+~~~~~~~~~~~~~~~~~~~
+
+The testbench keeps the selector of each slice from the AR handshakes on its
+downstream port. The ARID names the MSHR entry, so the monitor knows whether
+the entry was allocated by a prefetch and whether a demand has joined it. In
+mode 1 a read of a normal leader counts up and one of an aware leader counts
+down, both saturating at 0 and at 63. The prediction is held at the midpoint
+32 in mode 0 and at reset, and kept in mode 2.
+
+With the prefetcher off every read counts, so the prediction is exact and
+``check_bypass_status()`` compares ``BYPASS_STATUS`` with it exactly. With the
+prefetcher on the prediction is a range:
+
+* A read of a prefetch entry that is still unjoined at its AR does not count.
+  The read was handed to the read queue before its AR, and a join only ever
+  clears the prefetch flag, so the entry was unjoined at the hand-over too.
+* A read of a prefetch entry joined before its AR may or may not count,
+  because the join may have come after the hand-over. Such a read moves only
+  the end of the range that it points to.
+
+A saturating step is monotonic, so the values that the uncertain reads allow
+form one range, whose ends are the predictions that count every uncertain
+read of one direction and none of the other. SELECTOR must lie in the range,
+and AWARE is checked where the whole range lies on one side of the midpoint.
+For a decision at T2 the range is widened further by one step for every open
+entry whose read has not yet had its AR, because the selector counts a read
+when it is handed over.
+
+``check_bypass_status()`` also compares ``BYPASS_CTRL`` with the value last
+written, clamped as the interface note gives. Tests call it at points where no
+transaction is open, and the random profiles call it at every counter
+comparison.
+
+Bypass counters
+~~~~~~~~~~~~~~~
+
+``CNT_BYPASS`` and ``CNT_LOW_PRIORITY`` are compared exactly at the same
+points and over the same window as the other counters. The expected counts are
+the decisions of the unit at the leave of their installs, after the checks
+above, and a low-priority install counts only when it has placed its line. A
+bypassed prefetch fill adds one to the expected ``CNT_PF_USELESS``.
+
+Modes of the random profiles
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The mode of a profile run is (seed + k) mod 3, where k is 0 for
+``test_rand_capacity``, 1 for ``test_rand_hot_lines``, 2 for
+``test_rand_streaming`` and 3 for ``test_rand_everything``. ``MIN_SIZE`` is 4
+at seed 1, 2 at seeds 2 and 5, 1 at seed 3 and 3 at seed 4. Each of the three
+modes therefore runs with the prefetcher both on and off. The setting is
+written at the start and again after every reset episode.
+``test_rand_everything`` also moves to the next mode at every checkpoint, so
+that dueling starts from a held value. A dueling capacity run takes a window
+of sets with an aware leader and no normal one, so that its selector falls to
+0, and the hot-lines profile, whose hot set is a normal leader, drives it to
+the top.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 18 18 18 18
+
+   * - profile
+     - seed 1
+     - seed 2 (prefetcher on)
+     - seed 3
+     - seed 4 (prefetcher on)
+   * - ``test_rand_capacity``
+     - dueling
+     - aware
+     - off
+     - dueling
+   * - ``test_rand_hot_lines``
+     - aware
+     - off
+     - dueling
+     - aware
+   * - ``test_rand_streaming``
+     - off
+     - dueling
+     - aware
+     - off
+   * - ``test_rand_everything``
+     - dueling, then in turn
+     - aware, then in turn
+     - off, then in turn
+     - dueling, then in turn
+
+``test_rand_capacity_s5`` (aware) and ``test_rand_streaming_s5`` (dueling) run
+with the prefetcher off at a minimum size of 2.
+
+The cover points of ``cf_tb_cover`` take each mode as written, each follower
+policy and both ends of the selector as the unit reports them in mode 1, and
+from the monitor's decisions a bypass, a low-priority install, a bypassed
+prefetch fill, the 32nd candidate with a victim and each of the three victim
+reasons.
+
+What is not checked
+~~~~~~~~~~~~~~~~~~~
+
+* The unit's own count (``install_count_o``) and its selector output are not
+  compared, because the note does not fix when they change. The selector is
+  compared through ``BYPASS_STATUS``.
+* ``need_free`` is not checked while a region is being powered down or up, and
+  ``need_quota`` not right after a quota write.
+* The every-32nd rule and the policy are checked only where the testbench
+  knows the mode, that is outside the 4 cycles around a ``BYPASS_CTRL`` write.
 
 Downstream writes and trackers
 ------------------------------
