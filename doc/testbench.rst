@@ -308,14 +308,15 @@ Each decision is checked as follows:
 * The leader outputs match the leader rule of the architecture note, which
   the testbench decodes on its own (sets 0, 5, 10 and 15 are normal leaders
   and sets 3, 6, 9 and 12 aware leaders at 16 sets).
-* ``need_free`` matches the regions with a free slot in the back-pointer
-  shadow against the reference size. This is checked only while no region is
-  requested off and ``pd_req`` and ``pd_ack`` have been low for 8 cycles.
-* ``need_tag`` matches the tag shadow, where a super-tag without a valid line
-  is free.
 * ``need_quota`` matches the partition's occupancy, summed from the tag
   shadow, plus the size against the last quota written, except within 4 cycles
   of a quota write.
+* Below quota, ``need_free`` matches the regions with a free slot in the
+  back-pointer shadow against the reference size, and ``need_tag`` matches the
+  tag shadow, where a super-tag without a valid line is free. The quota check
+  selects last, so at quota only the three reasons together are compared.
+  ``need_free`` is checked only while no region is requested off and
+  ``pd_req`` and ``pd_ack`` have been low for 8 cycles.
 * ``aware`` matches the policy of the set: normal in mode 0, aware in mode 2,
   the leader's own policy for a leader in mode 1, and for a follower in mode 1
   the side of the midpoint on which the whole selector range lies (see below).
@@ -362,6 +363,10 @@ prefetcher on the prediction is a range:
 * A read of a prefetch entry joined before its AR may or may not count,
   because the join may have come after the hand-over. Such a read moves only
   the end of the range that it points to.
+
+A read whose entry was open without its AR when ``BYPASS_CTRL`` was written
+is uncertain in the same way, because it may have been handed over under either
+mode.
 
 A saturating step is monotonic, so the values that the uncertain reads allow
 form one range, whose ends are the predictions that count every uncertain

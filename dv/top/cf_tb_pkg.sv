@@ -1735,6 +1735,15 @@ package cf_tb_pkg;
     end
   endfunction
 
+  // A read that may have counted before the mode left dueling.
+  function automatic void selector_guess(int unsigned slice, key_t key);
+    tb_bypass_mode_e mode;
+    mode = bypass_mode[slice];
+    bypass_mode[slice] = ModeDueling;
+    selector_read(slice, key, 1'b0);
+    bypass_mode[slice] = mode;
+  endfunction
+
   // A write of BYPASS_CTRL, stored with the clamps of the interface note. Mode off holds the
   // selector at its midpoint and clears the count, and the other modes start from the value
   // held.

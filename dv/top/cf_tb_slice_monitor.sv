@@ -214,6 +214,7 @@ module cf_tb_slice_monitor
   bit mshr_wrote[TbCfg.Mshrs];  // a write allocated or joined the entry
   mshr_src_e mshr_src[TbCfg.Mshrs];
   bit mshr_read_sent[TbCfg.Mshrs];  // its downstream read has had its AR
+  bit mshr_mode_unsure[TbCfg.Mshrs];  // a mode write came before its AR
   bit handoff_clean[key_t][$];  // clean fill from memory, by the testbench's rule
   int unsigned handoff_size[key_t][$];  // reference size of the handed-off line
   bit install_clean[TbCfg.CompEntries];
@@ -429,6 +430,7 @@ module cf_tb_slice_monitor
     mshr_wrote[index] = request.write;
     mshr_src[index] = request.src;
     mshr_read_sent[index] = 1'b0;
+    mshr_mode_unsure[index] = 1'b0;
   endfunction
 
   function automatic int close_mshr(key_t key, string how);
@@ -680,6 +682,15 @@ module cf_tb_slice_monitor
     end
     mshr_read_sent[id] = 1'b1;
     if (mshr_prefetch[id]) begin
+      return;
+    end
+    if (mshr_mode_unsure[id]) begin
+      // the read may have been handed over under either mode, and mode 0 undid it
+      if (bypass_mode[Slice] == ModeDueling) begin
+        selector_read(Slice, key, 1'b0);
+      end else if (bypass_mode[Slice] == ModeAware && bypass_mode_before[Slice] == ModeDueling) begin
+        selector_guess(Slice, key);
+      end
       return;
     end
     selector_read(Slice, key, !mshr_from_prefetch[id]);
@@ -1091,8 +1102,13 @@ module cf_tb_slice_monitor
 
   function automatic void on_register_write(logic [ApbAddrWidth-1:0] address, logic [31:0] data);
     case (address & 12'hFFC)
-      RegBypassCtrl: bypass_ctrl_write(Slice, data);
-      RegPowerCtrl:  power_requested = region_mask_t'(data & 32'hE);
+      RegBypassCtrl: begin
+        for (int unsigned index = 0; index < TbCfg.Mshrs; index++) begin
+          mshr_mode_unsure[index] |= mshr_open[index] && !mshr_read_sent[index];
+        end
+        bypass_ctrl_write(Slice, data);
+      end
+      RegPowerCtrl: power_requested = region_mask_t'(data & 32'hE);
       default: begin
         if ((address & 12'hFF0) == RegQuota0) begin
           quota[int'(address[3:2])] = data[QuotaWidth-1:0];
@@ -1521,6 +1537,7 @@ module cf_tb_slice_monitor
       mshr_from_prefetch[index] = 1'b0;
       mshr_wrote[index] = 1'b0;
       mshr_read_sent[index] = 1'b0;
+      mshr_mode_unsure[index] = 1'b0;
     end
     for (int unsigned index = 0; index < DownIds; index++) begin
       fill_error[index] = 1'b0;
