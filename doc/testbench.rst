@@ -320,7 +320,9 @@ Each decision is checked as follows:
 * ``aware`` matches the policy of the set: normal in mode 0, aware in mode 2,
   the leader's own policy for a leader in mode 1, and for a follower in mode 1
   the side of the midpoint on which the whole selector range lies (see below).
-  Where the range spans the midpoint, the unit's policy is taken.
+  Where the range spans the midpoint, the policy is not checked. The outcome
+  below is always checked under the unit's policy, so that a wrong policy is
+  reported once for each candidate and not again through the count.
 * Under the aware policy a candidate that needs a victim is bypassed unless
   the testbench's own count of such candidates stands at 31, in which case it
   is placed at low priority and the count wraps. A candidate without a victim

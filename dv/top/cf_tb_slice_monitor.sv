@@ -921,9 +921,9 @@ module cf_tb_slice_monitor
            t3_high
            ));
     end
-    if (policy < 0) begin
-      policy = move.aware;
-    end
+    // The outcome and the count follow the unit's policy, checked above, so that a wrong
+    // policy is not reported again at every later candidate.
+    policy = move.aware;
 
     // outcome, with the testbench's own count of candidates that needed a victim
     if (!settled) begin
