@@ -1233,6 +1233,7 @@ package cf_tb_pkg;
     SeenBypassPrefetch,  // of the bypassed installs, prefetch fills
     SeenBypassPeriod,  // candidates that needed a victim and were installed as the 32nd
     SeenCandidate,  // candidate installs leaving T3, by the testbench's own rule
+    SeenDecision,  // decisions of the bypass unit checked at the leave of their installs
     SeenLruAfterInstall,  // placed installs with an LRU row write in the next cycle
     SeenPlacedInstall,  // placed installs other than the low-priority ones
     SeenCount
@@ -1808,12 +1809,12 @@ package cf_tb_pkg;
   function automatic void report_bypass(int unsigned slice);
     if (seen[slice][SeenCandidate] != 0 || bypass_mode[slice] != ModeOff) begin
       $display(
-          "bypass slice %0d: mode %s min size %0d, %0d candidates, %0d bypassed (%0d prefetch fills), %0d at low priority (%0d as the 32nd), selector %0d to %0d after %0d counted and %0d uncertain reads, LRU row written after %0d of %0d other placed installs",
+          "bypass slice %0d: mode %s min size %0d, %0d candidates, %0d decisions, %0d bypassed (%0d prefetch fills), %0d at low priority (%0d as the 32nd), selector %0d to %0d after %0d counted and %0d uncertain reads, LRU row written after %0d of %0d other placed installs",
           slice, bypass_mode[slice].name(), bypass_min_size[slice], seen[slice][SeenCandidate],
-          seen[slice][SeenBypass], seen[slice][SeenBypassPrefetch], seen[slice][SeenLowPriority],
-          seen[slice][SeenBypassPeriod], selector_low[slice], selector_high[slice],
-          selector_counted[slice], selector_unsure[slice], seen[slice][SeenLruAfterInstall],
-          seen[slice][SeenPlacedInstall]);
+          seen[slice][SeenDecision], seen[slice][SeenBypass], seen[slice][SeenBypassPrefetch],
+          seen[slice][SeenLowPriority], seen[slice][SeenBypassPeriod], selector_low[slice],
+          selector_high[slice], selector_counted[slice], selector_unsure[slice],
+          seen[slice][SeenLruAfterInstall], seen[slice][SeenPlacedInstall]);
     end
   endfunction
 

@@ -1010,6 +1010,7 @@ module cf_tb_slice_monitor
            )
            ));
     end
+    seen[Slice][SeenDecision]++;
     check_decision(entry, key, move);
     if (move.bypass) begin
       seen[Slice][SeenBypass]++;
