@@ -1268,22 +1268,35 @@ task automatic test_registers();
   expect_reg(0, RegPfCtrl, 32'd1 << PfMaxDegreeShift, "PF_CTRL with MAX_DEGREE 1");
   reg_write(0, RegPfCtrl, pf_reset);
   expect_reg(0, RegPfCtrl, pf_reset, "PF_CTRL restored");
-
-  // BYPASS_CTRL stores MODE 3 as 0, MIN_SIZE 0 as 1 and MIN_SIZE above 4 as 4
-  expect_reg(0, 12'h098, 32'h40, "BYPASS_CTRL");
-  reg_write(0, 12'h098, 32'h21);
-  expect_reg(0, 12'h098, 32'h21, "BYPASS_CTRL with MODE 1 and MIN_SIZE 2");
-  reg_write(0, 12'h098, 32'hFFFF_FF52);
-  expect_reg(0, 12'h098, 32'h42, "BYPASS_CTRL with MODE 2 and MIN_SIZE 5");
-  reg_write(0, 12'h098, 32'h33);
-  expect_reg(0, 12'h098, 32'h30, "BYPASS_CTRL with MODE 3 and MIN_SIZE 3");
-  reg_write(0, 12'h098, 32'h60);
-  expect_reg(0, 12'h098, 32'h40, "BYPASS_CTRL with MIN_SIZE 6");
-  reg_write(0, 12'h098, 32'h0);
-  expect_reg(0, 12'h098, 32'h10, "BYPASS_CTRL with MIN_SIZE 0");
-  reg_write(0, 12'h098, 32'h40);
-  expect_reg(0, 12'h098, 32'h40, "BYPASS_CTRL restored");
+  test_bypass_registers();
   finish_test();
+endtask
+
+// MODE 3 is stored as 0, MIN_SIZE 0 as 1 and above 4 as 4, and the selector rests at its
+// midpoint with no traffic.
+task automatic test_bypass_registers();
+  expect_reg(0, RegBypassCtrl, BypassCtrlReset, "BYPASS_CTRL");
+  expect_reg(0, RegBypassStatus, SelectorMid, "BYPASS_STATUS");
+  expect_reg(0, RegCntBypass, 0, "CNT_BYPASS");
+  expect_reg(0, RegCntLowPriority, 0, "CNT_LOW_PRIORITY");
+  reg_write(0, RegBypassCtrl, 32'hFFFF_FFFF);
+  expect_reg(0, RegBypassCtrl, 32'h40, "BYPASS_CTRL after ones");
+  reg_write(0, RegBypassCtrl, 32'h23);
+  expect_reg(0, RegBypassCtrl, 32'h20, "BYPASS_CTRL with MODE 3");
+  reg_write(0, RegBypassCtrl, 32'h01);
+  expect_reg(0, RegBypassCtrl, 32'h11, "BYPASS_CTRL with MIN_SIZE 0");
+  reg_write(0, RegBypassCtrl, 32'h52);
+  expect_reg(0, RegBypassCtrl, 32'h42, "BYPASS_CTRL with MIN_SIZE 5");
+  expect_reg(0, RegBypassStatus, SelectorMid | 32'h1_0000, "BYPASS_STATUS in aware mode");
+  reg_write(0, RegBypassCtrl, 32'h31);
+  expect_reg(0, RegBypassCtrl, 32'h31, "BYPASS_CTRL with MODE 1 and MIN_SIZE 3");
+  expect_reg(0, RegBypassStatus, SelectorMid, "BYPASS_STATUS in dueling mode");
+  reg_write(0, RegBypassStatus, 32'hFFFF_FFFF);
+  expect_reg(0, RegBypassStatus, SelectorMid, "BYPASS_STATUS after a write");
+  reg_write(0, RegBypassCtrl, BypassCtrlReset);
+  expect_reg(0, RegBypassCtrl, BypassCtrlReset, "BYPASS_CTRL restored");
+  expect_reg(0, RegBypassStatus, SelectorMid, "BYPASS_STATUS in mode 0");
+  check_bypass_status();
 endtask
 
 // DISPATCH

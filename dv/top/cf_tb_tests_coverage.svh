@@ -47,10 +47,10 @@ function automatic reg_spec_t register_spec(logic [11:0] offset);
       spec.writable = 32'h7F7F_0F31;
     end
     12'h098: begin
-      spec.reset = 32'h40;
+      spec.reset = BypassCtrlReset;
       spec.writable = 32'h73;
     end
-    12'h09C: spec.reset = 32'(1 << ($clog2(TbCfg.LeaderSets) + 3));  // selector midpoint
+    12'h09C: spec.reset = SelectorMid;
     default: begin
       if (offset >= 12'h020 && offset <= 12'h02C) begin
         spec.reset = 64 * TbSets;
@@ -91,17 +91,14 @@ task automatic test_register_map();
     if (offset == RegPfCtrl) begin
       expected[PfMaxDegreeShift+:2] = 2'd2;  // a maximum degree of 3 is stored as 2
     end
-    if (offset == 12'h098) begin
+    if (offset == RegBypassCtrl) begin
       expected = 32'h40;  // MODE 3 is stored as 0 and MIN_SIZE 7 as 4
     end
     reg_write(0, offset, 32'hFFFF_FFFF);
     expect_reg(0, offset, expected, $sformatf("offset %h after writing ones", offset));
     reg_write(0, offset, 32'h0);
-    expected = spec.reset & ~spec.writable;
-    if (offset == 12'h098) begin
-      expected = 32'h10;  // MIN_SIZE 0 is stored as 1
-    end
-    expect_reg(0, offset, expected, $sformatf("offset %h after writing zero", offset));
+    expect_reg(0, offset, offset == RegBypassCtrl ? 32'h10 : spec.reset & ~spec.writable, $sformatf(
+               "offset %h after writing zero", offset));
     reg_write(0, offset, spec.reset);
   end
   reg_write(0, RegMaintCmd, 32'h7FFF_FFFF);
