@@ -6,9 +6,6 @@ localparam logic [11:0] BypassRegLowPriority = 12'h154;
 localparam int unsigned BypassModeOff = 0;
 localparam int unsigned BypassModeDueling = 1;
 localparam int unsigned BypassModeAware = 2;
-localparam int unsigned BypassMinSizeShift = 4;
-localparam int unsigned BypassAwareBit = 16;
-localparam logic [31:0] BypassCtrlReset = 32'h0000_0040;
 localparam int unsigned BypassLeaderBits = $clog2(TbCfg.LeaderSets);
 localparam int unsigned BypassOffsetBits = TbSetWidth - BypassLeaderBits;
 localparam int unsigned BypassSelectorTop = 2 ** (BypassLeaderBits + 4) - 1;
@@ -115,14 +112,14 @@ function automatic int first_cycle(ref int unsigned cycles[key_t][$], input key_
 endfunction
 
 // REGISTERS
-task automatic bypass_mode(input int unsigned mode, input int unsigned min_size = RawSize);
+task automatic bypass_set_mode(input int unsigned mode, input int unsigned min_size = RawSize);
   reg_write(0, BypassRegCtrl, 32'(mode) | (32'(min_size) << BypassMinSizeShift));
 endtask
 
 // Off and back, so that the count of candidates that needed a victim starts from zero.
 task automatic bypass_restart(input int unsigned mode = BypassModeAware);
-  bypass_mode(BypassModeOff);
-  bypass_mode(mode);
+  bypass_set_mode(BypassModeOff);
+  bypass_set_mode(mode);
 endtask
 
 task automatic bypass_read_counts(output bypass_counts_t counts);
@@ -208,7 +205,7 @@ endtask
 
 task automatic bypass_begin(input int unsigned mode = BypassModeAware);
   mark_counter_base();
-  bypass_mode(mode);
+  bypass_set_mode(mode);
 endtask
 
 task automatic bypass_end();
@@ -311,7 +308,7 @@ task automatic test_bypass_free_space_low_priority();
     aware = round == 1;
     set   = aware ? 11 : 8;
     what  = aware ? "aware" : "mode off";
-    bypass_mode(aware ? BypassModeAware : BypassModeOff);
+    bypass_set_mode(aware ? BypassModeAware : BypassModeOff);
     bypass_fill_super_tags(set, 1, 1);
     candidate = line_at(set, 1, 1);
     directed_seed(candidate, RawSize);
@@ -349,7 +346,7 @@ task automatic test_bypass_every_32nd();
   addr_t candidates[$];
   bypass_begin(BypassModeOff);
   bypass_fill_super_tags(4, 1);
-  bypass_mode(BypassModeAware);
+  bypass_set_mode(BypassModeAware);
   for (int unsigned index = 0; index < BypassInstallPeriod; index++) begin
     candidates.push_back(line_at(4, 20 + index, index % SuperLines));
     directed_seed(candidates[index], RawSize);
@@ -494,7 +491,7 @@ task automatic test_bypass_refetch_counts_in_selector();
   bypass_settle();
   bypass_expect_status(BypassSelectorMid, 0, "mode off");
 
-  bypass_mode(BypassModeDueling);
+  bypass_set_mode(BypassModeDueling);
   bypass_model = BypassSelectorMid;
   bypass_model_on = 1'b1;
   bypass_refetch(normal, "refetch in a normal leader");
@@ -693,7 +690,7 @@ endtask
 task automatic test_bypass_power_down_under_traffic();
   int unsigned bypassed;
   mark_counter_base();
-  bypass_mode(BypassModeAware, 2);
+  bypass_set_mode(BypassModeAware, 2);
   power_warm_up();
   power_step(4'b0100, 200);
   power_step(4'b1110, 200);
@@ -772,7 +769,7 @@ task automatic test_bypass_mode_changes_under_traffic();
     random_traffic(300, TbSets, 10);
     begin
       clocks(300);
-      bypass_mode(BypassModeDueling);
+      bypass_set_mode(BypassModeDueling);
       for (int unsigned reading = 0; reading < 8; reading++) begin
         clocks(40);
         bypass_status(selector, aware);
@@ -813,7 +810,7 @@ task automatic test_bypass_mode_changes_under_traffic();
     random_traffic(300, TbSets, 10);
     begin
       clocks(300);
-      bypass_mode(BypassModeAware);
+      bypass_set_mode(BypassModeAware);
       bypass_status(held, aware);
       if (!aware) begin
         fail("AWARE reads 0 in mode 2");
@@ -830,7 +827,7 @@ task automatic test_bypass_mode_changes_under_traffic();
     random_traffic(300, TbSets, 10);
     begin
       clocks(300);
-      bypass_mode(BypassModeOff);
+      bypass_set_mode(BypassModeOff);
       for (int unsigned reading = 0; reading < 8; reading++) begin
         bypass_expect_status(BypassSelectorMid, 0, "off, selector at its midpoint");
         clocks(40);
@@ -848,7 +845,7 @@ endtask
 task automatic bypass_candidates_in_flight(input int unsigned first_tag);
   int unsigned waited;
   addr_t first;
-  bypass_mode(BypassModeAware);
+  bypass_set_mode(BypassModeAware);
   bypass_fill_super_tags(9, 1);
   set_memory(60);
   first = line_at(9, first_tag, 0);
@@ -900,7 +897,7 @@ task automatic test_bypass_reset_with_candidates();
   @(posedge clk);
   release_cycle = cycle;
   mark_counter_base();
-  bypass_mode(BypassModeAware);
+  bypass_set_mode(BypassModeAware);
   wait_idle();
   bypass_settle();
   accepted = first_cycle(bypass_arrival, key_of(miss));
