@@ -587,5 +587,6 @@ module tb_cf_top;
   `include "cf_tb_tests_prefetch_random.svh"
   `include "cf_tb_tests_prefetch.svh"
   `include "cf_tb_tests_pf_targets.svh"
+  `include "cf_tb_tests_bypass_targets.svh"
 
 endmodule
