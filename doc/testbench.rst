@@ -416,3 +416,61 @@ whole-slice clean and a comparison of memory with the model.
   400 cycles while a downstream read is queued behind a stalled AR, the buffer
   is below ``WB_HIGH`` and more than eight entries are free. None may be
   written before the read leaves, and all four must be written after it.
+
+Bypass targets
+--------------
+
+The targets of the compressibility-aware bypass run on slice 0 alone with the
+prefetcher off. At the testbench's 16 sets with 4 leader sets per policy, the
+normal leaders are sets 0, 5, 10 and 15 and the aware leaders sets 3, 6, 9 and
+12, so half the sets are leaders and the selector has 6 bits (top value 63,
+midpoint 32). Both tests first check the testbench's own leader decode against
+the 64-set leaders that the interface note lists and against the full-size
+pattern of the architecture note.
+
+We count downstream reads as the AR handshakes of the memory model and region
+row writes as the write enables of the four data RAMs, taken from the RAM
+probes. A read hits when no downstream AR of its line comes between its AR and
+its last R beat.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - test
+     - traffic and target
+   * - ``test_bypass_target_mixed``
+     - Sixteen IDs read a working set of 16 one-sub-block lines per set, one
+       per super-block, in rounds, and 2 raw lines per set in every round, each
+       in a new super-block and read once, shuffled among them. The slice is
+       emptied and the traffic runs for 10 rounds in mode off, then dueling,
+       then aware, and rounds 2 to 10 are measured. Dueling must make at least
+       35% fewer downstream reads and 50% fewer region row writes than mode
+       off, and aware mode at least 40% fewer downstream reads.
+   * - ``test_bypass_target_phase``
+     - The mixed traffic in dueling mode until ``BYPASS_STATUS`` reads a
+       SELECTOR of 63, polled every 8 cycles during each round and failing
+       after 60,000 cycles. Then 8 raw lines per set, as two whole
+       super-blocks (half the cache), are read in 10 shuffled rounds. AWARE
+       must read 0 after round 4 at the latest, and from round 8 on at least
+       95% of the reads to follower sets must hit. The hit rates of both kinds
+       of leader are printed beside it.
+   * - ``*_dueling``
+     - ``test_dr9_idle_hit_latency``, ``test_dr12_line_read_utilization``,
+       both ``test_dr11`` tests, ``test_capacity_dense_super_blocks`` and
+       ``test_pf_sequential_stream`` run unchanged after a write of
+       ``BYPASS_CTRL.MODE`` = 1 to every slice, with their own targets and the
+       SRAM activity check at their end.
+
+The mixed test also checks its own counting in every mode. Reads alone cause no
+write-back, so the region row writes must equal the downstream reads plus
+three for every raw line read, less four for every bypass in ``CNT_BYPASS``.
+In mode off it expects no bypass or low-priority insertion and a SELECTOR of
+32.
+
+The phase test uses whole super-blocks because the release victim choice
+cannot hold a raw working set spread one line per super-block beside the stale
+hot lines. Each miss evicts the member of the cold group that frees the most
+sub-blocks, which is then mostly another raw line of the working set, and with
+8 such lines per set only about 30% of the reads hit in every set, whatever the
+mode.
