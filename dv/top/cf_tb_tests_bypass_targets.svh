@@ -145,9 +145,11 @@ always @(posedge clk or negedge rst_n) begin
   end else begin
     if (g_slice[0].m_arvalid === 1'b1 && g_slice[0].m_arready === 1'b1) begin
       key_t key;
+      line_class_e line_kind;
       key = key_of(g_slice[0].m_araddr);
+      line_kind = class_of(key);
       target_down[key] = target_down.exists(key) ? target_down[key] + 1 : 1;
-      target_down_by_class[class_of(key)]++;
+      target_down_by_class[line_kind] += 1;
     end
 
     if (s_arvalid[0] === 1'b1 && s_arready[0] === 1'b1) begin
@@ -162,12 +164,14 @@ always @(posedge clk or negedge rst_n) begin
       key_t key;
       int unsigned down_before;
       set_kind_e kind;
+      line_class_e line_kind;
       key = target_open_key[s_rid[0]].pop_front();
       down_before = target_open_down[s_rid[0]].pop_front();
       kind = set_kind(int'(key[4+:TbSetWidth]));
-      watched_reads[class_of(key)][kind]++;
+      line_kind = class_of(key);
+      watched_reads[line_kind][kind] += 1;
       if ((target_down.exists(key) ? target_down[key] : 0) == down_before) begin
-        watched_hits[class_of(key)][kind]++;
+        watched_hits[line_kind][kind] += 1;
       end
     end
   end
