@@ -474,3 +474,10 @@ hot lines. Each miss evicts the member of the cold group that frees the most
 sub-blocks, which is then mostly another raw line of the working set, and with
 8 such lines per set only about 30% of the reads hit in every set, whatever the
 mode.
+
+The dueling targets were set for 64 sets, where 8 of 64 sets are leaders. At
+16 sets the 4 normal leaders are a quarter of the sets and keep their share of
+the misses of mode off in every mode, so the dueling mode cannot cut the
+downstream reads of the mixed traffic by much more than three quarters of what
+the aware mode cuts. The test measures 28% against its 35% and is listed as a
+known failure.
