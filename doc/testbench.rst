@@ -480,4 +480,5 @@ The dueling targets were set for 64 sets, where 8 of 64 sets are leaders. At
 the misses of mode off in every mode, so the dueling mode cannot cut the
 downstream reads of the mixed traffic by much more than three quarters of what
 the aware mode cuts. The test measures 28% against its 35% and is listed as a
-known failure.
+known failure. The aware mode cuts them by 43% in the simulator and 39% in
+Verilator, whose shuffles differ, so its 40% has no margin either.
