@@ -620,5 +620,6 @@ module tb_cf_top;
   `include "cf_tb_tests_pf_targets.svh"
   `include "cf_tb_tests_ar_fields.svh"
   `include "cf_tb_tests_bypass.svh"
+  `include "cf_tb_tests_bypass_targets.svh"
 
 endmodule
