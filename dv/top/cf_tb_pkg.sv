@@ -8,8 +8,12 @@ package cf_tb_pkg;
   import cf_ref_comp_pkg::*;
 
   // GEOMETRY
-  // The gate-level build (CF_NETLIST) runs the 64-set layout netlist in every slice.
+  // The gate-level build (CF_NETLIST) runs the 64-set layout netlist in every slice, and the
+  // build of tb_cf_top_64.f the RTL at the same size.
 `ifdef CF_NETLIST
+`define CF_TB_SETS_64
+`endif
+`ifdef CF_TB_SETS_64
   localparam cf_cfg_t TbCfg = '{
       Sets: 64,
       AddrWidth: CfTestCfg.AddrWidth,

@@ -7,11 +7,6 @@ localparam int unsigned TargetMinSizeShift = 4;
 localparam int unsigned TargetAwareShift = 16;
 localparam int unsigned TargetMinSize = 4;
 
-localparam int unsigned LeaderBits = $clog2(Cfg.LeaderSets);
-localparam int unsigned SelectorBits = LeaderBits + 4;
-localparam int unsigned SelectorTop = 2 ** SelectorBits - 1;
-localparam int unsigned SelectorMidpoint = 2 ** (SelectorBits - 1);
-
 localparam int unsigned MixedIds = 16;
 localparam int unsigned MixedHotLines = 16;  // one-sub-block lines per set, one per super-block
 localparam int unsigned MixedRawLines = 2;  // raw lines per set and round, each read once
@@ -35,14 +30,14 @@ localparam int unsigned PhaseTag = 9000;
 
 // SET KINDS
 typedef enum int unsigned {
-  SetFollower,
-  SetNormalLeader,
-  SetAwareLeader
-} set_kind_e;
+  TargetFollower,
+  TargetNormalLeader,
+  TargetAwareLeader
+} target_set_e;
 
 // The top bits of the set index name its constituency, whose normal leader has the
 // constituency as its low bits and whose aware leader has their complement.
-function automatic set_kind_e leader_kind(int unsigned set, int unsigned set_bits,
+function automatic target_set_e leader_kind(int unsigned set, int unsigned set_bits,
                                           int unsigned leader_bits);
   int unsigned offset_bits;
   int unsigned mask;
@@ -53,22 +48,22 @@ function automatic set_kind_e leader_kind(int unsigned set, int unsigned set_bit
   constituency = set >> offset_bits;
   offset = set & mask;
   if (offset == constituency) begin
-    return SetNormalLeader;
+    return TargetNormalLeader;
   end
   if (offset == (~constituency & mask)) begin
-    return SetAwareLeader;
+    return TargetAwareLeader;
   end
-  return SetFollower;
+  return TargetFollower;
 endfunction
 
-function automatic set_kind_e set_kind(int unsigned set);
+function automatic target_set_e target_set_kind(int unsigned set);
   return leader_kind(set, TbSetWidth, LeaderBits);
 endfunction
 
-function automatic string kind_name(set_kind_e kind);
+function automatic string kind_name(target_set_e kind);
   case (kind)
-    SetNormalLeader: return "normal leaders";
-    SetAwareLeader: return "aware leaders";
+    TargetNormalLeader: return "normal leaders";
+    TargetAwareLeader: return "aware leaders";
     default: return "followers";
   endcase
 endfunction
@@ -83,11 +78,11 @@ task automatic check_leader_rule();
   normal_64 = '{0, 17, 34, 51};
   aware_64  = '{15, 30, 45, 60};
   for (int unsigned set = 0; set < 64; set++) begin
-    set_kind_e expected;
-    expected = SetFollower;
+    target_set_e expected;
+    expected = TargetFollower;
     foreach (normal_64[index]) begin
-      if (normal_64[index] == set) expected = SetNormalLeader;
-      if (aware_64[index] == set) expected = SetAwareLeader;
+      if (normal_64[index] == set) expected = TargetNormalLeader;
+      if (aware_64[index] == set) expected = TargetAwareLeader;
     end
     if (leader_kind(set, 6, 2) != expected) begin
       fail($sformatf(
@@ -97,9 +92,9 @@ task automatic check_leader_rule();
   for (int unsigned constituency = 0; constituency < 32; constituency++) begin
     if (leader_kind(
             (constituency << 6) | constituency, 11, 5
-        ) != SetNormalLeader || leader_kind(
+        ) != TargetNormalLeader || leader_kind(
             (constituency << 6) | 32 | (~constituency & 31), 11, 5
-        ) != SetAwareLeader) begin
+        ) != TargetAwareLeader) begin
       fail($sformatf("leader decode at full size misses constituency %0d", constituency));
     end
   end
@@ -107,8 +102,8 @@ task automatic check_leader_rule();
   normal_sets = "";
   aware_sets  = "";
   for (int unsigned set = 0; set < TbSets; set++) begin
-    if (set_kind(set) == SetNormalLeader) normal_sets = {normal_sets, $sformatf(" %0d", set)};
-    if (set_kind(set) == SetAwareLeader) aware_sets = {aware_sets, $sformatf(" %0d", set)};
+    if (target_set_kind(set) == TargetNormalLeader) normal_sets = {normal_sets, $sformatf(" %0d", set)};
+    if (target_set_kind(set) == TargetAwareLeader) aware_sets = {aware_sets, $sformatf(" %0d", set)};
   end
   $display("%0d sets, %0d leaders per policy: normal%s, aware%s, selector %0d bits", TbSets,
            Cfg.LeaderSets, normal_sets, aware_sets, SelectorBits);
@@ -163,11 +158,11 @@ always @(posedge clk or negedge rst_n) begin
         target_open_key[s_rid[0]].size() != 0) begin
       key_t key;
       int unsigned down_before;
-      set_kind_e kind;
+      target_set_e kind;
       line_class_e line_kind;
       key = target_open_key[s_rid[0]].pop_front();
       down_before = target_open_down[s_rid[0]].pop_front();
-      kind = set_kind(int'(key[4+:TbSetWidth]));
+      kind = target_set_kind(int'(key[4+:TbSetWidth]));
       line_kind = class_of(key);
       watched_reads[line_kind][kind] += 1;
       if ((target_down.exists(key) ? target_down[key] : 0) == down_before) begin
@@ -198,7 +193,7 @@ function automatic real hit_pct(int unsigned hits, int unsigned reads);
 endfunction
 
 // Programs BYPASS_CTRL of every slice and reads it back from slice 0.
-task automatic bypass_setup(input bypass_mode_e mode);
+task automatic target_bypass_setup(input bypass_mode_e mode);
   logic [31:0] value;
   value = 32'(mode) | (32'(TargetMinSize) << TargetMinSizeShift);
   for (int unsigned slice = 0; slice < Slices; slice++) begin
@@ -299,7 +294,7 @@ task automatic mixed_run(input bypass_mode_e mode, input int unsigned hot_tag,
   bit saturated;
 
   run_maint(0, MaintCleanInvalidate, ScopeAll, '0, '0);
-  bypass_setup(mode);
+  target_bypass_setup(mode);
   place_hot_lines(hot_tag);
   mixed_round(hot_tag, raw_tag, 1'b0, saturated);
 
@@ -367,12 +362,12 @@ task automatic mixed_run(input bypass_mode_e mode, input int unsigned hot_tag,
   if (mode == BypassOff && (result.bypassed != 0 || result.low_priority != 0)) begin
     fail("CNT_BYPASS or CNT_LOW_PRIORITY counts in mode off");
   end
-  if (mode == BypassOff && (result.selector != SelectorMidpoint || result.aware)) begin
+  if (mode == BypassOff && (result.selector != SelectorMid || result.aware)) begin
     fail($sformatf(
          "mode off: SELECTOR %0d and AWARE %0d, expected %0d and 0",
          result.selector,
          result.aware,
-         SelectorMidpoint
+         SelectorMid
          ));
   end
   if (mode == BypassAware && !result.aware) begin
@@ -443,7 +438,7 @@ task automatic test_bypass_target_phase();
   addr_t lines[$];
 
   check_leader_rule();
-  bypass_setup(BypassDueling);
+  target_bypass_setup(BypassDueling);
   place_hot_lines(HotTag);
   start = cycle;
   rounds = 0;
@@ -500,12 +495,12 @@ task automatic test_bypass_target_phase();
              $sformatf(
                  {"raw working set round %0d: hits %0d of %0d in followers, %0d of %0d in normal ",
                   "leaders, %0d of %0d in aware leaders, SELECTOR %0d, AWARE %0d"}, round,
-                   hits_after[SetFollower] - hits_before[SetFollower],
-                   reads_after[SetFollower] - reads_before[SetFollower],
-                   hits_after[SetNormalLeader] - hits_before[SetNormalLeader],
-                   reads_after[SetNormalLeader] - reads_before[SetNormalLeader],
-                   hits_after[SetAwareLeader] - hits_before[SetAwareLeader],
-                   reads_after[SetAwareLeader] - reads_before[SetAwareLeader], selector, aware));
+                   hits_after[TargetFollower] - hits_before[TargetFollower],
+                   reads_after[TargetFollower] - reads_before[TargetFollower],
+                   hits_after[TargetNormalLeader] - hits_before[TargetNormalLeader],
+                   reads_after[TargetNormalLeader] - reads_before[TargetNormalLeader],
+                   hits_after[TargetAwareLeader] - hits_before[TargetAwareLeader],
+                   reads_after[TargetAwareLeader] - reads_before[TargetAwareLeader], selector, aware));
     if (round >= PhaseHitFrom) begin
       for (int kind = 0; kind < 3; kind++) begin
         late_reads[kind] += reads_after[kind] - reads_before[kind];
@@ -519,9 +514,9 @@ task automatic test_bypass_target_phase();
                {"raw working set of %0d lines per set, rounds %0d to %0d: followers hit %0.1f%% ",
                 "(target %0d%%), normal leaders %0.1f%%, aware leaders %0.1f%%, followers normal ",
                 "from round %0d (target %0d)"}, PhaseLines, PhaseHitFrom, PhaseRounds, hit_pct(
-                 late_hits[SetFollower], late_reads[SetFollower]), PhaseHitPct, hit_pct(
-                 late_hits[SetNormalLeader], late_reads[SetNormalLeader]), hit_pct(
-                 late_hits[SetAwareLeader], late_reads[SetAwareLeader]), normal_round,
+                 late_hits[TargetFollower], late_reads[TargetFollower]), PhaseHitPct, hit_pct(
+                 late_hits[TargetNormalLeader], late_reads[TargetNormalLeader]), hit_pct(
+                 late_hits[TargetAwareLeader], late_reads[TargetAwareLeader]), normal_round,
                  PhaseNormalWithin));
   if (normal_round == 0 || normal_round > PhaseNormalWithin) begin
     fail($sformatf(
@@ -529,12 +524,12 @@ task automatic test_bypass_target_phase();
          normal_round == 0 ? PhaseRounds : PhaseNormalWithin
          ));
   end
-  if (late_reads[SetFollower] == 0 ||
-      late_hits[SetFollower] * 100 < PhaseHitPct * late_reads[SetFollower]) begin
+  if (late_reads[TargetFollower] == 0 ||
+      late_hits[TargetFollower] * 100 < PhaseHitPct * late_reads[TargetFollower]) begin
     fail($sformatf(
          "followers hit %0d of %0d raw working-set reads from round %0d on",
-         late_hits[SetFollower],
-         late_reads[SetFollower],
+         late_hits[TargetFollower],
+         late_reads[TargetFollower],
          PhaseHitFrom
          ));
   end
@@ -543,32 +538,32 @@ endtask
 
 // RELEASE AND PREFETCHER TARGETS IN DUELING MODE
 task automatic test_dr9_idle_hit_latency_dueling();
-  bypass_setup(BypassDueling);
+  target_bypass_setup(BypassDueling);
   test_dr9_idle_hit_latency();
 endtask
 
 task automatic test_dr12_line_read_utilization_dueling();
-  bypass_setup(BypassDueling);
+  target_bypass_setup(BypassDueling);
   test_dr12_line_read_utilization();
 endtask
 
 task automatic test_dr11_streaming_miss_utilization_dueling();
-  bypass_setup(BypassDueling);
+  target_bypass_setup(BypassDueling);
   test_dr11_streaming_miss_utilization();
 endtask
 
 task automatic test_dr11_streaming_dirty_utilization_dueling();
-  bypass_setup(BypassDueling);
+  target_bypass_setup(BypassDueling);
   test_dr11_streaming_dirty_utilization();
 endtask
 
 task automatic test_capacity_dense_super_blocks_dueling();
-  bypass_setup(BypassDueling);
+  target_bypass_setup(BypassDueling);
   capacity_run(1'b0);
 endtask
 
 task automatic test_pf_sequential_stream_dueling();
-  bypass_setup(BypassDueling);
+  target_bypass_setup(BypassDueling);
   test_pf_sequential_stream();
 endtask
 
