@@ -27,6 +27,8 @@ const
   EccErrors: true;        -- uncorrectable errors in clean lines, scrub and ECC invalidation
   Prefetch: true;         -- prefetch passes, flagged MSHR entries and prefetched lines
   EarlyFree: true;        -- an entry is freed when its write is issued, not at its B
+  Bypass: true;           -- a clean fill from memory may leave T3 without installing
+  WritebackErrors: true;  -- one error response on B per run
 
   -- RULE SWITCHES
   -- Each switch removes the rule that prevents one review finding. All are
@@ -48,6 +50,8 @@ const
   NoTrackerWait: false;     -- an entry issues while a tracker of its line is busy
   NoPrefetchJoinClear: false; -- PF2, a joined prefetch entry keeps its flag and installs clean
   NoPrefetchDrop: false;    -- a prefetch pass allocates whatever its line has
+  NoBypassSourceCheck: false; -- BY3, a fill forwarded from the write-back buffer is a candidate
+  NoBypassCleanCheck: false;  -- a fill that a write joined is a candidate
 
 type
   Line: scalarset(LineCount);
@@ -76,6 +80,7 @@ type
     dirty: boolean;
     source: Source;
     prefetched: boolean;  -- install: a clean prefetch fill
+    clean: boolean;       -- install: a bypass candidate
   end;
 
   MshrState: enum {
@@ -108,6 +113,7 @@ type
     dirty: boolean;
     source: Source;
     prefetched: boolean;
+    clean: boolean;       -- a bypass candidate
     ready: boolean;       -- false while a fast-path fill is still arriving
     issued: boolean;      -- install is in T0..T3
     snap: boolean;        -- in the flush snapshot
@@ -185,6 +191,8 @@ var
   eccCount: EccCount;
   scrubbing: boolean;     -- a scrub pass is in flight
   errorSeen: boolean;     -- one uncorrectable error per run
+  writeErrorSeen: boolean;
+  writeFailed: array [Line] of boolean;  -- a write of the line got an error response
 
 -- VERSION AGES
 -- Data is a version age per line. 0 is the newest accepted write and k is k
@@ -519,8 +527,11 @@ end;
 -- A read must return exactly the last write accepted before it on its line.
 -- That version is never older than the last acknowledged one, so the data
 -- check needs no bound of its own.
-procedure CheckRead(got: Age; expect: Age);
+-- After a write-back error memory keeps its old contents, which a later
+-- read that misses gets, so the line's data is no longer checked.
+procedure CheckRead(l: Line; got: Age; expect: Age);
 begin
+  if writeFailed[l] then return; endif;
   assert got != AgeBad "read returns corrupt data";
   assert got = expect "read does not see exactly the writes accepted before it";
 end;
@@ -562,7 +573,7 @@ end;
 
 -- A line handed off by an MSHR of the flush snapshot stays in it.
 procedure PushComp(l: Line; data: Age; dirty: boolean; source: Source; ready: boolean; snap: boolean;
-                   prefetched: boolean);
+                   prefetched: boolean; clean: boolean);
 begin
   undefine comp[compCount];
   comp[compCount].line := l;
@@ -570,6 +581,7 @@ begin
   comp[compCount].dirty := dirty;
   comp[compCount].source := source;
   comp[compCount].prefetched := prefetched;
+  comp[compCount].clean := clean;
   comp[compCount].ready := ready;
   comp[compCount].issued := false;
   comp[compCount].snap := snap;
@@ -583,6 +595,7 @@ begin
   comp[compCount].dirty := false;
   comp[compCount].source := source;
   comp[compCount].prefetched := false;
+  comp[compCount].clean := false;
   comp[compCount].ready := false;
   comp[compCount].issued := false;
   comp[compCount].snap := snap;
@@ -864,7 +877,7 @@ begin
   set.valid := false;
 end;
 
-procedure Decide(skip: boolean);
+procedure Decide(skip: boolean; bypass: boolean);
 var op: Op;
 var l: Line;
 var slot: MshrIdx;
@@ -924,7 +937,7 @@ begin
         if set.bad then
           if !set.dirty then EccRequest(l); endif;
         else
-          CheckRead(set.data, op.age);
+          CheckRead(l, set.data, op.age);
         endif;
         busy := busy - 1;
         credit := credit + 1;
@@ -945,7 +958,10 @@ begin
     if (op.source = SrcMemory | op.source = SrcWbuf) & Present(l) then
       error "fill installs onto a present line";
     endif;
-    if skip then
+    if bypass then
+      -- no row, data command, write-back or occupancy change
+      assert op.clean "bypassed install is no candidate";
+    elsif skip then
       -- not placed, the old copy goes in the same update
       if Present(l) then Drop(); endif;
       if op.dirty then WriteBack(l, op.age, entry); endif;
@@ -978,6 +994,18 @@ begin
   else
     error "unknown operation at the decision stage";
   endswitch;
+end;
+
+-- A bypass candidate is a fill from memory that no write joined. A failed fill
+-- installs nothing. Only such a line is also held by memory when the install
+-- leaves, because a fill from the write-back buffer may still lose its entry's
+-- write to an error response (BY3).
+function Candidate(m: MshrIdx): boolean;
+begin
+  if !(mshr[m].source = SrcMemory | (NoBypassSourceCheck & mshr[m].source = SrcWbuf)) then
+    return false;
+  endif;
+  return NoBypassCleanCheck | !HasWriteTarget(m);
 end;
 
 -- MSHR hand-off: walk the targets in order, then install or, after a failed
@@ -1017,7 +1045,7 @@ begin
         else
           switch tg.kind
           case TgRead:
-            CheckRead(data, tg.age);
+            CheckRead(mshr[m].line, data, tg.age);
           case TgFull:
             data := tg.age;
             dirty := true;
@@ -1037,7 +1065,8 @@ begin
     if have then WritePartial(mshr[m].line, full, need, data); endif;
   else
     if mshr[m].prefetch then dirty := false; endif;
-    PushComp(mshr[m].line, data, dirty, mshr[m].source, true, maint.mshrSnap[m], mshr[m].prefetch);
+    PushComp(mshr[m].line, data, dirty, mshr[m].source, true, maint.mshrSnap[m], mshr[m].prefetch,
+             Bypass & Candidate(m));
   endif;
   FreeMshr(m);
 end;
@@ -1218,6 +1247,7 @@ startstate
   for l: Line do
     memory[l] := 0;
     lastAck[l] := 0;
+    writeFailed[l] := false;
   endfor;
   busy := 0;
   credit := MshrCount;
@@ -1256,6 +1286,7 @@ startstate
   eccCount := 0;
   scrubbing := false;
   errorSeen := false;
+  writeErrorSeen := false;
 endstartstate;
 
 -- UPSTREAM
@@ -1342,7 +1373,7 @@ ruleset i: 0..IngressLimit-1 do
         credit := credit - 1;
         PushPipe(OpMerge, request.line, request.age);
       else
-        PushComp(request.line, request.age, true, SrcWrite, true, false, false);
+        PushComp(request.line, request.age, true, SrcWrite, true, false, false, false);
       endif;
     case ReqClean:
       PushPipe(OpClean, request.line, 0);
@@ -1368,6 +1399,7 @@ ruleset i: 0..CompCount-1 do
     pipe[pipeCount - 1].dirty := comp[i].dirty;
     pipe[pipeCount - 1].source := comp[i].source;
     pipe[pipeCount - 1].prefetched := comp[i].prefetched;
+    pipe[pipeCount - 1].clean := comp[i].clean;
   end;
 endruleset;
 
@@ -1377,14 +1409,25 @@ rule "decide"
   T3Ready(false)
 ==>
 begin
-  Decide(false);
+  Decide(false, false);
 end;
 
 rule "decide, install not placed"
   NotPlaced & pipeCount > 0 & pipe[0].kind = OpInstall & pipe[0].dirty & T3Ready(true)
 ==>
 begin
-  Decide(true);
+  Decide(true, false);
+end;
+
+-- A candidate may be bypassed whatever the set holds, which covers the
+-- policy, the set dueling and the victim need. The next read of the line
+-- misses, so what that read would get must be the bypassed line.
+rule "decide, install bypassed"
+  Bypass & pipeCount > 0 & pipe[0].kind = OpInstall & pipe[0].clean
+==>
+begin
+  assert Visible(pipe[0].line) = pipe[0].age "bypassed line is not what a later read gets";
+  Decide(false, true);
 end;
 
 -- MSHR AND MEMORY READS
@@ -1413,7 +1456,8 @@ ruleset m: MshrIdx do
       if mshr[m].failed then
         PushCompNoData(mshr[m].line, SrcMemory, maint.mshrSnap[m]);
       else
-        PushComp(mshr[m].line, mshr[m].data, false, SrcMemory, false, maint.mshrSnap[m], mshr[m].prefetch);
+        PushComp(mshr[m].line, mshr[m].data, false, SrcMemory, false, maint.mshrSnap[m], mshr[m].prefetch,
+                 Bypass);
       endif;
     else
       mshr[m].state := MsClosing;
@@ -1439,7 +1483,7 @@ ruleset m: MshrIdx do
     for t: 0..TargetCount-1 do
       if t < mshr[m].count & mshr[m].target[t].kind = TgRead then
         if !mshr[m].failed then
-          CheckRead(mshr[m].data, mshr[m].target[t].age);
+          CheckRead(mshr[m].line, mshr[m].data, mshr[m].target[t].age);
         endif;
         busy := busy - 1;
       endif;
@@ -1523,6 +1567,29 @@ ruleset t: TrkIdx do
   ==>
   begin
     memory[trk[t].line] := ApplyTracker(memory[trk[t].line], t);
+    Rerank(trk[t].line, trk[t].rank);
+    for f: WbIdx do
+      if wb[f].valid & wb[f].dropped & wb[f].successorIssued & wb[f].successorTracker = t then
+        wb[f].dropWait := false;
+      endif;
+    endfor;
+    undefine trk[t];
+    trk[t].valid := false;
+    maint.trackerWait[t] := false;
+    maint.trackerCaused[t] := false;
+    Settle();
+  end;
+endruleset;
+
+-- An error response leaves memory as it was and frees the tracker as if the
+-- write had succeeded.
+ruleset t: TrkIdx do
+  rule "B response with error"
+    WritebackErrors & !writeErrorSeen & trk[t].valid
+  ==>
+  begin
+    writeErrorSeen := true;
+    writeFailed[trk[t].line] := true;
     Rerank(trk[t].line, trk[t].rank);
     for f: WbIdx do
       if wb[f].valid & wb[f].dropped & wb[f].successorIssued & wb[f].successorTracker = t then
@@ -1671,11 +1738,11 @@ rule "maintenance completes"
 begin
   if maint.kind = MaintFlush then
     for l: Line do
-      assert memory[l] != AgeBad & memory[l] <= maint.flushExpect[l]
+      assert writeFailed[l] | (memory[l] != AgeBad & memory[l] <= maint.flushExpect[l])
         "flush completes before an acknowledged write reached memory";
     endfor;
   else
-    assert memory[maint.line] != AgeBad & memory[maint.line] <= maint.expect
+    assert writeFailed[maint.line] | (memory[maint.line] != AgeBad & memory[maint.line] <= maint.expect)
       "clean completes before an earlier write reached memory";
   endif;
   undefine maint;
@@ -1738,12 +1805,12 @@ invariant "memory read passes a write-back"
 
 invariant "acknowledged write lost"
   forall l: Line do
-    Newest(l) != AgeBad & Newest(l) <= lastAck[l]
+    writeFailed[l] | (Newest(l) != AgeBad & Newest(l) <= lastAck[l])
   endforall;
 
 invariant "settled line does not hold its last write"
   forall l: Line do
-    Settled(l) -> Visible(l) = 0
+    (Settled(l) & !writeFailed[l]) -> Visible(l) = 0
   endforall;
 
 -- PROGRESS

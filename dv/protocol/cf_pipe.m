@@ -23,6 +23,7 @@ const
   TrackerDelay: true;       -- B comes after the issue, else with it
   EccErrors: true;          -- one uncorrectable error in a clean line, ECC invalidation
   Prefetch: true;           -- prefetch passes, flagged MSHR entries and prefetched lines
+  Bypass: true;             -- T2 may mark a clean fill from memory bypassed
 
   -- RULE SWITCHES
   -- Each switch removes one rule of the design. All are false in the checked
@@ -43,6 +44,7 @@ const
   NoTrackerWait: false;     -- an entry issues while a tracker of its line is busy
   NoPrefetchJoinClear: false; -- PF2, a joined prefetch entry keeps its flag and installs clean
   NoPrefetchDrop: false;    -- a prefetch pass allocates whatever its line has
+  NoBypassBitCheck: false;  -- every candidate install releases T2, bypassed or not
 
 type
   Line: scalarset(LineCount);
@@ -69,6 +71,8 @@ type
     dirty: boolean;       -- install
     source: Source;       -- install
     prefetched: boolean;  -- install: a clean prefetch fill
+    clean: boolean;       -- install: a bypass candidate
+    bypass: boolean;      -- T2 result: the install leaves without writing
     readValid: boolean;   -- T1 array read, kept only without forwarding
     readLine: Line;
     hit: boolean;         -- T2 result
@@ -104,6 +108,7 @@ type
     dirty: boolean;
     source: Source;
     prefetched: boolean;
+    clean: boolean;
     ready: boolean;
     issued: boolean;
   end;
@@ -347,7 +352,7 @@ function T3Ready(): boolean;
 begin
   if FailingRead() then return dataCount < DataDepth; endif;
   if !stage[3].valid | stage[3].kind != OpInstall then return true; endif;
-  if stage[3].hit | !set.valid | !set.dirty then return true; endif;
+  if stage[3].bypass | stage[3].hit | !set.valid | !set.dirty then return true; endif;
   return FreeEntries() > 0;
 end;
 
@@ -391,7 +396,8 @@ begin
   undefine comp[compCount];
 end;
 
-procedure PushComp(l: Line; data: Age; dirty: boolean; source: Source; prefetched: boolean);
+procedure PushComp(l: Line; data: Age; dirty: boolean; source: Source; prefetched: boolean;
+                   clean: boolean);
 begin
   undefine comp[compCount];
   comp[compCount].line := l;
@@ -399,6 +405,7 @@ begin
   comp[compCount].dirty := dirty;
   comp[compCount].source := source;
   comp[compCount].prefetched := prefetched;
+  comp[compCount].clean := clean;
   comp[compCount].ready := false;
   comp[compCount].issued := false;
   compCount := compCount + 1;
@@ -567,13 +574,16 @@ end;
 
 -- INTERLOCK
 -- Whether the pass in T3 writes rows of its set, from its kind, its T2 hit, the
--- prefetched bit of the line hit and the MSHR match. A read hit writes the LRU
+-- prefetched bit of the line hit and the MSHR match, and for an install from
+-- its registered bypass bit. A read hit writes the LRU
 -- bits, which this model does not hold. A demand hit on a prefetched line
 -- clears the bit with a tag-row write.
 function WritesRows(op: Op): boolean;
 begin
   switch op.kind
-  case OpInstall, OpEccInv:
+  case OpInstall:
+    return !op.bypass & !(NoBypassBitCheck & op.clean);
+  case OpEccInv:
     return true;
   case OpRead:
     return op.hit & !HasMshr(op.line);
@@ -621,6 +631,13 @@ begin
 
   if op.kind = OpInstall then
     assert !HasMshr(op.line) "install meets an MSHR of its line";
+    -- T3 does not recheck a bypass, and the compressor entry is freed
+    if op.bypass then
+      assert op.clean & !op.hit & !Present(op.line) "bypassed install is no candidate";
+      assert compCount > 0 & comp[0].issued & comp[0].line = op.line "install is not the oldest in cf_comp";
+      RemoveComp(0);
+      return;
+    endif;
     if op.hit then
       if op.source != SrcCache then error "fill installs onto a present line"; endif;
       if !Present(op.line) then error "install rewrites slots of another line"; endif;
@@ -695,7 +712,8 @@ begin
     endif;
   endfor;
   if mshr[m].prefetch then dirty := false; endif;
-  PushComp(mshr[m].line, data, dirty, mshr[m].source, mshr[m].prefetch);
+  PushComp(mshr[m].line, data, dirty, mshr[m].source, mshr[m].prefetch,
+           Bypass & mshr[m].source = SrcMemory & !HasWriteTarget(m));
   FreeMshr(m);
 end;
 
@@ -714,7 +732,7 @@ begin
     -- when ingress already sees the closing bit.
     if FastPath & !HasWriteTarget(m) & (NoFastPathCheck | !busyLine[mshr[m].line])
        & compCount < CompCount then
-      PushComp(mshr[m].line, mshr[m].data, false, SrcMemory, mshr[m].prefetch);
+      PushComp(mshr[m].line, mshr[m].data, false, SrcMemory, mshr[m].prefetch, Bypass);
       comp[compCount - 1].ready := true;
       for t: 0..TargetCount-1 do
         if t < mshr[m].count & mshr[m].target[t].kind = TgRead then
@@ -822,6 +840,13 @@ begin
   endswitch;
 end;
 
+-- The policy, the install count and the victim need are left free, so T2 may
+-- mark any candidate install bypassed unless its line is present.
+function BypassValid(bypass: boolean): boolean;
+begin
+  return !bypass | (Bypass & stage[2].valid & stage[2].kind = OpInstall & stage[2].clean);
+end;
+
 procedure Accept(kind: RequestKind; l: Line);
 begin
   if kind = ReqPartial then Bump(l); endif;
@@ -880,7 +905,8 @@ endstartstate;
 -- One rule firing is one clock cycle. Every decision in it reads the
 -- registers as they stood at the start of the cycle.
 
-procedure Cycle(arrival: Arrival; l: Line; event: Event; m: MshrIdx; e: WbIdx; t: TrkIdx);
+procedure Cycle(arrival: Arrival; bypass: boolean; l: Line; event: Event; m: MshrIdx; e: WbIdx;
+                t: TrkIdx);
   var busyLine: array [Line] of boolean;
   var startSet: CacheSet;
   var hold: boolean;
@@ -974,6 +1000,7 @@ procedure Cycle(arrival: Arrival; l: Line; event: Event; m: MshrIdx; e: WbIdx; t
         endif;
         stage[2].hitPrefetched := stage[2].hit & startSet.valid & startSet.prefetched;
         stage[2].stale := wrote;
+        if stage[2].kind = OpInstall then stage[2].bypass := bypass & !stage[2].hit; endif;
       endif;
 
       -- T1 array read
@@ -1004,6 +1031,7 @@ procedure Cycle(arrival: Arrival; l: Line; event: Event; m: MshrIdx; e: WbIdx; t
             entering.dirty := comp[i].dirty;
             entering.source := comp[i].source;
             entering.prefetched := comp[i].prefetched;
+            entering.clean := comp[i].clean;
           endif;
         endfor;
       elsif eccGrant then
@@ -1046,6 +1074,7 @@ procedure Cycle(arrival: Arrival; l: Line; event: Event; m: MshrIdx; e: WbIdx; t
       undefine stage[2].occupied;
       undefine stage[2].hitPrefetched;
       undefine stage[2].stale;
+      undefine stage[2].bypass;
     endif;
 
     if returning then credit := credit + 1; endif;
@@ -1092,86 +1121,86 @@ procedure Cycle(arrival: Arrival; l: Line; event: Event; m: MshrIdx; e: WbIdx; t
   end;
 
 -- An unused index is passed undefined and never read.
-ruleset arrival: Arrival; l: Line do
+ruleset arrival: Arrival; bypass: boolean; l: Line do
   rule "cycle"
-    ArrivalValid(arrival)
+    ArrivalValid(arrival) & BypassValid(bypass)
   ==>
   var none: MshrIdx;
   var noEntry: WbIdx;
   var noTracker: TrkIdx;
   begin
-    Cycle(arrival, l, EvNone, none, noEntry, noTracker);
+    Cycle(arrival, bypass, l, EvNone, none, noEntry, noTracker);
   end;
 
   rule "cycle, cf_comp done"
-    ArrivalValid(arrival) & CompDoneValid()
+    ArrivalValid(arrival) & BypassValid(bypass) & CompDoneValid()
   ==>
   var none: MshrIdx;
   var noEntry: WbIdx;
   var noTracker: TrkIdx;
   begin
-    Cycle(arrival, l, EvCompDone, none, noEntry, noTracker);
+    Cycle(arrival, bypass, l, EvCompDone, none, noEntry, noTracker);
   end;
 
   ruleset m: MshrIdx; event: Event do
     rule "cycle, MSHR event"
-      ArrivalValid(arrival) & MshrEventValid(event, m)
+      ArrivalValid(arrival) & BypassValid(bypass) & MshrEventValid(event, m)
     ==>
     var noEntry: WbIdx;
     var noTracker: TrkIdx;
     begin
-      Cycle(arrival, l, event, m, noEntry, noTracker);
+      Cycle(arrival, bypass, l, event, m, noEntry, noTracker);
     end;
   endruleset;
 
   rule "cycle, uncorrectable error in a clean line"
-    ArrivalValid(arrival) & EccErrors & !errorSeen & set.valid & !set.dirty
+    ArrivalValid(arrival) & BypassValid(bypass) & EccErrors & !errorSeen & set.valid & !set.dirty
   ==>
   var none: MshrIdx;
   var noEntry: WbIdx;
   var noTracker: TrkIdx;
   begin
-    Cycle(arrival, l, EvError, none, noEntry, noTracker);
+    Cycle(arrival, bypass, l, EvError, none, noEntry, noTracker);
   end;
 
   rule "cycle, failing read leaves the data path"
-    ArrivalValid(arrival) & dataCount > 0
+    ArrivalValid(arrival) & BypassValid(bypass) & dataCount > 0
   ==>
   var none: MshrIdx;
   var noEntry: WbIdx;
   var noTracker: TrkIdx;
   begin
-    Cycle(arrival, l, EvDataDone, none, noEntry, noTracker);
+    Cycle(arrival, bypass, l, EvDataDone, none, noEntry, noTracker);
   end;
 
   ruleset e: WbIdx do
     rule "cycle, write-back issued"
-      ArrivalValid(arrival) & IssueValid(e)
+      ArrivalValid(arrival) & BypassValid(bypass) & IssueValid(e)
     ==>
     var none: MshrIdx;
     var noTracker: TrkIdx;
     begin
-      Cycle(arrival, l, EvWbIssue, none, e, noTracker);
+      Cycle(arrival, bypass, l, EvWbIssue, none, e, noTracker);
     end;
 
     rule "cycle, victim data"
-      ArrivalValid(arrival) & wb[e].valid & wb[e].waiting
+      ArrivalValid(arrival) & BypassValid(bypass) & wb[e].valid & wb[e].waiting
     ==>
     var none: MshrIdx;
     var noTracker: TrkIdx;
     begin
-      Cycle(arrival, l, EvVictimData, none, e, noTracker);
+      Cycle(arrival, bypass, l, EvVictimData, none, e, noTracker);
     end;
   endruleset;
 
   ruleset t: TrkIdx do
     rule "cycle, write-back B"
-      ArrivalValid(arrival) & trk[t].valid
+      ArrivalValid(arrival) & BypassValid(bypass) & trk[t].valid
     ==>
     var none: MshrIdx;
     var noEntry: WbIdx;
     begin
-      Cycle(arrival, l, EvWbDone, none, noEntry, t);
+      Cycle(arrival, bypass, l, EvWbDone, none, noEntry, t);
     end;
   endruleset;
 endruleset;
