@@ -1456,8 +1456,8 @@ ruleset m: MshrIdx do
       if mshr[m].failed then
         PushCompNoData(mshr[m].line, SrcMemory, maint.mshrSnap[m]);
       else
-        PushComp(mshr[m].line, mshr[m].data, false, SrcMemory, false, maint.mshrSnap[m], mshr[m].prefetch,
-                 Bypass);
+        PushComp(mshr[m].line, mshr[m].data, false, SrcMemory, false, maint.mshrSnap[m],
+                 mshr[m].prefetch, Bypass);
       endif;
     else
       mshr[m].state := MsClosing;
@@ -1742,7 +1742,8 @@ begin
         "flush completes before an acknowledged write reached memory";
     endfor;
   else
-    assert writeFailed[maint.line] | (memory[maint.line] != AgeBad & memory[maint.line] <= maint.expect)
+    assert writeFailed[maint.line]
+           | (memory[maint.line] != AgeBad & memory[maint.line] <= maint.expect)
       "clean completes before an earlier write reached memory";
   endif;
   undefine maint;

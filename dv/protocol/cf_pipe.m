@@ -634,7 +634,8 @@ begin
     -- T3 does not recheck a bypass, and the compressor entry is freed
     if op.bypass then
       assert op.clean & !op.hit & !Present(op.line) "bypassed install is no candidate";
-      assert compCount > 0 & comp[0].issued & comp[0].line = op.line "install is not the oldest in cf_comp";
+      assert compCount > 0 & comp[0].issued & comp[0].line = op.line
+        "install is not the oldest in cf_comp";
       RemoveComp(0);
       return;
     endif;
