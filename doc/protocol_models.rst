@@ -12,8 +12,9 @@ architecture note: a pass takes all its write-back entries when it leaves T3,
 a new write-back drops the line's unissued entry, victim data arrives after
 the pass because the victim reads are queued behind it, and an issued write
 leaves its entry and waits for its B in a tracker. Both also hold the ECC
-invalidation pass and its request queue, and the prefetch pass of
-``cf_prefetch`` with its flagged MSHR entries and the prefetched bit.
+invalidation pass and its request queue, the prefetch pass of
+``cf_prefetch`` with its flagged MSHR entries and the prefetched bit, and the
+install that the compressibility-aware policy bypasses.
 
 The message model (``dv/protocol/cf_msg.m``) treats each unit as a state
 machine that exchanges messages with the others in any order. The pipeline
@@ -86,6 +87,18 @@ The model contains these parts:
   prefetched bit, and every other fill installs as before, dirty if a write
   merged. A failed fill with no target installs nothing and writes nothing
   back. A demand hit clears the prefetched bit.
+- An MSHR entry sourced from memory that no write joined and whose fill did
+  not fail hands its line to cf_comp as a bypass candidate, prefetch fills
+  included. At T3 a candidate install may leave without installing, whatever
+  the set holds, which covers both policies, the set dueling, the install
+  count and every reason for a victim. A bypassed install changes nothing in
+  the set and takes no write-back entry, and its cf_comp entry is freed. The
+  model asserts that a later read of the line, which misses, would get
+  exactly the bypassed line from memory and the write-back buffer.
+- An error response on B leaves memory as it was and frees the tracker as
+  if the write had succeeded, once per run. The interface note accepts that
+  the write is lost to a later miss, so the data and order checks of a line
+  stop after its write error. The bypass check above does not.
 - Maintenance covers clean and clean-and-invalidate by address through the
   ingress hold, and a flush that drains the MSHR and cf_comp snapshot, walks
   the set and completes by the completion rule.
@@ -105,7 +118,7 @@ installed onto a present line, a maintenance operation that meets an MSHR or
 an ECC request that finds the queue full.
 
 The full model does not finish in five minutes, so ``make model`` runs it in
-seven configurations that together cover every part. Two constants cut the
+eight configurations that together cover every part. Two constants cut the
 write-back buffer down. ``EarlyFree`` set to false counts an issued write
 against the free entries until its B, as the buffer did before the trackers,
 and ``TrackerCount`` set to 1 leaves one write outstanding downstream. The
@@ -145,8 +158,15 @@ issue still moves the write and any maintenance mark into a tracker.
        full and partial writes and prefetches, fast path, fill errors,
        entries freed at issue and one tracker, no same-cycle pairs, no
        installs left unplaced, no maintenance
+   * - msg_bypass
+     - one upstream ID and one request or unmerged write in flight, reads and
+       partial writes, bypassed installs, one write error, fast path, entries
+       freed at issue and one tracker, no full writes, no same-cycle pairs, no
+       fill errors, no installs left unplaced, no maintenance
 
-Only msg_ecc has the ECC error, and only msg_prefetch has prefetches. In
+Only msg_ecc has the ECC error, and only msg_prefetch has prefetches. Bypassed
+installs are in msg_bypass, msg_clean and msg_flush, and the write error in
+msg_bypass alone. In
 every run an acknowledged write that has not been merged yet still counts
 against the two IDs, which keeps writes from piling up in the target lists.
 
@@ -203,6 +223,12 @@ start of the cycle:
   follows the rules of the message model. A dropped pass returns its credit
   from a register, so ingress can use it two cycles after the pass left T3.
   A fast-path fill carries the flag as it stands at the last beat.
+- A candidate install, as in the message model, may be marked bypassed at
+  T2 in any cycle in which it leaves T2 without a hit. The mark is
+  registered into T3 with the pass, and T3 acts on it without a recheck. A
+  bypassed install writes no row, needs no write-back entry and releases the
+  pass behind it like a read miss, and the interlock reads the registered
+  bypass bit. A pass held in T2 takes its choice again in the next cycle.
 - One uncorrectable error per run is put into the cached line while it is
   clean. A read or partial write that hits the bad line at T3 answers or
   refetches as in the message model, and its command takes one of
@@ -275,6 +301,11 @@ Properties
        write-back entry or tracker (through the ownership checks), a line
        with the prefetched bit is clean, and an entry that a write joined
        installs that write (PF2, through the data checks)
+   * - bypass
+     - a bypassed install is a candidate, and a later read of its line would
+       get exactly the bypassed line (message). A bypassed install writes no
+       row, and the pass that it releases never acts on a stale T2 result
+       (pipeline, through the interlock check)
    * - interlock
      - a pass that writes the set never acts on a T2 result taken while T3
        wrote the set (pipeline)
@@ -298,18 +329,23 @@ cycle of its issue:
      - contents
    * - pipe_fill
      - victim data reaches its entry at T3, B with the issue, one cf_comp
-       entry, no ECC error, no prefetches, everything else as above
+       entry, no ECC error, no prefetches, no bypass, everything else as
+       above
    * - pipe_victims
      - victim data arrives later, B in a later cycle with one tracker, one
        cf_comp entry, no fast path, one request or unmerged write in flight
-       at a time, no ECC error, no prefetches
+       at a time, no ECC error, no prefetches, no bypass
    * - pipe_ecc
      - the ECC error, its invalidation and the queue (two entries), victim
        data at T3, B with the issue, one write-back entry, no fast path, one
-       request or unmerged write in flight, no prefetches
+       request or unmerged write in flight, no prefetches, no bypass
    * - pipe_prefetch
      - prefetches, one upstream ID and one request or unmerged write in
-       flight, victim data at T3, B with the issue, no ECC error
+       flight, victim data at T3, B with the issue, no ECC error, no bypass
+   * - pipe_bypass
+     - bypassed installs, one upstream ID and one request or unmerged write
+       in flight, victim data at T3, B with the issue, no ECC error, no
+       prefetches
 
 Trial runs that did not finish, or finished over a bound, show where the
 limits are:
@@ -499,6 +535,17 @@ by an MSHR and cf_comp at once. The counts below are from that run.
      - NoPrefetchDrop
      - a prefetch of a line with a demand miss in flight takes a second
        MSHR for the line (both models)
+   * - BY3
+     - a fill from the write-back buffer is no bypass candidate
+     - NoBypassSourceCheck
+     - a read forwards its line from a victim entry, the entry's write gets
+       an error response, and the install is bypassed, so the next read
+       would get the older line from memory (807 states)
+   * - bypass
+     - a fill that a write joined is no bypass candidate
+     - NoBypassCleanCheck
+     - a partial write misses, its MSHR merges it onto the line from
+       memory, and the install is bypassed, so the write is lost (35 states)
 
 The pipeline model also removes its own rules. Without the hold in T2
 (``NoInterlock``) or without forwarding (``NoForwarding``), T3 acts on a stale
@@ -520,6 +567,12 @@ on the slots of another line. Its other switches are these:
    * - a new write-back drops the line's unissued entry
      - NoDropOlder
      - the older of two write-backs reaches memory last (5,433 states)
+   * - the interlock releases the pass behind an install from the
+       registered bypass bit alone
+     - NoBypassBitCheck
+     - a candidate install that T2 did not bypass releases a read of the
+       other line, which then hits on the slots that the install took
+       (660 states)
    * - a partial write hit on a line with the prefetched bit holds the pass
        behind it in T2
      - NoPrefetchHitHold
@@ -677,6 +730,18 @@ prefetch pass. The paragraph on the interlock still lets every partial write
 release and does not name the prefetch pass, so the case stands against that
 paragraph only.
 
+With the bypassed install neither model found a counterexample under the
+rules of the architecture note. In the message model the set holds one line,
+so a bypass of a clean fill from memory leaves the state that an install and a
+later clean eviction of the same line also reach, and the runs hardly grow.
+What the bypass adds there is the check at T3 that memory and the write-back
+buffer give a later read the bypassed line. The switches above show that the
+check sees a fill forwarded from the buffer after a write error (BY3) and a
+fill that a write joined. A write that arrives while the bypassed install is
+in cf_comp or T0 to T3 waits in ingress, as for every install, and then
+misses and reads memory. In the pipeline model the bypass changes the timing,
+because the pass behind a bypassed install follows it into T3 at once.
+
 Rules settled by the models
 ---------------------------
 
@@ -761,6 +826,20 @@ Left out
   every trigger. The partition of a prefetch install and the rule that it
   leaves the LRU bits alone are not modelled, because the models have
   neither.
+- The bypass policy itself: the mode, the minimum size, the leader sets, the
+  selector, the install count and the write timing of ``BYPASS_CTRL``. A
+  candidate may be bypassed whatever the set holds, which is more than the
+  RTL allows, so the rule that a bypass needs a victim is not checked. The
+  low-priority insertion is not modelled, because the models have no LRU
+  bits, and neither are ``CNT_BYPASS`` and the useless count of a bypassed
+  prefetch fill. An install of another set that a bypass releases is not
+  modelled, because both models have one set.
+- Write errors only in msg_bypass, once per run. After it the data and order
+  checks of its line stop, because the interface note lets a later miss get
+  memory's older contents, and only the bypass check still applies. The
+  pipeline model has no write errors, so BY3 is checked in the message
+  model alone. Fill errors are not in msg_bypass, so a failed fill is kept
+  out of the candidates by construction in that run (it installs nothing).
 - The message model has no cycle timing, so it cannot see M1, which needs the
   registered line check of the ECC invalidation and the grant order of T0.
 - The pipeline model has no full writes, so the part of the ECC line check
