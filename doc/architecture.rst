@@ -290,6 +290,9 @@ The RTL follows the stages:
   rows and T2 row
 * ``cf_tagpipe_lookup``, the T2 tag compare and super-block victim
 * ``cf_bptr``, the T2 back-pointer match and victim lines, and the T3 allocator
+* ``cf_tagpipe_bypass``, the bypass candidate and its victim need at T2, the
+  leader sets, the selector, the install count and the two decision bits of T3
+  (see `Compressibility-aware bypass and insertion`_)
 * ``cf_tagpipe_decide``, the T3 decision, new rows, tracker requests and the
   prefetch trigger
 * ``cf_tagpipe_occupancy``, the sub-blocks held per partition
@@ -1151,6 +1154,13 @@ into the offer register. It is still inserted into the queue, and T0 can take
 it in cycle 1, as in `Idle read-hit latency`_. Writes never bypass, because
 they wait for W.
 
+Every AR and AW handshake writes its request into a free queue entry, and the
+field checks decide only whether that entry becomes valid. An illegal request
+therefore leaves its entry free, is never offered and is answered from its
+return or write slot alone. The checks arrive late in the cycle from the
+upstream ports, so we let them reach the valid bits, the same-line bits and the
+bypass as data and keep them off the write enables of the entry fields.
+
 The eligibility, the pick and the bypass end at the offer register. Their paths
 hold the compare of every queue entry with 32 MSHR lines and the pick, but none
 of them reaches an array pin.
@@ -1183,6 +1193,18 @@ The RTL of ``cf_mshr`` holds the entry table, the target list, the lookups and
 the memory read picks. ``cf_mshr_walker`` takes the fill beats, the fast path,
 the walks with their merges and the hand-offs, and ``cf_mshr_lines`` holds the
 line buffers.
+
+The hand-off marks a clean fill (``clean_fill``) when the entry's source was
+memory from its allocation, no write merged, the line is not poisoned and the
+fill did not fail. An entry whose cached copy was bad keeps a refetch bit, so
+the read it then makes from memory never yields a clean fill. The mark is taken
+with the rest of the entry state when the walk or the fast path starts.
+
+``cf_mshr`` reports every read that it hands to the read queue, with its line
+address, one cycle after the handshake and in handshake order. The read of a
+prefetch entry that no demand has joined before the handshake is not reported.
+A demand that joins in the handshake cycle itself is too late to make the read
+count, because the report is formed from the entry flags of that cycle.
 
 Fast path
 ~~~~~~~~~
@@ -1945,8 +1967,9 @@ Tag pipeline and allocation:
   show no line.
 * A pass in T2 is held one cycle when the pass leaving T3 is of the same set
   and may write its rows (every pass but a read that misses or joins an MSHR
-  entry, a partial write that does not hit a prefetched line, and a prefetch
-  pass), or can change occupancy while the pass in T2 is an install, because
+  entry, a partial write that does not hit a prefetched line, a prefetch
+  pass and a bypassed install), or can change occupancy while the pass in T2
+  is an install and the pass leaving is not a bypassed install, because
   quotas are checked at T2. A pass uses the quota and occupancy of its last cycle in
   T2, so a quota write applies to passes that leave T2 from the cycle after
   the register is written.
@@ -1960,6 +1983,11 @@ Tag pipeline and allocation:
   so a region under power-down never receives new data.
 * The new dirty bit of an install is its own dirty bit or that of the line it
   replaces. A line keeps the partition it was installed with.
+* The victim need of a bypass candidate for lack of free slots is taken from
+  the back-pointer row at T2. A region counts when it is allocatable in that
+  cycle and holds a slot whose back pointer is not valid.
+* A bypassed install has no data command, so it leaves T3 in its first cycle
+  even when the command queue is full.
 * ``install_done`` is sent when the install leaves T3. When a data command of
   the install still reads the compressor entry, the entry is freed by the
   release of ``cf_data`` in the cycle that it takes that command from the head
