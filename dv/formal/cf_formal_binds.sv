@@ -8,6 +8,8 @@ bind cf_tagpipe cf_sva_ownership #(
     .bptr_write_i   (bptr_write),
     .tags_write_i   (tags_write),
     .install_i      (t3_op.kind == cf_pkg::TpInstall),
+    .bypass_i       (t3_bypass),
+    .lru_write_i    (lru_write),
     .placed_i       (placed),
     .target_way_i   (target_way),
     .line_i         (t3_op.laddr[cf_pkg::LineIndexWidth-1:0]),

@@ -30,7 +30,13 @@ module cf_formal_ownership
     input wbuf_idx_t                                     wbuf_fwd_idx_i,
     input tag_row_t                                      tags_t2,
     input op_t                                           op_t2,
-    input set_line_t                                     line_pick_i
+    input set_line_t                                     line_pick_i,
+
+    // bypass control and the reads that steer the selector
+    input bypass_mode_e                            bypass_mode_i,
+    input size_t                                   bypass_min_size_i,
+    input logic                                    read_issue_valid_i,
+    input logic         [line_addr_width(Cfg)-1:0] read_issue_laddr_i
 );
 
   localparam int unsigned LineAddrWidth = line_addr_width(Cfg);
@@ -125,6 +131,7 @@ module cf_formal_ownership
   victim_t [Regions-1:0] victim;
   bptr_t [Regions-1:0] scrub_owner;
   region_mask_t [1:0] dirty_victims;
+  region_mask_t t2_free_regions;
   logic place;
   logic block;
   logic restrict_victims;
@@ -140,6 +147,7 @@ module cf_formal_ownership
   logic bptr_write;
   tag_row_t new_tags;
   logic tags_write;
+  logic lru_write;
 
   cf_bptr #(
       .Cfg(Cfg)
@@ -165,6 +173,7 @@ module cf_formal_ownership
       .cold_group_i   (cold_group),
       .scrub_slot_i   (op_t2.scrub_slot),
       .dirty_victims_o(dirty_victims),
+      .free_regions_o (t2_free_regions),
       .own_o          (own),
       .group_o        (group),
       .victim_o       (victim),
@@ -183,6 +192,50 @@ module cf_formal_ownership
       .alloc_o        (alloc),
       .victim_evict_o (victim_evict),
       .new_row_o      (new_bptr)
+  );
+
+  // BYPASS DECISION
+  // The install count and the selector start from any value, and installs carry a free
+  // clean-fill bit, so the jobs cover passes that T2 marks bypassed or low priority.
+  logic [1:0] t2_bypass;
+  logic t3_bypass;
+  logic t3_low_priority;
+
+  cf_tagpipe_bypass #(
+      .Cfg(Cfg)
+  ) u_bypass (
+      .clk_i             (clk_i),
+      .rst_ni            (1'b1),
+      .mode_i            (bypass_mode_i),
+      .min_size_i        (bypass_min_size_i),
+      .read_issue_valid_i(read_issue_valid_i),
+      .read_issue_laddr_i(read_issue_laddr_i),
+      .t2_move_i         (stage.t2_move),
+      .t2_set_i          (op_t2.laddr[SetMsb:SetLsb]),
+      .t2_install_i      (op_t2.kind == TpInstall),
+      .t2_clean_fill_i   (op_t2.clean_fill),
+      .t2_size_i         (op_t2.size),
+      .t2_present_i      (look.present),
+      .t2_match_found_i  (look.match_found),
+      .t2_free_tag_i     (look.free_tag),
+      .t2_at_quota_i     (look.at_quota),
+      .t2_free_regions_i (t2_free_regions),
+      .region_alloc_i    (region_alloc_i),
+      .move_o            (),
+      .need_free_o       (),
+      .need_tag_o        (),
+      .need_quota_o      (),
+      .aware_o           (),
+      .bypass_o          (),
+      .low_priority_o    (),
+      .bypass_of_o       (t2_bypass),
+      .leader_normal_o   (),
+      .leader_aware_o    (),
+      .install_count_o   (),
+      .t3_bypass_o       (t3_bypass),
+      .t3_low_priority_o (t3_low_priority),
+      .selector_o        (),
+      .follower_aware_o  ()
   );
 
   cf_tagpipe_decide #(
@@ -208,13 +261,13 @@ module cf_formal_ownership
       .mshr_lookup_idx_i   (mshr_lookup_idx_i),
       .t2_super_ways_i     (super_ways),
       .t2_dirty_victims_i  (dirty_victims),
-      .t2_bypass_i         (2'b00),
+      .t2_bypass_i         (t2_bypass),
       .t3_valid_i          (t3_q),
       .t3_op_i             (op),
       .leave_i             (leave_i),
       .committed_i         (committed_i),
-      .t3_bypass_i         (1'b0),
-      .t3_low_priority_i   (1'b0),
+      .t3_bypass_i         (t3_bypass),
+      .t3_low_priority_i   (t3_low_priority),
       .own_i               (own),
       .group_i             (group),
       .victim_i            (victim),
@@ -240,7 +293,7 @@ module cf_formal_ownership
       .new_lru_o           (),
       .bound_o             (),
       .tags_write_o        (tags_write),
-      .lru_write_o         (),
+      .lru_write_o         (lru_write),
       .rows_kept_o         (),
       .region_alloc_i      (region_alloc_i),
       .occupancy_o         (),
@@ -560,6 +613,9 @@ module cf_formal_ownership
     end
     if (Check inside {0, 8} && t3_q && place && !block && !restrict_victims && enough_free) begin
       free_slots_found_a : assert (placed && victim_evict == '0);
+    end
+    if (Check inside {0, 9} && t3_q && op.kind == TpInstall && t3_bypass) begin
+      bypass_silent_a : assert (!tags_write && !bptr_write && !lru_write);
     end
   end
 

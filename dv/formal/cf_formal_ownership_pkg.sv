@@ -54,6 +54,7 @@ package cf_formal_ownership_pkg;
     logic          poison;
     logic          ack;
     logic          prefetch;
+    logic          clean_fill;
     comp_idx_t     entry;
     way_t          way;
     logic          part_valid;

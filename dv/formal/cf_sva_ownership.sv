@@ -12,6 +12,8 @@ module cf_sva_ownership
     input logic                                       bptr_write_i,
     input logic                                       tags_write_i,
     input logic                                       install_i,
+    input logic                                       bypass_i,
+    input logic                                       lru_write_i,
     input logic                                       placed_i,
     input way_t                                       target_way_i,
     input line_idx_t                                  line_i,
@@ -119,6 +121,10 @@ module cf_sva_ownership
 
   tags_unique_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) leave_i |-> tags_unique(tags_after));
+
+  bypass_silent_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      leave_i && install_i && bypass_i |-> !tags_write_i && !bptr_write_i && !lru_write_i);
 
   no_move_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) leave_i |-> moves_allowed(
