@@ -72,6 +72,7 @@ type
     source: Source;       -- install
     prefetched: boolean;  -- install: a clean prefetch fill
     clean: boolean;       -- install: a bypass candidate
+    aware: boolean;       -- install: the policy would bypass it
     bypass: boolean;      -- T2 result: the install leaves without writing
     readValid: boolean;   -- T1 array read, kept only without forwarding
     readLine: Line;
@@ -109,6 +110,7 @@ type
     source: Source;
     prefetched: boolean;
     clean: boolean;
+    aware: boolean;
     ready: boolean;
     issued: boolean;
   end;
@@ -142,8 +144,12 @@ type
   end;
 
   -- one event from outside the tagpipe per cycle
-  Event: enum { EvNone, EvFillOk, EvLastBeat, EvLocal, EvHandOff, EvWbIssue, EvWbDone,
-                EvVictimData, EvCompDone, EvError, EvDataDone };
+  -- The Aware events hand a candidate to cf_comp that T2 will bypass unless
+  -- its line is present, which leaves the policy, the install count and the
+  -- victim need free.
+  Event: enum { EvNone, EvFillOk, EvLastBeat, EvLastBeatAware, EvLocal, EvHandOff,
+                EvHandOffAware, EvWbIssue, EvWbDone, EvVictimData, EvCompDone, EvError,
+                EvDataDone };
   Arrival: enum { AccNone, AccRead, AccPartial, AccPrefetch };
 
 var
@@ -397,7 +403,7 @@ begin
 end;
 
 procedure PushComp(l: Line; data: Age; dirty: boolean; source: Source; prefetched: boolean;
-                   clean: boolean);
+                   clean: boolean; aware: boolean);
 begin
   undefine comp[compCount];
   comp[compCount].line := l;
@@ -406,6 +412,7 @@ begin
   comp[compCount].source := source;
   comp[compCount].prefetched := prefetched;
   comp[compCount].clean := clean;
+  comp[compCount].aware := aware;
   comp[compCount].ready := false;
   comp[compCount].issued := false;
   compCount := compCount + 1;
@@ -695,7 +702,7 @@ begin
 end;
 
 -- An entry that no demand joined installs clean with the prefetched bit (PF2).
-procedure HandOff(m: MshrIdx);
+procedure HandOff(m: MshrIdx; aware: boolean);
 var data: Age;
 var dirty: boolean;
 begin
@@ -714,7 +721,7 @@ begin
   endfor;
   if mshr[m].prefetch then dirty := false; endif;
   PushComp(mshr[m].line, data, dirty, mshr[m].source, mshr[m].prefetch,
-           Bypass & mshr[m].source = SrcMemory & !HasWriteTarget(m));
+           Bypass & mshr[m].source = SrcMemory & !HasWriteTarget(m), aware);
   FreeMshr(m);
 end;
 
@@ -727,13 +734,14 @@ begin
     -- The closing bit is visible from the next cycle.
     mshr[m].data := memory[mshr[m].line];
     mshr[m].state := MsBeat;
-  case EvLastBeat:
+  case EvLastBeat, EvLastBeatAware:
     -- SR1 is prevented by taking the fast path only when no operation on the
     -- line is in T0..T3 at the last beat, a cycle or more after the first,
     -- when ingress already sees the closing bit.
     if FastPath & !HasWriteTarget(m) & (NoFastPathCheck | !busyLine[mshr[m].line])
        & compCount < CompCount then
-      PushComp(mshr[m].line, mshr[m].data, false, SrcMemory, mshr[m].prefetch, Bypass);
+      PushComp(mshr[m].line, mshr[m].data, false, SrcMemory, mshr[m].prefetch, Bypass,
+               event = EvLastBeatAware);
       comp[compCount - 1].ready := true;
       for t: 0..TargetCount-1 do
         if t < mshr[m].count & mshr[m].target[t].kind = TgRead then
@@ -747,8 +755,8 @@ begin
     endif;
   case EvLocal:
     mshr[m].state := MsComplete;
-  case EvHandOff:
-    HandOff(m);
+  case EvHandOff, EvHandOffAware:
+    HandOff(m, event = EvHandOffAware);
   case EvVictimData:
     wb[e].waiting := false;
     Settle();
@@ -792,10 +800,14 @@ begin
     return mshr[m].valid & mshr[m].state = MsRead & !WbOf(mshr[m].line);
   case EvLastBeat:
     return mshr[m].valid & mshr[m].state = MsBeat;
+  case EvLastBeatAware:
+    return Bypass & mshr[m].valid & mshr[m].state = MsBeat & !HasWriteTarget(m);
   case EvLocal:
     return mshr[m].valid & mshr[m].state = MsLocal;
   case EvHandOff:
     return HandOffValid(m);
+  case EvHandOffAware:
+    return Bypass & HandOffValid(m) & mshr[m].source = SrcMemory & !HasWriteTarget(m);
   else
     return false;
   endswitch;
@@ -839,13 +851,6 @@ begin
     return busy < RequestCount & ingressCount - QueuedPrefetches() < IngressDepth
            & busy + 1 + AckedPending() <= InFlightLimit;
   endswitch;
-end;
-
--- The policy, the install count and the victim need are left free, so T2 may
--- mark any candidate install bypassed unless its line is present.
-function BypassValid(bypass: boolean): boolean;
-begin
-  return !bypass | (Bypass & stage[2].valid & stage[2].kind = OpInstall & stage[2].clean);
 end;
 
 procedure Accept(kind: RequestKind; l: Line);
@@ -906,8 +911,7 @@ endstartstate;
 -- One rule firing is one clock cycle. Every decision in it reads the
 -- registers as they stood at the start of the cycle.
 
-procedure Cycle(arrival: Arrival; bypass: boolean; l: Line; event: Event; m: MshrIdx; e: WbIdx;
-                t: TrkIdx);
+procedure Cycle(arrival: Arrival; l: Line; event: Event; m: MshrIdx; e: WbIdx; t: TrkIdx);
   var busyLine: array [Line] of boolean;
   var startSet: CacheSet;
   var hold: boolean;
@@ -1001,7 +1005,7 @@ procedure Cycle(arrival: Arrival; bypass: boolean; l: Line; event: Event; m: Msh
         endif;
         stage[2].hitPrefetched := stage[2].hit & startSet.valid & startSet.prefetched;
         stage[2].stale := wrote;
-        if stage[2].kind = OpInstall then stage[2].bypass := bypass & !stage[2].hit; endif;
+        if stage[2].kind = OpInstall then stage[2].bypass := stage[2].aware & !stage[2].hit; endif;
       endif;
 
       -- T1 array read
@@ -1033,6 +1037,7 @@ procedure Cycle(arrival: Arrival; bypass: boolean; l: Line; event: Event; m: Msh
             entering.source := comp[i].source;
             entering.prefetched := comp[i].prefetched;
             entering.clean := comp[i].clean;
+            entering.aware := comp[i].aware;
           endif;
         endfor;
       elsif eccGrant then
@@ -1122,86 +1127,86 @@ procedure Cycle(arrival: Arrival; bypass: boolean; l: Line; event: Event; m: Msh
   end;
 
 -- An unused index is passed undefined and never read.
-ruleset arrival: Arrival; bypass: boolean; l: Line do
+ruleset arrival: Arrival; l: Line do
   rule "cycle"
-    ArrivalValid(arrival) & BypassValid(bypass)
+    ArrivalValid(arrival)
   ==>
   var none: MshrIdx;
   var noEntry: WbIdx;
   var noTracker: TrkIdx;
   begin
-    Cycle(arrival, bypass, l, EvNone, none, noEntry, noTracker);
+    Cycle(arrival, l, EvNone, none, noEntry, noTracker);
   end;
 
   rule "cycle, cf_comp done"
-    ArrivalValid(arrival) & BypassValid(bypass) & CompDoneValid()
+    ArrivalValid(arrival) & CompDoneValid()
   ==>
   var none: MshrIdx;
   var noEntry: WbIdx;
   var noTracker: TrkIdx;
   begin
-    Cycle(arrival, bypass, l, EvCompDone, none, noEntry, noTracker);
+    Cycle(arrival, l, EvCompDone, none, noEntry, noTracker);
   end;
 
   ruleset m: MshrIdx; event: Event do
     rule "cycle, MSHR event"
-      ArrivalValid(arrival) & BypassValid(bypass) & MshrEventValid(event, m)
+      ArrivalValid(arrival) & MshrEventValid(event, m)
     ==>
     var noEntry: WbIdx;
     var noTracker: TrkIdx;
     begin
-      Cycle(arrival, bypass, l, event, m, noEntry, noTracker);
+      Cycle(arrival, l, event, m, noEntry, noTracker);
     end;
   endruleset;
 
   rule "cycle, uncorrectable error in a clean line"
-    ArrivalValid(arrival) & BypassValid(bypass) & EccErrors & !errorSeen & set.valid & !set.dirty
+    ArrivalValid(arrival) & EccErrors & !errorSeen & set.valid & !set.dirty
   ==>
   var none: MshrIdx;
   var noEntry: WbIdx;
   var noTracker: TrkIdx;
   begin
-    Cycle(arrival, bypass, l, EvError, none, noEntry, noTracker);
+    Cycle(arrival, l, EvError, none, noEntry, noTracker);
   end;
 
   rule "cycle, failing read leaves the data path"
-    ArrivalValid(arrival) & BypassValid(bypass) & dataCount > 0
+    ArrivalValid(arrival) & dataCount > 0
   ==>
   var none: MshrIdx;
   var noEntry: WbIdx;
   var noTracker: TrkIdx;
   begin
-    Cycle(arrival, bypass, l, EvDataDone, none, noEntry, noTracker);
+    Cycle(arrival, l, EvDataDone, none, noEntry, noTracker);
   end;
 
   ruleset e: WbIdx do
     rule "cycle, write-back issued"
-      ArrivalValid(arrival) & BypassValid(bypass) & IssueValid(e)
+      ArrivalValid(arrival) & IssueValid(e)
     ==>
     var none: MshrIdx;
     var noTracker: TrkIdx;
     begin
-      Cycle(arrival, bypass, l, EvWbIssue, none, e, noTracker);
+      Cycle(arrival, l, EvWbIssue, none, e, noTracker);
     end;
 
     rule "cycle, victim data"
-      ArrivalValid(arrival) & BypassValid(bypass) & wb[e].valid & wb[e].waiting
+      ArrivalValid(arrival) & wb[e].valid & wb[e].waiting
     ==>
     var none: MshrIdx;
     var noTracker: TrkIdx;
     begin
-      Cycle(arrival, bypass, l, EvVictimData, none, e, noTracker);
+      Cycle(arrival, l, EvVictimData, none, e, noTracker);
     end;
   endruleset;
 
   ruleset t: TrkIdx do
     rule "cycle, write-back B"
-      ArrivalValid(arrival) & BypassValid(bypass) & trk[t].valid
+      ArrivalValid(arrival) & trk[t].valid
     ==>
     var none: MshrIdx;
     var noEntry: WbIdx;
     begin
-      Cycle(arrival, bypass, l, EvWbDone, none, noEntry, t);
+      Cycle(arrival, l, EvWbDone, none, noEntry, t);
     end;
   endruleset;
 endruleset;
