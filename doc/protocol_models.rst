@@ -223,12 +223,13 @@ start of the cycle:
   follows the rules of the message model. A dropped pass returns its credit
   from a register, so ingress can use it two cycles after the pass left T3.
   A fast-path fill carries the flag as it stands at the last beat.
-- A candidate install, as in the message model, may be marked bypassed at
-  T2 in any cycle in which it leaves T2 without a hit. The mark is
-  registered into T3 with the pass, and T3 acts on it without a recheck. A
-  bypassed install writes no row, needs no write-back entry and releases the
-  pass behind it like a read miss, and the interlock reads the registered
-  bypass bit. A pass held in T2 takes its choice again in the next cycle.
+- A candidate install is the same as in the message model. Whether the
+  policy would bypass it is chosen freely when the MSHR hands it to cf_comp,
+  and T2 marks it bypassed if its line is absent. The mark is registered
+  into T3 with the pass, and T3 acts on it without a recheck. A bypassed
+  install writes no row, needs no write-back entry and releases the pass
+  behind it like a read miss, and the interlock reads the registered bypass
+  bit.
 - One uncorrectable error per run is put into the cached line while it is
   clean. A read or partial write that hits the bad line at T3 answers or
   refetches as in the message model, and its command takes one of
@@ -386,12 +387,16 @@ msg_prefetch free them there. The hold replaced a bubble at T0 that followed
 every install, so a pass can now be granted right behind an install, and
 pipe_fill grew by about 60% although its B still comes with the issue.
 
-``make -j4 model model-switches`` on the shared build machine gave the
-figures below, with all verifiers built in the same call, which took 32
-minutes of wall time. The machine was loaded by other jobs (a load average of
-7 to 50 on eight cores), so the times vary. In earlier single runs under a
-load average near 70, pipe_fill took 251 s and pipe_victims 176 s for the
-same states.
+``make -j3 model`` with the bypass gave the figures below on the shared
+machine, which other jobs loaded to a load average of 20 to 60 on eight
+cores. Every run without the bypass kept its earlier state count, and so did
+msg_clean and msg_flush with it. In that call pipe_fill and pipe_victims ran
+past the 300 s bound while the load stood near 50. The unchanged model of the
+release took 247 s for pipe_victims at the same time, against 104 s in the
+earlier run, so both were run again once the load fell to about 20, and the
+table gives that run. pipe_ecc and pipe_prefetch took two to three times
+their earlier times under the same load, and pipe_prefetch came within 11 s of
+the bound.
 
 .. list-table::
    :header-rows: 1
@@ -401,40 +406,46 @@ same states.
      - time (s)
    * - msg_requests
      - 1,176,483
-     - 173
+     - 132
    * - msg_trackers
      - 1,056,038
      - 135
    * - msg_errors
      - 935,442
-     - 108
+     - 148
    * - msg_clean
      - 807,795
-     - 95
+     - 89
    * - msg_flush
      - 320,010
-     - 35
+     - 26
    * - msg_ecc
      - 1,371,295
-     - 163
+     - 81
    * - msg_prefetch
      - 1,069,199
-     - 128
+     - 114
+   * - msg_bypass
+     - 532,795
+     - 71
    * - pipe_fill
      - 785,980
-     - 170
+     - 164
    * - pipe_victims
      - 622,762
-     - 104
+     - 107
    * - pipe_ecc
      - 383,133
-     - 56
+     - 246
    * - pipe_prefetch
      - 420,353
-     - 99
+     - 289
+   * - pipe_bypass
+     - 63,941
+     - 9
 
-msg_ecc is within 9% of the state bound, and msg_requests, msg_ecc and
-pipe_fill used more than half of the time bound in this run.
+msg_ecc is within 9% of the state bound. The times depend on the load more
+than on the model, so a run near the time bound can fail on a busy machine.
 
 Every run reported no error. ``make model`` fails on an error,
 an invariant, a deadlock, a liveness failure, a run over 300 s, a run over
@@ -446,7 +457,8 @@ Review findings
 Each finding is prevented by a rule that the models contain, and each rule has
 a constant that removes it. ``make model-switches`` sets one constant at a
 time and requires a counterexample. In the last run every one appeared
-within seconds and after at most 39,075 states. The verifier explores with
+within seconds and after at most 39,075 states. The three bypass switches
+were run alone with the runs above. The verifier explores with
 two threads, so the first counterexample it reports, and its state count, can
 change from run to run. In that run ``NoIngressOrder`` ended on the model's
 own bound on pending versions, which a read reaches when writes to its line
@@ -572,7 +584,7 @@ on the slots of another line. Its other switches are these:
      - NoBypassBitCheck
      - a candidate install that T2 did not bypass releases a read of the
        other line, which then hits on the slots that the install took
-       (660 states)
+       (485 states)
    * - a partial write hit on a line with the prefetched bit holds the pass
        behind it in T2
      - NoPrefetchHitHold
@@ -833,7 +845,9 @@ Left out
   low-priority insertion is not modelled, because the models have no LRU
   bits, and neither are ``CNT_BYPASS`` and the useless count of a bypassed
   prefetch fill. An install of another set that a bypass releases is not
-  modelled, because both models have one set.
+  modelled, because both models have one set. In the pipeline model the
+  choice is fixed at the hand-off, so a pass held in T2 keeps it, while the
+  RTL decides again in every cycle from the install count.
 - Write errors only in msg_bypass, once per run. After it the data and order
   checks of its line stop, because the interface note lets a later miss get
   memory's older contents, and only the bypass check still applies. The
