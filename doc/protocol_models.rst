@@ -394,9 +394,9 @@ msg_clean and msg_flush with it. In that call pipe_fill and pipe_victims ran
 past the 300 s bound while the load stood near 50. The unchanged model of the
 release took 247 s for pipe_victims at the same time, against 104 s in the
 earlier run, so both were run again once the load fell to about 20, and the
-table gives that run. pipe_ecc and pipe_prefetch took two to three times
-their earlier times under the same load, and pipe_prefetch came within 11 s of
-the bound.
+table gives that run. pipe_ecc and pipe_prefetch took 246 s and 289 s under
+the higher load, and the table gives their later run on the final pipeline
+model.
 
 .. list-table::
    :header-rows: 1
@@ -436,10 +436,10 @@ the bound.
      - 107
    * - pipe_ecc
      - 383,133
-     - 246
+     - 42
    * - pipe_prefetch
      - 420,353
-     - 289
+     - 71
    * - pipe_bypass
      - 63,941
      - 9
