@@ -23,6 +23,7 @@ const
   TrackerDelay: true;       -- B comes after the issue, else with it
   EccErrors: true;          -- one uncorrectable error in a clean line, ECC invalidation
   Prefetch: true;           -- prefetch passes, flagged MSHR entries and prefetched lines
+  Bypass: true;             -- T2 may mark a clean fill from memory bypassed
 
   -- RULE SWITCHES
   -- Each switch removes one rule of the design. All are false in the checked
@@ -43,6 +44,7 @@ const
   NoTrackerWait: false;     -- an entry issues while a tracker of its line is busy
   NoPrefetchJoinClear: false; -- PF2, a joined prefetch entry keeps its flag and installs clean
   NoPrefetchDrop: false;    -- a prefetch pass allocates whatever its line has
+  NoBypassBitCheck: false;  -- every candidate install releases T2, bypassed or not
 
 type
   Line: scalarset(LineCount);
@@ -69,6 +71,9 @@ type
     dirty: boolean;       -- install
     source: Source;       -- install
     prefetched: boolean;  -- install: a clean prefetch fill
+    clean: boolean;       -- install: a bypass candidate
+    aware: boolean;       -- install: the policy would bypass it
+    bypass: boolean;      -- T2 result: the install leaves without writing
     readValid: boolean;   -- T1 array read, kept only without forwarding
     readLine: Line;
     hit: boolean;         -- T2 result
@@ -104,6 +109,8 @@ type
     dirty: boolean;
     source: Source;
     prefetched: boolean;
+    clean: boolean;
+    aware: boolean;
     ready: boolean;
     issued: boolean;
   end;
@@ -137,8 +144,12 @@ type
   end;
 
   -- one event from outside the tagpipe per cycle
-  Event: enum { EvNone, EvFillOk, EvLastBeat, EvLocal, EvHandOff, EvWbIssue, EvWbDone,
-                EvVictimData, EvCompDone, EvError, EvDataDone };
+  -- The Aware events hand a candidate to cf_comp that T2 will bypass unless
+  -- its line is present, which leaves the policy, the install count and the
+  -- victim need free.
+  Event: enum { EvNone, EvFillOk, EvLastBeat, EvLastBeatAware, EvLocal, EvHandOff,
+                EvHandOffAware, EvWbIssue, EvWbDone, EvVictimData, EvCompDone, EvError,
+                EvDataDone };
   Arrival: enum { AccNone, AccRead, AccPartial, AccPrefetch };
 
 var
@@ -347,7 +358,7 @@ function T3Ready(): boolean;
 begin
   if FailingRead() then return dataCount < DataDepth; endif;
   if !stage[3].valid | stage[3].kind != OpInstall then return true; endif;
-  if stage[3].hit | !set.valid | !set.dirty then return true; endif;
+  if stage[3].bypass | stage[3].hit | !set.valid | !set.dirty then return true; endif;
   return FreeEntries() > 0;
 end;
 
@@ -391,7 +402,8 @@ begin
   undefine comp[compCount];
 end;
 
-procedure PushComp(l: Line; data: Age; dirty: boolean; source: Source; prefetched: boolean);
+procedure PushComp(l: Line; data: Age; dirty: boolean; source: Source; prefetched: boolean;
+                   clean: boolean; aware: boolean);
 begin
   undefine comp[compCount];
   comp[compCount].line := l;
@@ -399,6 +411,8 @@ begin
   comp[compCount].dirty := dirty;
   comp[compCount].source := source;
   comp[compCount].prefetched := prefetched;
+  comp[compCount].clean := clean;
+  comp[compCount].aware := aware;
   comp[compCount].ready := false;
   comp[compCount].issued := false;
   compCount := compCount + 1;
@@ -567,13 +581,16 @@ end;
 
 -- INTERLOCK
 -- Whether the pass in T3 writes rows of its set, from its kind, its T2 hit, the
--- prefetched bit of the line hit and the MSHR match. A read hit writes the LRU
+-- prefetched bit of the line hit and the MSHR match, and for an install from
+-- its registered bypass bit. A read hit writes the LRU
 -- bits, which this model does not hold. A demand hit on a prefetched line
 -- clears the bit with a tag-row write.
 function WritesRows(op: Op): boolean;
 begin
   switch op.kind
-  case OpInstall, OpEccInv:
+  case OpInstall:
+    return !op.bypass & !(NoBypassBitCheck & op.clean);
+  case OpEccInv:
     return true;
   case OpRead:
     return op.hit & !HasMshr(op.line);
@@ -621,6 +638,14 @@ begin
 
   if op.kind = OpInstall then
     assert !HasMshr(op.line) "install meets an MSHR of its line";
+    -- T3 does not recheck a bypass, and the compressor entry is freed
+    if op.bypass then
+      assert op.clean & !op.hit & !Present(op.line) "bypassed install is no candidate";
+      assert compCount > 0 & comp[0].issued & comp[0].line = op.line
+        "install is not the oldest in cf_comp";
+      RemoveComp(0);
+      return;
+    endif;
     if op.hit then
       if op.source != SrcCache then error "fill installs onto a present line"; endif;
       if !Present(op.line) then error "install rewrites slots of another line"; endif;
@@ -677,7 +702,7 @@ begin
 end;
 
 -- An entry that no demand joined installs clean with the prefetched bit (PF2).
-procedure HandOff(m: MshrIdx);
+procedure HandOff(m: MshrIdx; aware: boolean);
 var data: Age;
 var dirty: boolean;
 begin
@@ -695,7 +720,8 @@ begin
     endif;
   endfor;
   if mshr[m].prefetch then dirty := false; endif;
-  PushComp(mshr[m].line, data, dirty, mshr[m].source, mshr[m].prefetch);
+  PushComp(mshr[m].line, data, dirty, mshr[m].source, mshr[m].prefetch,
+           Bypass & mshr[m].source = SrcMemory & !HasWriteTarget(m), aware);
   FreeMshr(m);
 end;
 
@@ -708,13 +734,14 @@ begin
     -- The closing bit is visible from the next cycle.
     mshr[m].data := memory[mshr[m].line];
     mshr[m].state := MsBeat;
-  case EvLastBeat:
+  case EvLastBeat, EvLastBeatAware:
     -- SR1 is prevented by taking the fast path only when no operation on the
     -- line is in T0..T3 at the last beat, a cycle or more after the first,
     -- when ingress already sees the closing bit.
     if FastPath & !HasWriteTarget(m) & (NoFastPathCheck | !busyLine[mshr[m].line])
        & compCount < CompCount then
-      PushComp(mshr[m].line, mshr[m].data, false, SrcMemory, mshr[m].prefetch);
+      PushComp(mshr[m].line, mshr[m].data, false, SrcMemory, mshr[m].prefetch, Bypass,
+               event = EvLastBeatAware);
       comp[compCount - 1].ready := true;
       for t: 0..TargetCount-1 do
         if t < mshr[m].count & mshr[m].target[t].kind = TgRead then
@@ -728,8 +755,8 @@ begin
     endif;
   case EvLocal:
     mshr[m].state := MsComplete;
-  case EvHandOff:
-    HandOff(m);
+  case EvHandOff, EvHandOffAware:
+    HandOff(m, event = EvHandOffAware);
   case EvVictimData:
     wb[e].waiting := false;
     Settle();
@@ -773,10 +800,14 @@ begin
     return mshr[m].valid & mshr[m].state = MsRead & !WbOf(mshr[m].line);
   case EvLastBeat:
     return mshr[m].valid & mshr[m].state = MsBeat;
+  case EvLastBeatAware:
+    return Bypass & mshr[m].valid & mshr[m].state = MsBeat & !HasWriteTarget(m);
   case EvLocal:
     return mshr[m].valid & mshr[m].state = MsLocal;
   case EvHandOff:
     return HandOffValid(m);
+  case EvHandOffAware:
+    return Bypass & HandOffValid(m) & mshr[m].source = SrcMemory & !HasWriteTarget(m);
   else
     return false;
   endswitch;
@@ -974,6 +1005,7 @@ procedure Cycle(arrival: Arrival; l: Line; event: Event; m: MshrIdx; e: WbIdx; t
         endif;
         stage[2].hitPrefetched := stage[2].hit & startSet.valid & startSet.prefetched;
         stage[2].stale := wrote;
+        if stage[2].kind = OpInstall then stage[2].bypass := stage[2].aware & !stage[2].hit; endif;
       endif;
 
       -- T1 array read
@@ -1004,6 +1036,8 @@ procedure Cycle(arrival: Arrival; l: Line; event: Event; m: MshrIdx; e: WbIdx; t
             entering.dirty := comp[i].dirty;
             entering.source := comp[i].source;
             entering.prefetched := comp[i].prefetched;
+            entering.clean := comp[i].clean;
+            entering.aware := comp[i].aware;
           endif;
         endfor;
       elsif eccGrant then
@@ -1046,6 +1080,7 @@ procedure Cycle(arrival: Arrival; l: Line; event: Event; m: MshrIdx; e: WbIdx; t
       undefine stage[2].occupied;
       undefine stage[2].hitPrefetched;
       undefine stage[2].stale;
+      undefine stage[2].bypass;
     endif;
 
     if returning then credit := credit + 1; endif;
