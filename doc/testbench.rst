@@ -684,6 +684,15 @@ midpoint 32). Both tests first check the testbench's own leader decode against
 the 64-set leaders that the interface note lists and against the full-size
 pattern of the architecture note.
 
+The targets are stated at 64 sets with 4 leader sets per policy, where an
+eighth of the sets are leaders. ``dv/top/tb_cf_top_64.f`` builds the same
+testbench with the slices at 64 sets (the size of the gate-level build), and
+``test_bypass_target_mixed_64sets`` and ``test_bypass_target_phase_64sets`` run
+the two tests there. At 64 sets the normal leaders are sets 0, 17, 34 and 51
+and the aware leaders sets 15, 30, 45 and 60. The runs at 16 sets stay in the
+list. The mixed traffic misses its dueling target there, because the 4 normal
+leaders are a quarter of the sets.
+
 We count downstream reads as the AR handshakes of the memory model and region
 row writes as the write enables of the four data RAMs, taken from the RAM
 probes. A read hits when no downstream AR of its line comes between its AR and

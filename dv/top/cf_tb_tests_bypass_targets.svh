@@ -569,6 +569,8 @@ endtask
 
 `CF_TB_TEST("test_bypass_target_mixed", test_bypass_target_mixed())
 `CF_TB_TEST("test_bypass_target_phase", test_bypass_target_phase())
+`CF_TB_TEST("test_bypass_target_mixed_64sets", test_bypass_target_mixed())
+`CF_TB_TEST("test_bypass_target_phase_64sets", test_bypass_target_phase())
 `CF_TB_TEST("test_dr9_idle_hit_latency_dueling", test_dr9_idle_hit_latency_dueling())
 `CF_TB_TEST("test_dr12_line_read_utilization_dueling", test_dr12_line_read_utilization_dueling())
 `CF_TB_TEST("test_dr11_streaming_miss_utilization_dueling",
