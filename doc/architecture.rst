@@ -1806,7 +1806,8 @@ policies.
 A slice-wide 5-bit install count decides the every-32nd rule. It advances when
 a candidate that needs a victim moves from T2 into T3 under the aware policy,
 so a pass held in T2 by the interlock advances it once. The candidate that
-moves while the count is 31 is installed and the count wraps to 0. The count is
+moves while the count holds 31 (its value before that move) is installed, and
+the count wraps to 0. The count is
 cleared at reset and while the mode is off, and the clear wins over an advance
 in the same cycle. After a write of the aware or the dueling mode from mode off,
 the 32nd candidate that needs a victim under the aware policy is the first one
@@ -1835,7 +1836,8 @@ from T3 registers, and the low-priority bit masks the LRU write.
 Bypass
 ~~~~~~
 
-A bypassed install leaves T3 in its first cycle with no tag, back-pointer or
+A bypassed install needs no room in the command queue or the write-back
+buffer, so it leaves T3 in its first cycle, with no tag, back-pointer or
 LRU row write, no data command, no write-back, no occupancy change and no
 prefetched bit. It sends ``install_done`` with no data due, so the compressor
 frees its entry, and it leaves the tracker as every install does when it
@@ -1907,7 +1909,8 @@ that an MSHR entry hands to the read queue of ``cf_axim``, with its line
 address. In dueling mode the selector counts up by one for a read whose set is
 a normal leader and down by one for a read whose set is an aware leader, unless
 the entry is a prefetch entry that no demand has joined when the read is
-handed over. The refetch of a partial-write hit whose old copy had an
+handed over. A demand that joins in the cycle of the hand-over has not joined
+yet, so that read does not count. The refetch of a partial-write hit whose old copy had an
 uncorrectable error counts like any other read (BY4). Installs and maintenance
 never count. The read queue issues in order, so the selector sees the reads in
 the order of their AR handshakes, and the mode of each read's hand-over decides
