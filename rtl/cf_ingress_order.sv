@@ -21,14 +21,16 @@ module cf_ingress_order #(
   logic [    Slots-1:0] active_q;
   logic [    Slots-1:0] head_q;
   logic [    Slots-1:0] tail_q;  // youngest outstanding slot of its ID
-  logic [  IdWidth-1:0] id_q                                           [Slots];
-  logic [SlotWidth-1:0] prev_q                                         [Slots];
+  logic [  IdWidth-1:0] id_q                                           [  Slots];
+  logic [SlotWidth-1:0] prev_q                                         [  Slots];
 
   logic [    Slots-1:0] tail_match;
   logic                 tail_found;
   logic [SlotWidth-1:0] tail_slot;
   logic                 tail_retiring;
   logic                 new_is_head;
+  logic [    Slots-1:0] successor                                      [Retires];
+  logic [  Retires-1:0] tail_hit;
   logic [    Slots-1:0] retired;
   logic [    Slots-1:0] promoted;
 
@@ -48,25 +50,31 @@ module cf_ingress_order #(
   assign tail_found = |tail_match;
 
   // RETIRE AND PROMOTE
-  // Every slot compares its own predecessor with each retire source, so the promotion does
-  // not wait for the source to be chosen and then index a successor table. The
-  // predecessor of a slot that is not a head is always current.
+  // Every slot compares its own predecessor with each retire slot, so the promotion does not
+  // wait for the source to be chosen and then index a successor table. The compares need
+  // no valid, which comes late from the straight return and gates last. The predecessor of
+  // a slot that is not a head is always current.
+  always_comb begin
+    for (int unsigned source = 0; source < Retires; source++) begin
+      for (int unsigned slot = 0; slot < Slots; slot++) begin
+        successor[source][slot] = active_q[slot] && !head_q[slot]
+            && retire_slot_i[source] == prev_q[slot];
+      end
+      tail_hit[source] = tail_found && retire_slot_i[source] == tail_slot;
+    end
+  end
+
   always_comb begin
     tail_retiring = 1'b0;
     retired = '0;
     promoted = '0;
     for (int unsigned source = 0; source < Retires; source++) begin
-      tail_retiring |= retire_valid_i[source] && tail_found && retire_slot_i[source] == tail_slot;
+      tail_retiring |= retire_valid_i[source] && tail_hit[source];
       if (retire_valid_i[source]) begin
         retired[retire_slot_i[source]] = 1'b1;
       end
-      for (int unsigned slot = 0; slot < Slots; slot++) begin
-        if (retire_valid_i[source] && retire_slot_i[source] == prev_q[slot]) begin
-          promoted[slot] = 1'b1;
-        end
-      end
+      promoted |= successor[source] & {Slots{retire_valid_i[source]}};
     end
-    promoted &= active_q & ~head_q;
   end
 
   // The retiring tail has not linked the new slot yet, so the new slot becomes the head.

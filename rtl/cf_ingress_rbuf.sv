@@ -97,7 +97,14 @@ module cf_ingress_rbuf
 
   slot_t                           ret_slot;
   logic                            ret_upper;
+  logic                            straight_idle;
+  logic        [   Slots-1:0]      straight_ok;  // allocated, legal head of its ID
+  logic        [   Slots-1:0]      start_lower;
+  logic        [   Slots-1:0]      start_upper;
+  logic        [   Slots-1:0]      done_lower;  // retires on its first half alone
+  logic        [   Slots-1:0]      done_upper;
   logic                            direct_start;
+  logic                            direct_retire;
   logic                            second_needed;
   logic                            second_from_ret;
   logic                            second_from_stage;
@@ -158,9 +165,31 @@ module cf_ingress_rbuf
       && stage_halves_q[!ret_upper];
   assign direct_both = second_needed && (second_from_ret || second_from_stage);
 
-  assign direct_start = ret_valid_i && !cur_valid_q && count_q == '0 && !inflight_q
-      && !pick_valid_q && valid_q[ret_slot] && head[ret_slot] && !illegal_q[ret_slot]
-      && ret_i.halves[ret_upper];
+  // The late slot number selects last. Every slot forms its own start and retire facts for
+  // either first half from registers, and the halves given pick between them, so the order
+  // lists see one lookup and a few gates behind the data path's slot select.
+  assign straight_idle = !cur_valid_q && count_q == '0 && !inflight_q && !pick_valid_q;
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < Slots; slot++) begin
+      logic two_beats;
+      logic staged_second;
+      two_beats = len_q[slot] != '0;
+      staged_second = stage_valid_q && stage_slot_q == IndexWidth'(slot)
+          && stage_halves_q[!upper_q[slot]];
+      straight_ok[slot] = valid_q[slot] && head[slot] && !illegal_q[slot];
+      start_lower[slot] = straight_ok[slot] && !upper_q[slot];
+      start_upper[slot] = straight_ok[slot] && upper_q[slot];
+      done_lower[slot] = start_lower[slot] && (!two_beats || staged_second);
+      done_upper[slot] = start_upper[slot] && (!two_beats || staged_second);
+    end
+  end
+
+  assign direct_start = ret_valid_i && straight_idle
+      && ((ret_i.halves[0] && start_lower[ret_slot]) || (ret_i.halves[1] && start_upper[ret_slot]));
+  assign direct_retire = ret_valid_i && straight_idle
+      && ((ret_i.halves[0] && done_lower[ret_slot]) || (ret_i.halves[1] && done_upper[ret_slot])
+        || (&ret_i.halves && straight_ok[ret_slot]));
 
   // CURRENT READ
   assign cur_half = cur_upper_q ^ cur_beat_q[0];
@@ -269,21 +298,27 @@ module cf_ingress_rbuf
   // A one-beat read picked from the buffer retires in the next cycle, which keeps the
   // issue off the order lists. No other read can retire in that cycle, because the
   // buffer read is then in flight and no current read is open.
+  logic  [   2:0] order_retire_valid;  // straight, current read, buffer pick
+  slot_t [   2:0] order_retire_slot;
+  logic  [Slots-1:0] retiring;
+
+  assign order_retire_valid = {pick_retire_q, cur_issue && cur_last, direct_retire};
+  assign order_retire_slot  = {pick_retire_slot_q, cur_slot_q, ret_slot};
+
+  // Each source is decoded apart, so the late straight retire only gates its own slot.
   always_comb begin
-    retire_valid = 1'b0;
-    retire_slot  = cur_slot_q;
-    if (direct_start) begin
-      retire_valid = !second_needed || direct_both;
-      retire_slot  = ret_slot;
-    end else if (cur_issue) begin
-      retire_valid = cur_last;
-    end else if (pick_retire_q) begin
-      retire_valid = 1'b1;
-      retire_slot  = pick_retire_slot_q;
+    retiring = '0;
+    retire_slot = '0;
+    for (int unsigned source = 0; source < 3; source++) begin
+      if (order_retire_valid[source]) begin
+        retiring[order_retire_slot[source]] = 1'b1;
+        retire_slot |= order_retire_slot[source];
+      end
     end
   end
 
-  assign pick_single = pick_len_q == '0;
+  assign retire_valid = |order_retire_valid;
+  assign pick_single  = pick_len_q == '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -293,23 +328,12 @@ module cf_ingress_rbuf
     end else begin
       pick_retire_q      <= pick_start && pick_single;
       pick_retire_slot_q <= pick_slot_q;
-      if (retire_valid) begin
-        issued_q[retire_slot] <= 1'b0;
-      end
+      issued_q           <= issued_q & ~retiring;
       if (pick_start) begin
         issued_q[pick_slot_q] <= 1'b1;
       end
     end
   end
-
-  // The order lists take each retire source apart, so their compares run beside the choice.
-  logic  [2:0] order_retire_valid;  // straight, current read, buffer pick
-  slot_t [2:0] order_retire_slot;
-
-  assign order_retire_valid = {
-    pick_retire_q, cur_issue && retire_valid, direct_start && retire_valid
-  };
-  assign order_retire_slot = {pick_retire_slot_q, cur_slot_q, ret_slot};
 
   // BEATS INTO THE OUTPUT QUEUE
   always_comb begin
@@ -396,7 +420,7 @@ module cf_ingress_rbuf
       inflight_last_q <= 1'b0;
     end else begin
       inflight_q <= pick_start || cur_from_ram;
-      if (direct_start && !retire_valid) begin
+      if (direct_start && !direct_retire) begin
         cur_valid_q   <= 1'b1;
         cur_slot_q    <= ret_slot;
         cur_beat_q    <= 8'd1;
@@ -516,9 +540,7 @@ module cf_ingress_rbuf
       ready_q   <= '0;
       error_q   <= '0;
     end else begin
-      if (retire_valid) begin
-        valid_q[retire_slot] <= 1'b0;
-      end
+      valid_q <= valid_q & ~retiring;
       if (stage_valid_q) begin
         ready_q[stage_slot_q] <= ready_q[stage_slot_q] | stage_halves_q;
         error_q[stage_slot_q] <= error_q[stage_slot_q] | (stage_halves_q & {2{stage_error_q}});
@@ -636,6 +658,15 @@ module cf_ingress_rbuf
 
   issued_until_retired :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (issued_q & ~valid_q) == '0);
+
+  straight_start_as_spec :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    direct_start == (ret_valid_i && straight_idle && valid_q[ret_slot] && head[ret_slot]
+      && !illegal_q[ret_slot] && ret_i.halves[ret_upper]));
+
+  straight_retire_as_spec :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    direct_retire == (direct_start && (!second_needed || direct_both)));
 
   one_issue_per_cycle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
