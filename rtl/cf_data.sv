@@ -352,8 +352,21 @@ module cf_data
   end
 
   // Raw and zero lines reach the return buffer straight from the decoders.
+  // The choice is decoded one stage early, because the slot it selects sets the return
+  // buffer's straight start and order list update in the same cycle.
   logic ret_raw;
-  assign ret_raw = chk_read && !chk_compressed && chk_cmd_q.sink == SinkReturn;
+  logic ret_raw_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ret_raw_q <= 1'b0;
+    end else begin
+      ret_raw_q <= acc_valid_q && acc_cmd_q.kind == DcRead && acc_cmd_q.sink == SinkReturn
+          && (acc_cmd_q.size == '0 || acc_cmd_q.size == size_t'(RawSize));
+    end
+  end
+
+  assign ret_raw = ret_raw_q;
 
   // Compressed lines enter the decompressor in the check cycle.
   assign dec_valid_o = chk_read && chk_compressed;
@@ -642,6 +655,10 @@ module cf_data
         dec_line_valid_i && dec_line_ctx_i.sink == SinkReturn
       }
   ) <= 1);
+
+  ret_raw_early_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ret_raw == (chk_read && !chk_compressed && chk_cmd_q.sink == SinkReturn));
 
   one_line_out_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
