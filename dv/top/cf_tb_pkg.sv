@@ -1233,6 +1233,7 @@ package cf_tb_pkg;
     SeenBypassPrefetch,  // of the bypassed installs, prefetch fills
     SeenBypassPeriod,  // candidates that needed a victim and were installed as the 32nd
     SeenCandidate,  // candidate installs leaving T3, by the testbench's own rule
+    SeenCandidateUnsure,  // clean fills whose allocatable regions at T2 are not known
     SeenDecision,  // decisions of the bypass unit checked at the leave of their installs
     SeenLruAfterInstall,  // placed installs with an LRU row write in the next cycle
     SeenPlacedInstall,  // placed installs other than the low-priority ones
@@ -1712,13 +1713,14 @@ package cf_tb_pkg;
     return value == 0 ? 0 : value - 1;
   endfunction
 
-  // A downstream read of a leader set in dueling mode. A read that surely counts moves both
-  // ends of the interval, and one that may not count moves only the end it points at.
-  function automatic void selector_read(int unsigned slice, key_t key, bit sure);
+  // A downstream read of a leader set counted under a mode. A read that surely counts moves
+  // both ends of the interval, and one that may not count moves only the end it points at.
+  function automatic void selector_count(int unsigned slice, key_t key, tb_bypass_mode_e mode,
+                                         bit sure);
     set_kind_e kind;
     bit up;
     kind = set_kind(set_of_line(key));
-    if (bypass_mode[slice] != ModeDueling || kind == SetFollower) begin
+    if (mode != ModeDueling || kind == SetFollower) begin
       return;
     end
     up = kind == SetNormalLeader;
@@ -1734,15 +1736,6 @@ package cf_tb_pkg;
       end
       selector_unsure[slice]++;
     end
-  endfunction
-
-  // A read that may have counted before the mode left dueling.
-  function automatic void selector_guess(int unsigned slice, key_t key);
-    tb_bypass_mode_e mode;
-    mode = bypass_mode[slice];
-    bypass_mode[slice] = ModeDueling;
-    selector_read(slice, key, 1'b0);
-    bypass_mode[slice] = mode;
   endfunction
 
   // A write of BYPASS_CTRL, stored with the clamps of the interface note. Mode off holds the
@@ -1809,8 +1802,9 @@ package cf_tb_pkg;
   function automatic void report_bypass(int unsigned slice);
     if (seen[slice][SeenCandidate] != 0 || bypass_mode[slice] != ModeOff) begin
       $display(
-          "bypass slice %0d: mode %s min size %0d, %0d candidates, %0d decisions, %0d bypassed (%0d prefetch fills), %0d at low priority (%0d as the 32nd), selector %0d to %0d after %0d counted and %0d uncertain reads, LRU row written after %0d of %0d other placed installs",
+          "bypass slice %0d: mode %s min size %0d, %0d candidates (%0d unsure of their regions), %0d decisions, %0d bypassed (%0d prefetch fills), %0d at low priority (%0d as the 32nd), selector %0d to %0d after %0d counted and %0d uncertain reads, LRU row written after %0d of %0d other placed installs",
           slice, bypass_mode[slice].name(), bypass_min_size[slice], seen[slice][SeenCandidate],
+          seen[slice][SeenCandidateUnsure],
           seen[slice][SeenDecision], seen[slice][SeenBypass], seen[slice][SeenBypassPrefetch],
           seen[slice][SeenLowPriority], seen[slice][SeenBypassPeriod], selector_low[slice],
           selector_high[slice], selector_counted[slice], selector_unsure[slice],

@@ -117,6 +117,8 @@ module cf_tb_slice_monitor
     input logic [index_width(TbCfg.WbufEntries)-1:0] wb_issue_entry_i,
     input logic [index_width(TbCfg.WbufTrackers)-1:0] wb_issue_tracker_i,
     input logic [TbCfg.WbufEntries-1:0][line_addr_width(TbCfg)-1:0] wb_busy_laddr_i,
+    input logic read_issue_valid_i,
+    input logic [line_addr_width(TbCfg)-1:0] read_issue_laddr_i,
     input logic maint_op_valid_i,
     input logic maint_op_ready_i,
     input logic scrub_valid_i,
@@ -130,7 +132,8 @@ module cf_tb_slice_monitor
     input logic [ApbDataWidth-1:0] pwdata_i,
     input logic pready_i,
     input region_mask_t pd_req_i,
-    input region_mask_t pd_ack_i
+    input region_mask_t pd_ack_i,
+    input region_mask_t region_alloc_i
 );
 
   typedef struct {
@@ -210,11 +213,26 @@ module cf_tb_slice_monitor
 
   // BYPASS STATE
   localparam int unsigned PowerSettle = 8;
+  localparam int unsigned AllocHistory = 4096;
+
+  typedef struct {
+    key_t key;
+    int unsigned index;
+    int unsigned cycle;
+  } read_report_t;
+
   bit mshr_from_prefetch[TbCfg.Mshrs];  // allocated by a prefetch pass
   bit mshr_wrote[TbCfg.Mshrs];  // a write allocated or joined the entry
   mshr_src_e mshr_src[TbCfg.Mshrs];
   bit mshr_read_sent[TbCfg.Mshrs];  // its downstream read has had its AR
-  bit mshr_mode_unsure[TbCfg.Mshrs];  // a mode write came before its AR
+  bit mshr_reported[TbCfg.Mshrs];  // its read was reported to the selector
+  bit mshr_joined[TbCfg.Mshrs];  // a request joined the entry
+  int unsigned mshr_join_cycle[TbCfg.Mshrs];  // of the first join
+  read_report_t read_reports[$];  // reported reads without their AR, in order
+  read_report_t read_landing[$];  // reports that reach the selector at the end of this cycle
+  int unsigned last_report_cycle;  // of the last report that met its AR
+  region_mask_t alloc_seen[int unsigned];  // allocatable regions of recent cycles
+  int unsigned install_accept[TbCfg.CompEntries];  // cycle of the install's T0
   bit handoff_clean[key_t][$];  // clean fill from memory, by the testbench's rule
   int unsigned handoff_size[key_t][$];  // reference size of the handed-off line
   bit install_clean[TbCfg.CompEntries];
@@ -329,6 +347,10 @@ module cf_tb_slice_monitor
       if (request.write) begin
         mshr_wrote[index] = 1'b1;
       end
+      if (!mshr_joined[index]) begin
+        mshr_joined[index] = 1'b1;
+        mshr_join_cycle[index] = cycle;
+      end
       if (mshr_prefetch[index]) begin
         seen[Slice][SeenPfLate]++;
         mshr_prefetch[index] = 1'b0;
@@ -430,7 +452,8 @@ module cf_tb_slice_monitor
     mshr_wrote[index] = request.write;
     mshr_src[index] = request.src;
     mshr_read_sent[index] = 1'b0;
-    mshr_mode_unsure[index] = 1'b0;
+    mshr_reported[index] = 1'b0;
+    mshr_joined[index] = 1'b0;
   endfunction
 
   function automatic int close_mshr(key_t key, string how);
@@ -671,47 +694,116 @@ module cf_tb_slice_monitor
     end
   endfunction
 
-  // In dueling mode a read of a leader set counts, except a read of a prefetch entry that no
-  // demand has joined when the read is handed to the read queue. The monitor sees the AR, so a
-  // prefetch entry that is still unjoined there did not count, and one joined before its AR
-  // may or may not have.
-  function automatic void on_selector_read(key_t key, int unsigned id);
-    if (id >= TbCfg.Mshrs) begin
-      selector_read(Slice, key, 1'b0);
-      return;
-    end
-    mshr_read_sent[id] = 1'b1;
-    if (mshr_prefetch[id]) begin
-      return;
-    end
-    if (mshr_mode_unsure[id]) begin
-      // the read may have been handed over under either mode, and mode 0 undid it
-      if (bypass_mode[Slice] == ModeDueling) begin
-        selector_read(Slice, key, 1'b0);
-      end else if (bypass_mode[Slice] == ModeAware && bypass_mode_before[Slice] == ModeDueling) begin
-        selector_guess(Slice, key);
-      end
-      return;
-    end
-    selector_read(Slice, key, !mshr_from_prefetch[id]);
+  // SELECTOR READS
+  // cf_mshr reports each read one cycle after it hands the read to the queue, and the selector
+  // takes the report at the end of that cycle. The read counts under the mode of its hand-over.
+  // A report that lands after a mode write made in its hand-over cycle may count under either
+  // mode, and one that lands in mode off is lost, because mode off holds the midpoint.
+  function automatic tb_bypass_mode_e mode_in(int unsigned when);
+    return bypass_ctrl_cycle[Slice] >= when ? bypass_mode_before[Slice] : bypass_mode[Slice];
   endfunction
 
-  // Reads not yet seen on AR may already have moved the selector that a decision at T2 used.
-  function automatic void widen_for_pending(inout int unsigned low, inout int unsigned high);
-    if (bypass_mode[Slice] != ModeDueling) begin
+  function automatic void land_reports();
+    while (read_landing.size() != 0) begin
+      read_report_t report;
+      tb_bypass_mode_e handover;
+      tb_bypass_mode_e landing;
+      report = read_landing.pop_front();
+      handover = mode_in(report.cycle - 1);
+      landing = mode_in(report.cycle);
+      if (bypass_mode[Slice] == ModeOff || landing == ModeOff) begin
+        continue;
+      end
+      if (handover == landing) begin
+        selector_count(Slice, report.key, handover, 1'b1);
+      end else if (handover == ModeDueling || landing == ModeDueling) begin
+        selector_count(Slice, report.key, ModeDueling, 1'b0);
+      end
+    end
+  endfunction
+
+  // A report names an open entry whose read has had no AR and no report yet. The read of a
+  // prefetch entry is reported only when a demand joined it before the hand-over.
+  function automatic void on_read_report(key_t key);
+    int found;
+    read_report_t report;
+    found = -1;
+    for (int unsigned index = 0; index < TbCfg.Mshrs; index++) begin
+      if (mshr_open[index] && mshr_line[index] == key && !mshr_read_sent[index] &&
+          !mshr_reported[index] && mshr_src[index] != SrcWbuf) begin
+        found = int'(index);
+      end
+    end
+    if (found < 0) begin
+      fail($sformatf(
+           "slice %0d read of %h reported to the selector with no open MSHR entry waiting for it",
+           Slice,
+           key
+           ));
       return;
     end
-    for (int unsigned index = 0; index < TbCfg.Mshrs; index++) begin
-      if (mshr_open[index] && !mshr_read_sent[index] && mshr_src[index] != SrcWbuf) begin
-        case (set_kind(
-            set_of_line(mshr_line[index])
-        ))
-          SetNormalLeader: high = selector_step(high, 1'b1);
-          SetAwareLeader:  low = selector_step(low, 1'b0);
-          default: begin
-          end
-        endcase
+    if (mshr_from_prefetch[found] && !(mshr_joined[found] && mshr_join_cycle[found] + 2 <= cycle))
+    begin
+      fail($sformatf(
+           "slice %0d read of prefetch entry %0d (%h) reported in cycle %0d, %s",
+           Slice,
+           found,
+           key,
+           cycle,
+           mshr_joined[found] ? $sformatf("joined in cycle %0d", mshr_join_cycle[found]) :
+               "never joined"
+           ));
+    end
+    mshr_reported[found] = 1'b1;
+    report.key = key;
+    report.index = int'(found);
+    report.cycle = cycle;
+    read_reports.push_back(report);
+    read_landing.push_back(report);
+  endfunction
+
+  // Reads leave the queue in hand-over order, so the reports must meet the ARs in order. An AR
+  // without a report reads a prefetch entry that no demand had joined at its hand-over, which
+  // came after the hand-over of the last reported read before it.
+  function automatic void match_read_report(key_t key, int unsigned id);
+    if (read_reports.size() != 0 && read_reports[0].key == key) begin
+      read_report_t report;
+      report = read_reports.pop_front();
+      last_report_cycle = report.cycle;
+      if (report.index != id) begin
+        fail($sformatf(
+             "slice %0d AR of %h with ARID %0d, reported for MSHR entry %0d",
+             Slice,
+             key,
+             id,
+             report.index
+             ));
       end
+      return;
+    end
+    foreach (read_reports[index]) begin
+      if (read_reports[index].key == key) begin
+        fail($sformatf(
+             "slice %0d AR of %h ahead of %0d reads reported before it",
+             Slice,
+             key,
+             index
+             ));
+        read_reports.delete(index);
+        return;
+      end
+    end
+    if (id >= TbCfg.Mshrs || !mshr_from_prefetch[id]) begin
+      fail($sformatf("slice %0d AR of %h (ARID %0d) whose hand-over was not reported", Slice, key,
+                     id));
+    end else if (mshr_joined[id] && mshr_join_cycle[id] < last_report_cycle) begin
+      fail($sformatf(
+           "slice %0d unreported read of prefetch entry %0d (%h), joined in cycle %0d before its hand-over",
+           Slice,
+           id,
+           key,
+           mshr_join_cycle[id]
+           ));
     end
   endfunction
 
@@ -733,7 +825,6 @@ module cf_tb_slice_monitor
       t3_move = move;
       t3_low = selector_low[Slice];
       t3_high = selector_high[Slice];
-      widen_for_pending(t3_low, t3_high);
     end
   endfunction
 
@@ -743,11 +834,14 @@ module cf_tb_slice_monitor
 
   // Victim reasons from the shadows: regions with a free slot, a super-tag for the super-block
   // or a free one, and the partition's occupancy against its quota.
-  function automatic int unsigned free_regions(int unsigned set);
+  function automatic int unsigned free_regions(int unsigned set, region_mask_t allocatable);
     int unsigned count;
     count = 0;
     for (int unsigned region = 0; region < Regions; region++) begin
       bit free;
+      if (!allocatable[region]) begin
+        continue;
+      end
       free = 1'b0;
       for (int unsigned slot = 0; slot < RegionSlots; slot++) begin
         free |= bptr_shadow[Slice][set][region*RegionSlots+slot].valid !== 1'b1;
@@ -800,6 +894,52 @@ module cf_tb_slice_monitor
     return install_clean[entry] && install_size[entry] >= min_size && !line_cached(Slice, key);
   endfunction
 
+  // A candidate also fits the regions that are allocatable in its last T2 cycle. Where that
+  // cycle is known only to lie in a window, the answer is 1 or 0 when every cycle of the window
+  // gives it, and -1 otherwise.
+  function automatic int fits_regions(int unsigned size, int unsigned first, int unsigned last);
+    bit fit;
+    bit short;
+    fit   = 1'b0;
+    short = 1'b0;
+    for (int unsigned when = first; when <= last; when++) begin
+      if (!alloc_seen.exists(when)) begin
+        return -1;
+      end
+      if (popcount(alloc_seen[when]) >= size) begin
+        fit = 1'b1;
+      end else begin
+        short = 1'b1;
+      end
+    end
+    if (fit == short) begin
+      return -1;
+    end
+    return int'(fit);
+  endfunction
+
+  // A region takes allocations only while its request and acknowledge are low, and every
+  // region does once the power sequences have settled.
+  function automatic void check_allocatable();
+    if ((region_alloc_i & (pd_req_i | pd_ack_i)) !== '0) begin
+      fail($sformatf(
+           "slice %0d regions %b allocatable with power request %b and acknowledge %b",
+           Slice,
+           region_alloc_i,
+           pd_req_i,
+           pd_ack_i
+           ));
+    end
+    if (regions_settled() && region_alloc_i !== '1) begin
+      fail($sformatf(
+           "slice %0d allocatable regions %b with no power sequence for %0d cycles",
+           Slice,
+           region_alloc_i,
+           PowerSettle
+           ));
+    end
+  endfunction
+
   function automatic void check_decision(int unsigned entry, key_t key, bypass_move_t move);
     set_kind_e kind;
     int policy;
@@ -813,8 +953,10 @@ module cf_tb_slice_monitor
     bit expect_tag;
     tb_bypass_mode_e mode;
     int unsigned set;
+    region_mask_t allocatable;
     set = set_of_line(key);
     kind = set_kind(set);
+    allocatable = alloc_seen.exists(move.cycle) ? alloc_seen[move.cycle] : '1;
     settled = move.cycle > bypass_ctrl_cycle[Slice] + BypassSettle;
     mode = bypass_mode[Slice];
     if (move.bypass && move.low_priority) begin
@@ -838,7 +980,7 @@ module cf_tb_slice_monitor
     quota_known = cycle > quota_cycle + BypassSettle && move.cycle > quota_cycle + BypassSettle;
     expect_quota = occupancy(install_part[entry]) + install_size[entry] >
         int'(quota[install_part[entry]]);
-    expect_free = free_regions(set) < install_size[entry];
+    expect_free = free_regions(set, allocatable) < install_size[entry];
     expect_tag = tag_needed(key);
     if (quota_known && move.need_quota != expect_quota) begin
       fail($sformatf(
@@ -863,7 +1005,7 @@ module cf_tb_slice_monitor
            set,
            move.need_free,
            free_regions(
-               set
+               set, allocatable
            )
            ));
     end
@@ -970,15 +1112,26 @@ module cf_tb_slice_monitor
   function automatic bit on_bypass_leave(int unsigned entry, key_t key, bit data_needed);
     bit decided;
     bit candidate;
+    int fits;
     bypass_move_t move;
     decided = t3_decided && t3_move.cycle < cycle;
     move = t3_move;
     if (decided) begin
       t3_decided = 1'b0;
+      fits = fits_regions(install_size[entry], move.cycle, move.cycle);
+    end else begin
+      fits = fits_regions(install_size[entry], install_accept[entry] + 1, cycle - 1);
     end
     candidate = is_candidate(entry, key, bypass_min_size[Slice]);
     if (decided && !bypass_settled(Slice)) begin
       candidate = candidate || is_candidate(entry, key, bypass_min_before[Slice]);
+    end
+    if (candidate && fits < 0) begin
+      // the allocatable regions changed while the pass may have been in T2
+      seen[Slice][SeenCandidateUnsure]++;
+      candidate = decided;
+    end else begin
+      candidate = candidate && fits == 1;
     end
     if (candidate) begin
       seen[Slice][SeenCandidate]++;
@@ -1000,13 +1153,16 @@ module cf_tb_slice_monitor
     end
     if (!candidate) begin
       fail($sformatf(
-           "slice %0d install of %h (clean %0d, reference size %0d, cached %0d) decided at T2 as a candidate",
+           "slice %0d install of %h (clean %0d, reference size %0d, cached %0d, %0d regions allocatable) decided at T2 as a candidate",
            Slice,
            key,
            install_clean[entry],
            install_size[entry],
            line_cached(
                Slice, key
+           ),
+           popcount(
+               alloc_seen.exists(move.cycle) ? alloc_seen[move.cycle] : '0
            )
            ));
     end
@@ -1103,12 +1259,7 @@ module cf_tb_slice_monitor
 
   function automatic void on_register_write(logic [ApbAddrWidth-1:0] address, logic [31:0] data);
     case (address & 12'hFFC)
-      RegBypassCtrl: begin
-        for (int unsigned index = 0; index < TbCfg.Mshrs; index++) begin
-          mshr_mode_unsure[index] |= mshr_open[index] && !mshr_read_sent[index];
-        end
-        bypass_ctrl_write(Slice, data);
-      end
+      RegBypassCtrl: bypass_ctrl_write(Slice, data);
       RegPowerCtrl: power_requested = region_mask_t'(data & 32'hE);
       default: begin
         if ((address & 12'hFF0) == RegQuota0) begin
@@ -1468,7 +1619,12 @@ module cf_tb_slice_monitor
   // No read of a line while the buffer holds a queued, issued or sent entry of it, a busy
   // tracker or a write without B.
   function automatic void on_down_ar(key_t key, int unsigned id);
-    on_selector_read(key, id);
+    if (WiringVisible) begin
+      match_read_report(key, id);
+    end
+    if (id < TbCfg.Mshrs) begin
+      mshr_read_sent[id] = 1'b1;
+    end
     for (int unsigned id = 0; id < DownIds; id++) begin
       if (down_write_busy[id] && down_write_line[id] == key) begin
         fail(
@@ -1538,8 +1694,12 @@ module cf_tb_slice_monitor
       mshr_from_prefetch[index] = 1'b0;
       mshr_wrote[index] = 1'b0;
       mshr_read_sent[index] = 1'b0;
-      mshr_mode_unsure[index] = 1'b0;
+      mshr_reported[index] = 1'b0;
+      mshr_joined[index] = 1'b0;
     end
+    read_reports.delete();
+    read_landing.delete();
+    last_report_cycle = 0;
     for (int unsigned index = 0; index < DownIds; index++) begin
       fill_error[index] = 1'b0;
     end
@@ -1590,6 +1750,7 @@ module cf_tb_slice_monitor
     end else begin
       init_done_q <= init_done_i;
       take_bypass_moves();
+      land_reports();
 
       // REGISTERS AND REGION POWER
       if (psel_i === 1'b1 && penable_i === 1'b1 && pwrite_i === 1'b1 && pready_i === 1'b1) begin
@@ -1597,6 +1758,16 @@ module cf_tb_slice_monitor
       end
       if (pd_req_i !== '0 || pd_ack_i !== '0 || power_requested != '0) begin
         power_busy_cycle = cycle;
+      end
+      if (init_done_i === 1'b1 && WiringVisible) begin
+        int unsigned old;
+        alloc_seen[cycle] = region_alloc_i;
+        check_allocatable();
+        while (alloc_seen.first(
+            old
+        ) != 0 && old + AllocHistory < cycle) begin
+          alloc_seen.delete(old);
+        end
       end
 
       // The reset walk rewrites every set, so rows written before it ends are not checked.
@@ -1681,6 +1852,9 @@ module cf_tb_slice_monitor
       if (m_awvalid_i === 1'b1 && m_awready_i === 1'b1) begin
         on_down_aw(int'(m_awid_i), key_of(m_awaddr_i));
       end
+      if (read_issue_valid_i === 1'b1 && WiringVisible) begin
+        on_read_report(key_of_laddr(Slice, tb_laddr_t'(read_issue_laddr_i)));
+      end
       if (m_arvalid_i === 1'b1 && m_arready_i === 1'b1) begin
         on_down_ar(key_of(m_araddr_i), int'(m_arid_i));
       end
@@ -1712,6 +1886,7 @@ module cf_tb_slice_monitor
         install_line[int'(install_i.entry)] = key_of_laddr(Slice, tb_laddr_t'(install_i.laddr));
         install_full[int'(install_i.entry)] = install_i.ack;
         install_prefetch[int'(install_i.entry)] = install_i.prefetch === 1'b1;
+        install_accept[int'(install_i.entry)] = cycle;
         on_install_header(install_line[int'(install_i.entry)], install_i);
       end
       if (install_done_valid_i === 1'b1) begin

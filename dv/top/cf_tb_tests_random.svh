@@ -246,9 +246,9 @@ task automatic compare_bypass_counters(input int unsigned slice,
 endtask
 
 // BYPASS_STATUS of every active slice against the testbench's selector, at a point where no
-// transaction is open. With every read known to count or not the prediction is one value.
-// Otherwise it is the range that the uncertain reads allow, and AWARE is checked only where the
-// whole range gives one answer.
+// transaction is open. The prediction is one value unless a read was reported next to a mode
+// write. Then it is the range that those reads allow, and AWARE is checked only where the whole
+// range gives one answer.
 task automatic check_bypass_status();
   for (int unsigned slice = 0; slice < Slices; slice++) begin
     logic [31:0] status;
@@ -279,8 +279,8 @@ task automatic check_bypass_status();
            aware
            ));
     end
-    if (!profile_prefetch && selector_low[slice] != selector_high[slice]) begin
-      fail($sformatf("slice %0d selector prediction %0d to %0d with the prefetcher off", slice,
+    if (selector_unsure[slice] == 0 && selector_low[slice] != selector_high[slice]) begin
+      fail($sformatf("slice %0d selector prediction %0d to %0d with no uncertain read", slice,
                      selector_low[slice], selector_high[slice]));
     end
     bypass_checks_done++;

@@ -475,6 +475,8 @@ module tb_cf_top;
         .wb_issue_entry_i    (u_slice.wbuf_issue_entry),
         .wb_issue_tracker_i  (u_slice.wbuf_issue_tracker),
         .wb_busy_laddr_i     (u_slice.wbuf_busy_laddr),
+        .read_issue_valid_i  (u_slice.read_issue_valid),
+        .read_issue_laddr_i  (u_slice.read_issue_laddr),
         .maint_op_valid_i    (u_slice.maint_op_valid),
         .maint_op_ready_i    (u_slice.maint_op_ready),
         .scrub_valid_i       (u_slice.scrub_valid),
@@ -486,7 +488,8 @@ module tb_cf_top;
         .pwdata_i            (apb_pwdata),
         .pready_i            (apb_pready[slice]),
         .pd_req_i            (pd_req[slice]),
-        .pd_ack_i            (pd_ack[slice])
+        .pd_ack_i            (pd_ack[slice]),
+        .region_alloc_i      (u_slice.region_alloc)
     );
 
     cf_tb_cover #(
