@@ -331,9 +331,22 @@ and a full write never has it. The install of a clean fill must also have the
 reference size of the handed-off line.
 
 An install is a candidate when it is a clean fill whose reference size is at
-least ``MIN_SIZE`` and whose line the tag shadow does not hold when it leaves
-T3. In modes 1 and 2 every candidate must have a decision, and in every mode a
-decision must belong to a candidate.
+least ``MIN_SIZE`` and no more than the allocatable regions of its last T2
+cycle, and whose line the tag shadow does not hold when it leaves T3. In modes
+1 and 2 every candidate must have a decision, and in every mode a decision must
+belong to a candidate.
+
+The allocatable regions are taken from the slice wiring between ``cf_maint``
+and the tag pipeline (``region_alloc``) in every cycle. For a decided install
+the last T2 cycle is the cycle of its move. For one without a decision the
+monitor knows only that the cycle lies between its T0 and its leave. When the
+allocatable regions of that window give both answers, the install is an
+uncertain candidate, which may have a decision or none, and a decision is then
+checked like any other. The log gives the number of uncertain candidates. The
+wiring is checked against the power handshake in turn: a region is never
+allocatable while its ``pd_req`` or ``pd_ack`` is high, and every region is
+allocatable once no region is requested off and ``pd_req`` and ``pd_ack`` have
+been low for 8 cycles.
 
 Decisions
 ~~~~~~~~~
@@ -348,10 +361,12 @@ Each decision is checked as follows:
   of a quota write.
 * Below quota, ``need_free`` matches the regions with a free slot in the
   back-pointer shadow against the reference size, and ``need_tag`` matches the
-  tag shadow, where a super-tag without a valid line is free. The quota check
-  selects last, so at quota only the three reasons together are compared.
+  tag shadow, where a super-tag without a valid line is free. Only regions
+  allocatable in the cycle of the move count as free. The quota check selects
+  last, so at quota only the three reasons together are compared.
   ``need_free`` is checked only while no region is requested off and
-  ``pd_req`` and ``pd_ack`` have been low for 8 cycles.
+  ``pd_req`` and ``pd_ack`` have been low for 8 cycles, because a power-down
+  walk changes the back-pointer shadow while passes are in flight.
 * ``aware`` matches the policy of the set: normal in mode 0, aware in mode 2,
   the leader's own policy for a leader in mode 1, and for a follower in mode 1
   the side of the midpoint on which the whole selector range lies (see below).
@@ -383,35 +398,40 @@ sends no data command, so no region write is expected.
 Selector prediction
 ~~~~~~~~~~~~~~~~~~~
 
-The testbench keeps the selector of each slice from the AR handshakes on its
-downstream port. The ARID names the MSHR entry, so the monitor knows whether
-the entry was allocated by a prefetch and whether a demand has joined it. In
-mode 1 a read of a normal leader counts up and one of an aware leader counts
+The testbench keeps the selector of each slice from the reads that
+``cf_mshr`` reports to the tag pipeline (``read_issue_valid`` and
+``read_issue_laddr`` in ``cf_slice``). A report comes one cycle after the
+hand-over to the read queue, and the selector takes it at the end of that
+cycle, so a decision at T2 in cycle d sees every report up to cycle d - 1. In
+mode 1 a report of a normal leader counts up and one of an aware leader counts
 down, both saturating at 0 and at 63. The prediction is held at the midpoint
-32 in mode 0 and at reset, and kept in mode 2.
+32 in mode 0 and at reset, and kept in mode 2. With these the prediction is
+exact, and a follower decision is checked against it.
 
-With the prefetcher off every read counts, so the prediction is exact and
-``check_bypass_status()`` compares ``BYPASS_STATUS`` with it exactly. With the
-prefetcher on the prediction is a range:
+A read counts under the mode of its hand-over cycle, but it reaches the
+selector one cycle later. The interface note leaves open what a report does
+when ``BYPASS_CTRL`` was written in its hand-over cycle, so such a report is
+uncertain when either mode is 1 and the new mode is not 0. An uncertain read
+moves only the end of the prediction range that it points to. A saturating
+step is monotonic, so the range stays one interval. SELECTOR must lie in it,
+AWARE is checked where the whole range lies on one side of the midpoint, and
+the range must be one value while no uncertain read has been seen.
 
-* A read of a prefetch entry that is still unjoined at its AR does not count.
-  The read was handed to the read queue before its AR, and a join only ever
-  clears the prefetch flag, so the entry was unjoined at the hand-over too.
-* A read of a prefetch entry joined before its AR may or may not count,
-  because the join may have come after the hand-over. Such a read moves only
-  the end of the range that it points to.
+The reports are checked against the downstream AR handshakes, which leave the
+read queue in hand-over order:
 
-A read whose entry was open without its AR when ``BYPASS_CTRL`` was written
-is uncertain in the same way, because it may have been handed over under either
-mode.
+* A report names an open MSHR entry of its line whose read has had neither an
+  AR nor a report. A report of a prefetch entry needs a join at least two
+  cycles before it, that is, before the hand-over.
+* Every report meets the next AR of its line, in order and with the entry as
+  ARID. An AR of a line whose report still waits behind an older report
+  fails, because the read left the queue out of order.
+* An AR without a report must read a prefetch entry. Its hand-over came after
+  that of the last reported read before it, so a join before that report
+  would have made the read count, and fails.
 
-A saturating step is monotonic, so the values that the uncertain reads allow
-form one range, whose ends are the predictions that count every uncertain
-read of one direction and none of the other. SELECTOR must lie in the range,
-and AWARE is checked where the whole range lies on one side of the midpoint.
-For a decision at T2 the range is widened further by one step for every open
-entry whose read has not yet had its AR, because the selector counts a read
-when it is handed over.
+With the prefetcher off the reports and the ARs are therefore the same
+sequence.
 
 ``check_bypass_status()`` also compares ``BYPASS_CTRL`` with the value last
 written, clamped as the interface note gives. Tests call it at points where no
