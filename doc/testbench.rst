@@ -344,9 +344,9 @@ allocatable regions of that window give both answers, the install is an
 uncertain candidate, which may have a decision or none, and a decision is then
 checked like any other. The log gives the number of uncertain candidates. The
 wiring is checked against the power handshake in turn: a region is never
-allocatable while its ``pd_req`` or ``pd_ack`` is high, and every region is
-allocatable once no region is requested off and ``pd_req`` and ``pd_ack`` have
-been low for 8 cycles.
+allocatable while its ``pd_req`` or ``pd_ack`` is high. The converse is not
+checked, because a ``POWER_CTRL`` write made while a sequence runs waits for
+its end, and the walk of a power-down shows nothing on the handshake.
 
 Decisions
 ~~~~~~~~~

@@ -918,8 +918,9 @@ module cf_tb_slice_monitor
     return int'(fit);
   endfunction
 
-  // A region takes allocations only while its request and acknowledge are low, and every
-  // region does once the power sequences have settled.
+  // A region takes allocations only while its request and acknowledge are low. The converse is
+  // not checked, because a POWER_CTRL write made while a sequence runs waits for its end, and a
+  // walk that powers a region down shows nothing on the handshake.
   function automatic void check_allocatable();
     if ((region_alloc_i & (pd_req_i | pd_ack_i)) !== '0) begin
       fail($sformatf(
@@ -928,14 +929,6 @@ module cf_tb_slice_monitor
            region_alloc_i,
            pd_req_i,
            pd_ack_i
-           ));
-    end
-    if (regions_settled() && region_alloc_i !== '1) begin
-      fail($sformatf(
-           "slice %0d allocatable regions %b with no power sequence for %0d cycles",
-           Slice,
-           region_alloc_i,
-           PowerSettle
            ));
     end
   endfunction
