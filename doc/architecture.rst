@@ -1912,9 +1912,11 @@ the entry is a prefetch entry that no demand has joined when the read is
 handed over. A demand that joins in the cycle of the hand-over has not joined
 yet, so that read does not count. The refetch of a partial-write hit whose old copy had an
 uncorrectable error counts like any other read (BY4). Installs and maintenance
-never count. The read queue issues in order, so the selector sees the reads in
-the order of their AR handshakes, and the mode of each read's hand-over decides
-whether it counts. A read that waits in the queue when the mode is written may
+never count. ``cf_mshr`` registers its report, so the selector takes a read
+in the cycle after its hand-over, under the mode of that cycle, and a decision
+at T2 sees the reads handed over at least two cycles earlier. The read queue
+issues in order, so the selector sees the reads in the order of their AR
+handshakes. A read that waits in the queue when the mode is written may
 therefore count under the old mode. The follower sets use the aware policy
 while the selector is above its midpoint. With the prefetcher disabled and no
 prefetch entry in flight every downstream read counts, so the selector can be

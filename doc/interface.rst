@@ -1099,7 +1099,7 @@ In mode 1 it counts every downstream read that an MSHR entry issues, up for a
 line in a normal leader set and down for one in an aware leader set, and
 saturates at 0 and at its top value. A read of a prefetch that no demand has
 joined does not count. The count is made when the MSHR entry hands the read to
-the downstream read queue, under the mode of that cycle, and the reads leave
+the downstream read queue, under the mode of the cycle after it, and the reads leave
 the queue in order. A read that is still queued when the mode is written can
 therefore count under the old mode. The reset value is the midpoint, 0x100 at
 full size and 0x020 at 16 and 64 sets with 4 leader sets per policy. At 16 sets
