@@ -176,6 +176,8 @@ module cf_ingress
   logic                           comp_release_valid;
   logic   [       WslotWidth-1:0] comp_release_slot;
 
+  logic                           aw_illegal_q;
+  logic                           ar_illegal_q;
   logic   [IllegalCountWidth-1:0] illegal_backlog_q;
   logic   [  IllegalCountWidth:0] illegal_total;
 
@@ -404,15 +406,23 @@ module cf_ingress
   );
 
   // ILLEGAL REQUEST EVENTS
-  // An illegal AW and AR can arrive together, so the second pulse is sent a cycle later.
-  assign illegal_total = {1'b0, illegal_backlog_q} + (IllegalCountWidth + 1)'(aw_fire && !aw_legal)
-      + (IllegalCountWidth + 1)'(ar_fire && !ar_legal);
+  // The field checks are registered before the count, to keep the AR and AW ports off the
+  // backlog adder. An illegal AW and AR can arrive together, so the second pulse is sent a
+  // cycle later.
+  assign illegal_total = {1'b0, illegal_backlog_q} + (IllegalCountWidth + 1)'(aw_illegal_q)
+      + (IllegalCountWidth + 1)'(ar_illegal_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      aw_illegal_q      <= 1'b0;
+      ar_illegal_q      <= 1'b0;
       illegal_backlog_q <= '0;
-    end else if (illegal_total != '0) begin
-      illegal_backlog_q <= IllegalCountWidth'(illegal_total - 1'b1);
+    end else begin
+      aw_illegal_q <= aw_fire && !aw_legal;
+      ar_illegal_q <= ar_fire && !ar_legal;
+      if (illegal_total != '0) begin
+        illegal_backlog_q <= IllegalCountWidth'(illegal_total - 1'b1);
+      end
     end
   end
 

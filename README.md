@@ -8,8 +8,8 @@ side, keeps 32 misses in flight and runs on one 320 MHz clock in ASAP7. Eight sl
 placed side by side, interleaved by address on 256-byte super-blocks (address bits
 [10:8]).
 
-This is version 1.1 of the slice: release 1.0 with the super-block prefetcher, the first of
-the later features. Every feature of the specification is in the RTL. The targets it misses
+This is version 1.2 of the slice: release 1.0 with the super-block prefetcher and the
+compressibility-aware bypass and insertion, the first two of the later features. Every feature of the specification is in the RTL. The targets it misses
 are listed under Known issues with their best figures.
 
 ## Block diagram
@@ -31,7 +31,8 @@ are listed under Known issues with their best figures.
         |  cf_tagpipe   |<-----------------+             |         |
         |  T0..T3,      |--------------------------------+         |
         |  holding queue|<-----------------------------------------+
-        |  + cf_bptr    |
+        |  + cf_bptr,   |
+        |  bypass unit  |
         +--+-------+----+------------------+
  command   |       | MSHR alloc and join   | write-back allocation
  queue     |       |                       | (free entries taken
@@ -75,6 +76,13 @@ are listed under Known issues with their best figures.
   is installed clean with a per-line prefetched bit, and a throttle over windows of 64
   issued prefetches drops the degree to 0 when too few of them are used. Its control,
   status and six counters are APB registers (`PF_CTRL`, `PF_STATUS`, `CNT_PF_*`).
+- Compressibility-aware bypass and insertion (`cf_tagpipe_bypass`, off at reset). A clean
+  fill from memory of at least a programmed size (raw lines at reset) that would evict a
+  line or a super-block is not installed under the aware policy, except every 32nd, and one
+  that fits in free space is inserted without an LRU update. Set dueling over 4 (16 and 64
+  sets) or 32 (full size) leader sets per policy chooses the policy of the other sets from a
+  saturating selector trained by the downstream reads. Its control, status and two counters
+  are APB registers (`BYPASS_CTRL`, `BYPASS_STATUS`, `CNT_BYPASS`, `CNT_LOW_PRIORITY`).
 - Per-ID ordering of R and B, same-line ordering of every request, and SLVERR for illegal
   requests, uncorrectable errors and failed fills.
 - Clean, invalidate and clean-and-invalidate by address, range, partition and whole slice.
