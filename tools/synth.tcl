@@ -119,6 +119,9 @@ foreach instance $instances {
     > $out_dir/setup_$instance.rpt
 }
 
+# The worst paths that start at an input port, whose budget is set by the input delays.
+report_checks -path_delay max -from [all_inputs] -group_path_count 5 > $out_dir/inputs.rpt
+
 report_wns -max > $out_dir/slack.rpt
 report_tns -max >> $out_dir/slack.rpt
 report_wns -min >> $out_dir/slack.rpt
