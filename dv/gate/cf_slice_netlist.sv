@@ -170,6 +170,9 @@ module cf_slice
   wbuf_idx_t wbuf_issue_entry;
   wtrk_idx_t wbuf_issue_tracker;
   logic [Cfg.WbufEntries-1:0][line_addr_width(Cfg)-1:0] wbuf_busy_laddr;
+  logic read_issue_valid;
+  logic [line_addr_width(Cfg)-1:0] read_issue_laddr;
+  region_mask_t region_alloc;
 
   assign mshr_req_valid = 1'b0;
   assign mshr_req = '0;
@@ -188,6 +191,9 @@ module cf_slice
   assign wbuf_issue_entry = '0;
   assign wbuf_issue_tracker = '0;
   assign wbuf_busy_laddr = '0;
+  assign read_issue_valid = 1'b0;
+  assign read_issue_laddr = '0;
+  assign region_alloc = '0;
 
   // COMPRESSOR, FORWARD AND PARTIAL-LINE HANDSHAKES
   install_t install;
