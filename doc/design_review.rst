@@ -811,7 +811,8 @@ known issues of the README. Checks marked "not run" have not been done.
        set per round, where a model of the rules gave 49% (dueling) and 53%
        (aware) fewer downstream reads and about 90% fewer row writes, against
        targets of 35%, 40% and 50%.
-     - test_bypass_target_mixed in modes off, dueling and aware
+     - test_bypass_target_mixed_64sets in modes off, dueling and aware (at 64
+       sets, as the target is stated)
    * - BY2
      - Phase change from a saturated 8-bit selector with 4 leader sets per
        policy. Only the 4 aware leader sets count down, so the followers
@@ -821,7 +822,7 @@ known issues of the README. Checks marked "not run" have not been done.
      - The selector is log2 of the leader sets per policy plus 4 bits (6 bits
        at 64 sets, 9 at full size). The second phase starts from a saturated
        selector with a working set of at most half the cache.
-     - test_bypass_target_phase
+     - test_bypass_target_phase_64sets, test_bypass_target_phase
    * - BY3
      - Dirty raw X is evicted to an unissued entry E. A read of X is sourced
        from E and answered, and its install is bypassed. E's write-back gets
