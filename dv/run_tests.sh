@@ -92,18 +92,28 @@ done < "$test_list"
 # Builds come first, the one with most tests leading, and each run waits only for its own
 # build, so that short tests run while Verilator compiles the large testbench. Runs take a
 # lower priority than builds, because the simulator's runs otherwise starve the Verilator
-# build of the top-level testbench, which every Verilator run waits for.
+# build of the top-level testbench, which every Verilator run waits for. A second Verilator
+# build of one top waits for the first, because two builds of the top-level testbench side
+# by side need more memory than the machine has.
 schedule=$out_dir/schedule.mk
 {
   echo "all:"
   for key in "${!build_tests[@]}"; do
     echo "${build_tests[$key]} $key"
-  done | sort -rn | while read -r count family list top build; do
-    echo "all: $build/result"
-    echo "$build/result:"
-    printf '\t@"%s/run_one.sh" --build %s "%s" %s "%s" %s > /dev/null\n' \
-      "$here" "$family" "$list" "$top" "$out_dir/$build" "$build_limit"
-  done
+  done | sort -rn | {
+    declare -A built_before=()
+    while read -r count family list top build; do
+      echo "all: $build/result"
+      if [[ $family == VERILATOR && -n ${built_before[$top]:-} ]]; then
+        echo "$build/result: | ${built_before[$top]}/result"
+      else
+        echo "$build/result:"
+      fi
+      [[ $family == VERILATOR ]] && built_before[$top]=$build
+      printf '\t@"%s/run_one.sh" --build %s "%s" %s "%s" %s > /dev/null\n' \
+        "$here" "$family" "$list" "$top" "$out_dir/$build" "$build_limit"
+    done
+  }
   while IFS=$'\t' read -r name simulator list top seed build reason; do
     run=$name.${simulator,,}
     dut=${two_state[$top]:-}
