@@ -148,38 +148,38 @@ Measured results, elaboration clean, the mutants as below, and every formal prop
 proved. The prefetcher's tests and the random profiles with the prefetcher on make up most
 of the added time. Runs take a lower priority than builds, and a build has an hour.
 
-The mutant table holds 41 rows across the units: 29 from the earlier draws, 8 drawn over
-the write-back buffer with its write trackers, the T3 leave sequencer and maintenance, and
-4 drawn over `cf_prefetch` (rows 45 to 48, against its unit testbench). `make mutants`
-kills 37 of them, proves rows 42 and 47 equivalent, and waives 2 with their reasons in
-`dv/mutants/waivers.tsv`. Rows 20, 22, 23, 26, 28, 29 and 31 left the table when the
-lines they named were removed from the RTL, rows 26 and 28 with the write trackers. A row
-that survives its test but cannot reach any output is listed in
-`dv/mutants/equivalent.tsv` with an equivalence proof, which runs in place of the test and
-must pass. Row 42, which changes only the reset value of a register that T3 masks, is
-cleared this way by k-induction at depth 4 in about 3 s. The same proof applied to row 41,
-which changes the leave, fails with a counterexample in the first cycle. Row 47 narrows
-the cast of a one-bit pulse inside a wider sum, and an eqy job with its SAT strategy
-proves the mutated `cf_prefetch` equal to the original in 56 s (`dv/mutants/run.sh` on that
-row alone; the clean-clone `.ci/run` above ran the job with its SymbiYosys strategy, which
-proved it in 315 s). The same job applied to row 45's fault, which inverts the queue's
-super-block compare, ends in a failed proof.
+The mutant table holds 58 rows across the units: 29 from the earlier draws, 8 drawn over
+the write-back buffer with its write trackers, the T3 leave sequencer and maintenance, 4
+drawn over `cf_prefetch` (rows 45 to 48, against its unit testbench), 8 drawn over the
+prefetcher's lines of the ingress queue, the T3 decision, the MSHRs and the registers (rows
+49 to 56, `dv/mutants/draw.py --since` the release RTL with write trackers), and 9 over the
+lines that the bypass added or changed (rows 57 to 65). `make mutants` kills 51 of them,
+proves rows 42, 47, 55, 59 and 63 equivalent, and waives 2 with their reasons in
+`dv/mutants/waivers.tsv`. Rows 5, 20, 22, 23, 26, 28, 29 and 31 left the table when the
+lines they named were removed from the RTL, rows 26 and 28 with the write trackers and row
+5 with the per-slot retire of the return buffer. A row that survives its test but cannot
+reach any output is listed in `dv/mutants/equivalent.tsv` with an equivalence proof, which
+runs in place of the test and must pass. Row 42, which changes only the reset value of a
+register that T3 masks, is cleared this way by k-induction at depth 4 in about 3 s, and row
+59, the reset value of the bypass unit's low-priority bit, in the same way in about 2 s.
+The same proofs applied to rows that change behaviour (41, 58 and 60) fail. Row 47 narrows
+the cast of a one-bit pulse inside a wider sum, and an eqy job proves the mutated
+`cf_prefetch` equal to the original. Rows 55 and 63 (a useless-prefetch pulse that the line
+sum overrides, and a clamp of `MIN_SIZE` whose two branches store the same 4) are proved by
+one eqy job over `cf_csr` in 15 s and 41 s. The same job fails on row 54. The row 59 proof
+takes `cf_tagpipe_bypass` alone and rests on two facts of `cf_tagpipe` that it does not
+prove: T3 loads exactly when a pass moves out of T2, and the low-priority bit is read only
+while T3 holds a pass.
 
 The tools, their versions and the step that each one runs are listed in
 [tools/README.rst](tools/README.rst).
 
 ## Layout
 
-The layout, gate-level and equivalence figures under Measured results were measured by
-`make pnr`, `make gate` and `make eqcheck` on the RTL before the super-block prefetcher,
-which is release 1.0 with the write trackers, the T3 bound registered at T2 and the release
-of a same-set pass behind a read miss. The layout comes from the second of two runs. The
-first, `make pnr`, synthesized the netlist and laid it out with the earlier port
-constraints and missed setup at WC (see Known issues). The second, `make pnr-layout`, laid
-out the same netlist with the present ones, except that the earliest port clock was still
-190 ps. `make eqcheck` and `make gate` ran on that layout. The RTL with the prefetcher has
-been synthesized at full size (`make synth`), and has not been laid out or proved
-equivalent.
+The layout, gate-level and equivalence figures under Measured results were measured by one
+`make pnr` (synthesis and layout in 18 minutes), then `make eqcheck` and `make gate`, on the
+present RTL of version 1.2, with the constraints described below and the earliest port
+clock at 180 ps. Its tree reached the flops from 181.5 ps to 351.0 ps at BC.
 
 The layout takes `cf_slice_layout` (`syn/cf_slice_layout.sv`), which is the slice at 64 sets
 with every other size the product's and the two slice-select bits of the four-slice
@@ -193,9 +193,8 @@ MSHRs and write-back buffer are 1R1W `fakeregfile` macros, 148 macros in all. Th
 and fails on a negative setup or hold slack at WC or BC, a negative recovery or removal
 slack, negative hold at a port, a clock tree at BC outside the figures that the constraints
 assume, a router DRC or antenna violation left, or a report or section that it cannot
-read. It is not part of CI. It took 14 minutes on the release RTL on four cores of an
-otherwise quiet machine, 50 minutes beside other heavy jobs, and needs about 7 GB of free
-memory. The constraints are the
+read. It is not part of CI. It took 18 minutes on the present RTL on four cores beside
+other jobs, and needs about 7 GB of free memory (6.3 GB peak). The constraints are the
 following:
 
 - One 3,125 ps clock, with 60 ps of setup and 20 ps of hold uncertainty.
@@ -230,23 +229,23 @@ without a verdict fails the target (5,400 s and 6 GB for each job, two jobs of t
 side by side). The method and its limits are in [tools/README.rst](tools/README.rst).
 
 The jobs of the last `make eqcheck` took the following wall times, with the machine shared
-with a layout run and simulations. Every job ended `EQUIVALENT`.
+with simulations and, for the full-size jobs, the layout run. Every job ended `EQUIVALENT`.
 
 | Job | Full size, synthesized netlist | 64 sets, synthesized and routed netlists |
 | --- | --- | --- |
-| top as the wiring of the units | 13.7 s, 0.6 GB | 8.3 s, 0.6 GB |
-| `cf_ingress` | 521.9 s, 0.9 GB | 229.0 s, 0.8 GB |
-| `cf_tagpipe` | 1,201.6 s, 1.5 GB | 464.6 s, 1.3 GB |
-| `cf_data` | 1,603.4 s, 2.1 GB | 1,185.2 s, 2.1 GB |
-| `cf_comp` | 308.1 s, 0.8 GB | 88.1 s, 0.8 GB |
-| `cf_decomp` | 25.3 s, 0.6 GB | 46.1 s, 0.7 GB |
-| `cf_mshr` | 49.8 s, 0.8 GB | 72.2 s, 0.7 GB |
-| `cf_wbuf` | 42.8 s, 0.8 GB | 66.1 s, 0.8 GB |
-| `cf_axim` | 7.4 s, 0.5 GB | 10.9 s, 0.6 GB |
-| `cf_maint` | 6.2 s, 0.5 GB | 21.4 s, 0.6 GB |
-| `cf_csr` | 16.9 s, 0.6 GB | 43.7 s, 0.6 GB |
-| flat netlist against the netlist with units | 24.4 s, 1.3 GB | 60.1 s, 1.1 GB |
-| routed netlist against the flat synthesized netlist | | 95.2 s, 1.5 GB |
+| top as the wiring of the units | 7.2 s, 0.5 GB | 9.0 s, 0.4 GB |
+| `cf_ingress` | 142.2 s, 1.0 GB | 199.9 s, 1.0 GB |
+| `cf_tagpipe` | 249.4 s, 1.3 GB | 286.7 s, 1.5 GB |
+| `cf_data` | 44.0 s, 0.8 GB | 1,037.0 s, 2.1 GB |
+| `cf_comp` | 83.1 s, 0.8 GB | 188.5 s, 0.9 GB |
+| `cf_decomp` | 18.6 s, 0.6 GB | 49.0 s, 0.6 GB |
+| `cf_mshr` | 64.5 s, 0.8 GB | 172.2 s, 0.9 GB |
+| `cf_wbuf` | 38.3 s, 0.7 GB | 65.9 s, 0.8 GB |
+| `cf_axim` | 8.5 s, 0.6 GB | 13.6 s, 0.5 GB |
+| `cf_maint` | 12.9 s, 0.7 GB | 16.5 s, 0.5 GB |
+| `cf_csr` | 26.7 s, 0.6 GB | 49.8 s, 0.5 GB |
+| flat netlist against the netlist with units | 20.4 s, 1.3 GB | 33.6 s, 1.2 GB |
+| routed netlist against the flat synthesized netlist | | 48.1 s, 1.6 GB |
 
 `make gate` runs top-level tests in the simulator on the routed netlist, with the PDK's cell
 models and our own macro models (`dv/gate/cf_gate_macros.sv`). The build defines
@@ -261,8 +260,7 @@ checks that every control output (valid, ready, `pd_req_o`, `irq_o`, `pready` an
 ## Measured results
 
 Each figure below comes from the make target and test named in its row, run on the present
-RTL, except the layout, gate-level and equivalence rows, which were measured on the RTL
-before the prefetcher (see Layout). The targets are those of the specification. Each release
+RTL. The targets are those of the specification. Each release
 target is measured with the prefetcher off and again, by the test of the same name ending in
 `_pf`, with it enabled at degree 2.
 
@@ -280,23 +278,28 @@ target is measured with the prefetcher off and again, by the test of the same na
 | Compressor rate, two engines at 4 words per cycle | one line per two cycles | one line per two cycles | `make test` | `comp_roundtrip` |
 | Decompressor rate | 8 words per cycle | 8 words per cycle in each of two stages, so one line per cycle | `make test` | `comp_roundtrip` |
 | Round trip through the compressor and decompressor | 100,000 generated lines | 100,000 lines, no mismatch, seeds 1 and 2 | `make test` | `comp_roundtrip`, `comp_roundtrip_s2` |
-| Prefetcher: cold sequential stream of one-line reads from one ID, one at a time, 60-cycle memory, degree 2, demand reads finding their line valid or in a prefetch MSHR entry | 70% | 75% (192 of 256) | `make test` | `test_pf_sequential_stream` |
-| Prefetcher: the same stream, mean AR-to-first-R latency against the prefetcher off | 40% lower | 62.6% lower (29.1 against 77.7 cycles) | `make test` | `test_pf_sequential_stream` |
+| Prefetcher: cold sequential stream of one-line reads from one ID, one at a time, 60-cycle memory, degree 2, demand reads finding their line valid or in a prefetch MSHR entry | 70% | 75% (192 of 256) on slice 0 and on slice 3, 75% in dueling mode | `make test` | `test_pf_sequential_stream`, `test_pf_sequential_stream_slice3`, `test_pf_sequential_stream_dueling` |
+| Prefetcher: the same stream, mean AR-to-first-R latency against the prefetcher off | 40% lower | 62.6% lower (29.1 against 77.7 cycles) on slice 0, 62.5% on slice 3, 62.6% in dueling mode | `make test` | `test_pf_sequential_stream`, `test_pf_sequential_stream_slice3`, `test_pf_sequential_stream_dueling` |
 | Prefetcher: random one-line reads from 16 IDs with 4 in flight each, one line per super-block, footprint 16 times the capacity, degree 2, prefetch reads downstream after cycle 2,000 against demand misses | under 10% | 0.6% (24 against 4,073) | `make test` | `test_pf_random_sparse_traffic` |
 | Prefetcher throttle: one window of 64 issued prefetches with fewer useful ones than `LOW` sets the degree from 2 to 0 | one window | one window | `make test` | `test_pf_throttle_window_drop` |
+| Prefetcher throttle under sparse traffic: four IDs with one read in flight each, so that prefetches find their credits, degree 2; prefetch reads downstream after the first window of 64 issued prefetches against demand misses, and `PF_STATUS.DEGREE` from then on | under 10%, and 0 | 7.0% and 6.9% (seeds 1 and 2), the degree read 0 at every poll; the first window ended at cycle 463 | `make test` | `test_pf_sparse_throttle_s1`, `test_pf_sparse_throttle_s2` |
+| Bypass, mixed traffic at 64 sets per slice with 4 leader sets per policy: 16 IDs, 16 reused one-sub-block lines per set and 2 raw lines per set per round, rounds 2 to 10 on slice 0, downstream reads against mode off | 35% fewer in dueling mode, 40% fewer in aware mode | 42% fewer in dueling mode (1,501 against 2,594), 44% fewer in aware mode (1,436) | `make test` | `test_bypass_target_mixed_64sets` |
+| Bypass, the same traffic, region row writes against mode off | 50% fewer in dueling mode | 86% fewer in dueling mode (829 against 6,050), 92% fewer in aware mode | `make test` | `test_bypass_target_mixed_64sets` |
+| Bypass, phase change at 64 sets: mixed traffic until the selector saturates, then raw lines of half the cache read in rounds; follower policy back to normal, and follower hits from round 8 on | within 4 rounds, 95% | normal from round 2, 100% (leader sets: normal 100%, aware 21.9%) | `make test` | `test_bypass_target_phase_64sets` |
+| Release targets and the sequential-stream target with dueling mode | as with mode off | idle hits 7, 10 and 11 cycles; 90% upstream (simulator), 93% (Verilator); 87% downstream on streaming misses; 2.84x capacity; stream as above. The streaming test whose fills evict dirty lines reaches 88% but fails its own premise (see Known issues) | `make test` | the tests ending in `_dueling` |
 | Line and branch coverage of the RTL of `cf_slice` | 90% and 90% | 97.6% line, 99.2% branch, 110 of 110 covergroup bins, among them each prefetch degree, the window drop and the queue merge | `make coverage` | the Verilator runs of `make test` |
 | Mutants caught | 30 rows, at most 2 waived | 34 of 37 rows caught, 1 proved equivalent, 2 waived, none undecided | `make mutants` | `dv/mutants/table.tsv` |
 | Formal proofs of ownership and tracker uniqueness, depth stated | decided | every property of 24 jobs proved: the 8 ownership properties by one-step induction (2 cycles from a free state, `line_size_a` split in three jobs by pass kind), MSHR uniqueness with the prefetch flag and its late event by induction (abc pdr), R and B order by induction, the 20 counters by k-induction, and the write-back buffer's 8 properties over 4 entries and 2 write trackers bounded at 12 cycles, 2 of them also by induction (abc pdr); the ownership proofs take prefetch passes; 391 s with 8 jobs side by side in a clean-clone `.ci/run` | `make formal` | `dv/formal/jobs.tsv` |
-| Worst setup slack, full size, slow corner, 3,125 ps | 0 ps or more | +31.8 ps (no failing endpoint), from `s_axi_arlen_i` into the ingress queue; worst in `cf_prefetch` +882.7 ps, in `cf_tagpipe` +137.0 ps, in `cf_mshr` +120.9 ps | `make synth` | |
-| Cells and area of `cf_slice`, full size | | 355,541 cells (50,305 registers), 1,008,501 um2 | `make synth` | |
-| Layout at 64 sets, setup WNS and TNS at WC | 0 ps or more | +32.6 ps, 0 ps (RTL before the prefetcher); the first run of that RTL, with the earlier constraints, gave -112.8 ps | `make pnr`, `make pnr-layout` | |
-| Layout at 64 sets, hold WNS and TNS at BC | 0 ps or more | +21.9 ps, 0 ps; at the ports +57.0 ps on the inputs (earliest port clock 190 ps) and +21.9 ps on the outputs (latest 390 ps) | `make pnr-layout` | |
-| Layout at 64 sets, setup at BC, hold at WC, recovery and removal of the reset | 0 ps or more | +550.5 ps, +41.3 ps, +82.1 ps | `make pnr-layout` | |
-| Layout at 64 sets, router DRC and antenna violations | 0 | 0 and 0 | `make pnr-layout` | |
-| Layout at 64 sets, core area, utilization, macros, cells | | 169,160 um2, 57.0%, 148, 992,667 instances (478,437 without tap and fill cells) | `make pnr-layout` | |
-| Equivalence of the full-size synthesized netlist with the RTL, unit by unit | proved | every unit, the top wiring and the flat netlist proved, longest `cf_data` 1,603 s (table under Layout) | `make eqcheck` | |
-| Equivalence of the routed 64-set netlist with its synthesized netlist, register by register | proved | proved in 95 s | `make eqcheck` | |
-| Equivalence of the routed 64-set netlist with the RTL through the units | proved | every unit, the top wiring and the flat netlist of its synthesized netlist proved, longest `cf_data` 1,185 s | `make eqcheck` | |
+| Worst setup slack, full size, slow corner, 3,125 ps | 0 ps or more | +71.3 ps (no failing endpoint), from the MSHR line addresses into the ingress offer register; worst in `cf_tagpipe` +220.5 ps (version 1.1: +137.0 ps), in `cf_mshr` +95.5 ps, in `cf_ingress` +71.3 ps, in `cf_prefetch` +726.4 ps; from the input ports at least +101.8 ps (`s_axi_rready_i` into the return buffer's pick, `inputs.rpt`), and +505.1 ps from the AR inputs by a timing report of the same netlist | `make synth` | |
+| Cells and area of `cf_slice`, full size | | 357,545 cells (50,531 registers), 1,008,755 um2 | `make synth` | |
+| Layout at 64 sets, setup WNS and TNS at WC | 0 ps or more | +6.1 ps, 0 ps | `make pnr` | |
+| Layout at 64 sets, hold WNS and TNS at BC | 0 ps or more | +4.6 ps, 0 ps; at the ports +84.6 ps on the inputs (earliest port clock 180 ps) and +4.6 ps on the outputs (latest 390 ps) | `make pnr` | |
+| Layout at 64 sets, setup at BC, hold at WC, recovery and removal of the reset | 0 ps or more | +564.3 ps, +50.6 ps, +162.1 ps | `make pnr` | |
+| Layout at 64 sets, router DRC and antenna violations | 0 | 0 and 0 | `make pnr` | |
+| Layout at 64 sets, core area, utilization, macros, cells | | 172,732 um2, 56.0%, 148, 1,003,586 instances (474,354 without tap and fill cells) | `make pnr` | |
+| Equivalence of the full-size synthesized netlist with the RTL, unit by unit | proved | every unit, the top wiring and the flat netlist proved, longest `cf_tagpipe` 249 s (table under Layout) | `make eqcheck` | |
+| Equivalence of the routed 64-set netlist with its synthesized netlist, register by register | proved | proved in 48 s | `make eqcheck` | |
+| Equivalence of the routed 64-set netlist with the RTL through the units | proved | every unit, the top wiring and the flat netlist of its synthesized netlist proved, longest `cf_data` 1,037 s | `make eqcheck` | |
 | Top-level tests on the routed 64-set netlist | pass | pass | `make gate` | `test_read_hit_raw`, `test_read_miss_fill`, `test_full_write_hit`, `test_partial_write_miss`, `test_size_grow`, `test_random` (seed 1) |
 | Synthesized and routed 64-set netlists from unknown values, control outputs known from reset on | known | known | `make gate` | `tb_cf_gate_reset` |
 
@@ -307,31 +310,31 @@ cycles. This is reported, not held to the target. Seeds 1 to 4 of the two-beat s
 
 ## Known issues
 
-- `make synth` at full size meets the clock with the prefetcher, but with little margin:
-  the worst setup slack is +31.8 ps, on an input path (`s_axi_arlen_i` into the ingress
-  queue). Synthesis results move by tens of picoseconds between small RTL changes. On the
-  RTL before the prefetcher the worst was +19.8 ps, from the T3 decision into the write-back
-  buffer's allocation register, and runs of intermediate prefetcher RTL missed by -97.5 ps
-  (tag pipeline busy lines into the MSHR walker, fixed by registering the walk choice that
-  the held-back fill error log reads) and, in one run, by -228.9 ps on that T3 path. We
-  aimed at 150 ps of margin on the restructured paths and did not reach it on all of them.
-- The layout, `make eqcheck` and `make gate` ran on the RTL before the prefetcher, not on
-  the present RTL. The signed-off layout came from `make pnr-layout` on the netlist of the
-  first run, with the earliest port clock at 190 ps. Its report failed on one check alone:
-  the clock tree reached a flop at 189.9 ps at BC, 0.1 ps before that figure. The figure is
-  now 180 ps, as its rule says. Moving the sending clock 10 ps earlier lowers every input
-  hold slack by exactly 10 ps, so the inputs keep 47.0 ps, but no layout has been run with
-  180 ps. The first run of that RTL (`make pnr`, without the slice number as a false path
-  and without the input hold relief) missed setup at WC by -112.8 ps (TNS -500.7 ps, 11
-  endpoints): `slice_id_i` through the range walk setup of `cf_maint`, and `s_axi_arlen_i`
-  and `s_axi_araddr_i` into the ingress, behind up to 700 ps of hold padding. The unit jobs
-  of `make eqcheck` run with the control rule off, and the references are written by the
-  synthesis tool from the linked RTL.
+- `make synth` at full size meets the clock with little margin in places: the worst setup
+  slack is +71.3 ps, from the MSHR line addresses into the ingress offer register, and the
+  paths from the upstream input ports reach +101.8 ps (`s_axi_rready_i` into the return
+  buffer's pick), under the 150 ps that we aimed at on them. Synthesis results move by tens
+  of picoseconds, and in places by over 200 ps, between small RTL changes elsewhere. In this
+  version the AR field checks left the ingress queue's write enables (AR paths now
+  +505.1 ps), one run of that change put the data path's return slot into the return
+  buffer's order lists at -113.5 ps, and the bypass's zeroing of the write-back bound at
+  the end of T2 at -149 ps. Both were fixed in the RTL (the bound is now zeroed from the T3
+  register, and the return buffer forms its per-slot starts and retires from registers).
+  The R-ready path gave +288.6 ps and +750.6 ps in runs of nearly the same RTL.
+- The layout at 64 sets meets every check with little margin: setup +6.1 ps at WC, hold
+  +4.6 ps at BC, and output hold +4.6 ps (`make pnr`). The unit jobs of `make eqcheck` run
+  with the control rule off, and the references are written by the synthesis tool from the
+  linked RTL.
 - The protocol models cut sizes to stay under five minutes, and some runs free a write-back
-  entry only at its B (`doc/protocol_models.rst` lists what each run leaves out). They found
-  one fault of the architecture note's interlock paragraph (a partial-write hit that
-  clears a prefetched bit writes a row, so it must not release the pass behind it), which
-  the RTL already handled and the note now states.
+  entry only at its B (`doc/protocol_models.rst` lists what each run leaves out). On a
+  machine with a load near 50, `pipe_fill` and `pipe_victims` ran past the five-minute
+  limit of `make model`, and passed in 164 s and 107 s at a load near 20. The models let any
+  candidate install be bypassed, so they do not check that a bypass needs a victim, and the
+  policy itself (leader sets, selector, install count, low priority) is not modelled. The
+  write error on B is in `msg_bypass` alone, and most runs keep the bypass off to stay
+  within the limit. They found one fault of the architecture note's interlock paragraph (a
+  partial-write hit that clears a prefetched bit writes a row, so it must not release the
+  pass behind it), which the RTL already handled and the note now states.
 - A clean-clone `.ci/run` takes 77 minutes on eight cores, over the half hour that CI aims
   at (and under its 120-minute limit). Every test runs three times (simulator, random
   two-state start, Verilator), and the prefetcher's tests and random profiles added about
@@ -349,14 +352,32 @@ cycles. This is reported, not held to the target. Seeds 1 to 4 of the two-beat s
   ingress offer register can still go in the cycle after a demand of its line arrives, and
   the demand then joins it as a late prefetch.
 - Prefetcher verification gaps: `CNT_PF_DROPPED`, `CNT_PF_USELESS` and `CNT_PF_FAILED` are
-  compared with bounds, not exactly (`doc/testbench.rst`). The sparse-traffic target is met
-  because prefetches seldom find 9 free credits under that load, so its first throttle
-  window never ends and the throttle is tested by `test_pf_throttle_window_drop` alone. The
-  sequential-stream test counts a read as found only if the prefetch's downstream read came
-  first, which errs low, and runs on slice 0 only. The protocol models check the prefetch
-  pass and the joined-flag rule but not the prefetch unit's queue, degree or throttle. The
-  mutant rows drawn for the feature lie in `cf_prefetch` only. The directed tests' eviction
-  cases rely on the release victim policy.
+  compared with bounds, not exactly (`doc/testbench.rst`). The sequential-stream test counts
+  a read as found only if the prefetch's downstream read came first, which errs low. In the
+  sparse test where the throttle acts, the one prefetch in 16 that degree 0 keeps makes
+  about 6.3 points of the 7%, so its margin under 10% is about 3 points, and the end of the
+  first window is found by polling `CNT_PF_ISSUED`, a few cycles late. The protocol models
+  check the prefetch pass and the joined-flag rule but not the prefetch unit's queue, degree
+  or throttle. The directed tests' eviction cases rely on the release victim policy.
+- Compressibility-aware bypass:
+  - `test_bypass_target_mixed` at the testbench's 16 sets is a known failure: 4 of the 16
+    sets are normal leaders, so dueling cuts the downstream reads by 28% against 35%, and
+    aware mode by 39% (Verilator) to 43% (simulator) against 40%. The targets are stated at
+    64 sets with 4 leaders per policy, where `test_bypass_target_mixed_64sets` meets them.
+  - `test_dr11_streaming_dirty_utilization_dueling` is a known failure of the test's own
+    premise, not of the target: it reaches 88% of the R beats, but the aware sets bypass raw
+    fills, so only 148 of 256 fills evict the dirty line that the test expects.
+  - The every-32nd install of the aware policy can evict a reused line and start a chain of
+    misses, so the aware target has little margin at 16 sets.
+  - The monitor checks the victim reasons only when the power handshake has been quiet, the
+    quota reason from 4 cycles after a quota write, and treats a read handed over in the
+    access cycle of a `BYPASS_CTRL` write as either counted or not. The unit's install count
+    is not compared. The directed tests watch slice 0, and the power test only requires that
+    some candidates were bypassed.
+  - The row 59 equivalence proof takes `cf_tagpipe_bypass` alone and rests on two facts of
+    `cf_tagpipe` that it does not prove (see Running the checks). The simulation copy of the
+    ownership property that a bypassed install writes no row fires only in tests that turn
+    the bypass on.
 - In the gate-level build the SRAM activity checks are skipped and the data command checks
   of the monitor see no traffic, because a netlist has none of the signals they watch.
 - The layout skips the A-to-Y timing groups of `XOR2x1`, `XOR2x2`, `XNOR2x1` and `XNOR2x2`
@@ -386,9 +407,10 @@ cycles. This is reported, not held to the target. Seeds 1 to 4 of the two-beat s
     after the leave that drops it. It does not fail a forward from an entry that still
     waits for its victim data, and no directed test builds a chain of three drops of one
     line.
-  - The new offer tests' checks (no entry taken twice, withheld entries offered again,
-    the partial line announced a cycle ahead) have not been shown to catch a planted
-    fault, and two of their reach counts depend on timing.
+  - Two reach counts of the offer tests depend on timing. Of the deliberate test bugs of
+    their checks (`dv/tests/test_bugs.tsv`, run by `dv/tests/run_test_bugs.sh` in the
+    simulator only), a withheld entry that is never offered again is caught only by the
+    hang check.
   - The job `ownership_size_rest` assumes `no_move_a`, which `ownership_move` proves, so
     the two hold only together.
   - The SRAM activity check takes 1% to 3% of line sizes from the data command instead of
