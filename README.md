@@ -140,20 +140,21 @@ the mutants and the formal proofs. `make help` lists every target. Build product
 | `make eqcheck` | equivalence of the full-size synthesized netlist with the RTL, and of the routed 64-set netlist with its synthesized netlist and through it with the RTL (not part of CI) |
 | `make gate` | top-level tests on the routed 64-set netlist and a reset from unknown state of its synthesized and routed netlists (not part of CI) |
 
-On the present RTL `.ci/run` took 77 minutes on a clean clone here, on eight cores that
-two small proof jobs shared for part of the run, against 23 minutes on the release RTL and the half hour that CI aims
-at. It passed: lint clean, 574 test runs passed and none failed or was skipped (every test
-in the simulator, from a random two-state start and in Verilator), coverage as under
-Measured results, elaboration clean, the mutants as below, and every formal property
-proved. The prefetcher's tests and the random profiles with the prefetcher on make up most
-of the added time. Runs take a lower priority than builds, and a build has an hour.
+On the present RTL `.ci/run` took 36 minutes on a clean clone here, on eight cores with
+nothing else running, against the half hour that CI aims at. It passed: lint clean, 662
+test runs passed and none failed or was skipped, 6 runs of the two known failures failed
+as listed (every test in the simulator, from a random two-state start and in Verilator),
+coverage as under Measured results, elaboration clean, the mutants as below, and every
+formal property proved. The two builds of the top-level testbench in Verilator (16 and 64
+sets) run one after the other, because side by side, in a run beside other jobs, they
+exhausted the memory. Runs take a lower priority than builds, and a build has an hour.
 
-The mutant table holds 58 rows across the units: 29 from the earlier draws, 8 drawn over
+The mutant table holds 57 rows across the units: 28 from the earlier draws, 8 drawn over
 the write-back buffer with its write trackers, the T3 leave sequencer and maintenance, 4
 drawn over `cf_prefetch` (rows 45 to 48, against its unit testbench), 8 drawn over the
 prefetcher's lines of the ingress queue, the T3 decision, the MSHRs and the registers (rows
 49 to 56, `dv/mutants/draw.py --since` the release RTL with write trackers), and 9 over the
-lines that the bypass added or changed (rows 57 to 65). `make mutants` kills 51 of them,
+lines that the bypass added or changed (rows 57 to 65). `make mutants` kills 50 of them,
 proves rows 42, 47, 55, 59 and 63 equivalent, and waives 2 with their reasons in
 `dv/mutants/waivers.tsv`. Rows 5, 20, 22, 23, 26, 28, 29 and 31 left the table when the
 lines they named were removed from the RTL, rows 26 and 28 with the write trackers and row
@@ -287,9 +288,9 @@ target is measured with the prefetcher off and again, by the test of the same na
 | Bypass, the same traffic, region row writes against mode off | 50% fewer in dueling mode | 86% fewer in dueling mode (829 against 6,050), 92% fewer in aware mode | `make test` | `test_bypass_target_mixed_64sets` |
 | Bypass, phase change at 64 sets: mixed traffic until the selector saturates, then raw lines of half the cache read in rounds; follower policy back to normal, and follower hits from round 8 on | within 4 rounds, 95% | normal from round 2, 100% (leader sets: normal 100%, aware 21.9%) | `make test` | `test_bypass_target_phase_64sets` |
 | Release targets and the sequential-stream target with dueling mode | as with mode off | idle hits 7, 10 and 11 cycles; 90% upstream (simulator), 93% (Verilator); 87% downstream on streaming misses; 2.84x capacity; stream as above. The streaming test whose fills evict dirty lines reaches 88% but fails its own premise (see Known issues) | `make test` | the tests ending in `_dueling` |
-| Line and branch coverage of the RTL of `cf_slice` | 90% and 90% | 97.6% line, 99.2% branch, 110 of 110 covergroup bins, among them each prefetch degree, the window drop and the queue merge | `make coverage` | the Verilator runs of `make test` |
-| Mutants caught | 30 rows, at most 2 waived | 34 of 37 rows caught, 1 proved equivalent, 2 waived, none undecided | `make mutants` | `dv/mutants/table.tsv` |
-| Formal proofs of ownership and tracker uniqueness, depth stated | decided | every property of 24 jobs proved: the 8 ownership properties by one-step induction (2 cycles from a free state, `line_size_a` split in three jobs by pass kind), MSHR uniqueness with the prefetch flag and its late event by induction (abc pdr), R and B order by induction, the 20 counters by k-induction, and the write-back buffer's 8 properties over 4 entries and 2 write trackers bounded at 12 cycles, 2 of them also by induction (abc pdr); the ownership proofs take prefetch passes; 391 s with 8 jobs side by side in a clean-clone `.ci/run` | `make formal` | `dv/formal/jobs.tsv` |
+| Line and branch coverage of the RTL of `cf_slice` | 90% and 90% | 97.7% line, 99.3% branch, 124 of 124 covergroup bins, among them each prefetch degree, the window drop and the queue merge, and each bypass mode, follower policy, victim reason, both ends of the selector and the 32nd install | `make coverage` | the Verilator runs of `make test` |
+| Mutants caught | 30 rows, at most 2 waived | 50 of 57 rows caught, 5 proved equivalent, 2 waived, none undecided | `make mutants` | `dv/mutants/table.tsv` |
+| Formal proofs of ownership and tracker uniqueness, depth stated | decided | every property of 25 jobs proved: the 9 ownership properties by one-step induction (2 cycles from a free state, `line_size_a` split in three jobs by pass kind, and `bypass_silent_a`, that a bypassed install writes no tag, back-pointer or LRU row), MSHR uniqueness with the prefetch flag and its late event by induction (abc pdr), R and B order by induction, the 22 counters by k-induction, and the write-back buffer's 8 properties over 4 entries and 2 write trackers bounded at 12 cycles, 2 of them also by induction (abc pdr); the ownership proofs take prefetch passes and installs that the bypass unit, with a free mode, minimum size and clean-fill bit, marks bypassed or low priority; 130 s with 8 jobs side by side in a clean-clone `.ci/run` | `make formal` | `dv/formal/jobs.tsv` |
 | Worst setup slack, full size, slow corner, 3,125 ps | 0 ps or more | +71.3 ps (no failing endpoint), from the MSHR line addresses into the ingress offer register; worst in `cf_tagpipe` +220.5 ps (version 1.1: +137.0 ps), in `cf_mshr` +95.5 ps, in `cf_ingress` +71.3 ps, in `cf_prefetch` +726.4 ps; from the input ports at least +101.8 ps (`s_axi_rready_i` into the return buffer's pick, `inputs.rpt`), and +505.1 ps from the AR inputs by a timing report of the same netlist | `make synth` | |
 | Cells and area of `cf_slice`, full size | | 357,545 cells (50,531 registers), 1,008,755 um2 | `make synth` | |
 | Layout at 64 sets, setup WNS and TNS at WC | 0 ps or more | +6.1 ps, 0 ps | `make pnr` | |
@@ -335,10 +336,9 @@ cycles. This is reported, not held to the target. Seeds 1 to 4 of the two-beat s
   within the limit. They found one fault of the architecture note's interlock paragraph (a
   partial-write hit that clears a prefetched bit writes a row, so it must not release the
   pass behind it), which the RTL already handled and the note now states.
-- A clean-clone `.ci/run` takes 77 minutes on eight cores, over the half hour that CI aims
-  at (and under its 120-minute limit). Every test runs three times (simulator, random
-  two-state start, Verilator), and the prefetcher's tests and random profiles added about
-  45 tests.
+- A clean-clone `.ci/run` takes 36 minutes on eight cores, just over the half hour that CI
+  aims at. Every test runs three times (simulator, random two-state start, Verilator), and
+  the top-level testbench is built twice in Verilator, at 16 and at 64 sets.
 - The write-back buffer proofs cover 4 entries and 2 trackers, and six of their eight
   properties are bounded at 12 cycles. The deliberate bug of the WT1 case is caught only at
   step 11.
