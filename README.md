@@ -323,7 +323,10 @@ cycles. This is reported, not held to the target. Seeds 1 to 4 of the two-beat s
   register, and the return buffer forms its per-slot starts and retires from registers).
   The R-ready path gave +288.6 ps and +750.6 ps in runs of nearly the same RTL.
 - The layout at 64 sets meets every check with little margin: setup +6.1 ps at WC, hold
-  +4.6 ps at BC, and output hold +4.6 ps (`make pnr`). The unit jobs of `make eqcheck` run
+  +4.6 ps at BC, and output hold +4.6 ps (`make pnr`). Its clock tree reached the first
+  flop at 181.5 ps at BC, only 1.5 ps after the 180 ps sending clock that the input hold
+  constraints assume, where the rule for that figure asks for 10 ps, so a later layout can
+  fail the report's tree check. The unit jobs of `make eqcheck` run
   with the control rule off, and the references are written by the synthesis tool from the
   linked RTL.
 - The protocol models cut sizes to stay under five minutes, and some runs free a write-back
