@@ -19,7 +19,7 @@
 #define CF_VERSION_MINOR_MASK         0x000000FFu
 #define CF_VERSION_MAJOR_SHIFT        8u
 #define CF_VERSION_MAJOR_MASK         0x0000FF00u
-#define CF_VERSION_VALUE              0x00000102u
+#define CF_VERSION_VALUE              0x00000103u
 
 /* CONTROL AND STATUS */
 #define CF_REG_CTRL                   0x008u
@@ -219,6 +219,8 @@
 #define CF_REG_CNT_PF_FAILED          0x14Cu
 #define CF_REG_CNT_BYPASS             0x150u
 #define CF_REG_CNT_LOW_PRIORITY       0x154u
-#define CF_COUNTERS                   22u
+#define CF_REG_CNT_ATOMIC             0x158u
+#define CF_REG_CNT_ATOMIC_ERROR       0x15Cu
+#define CF_COUNTERS                   24u
 
 #endif

@@ -34,7 +34,7 @@ module cf_csr
   `include "cf_typedef.svh"
   `CF_TYPEDEF_INDEX(Cfg)
 
-  localparam int unsigned Counters = 22;
+  localparam int unsigned Counters = 24;
   localparam int unsigned CountWidth = 32;
   localparam int unsigned IrqBits = 5;
   localparam int unsigned WordAddrWidth = ApbAddrWidth - 2;
@@ -45,7 +45,7 @@ module cf_csr
       EventSources * (2 ** EvictionLinesWidth - 1) + 1
   );
   localparam logic [31:0] IdValue = 32'h4346_534C;
-  localparam logic [31:0] VersionValue = 32'h0000_0102;
+  localparam logic [31:0] VersionValue = 32'h0000_0103;
   localparam logic [QuotaWidth-1:0] QuotaReset = QuotaWidth'(64 * Cfg.Sets);
   localparam degree_t PfTopDegree = 2'd2;
   localparam size_t BypassMinSizeReset = size_t'(RawSize);
@@ -366,6 +366,8 @@ module cf_csr
 
   for (genvar source = 0; source < EventSources; source++) begin : g_counted
     assign counted[source] = {
+      events_i[source].atomic_error,
+      events_i[source].atomic_performed,
       events_i[source].low_priority,
       events_i[source].bypass,
       events_i[source].pf_failed,

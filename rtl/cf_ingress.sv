@@ -10,6 +10,7 @@ module cf_ingress
     parameter type fill_ret_t = logic,
     parameter type wdata_t = logic,
     parameter type pf_req_t = logic,
+    parameter type atomic_done_t = logic,
     parameter int unsigned MshrViews = Cfg.Mshrs,  // MSHR lines compared with each request
     parameter int unsigned ReadCopies = 4,  // offer set copies, one per tag pipeline array
     localparam int unsigned UpIdWidth = Cfg.UpIdWidth,
@@ -29,6 +30,7 @@ module cf_ingress
     input logic [1:0] s_axi_awburst_i,
     input logic s_axi_awlock_i,
     input logic [AxiUserWidth-1:0] s_axi_awuser_i,
+    input logic [AtopWidth-1:0] s_axi_awatop_i,
     input logic s_axi_awvalid_i,
     output logic s_axi_awready_o,
     input logic [BeatBits-1:0] s_axi_wdata_i,
@@ -84,6 +86,9 @@ module cf_ingress
     input logic                  tp_credit_return_i,
     input logic [           1:0] mshr_credit_return_i,
     input logic                  tp_pf_credit_return_i, // from a register in the tag pipeline
+
+    input logic         atomic_done_valid_i,  // walk completion of an atomic
+    input atomic_done_t atomic_done_i,
 
     input logic ret_valid_i,
     input ret_t ret_i,
@@ -430,6 +435,10 @@ module cf_ingress
     events_o = '0;
     events_o.illegal_request = illegal_total != '0;
   end
+
+  // Atomics are not yet taken apart from plain writes.
+  logic unused_atomic;
+  assign unused_atomic = ^{s_axi_awatop_i, atomic_done_valid_i, atomic_done_i};
 
   // ASSERTIONS
 `ifndef SYNTHESIS

@@ -191,6 +191,7 @@ module cf_ingress_wbuf
   assign mshr_data_valid_o = mshr_read_q;
   assign own_data_valid_o = own_read_q;
   assign read_data_o.line = {ram_rdata[1][BeatBits-1:0], ram_rdata[0][BeatBits-1:0]};
+  assign read_data_o.atomic = '0;
   assign read_data_o.strb = {
     ram_rdata[1][HalfWidth-1:BeatBits], ram_rdata[0][HalfWidth-1:BeatBits]
   };

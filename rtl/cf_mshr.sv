@@ -12,6 +12,7 @@ module cf_mshr
     parameter type mshr_data_t = logic,
     parameter type wb_part_t = logic,
     parameter type err_log_t = logic,
+    parameter type atomic_done_t = logic,
     localparam int unsigned LineAddrWidth = line_addr_width(Cfg),
     localparam int unsigned MshrWidth = index_width(Cfg.Mshrs),
     localparam int unsigned WslotWidth = index_width(Cfg.WriteSlots)
@@ -74,6 +75,9 @@ module cf_mshr
 
     output logic                  wslot_release_valid_o,
     output logic [WslotWidth-1:0] wslot_release_o,
+
+    output logic         atomic_done_valid_o,  // B, and R through the return slot, may go
+    output atomic_done_t atomic_done_o,
 
     output logic                         wb_part_next_valid_o,
     output logic     [LineAddrWidth-1:0] wb_part_next_laddr_o,
@@ -674,7 +678,10 @@ module cf_mshr
 
   // The line source of a forward is known to the buffer, and beats are counted per entry.
   logic unused_inputs;
-  assign unused_inputs = ^{rd_beat_i.last, req_i.wbuf};
+  assign unused_inputs = ^{rd_beat_i.last, req_i.wbuf, req_i.atomic};
+
+  assign atomic_done_valid_o = 1'b0;
+  assign atomic_done_o = '0;
 
   // ASSERTIONS
 `ifndef SYNTHESIS

@@ -457,7 +457,7 @@ module cf_mshr_walker
 
   // The beat count is checked against the entry in cf_mshr.
   logic unused_last;
-  assign unused_last = rd_beat_i.last;
+  assign unused_last = ^{rd_beat_i.last, wdb_rd_data_i.atomic};
 
   // ASSERTIONS
 `ifndef SYNTHESIS

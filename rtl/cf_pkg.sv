@@ -236,6 +236,37 @@ package cf_pkg;
     return $clog2(cfg.LeaderSets) + SelectorExtraBits;
   endfunction
 
+  // AXI5 ATOMICS
+  localparam int unsigned AtopWidth = 6;
+
+  typedef enum logic [1:0] {
+    AtomicStore   = 2'd0,  // AWATOP 01eooo, B only
+    AtomicLoad    = 2'd1,  // AWATOP 10eooo
+    AtomicSwap    = 2'd2,  // AWATOP 110000
+    AtomicCompare = 2'd3   // AWATOP 110001
+  } atomic_kind_e;
+
+  typedef enum logic [2:0] {
+    AtomicAdd  = 3'd0,
+    AtomicClr  = 3'd1,
+    AtomicEor  = 3'd2,
+    AtomicSet  = 3'd3,
+    AtomicSmax = 3'd4,
+    AtomicSmin = 3'd5,
+    AtomicUmax = 3'd6,
+    AtomicUmin = 3'd7
+  } atomic_op_e;
+
+  // Fields of a legal atomic, kept with its write slot. The operands lie in the write data
+  // at the lanes that the offset and size name, and the strobes are not used.
+  typedef struct packed {
+    atomic_kind_e kind;
+    atomic_op_e op;  // Store and Load only
+    logic big_endian;  // Store and Load only
+    logic [2:0] size;  // AWSIZE: operand bytes, or outbound bytes of AtomicCompare
+    logic [LineOffsetWidth-1:0] offset;  // AWADDR[5:0]
+  } atomic_t;
+
   // REGISTER CONTROL AND STATUS
   localparam int unsigned QuotaWidth = 18;  // up to 64 x 2048 sub-blocks
   localparam int unsigned WbufMarkWidth = 5;
@@ -306,6 +337,8 @@ package cf_pkg;
     logic pf_failed;  // failed prefetch fill with no target
     logic bypass;  // candidate install that left T3 without writing
     logic low_priority;  // candidate installed with the LRU bits unchanged
+    logic atomic_performed;  // atomic executed by its walk, compare mismatch included
+    logic atomic_error;  // atomic answered SLVERR after dispatch
   } cf_events_t;
 
 endpackage

@@ -25,6 +25,7 @@ module cf_slice
     input logic [2:0] s_axi_awprot_i,
     input logic [3:0] s_axi_awqos_i,
     input logic [AxiUserWidth-1:0] s_axi_awuser_i,
+    input logic [AtopWidth-1:0] s_axi_awatop_i,
     input logic s_axi_awvalid_i,
     output logic s_axi_awready_o,
     input logic [BeatBits-1:0] s_axi_wdata_i,
@@ -178,6 +179,8 @@ module cf_slice
   wslot_t wr_ack_wslot;
   logic tp_credit_return;
   logic [1:0] mshr_credit_return;
+  logic atomic_done_valid;
+  atomic_done_t atomic_done;
 
   // ingress to compressor
   logic ing_comp_valid;
@@ -338,8 +341,9 @@ module cf_slice
       .maint_req_t(maint_req_t),
       .ret_t      (ret_t),
       .fill_ret_t (fill_ret_t),
-      .wdata_t    (wdata_t),
-      .ReadCopies (TpReadCopies)
+      .wdata_t      (wdata_t),
+      .atomic_done_t(atomic_done_t),
+      .ReadCopies   (TpReadCopies)
   ) u_ingress (
       .clk_i                (clk_i),
       .rst_ni               (rst_n),
@@ -351,6 +355,7 @@ module cf_slice
       .s_axi_awburst_i      (s_axi_awburst_i),
       .s_axi_awlock_i       (s_axi_awlock_i),
       .s_axi_awuser_i       (s_axi_awuser_i),
+      .s_axi_awatop_i       (s_axi_awatop_i),
       .s_axi_awvalid_i      (s_axi_awvalid_i),
       .s_axi_awready_o      (s_axi_awready_o),
       .s_axi_wdata_i        (s_axi_wdata_i),
@@ -419,6 +424,8 @@ module cf_slice
       .pf_ready_o           (pf_req_ready),
       .pf_i                 (pf_req),
       .tp_pf_credit_return_i(tp_pf_credit_return),
+      .atomic_done_valid_i  (atomic_done_valid),
+      .atomic_done_i        (atomic_done),
       .events_o             (events[0])
   );
 
@@ -623,8 +630,9 @@ module cf_slice
       .fill_ret_t (fill_ret_t),
       .wdata_t    (wdata_t),
       .mshr_data_t(mshr_data_t),
-      .wb_part_t  (wb_part_t),
-      .err_log_t  (err_log_t)
+      .wb_part_t    (wb_part_t),
+      .err_log_t    (err_log_t),
+      .atomic_done_t(atomic_done_t)
   ) u_mshr (
       .clk_i                (clk_i),
       .rst_ni               (rst_n),
@@ -671,6 +679,8 @@ module cf_slice
       .wdb_rd_data_i        (wdb_rd_data),
       .wslot_release_valid_o(wslot_release_valid),
       .wslot_release_o      (wslot_release),
+      .atomic_done_valid_o  (atomic_done_valid),
+      .atomic_done_o        (atomic_done),
       .wb_part_next_valid_o (wb_part_next_valid),
       .wb_part_next_laddr_o (wb_part_next_laddr),
       .wb_part_valid_o      (wb_part_valid),

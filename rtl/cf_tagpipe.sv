@@ -163,6 +163,7 @@ module cf_tagpipe
     rslot_t        rslot;
     wslot_t        wslot;
     logic          credit;
+    logic          atomic;       // acknowledged by its walk, not at T3
     size_t         size;
     logic          dirty;
     logic          poison;

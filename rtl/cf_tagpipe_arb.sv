@@ -137,6 +137,7 @@ module cf_tagpipe_arb
     ingress_op.rslot = req_i.rslot;
     ingress_op.wslot = req_i.wslot;
     ingress_op.credit = req_i.credit;
+    ingress_op.atomic = req_i.atomic;
 
     scrub_op = '0;
     scrub_op.kind = TpScrub;

@@ -532,6 +532,7 @@ module cf_tagpipe_decide
     mshr_req_o.rslot = op.rslot;
     mshr_req_o.wslot = op.wslot;
     mshr_req_o.prefetch = is_prefetch;
+    mshr_req_o.atomic = op.atomic;
   end
 
   assign mshr_req_valid_o = leave_i && (mshr_join || mshr_alloc) && !prefetch_drop;
@@ -570,7 +571,7 @@ module cf_tagpipe_decide
   assign pf_credit_return_o = pf_credit_q;
 
   // ACKNOWLEDGES
-  assign wr_ack_valid_o = leave_i && (is_write || (is_install && op.ack));
+  assign wr_ack_valid_o = leave_i && ((is_write && !op.atomic) || (is_install && op.ack));
   assign wr_ack_wslot_o = op.wslot;
   assign credit_return_o = leave_i && op.credit && !mshr_alloc;
   assign maint_done_o = leave_i && op.maint;

@@ -26,6 +26,7 @@
     rslot_t rslot; \
     wslot_t wslot; \
     logic credit; \
+    logic atomic; \
   } tp_req_t; \
   \
   typedef struct packed { \
@@ -149,6 +150,7 @@
     rslot_t rslot; \
     wslot_t wslot; \
     logic prefetch; \
+    logic atomic; \
   } mshr_req_t; \
   \
   typedef struct packed { \
@@ -202,7 +204,13 @@
   typedef struct packed { \
     cf_pkg::line_t line; \
     cf_pkg::strb_t strb; \
+    cf_pkg::atomic_t atomic; \
   } wdata_t; \
+  \
+  typedef struct packed { \
+    wslot_t wslot; \
+    logic error; \
+  } atomic_done_t; \
   \
   typedef struct packed { \
     cf_pkg::sink_e sink; \

@@ -25,6 +25,7 @@ module cf_slice
     input logic [2:0] s_axi_awprot_i,
     input logic [3:0] s_axi_awqos_i,
     input logic [AxiUserWidth-1:0] s_axi_awuser_i,
+    input logic [AtopWidth-1:0] s_axi_awatop_i,
     input logic s_axi_awvalid_i,
     output logic s_axi_awready_o,
     input logic [BeatBits-1:0] s_axi_wdata_i,

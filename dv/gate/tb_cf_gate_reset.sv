@@ -76,6 +76,7 @@ module tb_cf_gate_reset;
       .s_axi_awprot_i ('0),
       .s_axi_awqos_i  ('0),
       .s_axi_awuser_i ('0),
+      .s_axi_awatop_i ('0),
       .s_axi_awvalid_i(1'b0),
       .s_axi_awready_o(s_awready),
       .s_axi_wdata_i  ('0),

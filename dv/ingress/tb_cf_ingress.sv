@@ -313,8 +313,9 @@ module tb_cf_ingress;
       .ret_t      (ret_t),
       .fill_ret_t (fill_ret_t),
       .wdata_t    (wdata_t),
-      .pf_req_t   (pf_req_t),
-      .MshrViews  (LookupLines)
+      .pf_req_t     (pf_req_t),
+      .atomic_done_t(atomic_done_t),
+      .MshrViews    (LookupLines)
   ) u_ingress (
       .clk_i                (clk),
       .rst_ni               (rst_n),
@@ -326,6 +327,7 @@ module tb_cf_ingress;
       .s_axi_awburst_i      (awburst),
       .s_axi_awlock_i       (awlock),
       .s_axi_awuser_i       (awuser),
+      .s_axi_awatop_i       ('0),
       .s_axi_awvalid_i      (awvalid),
       .s_axi_awready_o      (awready),
       .s_axi_wdata_i        (wdata),
@@ -373,6 +375,8 @@ module tb_cf_ingress;
       .tp_credit_return_i   (tp_credit_return),
       .mshr_credit_return_i (mshr_credit_return),
       .tp_pf_credit_return_i(tp_pf_credit_return),
+      .atomic_done_valid_i  (1'b0),
+      .atomic_done_i        ('0),
       .ret_valid_i          (ret_valid),
       .ret_i                (ret),
       .fill_ret_valid_i     (fill_ret_valid),

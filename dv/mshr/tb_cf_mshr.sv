@@ -88,8 +88,9 @@ module tb_cf_mshr;
       .fill_ret_t (fill_ret_t),
       .wdata_t    (wdata_t),
       .mshr_data_t(mshr_data_t),
-      .wb_part_t  (wb_part_t),
-      .err_log_t  (err_log_t)
+      .wb_part_t    (wb_part_t),
+      .err_log_t    (err_log_t),
+      .atomic_done_t(atomic_done_t)
   ) u_mshr (
       .clk_i                (clk),
       .rst_ni               (rst_n),
@@ -136,6 +137,8 @@ module tb_cf_mshr;
       .wdb_rd_data_i        (wdb_data),
       .wslot_release_valid_o(wslot_release_valid),
       .wslot_release_o      (wslot_release),
+      .atomic_done_valid_o  (),
+      .atomic_done_o        (),
       .wb_part_next_valid_o (wb_part_next_valid),
       .wb_part_next_laddr_o (wb_part_next_laddr),
       .wb_part_valid_o      (wb_part_valid),

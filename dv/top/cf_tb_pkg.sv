@@ -99,6 +99,8 @@ package cf_tb_pkg;
   localparam logic [11:0] RegBypassStatus = 12'h09C;
   localparam logic [11:0] RegCntBypass = 12'h150;
   localparam logic [11:0] RegCntLowPriority = 12'h154;
+  localparam logic [11:0] RegCntAtomic = 12'h158;
+  localparam logic [11:0] RegCntAtomicError = 12'h15C;
 
   // PF_CTRL fields
   localparam int unsigned PfEnableShift = 0;

@@ -1249,7 +1249,7 @@ task automatic test_registers();
   pf_reset = (32'd32 << PfHighShift) | (32'd8 << PfLowShift) | (32'hF << PfPartMaskShift) |
       (32'd2 << PfMaxDegreeShift);
   expect_reg(0, RegId, 32'h4346534C, "ID");
-  expect_reg(0, RegVersion, 32'h102, "VERSION");
+  expect_reg(0, RegVersion, 32'h103, "VERSION");
   expect_reg(0, RegWbHigh, 12, "WB_HIGH");
   expect_reg(0, RegWbLow, 4, "WB_LOW");
   expect_reg(0, RegWbAge, 4096, "WB_AGE");
@@ -1279,6 +1279,8 @@ task automatic test_bypass_registers();
   expect_reg(0, RegBypassStatus, SelectorMid, "BYPASS_STATUS");
   expect_reg(0, RegCntBypass, 0, "CNT_BYPASS");
   expect_reg(0, RegCntLowPriority, 0, "CNT_LOW_PRIORITY");
+  expect_reg(0, RegCntAtomic, 0, "CNT_ATOMIC");
+  expect_reg(0, RegCntAtomicError, 0, "CNT_ATOMIC_ERROR");
   reg_write(0, RegBypassCtrl, 32'hFFFF_FFFF);
   expect_reg(0, RegBypassCtrl, 32'h40, "BYPASS_CTRL after ones");
   reg_write(0, RegBypassCtrl, 32'h23);

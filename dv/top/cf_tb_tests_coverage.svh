@@ -11,7 +11,7 @@ function automatic bit offset_mapped(logic [11:0] offset);
   return offset <= 12'h054 || offset == 12'h060 || offset == 12'h064 || offset == 12'h070 ||
       offset == 12'h074 || (offset >= 12'h080 && offset <= 12'h088) ||
       (offset >= 12'h090 && offset <= 12'h09C) || offset == 12'h0FC ||
-      (offset >= 12'h100 && offset <= 12'h154);
+      (offset >= 12'h100 && offset <= 12'h15C);
 endfunction
 
 // Power control is left out, because a write starts a power sequence.
@@ -22,7 +22,7 @@ function automatic reg_spec_t register_spec(logic [11:0] offset);
   spec.writable = '0;
   case (offset)
     12'h000: spec.reset = 32'h4346534C;
-    12'h004: spec.reset = 32'h0000_0102;
+    12'h004: spec.reset = 32'h0000_0103;
     12'h008: spec.writable = 32'h1;
     12'h00C: spec.reset = 32'h1;
     12'h010: begin

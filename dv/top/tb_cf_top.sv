@@ -40,6 +40,7 @@ module tb_cf_top;
   logic [1:0] f_awburst;
   logic f_awlock;
   logic [AxiUserWidth-1:0] f_awuser;
+  logic [AtopWidth-1:0] f_awatop;
   logic f_awvalid;
   logic f_awready;
   beat_t f_wdata;
@@ -138,6 +139,8 @@ module tb_cf_top;
       .rvalid_i (f_rvalid),
       .rready_o (f_rready)
   );
+
+  assign f_awatop = '0;
 
   cf_tb_interleaver #(
       .Slices     (Slices),
@@ -250,6 +253,7 @@ module tb_cf_top;
         .s_axi_awprot_i (3'b000),
         .s_axi_awqos_i  (4'd0),
         .s_axi_awuser_i (f_awuser),
+        .s_axi_awatop_i (f_awatop),
         .s_axi_awvalid_i(s_awvalid[slice]),
         .s_axi_awready_o(s_awready[slice]),
         .s_axi_wdata_i  (f_wdata),
