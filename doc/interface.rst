@@ -91,7 +91,7 @@ Upstream AXI4 slave
    * - ``s_axi_awsize_i``
      - in
      - 3
-     - must be 5 (32 bytes)
+     - must be 5 (32 bytes), except for atomics
    * - ``s_axi_awburst_i``
      - in
      - 2
@@ -116,6 +116,11 @@ Upstream AXI4 slave
      - in
      - 2
      - partition
+   * - ``s_axi_awatop_i``
+     - in
+     - 6
+     - AXI5 atomic operation (AWATOP), 0 for a plain write (see `Atomic
+       transactions`_)
    * - ``s_axi_awvalid_i``, ``s_axi_awready_o``
      - in, out
      - 1
@@ -467,11 +472,160 @@ returned.
 The partition of a request is AxUSER. A line keeps the partition of the request
 that installed it (see the partitions section of the architecture note).
 
+Atomic transactions
+~~~~~~~~~~~~~~~~~~~
+
+The upstream port is AXI4 with the AXI5 atomic extension, which adds only
+``s_axi_awatop_i``. The slice performs every atomic on its own copy of the
+line, fetching the line with an ordinary fill when it is not cached. Atomics
+never go downstream as atomics.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 60
+
+   * - AWATOP
+     - transaction
+     - effect
+   * - ``000000``
+     - plain write
+     - as in `Upstream requests`_
+   * - ``01 e ooo``
+     - AtomicStore
+     - location := f(old, operand), B only
+   * - ``10 e ooo``
+     - AtomicLoad
+     - location := f(old, operand), B and one R beat
+   * - ``110000``
+     - AtomicSwap
+     - location := operand, B and one R beat
+   * - ``110001``
+     - AtomicCompare
+     - if old equals the compare value, location := swap value. B and one R
+       beat
+   * - any other value
+     - reserved
+     - illegal
+
+``e`` (AWATOP[3]) is the endianness, 0 little and 1 big. ``ooo`` (AWATOP[2:0])
+is the operation f:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 12 78
+
+   * - ooo
+     - name
+     - new value of the location
+   * - 000
+     - ADD
+     - old + operand, modulo 2 to the power of the size in bits
+   * - 001
+     - CLR
+     - old AND NOT operand
+   * - 010
+     - EOR
+     - old XOR operand
+   * - 011
+     - SET
+     - old OR operand
+   * - 100
+     - SMAX
+     - the larger of old and operand as two's complement numbers of the size
+   * - 101
+     - SMIN
+     - the smaller of the two, signed
+   * - 110
+     - UMAX
+     - the larger of the two, unsigned
+   * - 111
+     - UMIN
+     - the smaller of the two, unsigned
+
+Let A be AWADDR[5:0], the byte offset in the line, and S = 2^AWSIZE bytes. An
+atomic is legal when AWLEN is 0, AWLOCK is 0 and:
+
+* AtomicStore, AtomicLoad and AtomicSwap: S is 1, 2, 4 or 8, A is a multiple of
+  S and the burst is INCR.
+* AtomicCompare: S (the outbound size) is 2 to 32, so AWSIZE is 1 to 5. The
+  location holds L = S/2 bytes and A is a multiple of L. The burst is INCR when
+  A is a multiple of S and WRAP otherwise. This one-beat WRAP is legal for
+  AtomicCompare alone.
+
+Lanes. Byte i of the line is byte i mod 32 of the beat that holds it, and a
+one-beat write carries the half of the line selected by A[5]. The location is
+bytes A to A + L - 1 of the line, where L = S for the first three types. Their
+operand is the W data in the same lanes. For AtomicCompare, the compare value
+is the W data in the location's lanes, and the swap value is the W data in the
+other half of the outbound window, which is the S bytes from A rounded down to
+a multiple of S. So the swap value lies at A + L when the burst is INCR and at
+A - L when it is WRAP. ``WSTRB`` is not used by atomics, and the data lanes
+named above are taken whatever their strobes. Every other byte of the beat is
+ignored.
+
+Endianness. Under little endian the byte at the lowest address of the
+location is the least significant, and under big endian the most significant.
+It changes the result of ADD and of the four comparisons only. Old value,
+operand and result are read and written in the same byte order. The compare of
+AtomicCompare is a byte-by-byte equality.
+
+R data. AtomicLoad, AtomicSwap and AtomicCompare return one R beat with RLAST,
+whose data is the 32-byte half of the line selected by A[5] as it was before
+the atomic. The location's lanes carry its old value, and the other lanes the
+rest of that half. AtomicStore returns no R beat.
+
+Outcome. Every legal atomic answers OKAY on B, and on R where it has one,
+unless one of the errors below applies. A compare that does not match is a
+performed atomic and writes nothing. A performed atomic leaves the line dirty,
+even when it writes nothing or its result equals the old value. The line's new
+size comes from its new contents, as for any write.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - error
+     - outcome
+   * - illegal atomic, or reserved AWATOP
+     - No effect. All AWLEN + 1 W beats are accepted and discarded, and B
+       answers SLVERR. If AWATOP[5] is set, R answers SLVERR with RDATA zero
+       and RLAST on the last beat, in (AWLEN + 1) / 2 beats (rounded down, at
+       least one) for AWATOP ``110001`` and AWLEN + 1 beats otherwise. It counts
+       in ``CNT_ILLEGAL`` only.
+   * - the fill of the line returns an error
+     - The atomic answers SLVERR on B and on R and has no effect. The strobed
+       write of the entry's plain writes carries none of its bytes, and no
+       write is sent when no plain write waited on the fill.
+   * - uncorrectable error in the cached copy of a clean line
+     - The line is fetched again from memory and the atomic is performed on
+       the new copy, as for a partial write.
+   * - uncorrectable error in the cached copy of a dirty line (poisoned)
+     - The atomic is not performed and answers SLVERR on B and on R. The line
+       keeps its data and its poison.
+
+The two errors after dispatch count in ``CNT_ATOMIC_ERROR``, and every
+performed atomic in ``CNT_ATOMIC``. Apart from these two counters, an atomic
+counts, logs and raises interrupts as a partial write to its line would.
+
+Acceptance and order. An AW is accepted only when a write data slot, a request
+queue entry and a read return slot are free, whatever its AWATOP, and an AR
+only when two read return slots are free. An atomic with AWATOP[5] set takes a
+return slot at its AW handshake, so an AR in the same cycle always finds one.
+The R beat of an atomic keeps its place among the reads of its ID, and its B
+among the writes of its ID. AXI5 forbids a manager to issue an atomic while it
+has other transactions outstanding with the atomic's ID. The slice does not
+rely on that, and keeps its responses in order per ID either way. In
+particular, when an AR and an atomic with R of the same ID are accepted in the
+same cycle, the atomic's R comes first. A plain write is acknowledged when its
+effect is ordered. An atomic is acknowledged once it has been performed or has
+failed.
+
 Handshakes and ordering
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-AR is accepted only when a read return slot is free, and AW only when a write
-data slot is free. W beats are accepted only after their AW. Because every
+AR is accepted only when two read return slots are free, and AW only when a
+write data slot, a request queue entry and a read return slot are free. W beats
+are accepted only after their AW. Because every
 response has its storage before its request is accepted, backpressure on R or B
 never stalls the cache.
 
@@ -479,9 +633,9 @@ Responses are in order per ID, separately for reads and for writes. There is no
 order between different IDs or between reads and writes. The two beats of a
 read are never interleaved with beats of another read.
 
-A write is acknowledged on B once its effect is ordered. Every read of the line
-accepted after the write's AW sees the write, whether or not its B has been
-sent.
+A write is acknowledged on B once its effect is ordered, and an atomic once it
+has been performed. Every read of the line accepted after the write's AW sees
+the write, whether or not its B has been sent.
 
 Where requests meet
 ~~~~~~~~~~~~~~~~~~~
@@ -562,6 +716,30 @@ Requests to the same line take effect in the order the slice accepts them.
      - Every request completes with correct data and its usual response. Only
        latency and hit rate change. While a region is off, lines that need
        four sub-blocks are served from memory.
+   * - atomic and a read of the same line
+     - The atomic is a write. A read accepted after its AW returns the result,
+       and one accepted before it the old data. An AR and an atomic accepted in
+       the same cycle are ordered atomic first.
+   * - atomic and a plain write of the same line
+     - They take effect in AW order. An atomic reads the bytes of every earlier
+       write, and a later write overwrites its result.
+   * - two atomics on the same line or the same bytes
+     - They take effect in AW order, each on the result of the one before.
+       Each returns the value that the one before it left.
+   * - atomic on a line with an MSHR entry for other requests
+     - It joins the entry and is performed in its place among the entry's
+       requests, once the line has arrived. Reads before it return the line
+       without its result and reads after it with it.
+   * - atomic on a line whose write-back is queued or in flight
+     - As for a partial write: the atomic is performed on the queued line, or
+       waits for the write's B and is performed on memory's copy.
+   * - atomic and maintenance of its line
+     - The atomic is a write. A clean or invalidate ordered after it writes
+       its result back. One ordered before it leaves the line to be fetched
+       again for it.
+   * - AR and atomic with R of one ID accepted in the same cycle
+     - Both are answered, the atomic's R beat first, to the same line or to
+       different lines.
    * - requests to different lines
      - The order is free, apart from the per-ID response order.
 
@@ -722,7 +900,7 @@ Reserved bits read zero and ignore writes. In the table, "sets" is
    * - 0x004
      - ``VERSION``
      - RO
-     - 0x00000102
+     - 0x00000103
      - [15:8] MAJOR, [7:0] MINOR
    * - 0x008
      - ``CTRL``
@@ -857,14 +1035,14 @@ Reserved bits read zero and ignore writes. In the table, "sets" is
      - WO
      - 0
      - [0] CLEAR, write 1 to clear every counter. Reads zero.
-   * - 0x100 to 0x154
+   * - 0x100 to 0x15C
      - ``CNT_*``
      - RO
      - 0
      - [31:0] event counters, see below
 
 Mapped offsets are 0x000 to 0x054 in steps of 4, 0x060, 0x064, 0x070, 0x074,
-0x080 to 0x088, 0x090 to 0x09C, 0x0FC and 0x100 to 0x154. Every other offset is
+0x080 to 0x088, 0x090 to 0x09C, 0x0FC and 0x100 to 0x15C. Every other offset is
 unmapped.
 
 Control, status and the write-back buffer
@@ -1298,6 +1476,12 @@ starts again with the events of that cycle.
      - ``CNT_LOW_PRIORITY``
      - candidate installs placed at low priority under the aware policy,
        counted when they leave T3 having placed their line
+   * - 0x158
+     - ``CNT_ATOMIC``
+     - atomics performed, compares that do not match included
+   * - 0x15C
+     - ``CNT_ATOMIC_ERROR``
+     - legal atomics answered SLVERR, after a failed fill or on a poisoned line
 
 Software
 ~~~~~~~~
