@@ -1934,6 +1934,129 @@ A bypassed install reads the tags and back pointers once, as every pass does,
 and enables no array for writing. A low-priority insertion writes its tag and
 back-pointer rows and its data as usual but no LRU row.
 
+AXI5 atomics executed at the slice
+----------------------------------
+
+A far atomic performed in the slice saves the fabric a line migration and
+memory a read-modify-write round trip, which is what shared counters, locks and
+reference counts want. The upstream port takes the AXI5 atomic extension
+(``s_axi_awatop_i``). The slice performs AtomicStore, AtomicLoad, AtomicSwap
+and AtomicCompare on its own copy of the line, which it fetches with an
+ordinary fill when the line is not cached, and never sends an atomic
+downstream. The interface note gives the transactions bit-exact (`Atomic
+transactions` there). Below is how the slice carries them out.
+
+Acceptance and checks
+~~~~~~~~~~~~~~~~~~~~~
+
+``cf_ingress`` decodes AWATOP with the other AW fields. The checks of the legal
+atomic forms join the AW field checks, and their outcome is a registered data
+bit of the write slot and queue entry, as for every write, so no check reaches
+a ready or an enable. An AW needs a write slot, a queue entry and a return slot
+free, and an AR needs two return slots free. Both readies come from registers
+alone and do not look at AWATOP. An atomic with AWATOP[5] set takes the lowest
+free return slot and an AR the highest, so both fit in the same cycle.
+
+The atomic's return slot is linked into the read order list of its ID at the AW
+handshake, and its write slot into the B order list as for any write. The read
+order list links two slots in a cycle: when an AR and an atomic with R of the
+same ID arrive together, the atomic's slot is linked first and the AR's slot
+behind it (AT4). An illegal atomic is an illegal write: its W beats are taken
+and dropped, and its B is SLVERR. If AWATOP[5] is set, its return slot is
+marked illegal with the number of R beats that the interface note gives (AT2),
+and it answers SLVERR beats like an illegal read.
+
+The atomic's fields (type, operation, endianness, size and offset) are kept
+with its write slot and read out with its data. A legal atomic enters the
+request queue as a partial write with the atomic bit and its return slot, and
+obeys every hold rule of a write. Against requests to the same line it is a
+write.
+
+Tag pipeline pass
+~~~~~~~~~~~~~~~~~
+
+An atomic's pass is a partial write at T3. It joins the line's MSHR entry, or
+allocates one with source cache (hit), write-back buffer or memory, and needs
+one MSHR credit. It differs from a partial write only in that T3 sends no B
+for it, and that its MSHR target carries the atomic bit. For the prefetcher's
+trigger and first-hit rule, the bypass candidate rule, the hit and miss
+counters and the SRAM activity check it is a partial write.
+
+Execution in the walk
+~~~~~~~~~~~~~~~~~~~~~
+
+The walk executes an atomic target in its place among the entry's targets. Like
+a write target it reads its write slot, which brings the operand line and the
+atomic fields. In the cycle the data arrives the walker:
+
+* hands the line as it stands and the operand line to ``cf_mshr_atomic``
+* writes the line as it stands, which holds the old value, to the atomic's
+  return slot for the three types with R
+* reports the completion (write slot and response) to ``cf_ingress``, which
+  marks the B of that slot as ready. This port is taken in the same cycle as a
+  T3 acknowledge, since the B order table sets one bit for each.
+
+``cf_mshr_atomic`` is a fixed pipeline of two register stages. The first
+selects the location and operand lanes by offset and size, swaps bytes for big
+endian and registers the operand and old value as 64-bit numbers (32 bytes for
+AtomicCompare). The second computes the sum, the logic operations, the signed
+and unsigned comparisons and the compare match, and merges the result into the
+line, so the adder and the comparators have a cycle of their own.
+
+If the atomic is not the entry's last target, the walker waits for the
+result, writes it into the line register and goes on, so the next target sees
+the result. If it is the last target, the walker leaves the entry to a hand-off
+register behind ``cf_mshr_atomic`` and takes the next entry at once. A walk
+whose only target is an atomic thus holds the walker for three cycles (start,
+target and write slot read, data), and the next walk overlaps the arithmetic
+(AT1). The hand-off register takes the result two cycles later, offers the line
+to ``cf_comp`` as dirty, and frees the entry and returns its credit when
+``cf_comp`` accepts it. Until then the entry stays valid and closing, so
+ingress holds its line as during any walk. The hand-off register has priority
+over the walker at ``cf_comp``. The walker does not hand an entry over while
+the register or the arithmetic pipeline holds another one that could not drain
+in time.
+
+An entry with an atomic target has a write target, so it never takes the fast
+path, its fill is never a clean fill and so never a bypass candidate, and it is
+installed dirty once an atomic is performed, even when the atomic wrote
+nothing.
+
+Errors
+~~~~~~
+
+* A failed fill (error on either beat) answers every atomic of the entry
+  SLVERR on R and B. The atomic has no effect, and its bytes are not merged into
+  the partial line that carries the entry's plain writes to memory. An entry
+  whose write targets are all atomics sends no partial line.
+* A partial-write hit on a clean line whose cached copy has an uncorrectable
+  error refetches the line from memory, and an atomic target does the same and
+  is performed on the new copy.
+* On a poisoned line (dirty, uncorrectable) the atomic is not performed. It
+  answers SLVERR on R and B, and the line keeps its data and its poison.
+
+``cf_mshr`` counts each completion in ``CNT_ATOMIC`` (performed, compare
+mismatch included) or ``CNT_ATOMIC_ERROR`` (answered SLVERR). Illegal atomics
+count in ``CNT_ILLEGAL`` alone.
+
+Budgets
+~~~~~~~
+
+Idle atomic on a cached line, cycle 0 being the AW handshake and the W beat
+offered from cycle 1: the W beat completes the write slot at cycle 1, the
+request is dispatched and passes T0 to T3 as a partial-write hit by about cycle
+7, the old line is read from the region SRAMs and decoded into the MSHR line
+buffer (two more cycles for a compressed line), the entry closes and is walked,
+and the completion and the R slot write follow three cycles after the walk
+starts. The targets are 20 cycles to B and R for raw and zero lines and 24 for
+compressed lines.
+
+Random atomics on different lines each need their own walk. At three walker
+cycles per atomic-only entry the walker carries one atomic per three cycles,
+above the target of one per four. Each atomic also takes two tag pipeline
+passes (the partial-write hit and the install) and one compressor slot, within
+their rates.
+
 Reset
 -----
 

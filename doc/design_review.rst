@@ -82,6 +82,11 @@ and compression notes and the changed plan, worked cases through them by
 reading only, opened no RTL and ran nothing. Findings 5 and 6 of that review
 are both in UR24.
 
+AT1 to AT5 come from a review of the AXI5 atomics plan before its RTL was
+written. One reviewer who had no part in the plan got the requirements, the
+architecture and interface notes and the plan, and worked cases by reading.
+Five faults were found, and the plan was fixed as the rows say.
+
 Every test named below is a top-level test of ``dv/tests/tests.list``. ``make test`` runs
 it in the simulator from unknown values and from a random two-state start, and in
 Verilator. A test that does not pass yet carries its reason in the list and stands in the
@@ -897,3 +902,51 @@ known issues of the README. Checks marked "not run" have not been done.
        full size (0x020 at 64 sets).
      - tagpipe_bypass (leader decode at 16, 64 and 2,048 sets),
        test_register_map
+   * - AT1
+     - Random atomics from 16 IDs on lines spread over the sets. Each is a
+       partial-write hit whose entry has one target, and one walker serves
+       every entry. A walker that waits for the arithmetic holds each atomic
+       about 5 cycles, so at most one atomic per 5 cycles completes against
+       the target of one per 4.
+     - high
+     - A walk whose only target is an atomic holds the walker at most 3
+       cycles. The next entry's walk overlaps the arithmetic and the merge,
+       and only the next target of the same entry waits for the result.
+     - test_atomic_target_random_throughput
+   * - AT2
+     - An illegal AtomicLoad with AWLEN 1. One W beat was taken and one R beat
+       sent, while the manager sends two W beats and expects two R beats, so
+       the second W beat became the data of the next write and RLAST came a
+       beat early.
+     - medium
+     - All AWLEN + 1 W beats are accepted, as for any illegal write. R answers
+       SLVERR in AWLEN + 1 beats, or half that and at least one for the
+       AtomicCompare code.
+     - test_at2_illegal_atomics
+   * - AT3
+     - An 8-byte AtomicSwap on a cached one-sub-block line writes a random
+       value into two zero words, so the line needs two sub-blocks. In a full
+       set a victim is taken, and a dirty victim is written back, while the
+       target said that an atomic on a cached line sends nothing downstream.
+     - medium
+     - The target says no read and no atomic downstream. The victim
+       write-backs of a result that changes the line's size are those of any
+       size-changing write hit.
+     - test_at3_atomic_growth_full_set, the downstream check of the atomic
+       tests
+   * - AT4
+     - An AR and an AtomicLoad with the same ID are accepted in one cycle. The
+       read order list links one slot a cycle, so one link is lost, that slot
+       never heads its ID, and every later R of the ID hangs.
+     - low
+     - Both slots are linked in that cycle, the atomic's first. A directed test
+       uses a manager that breaks the AXI5 ID rule.
+     - test_at4_ar_atomic_same_cycle
+   * - AT5
+     - The plan named the new input AWATOMIC, while AXI5 calls it AWATOP. The
+       latency target put the W beat in the AW cycle, but the port takes W
+       only after its AW.
+     - low
+     - The input is ``s_axi_awatop_i``. The latency is counted from the AW
+       handshake, with the W beat offered from the next cycle.
+     - test_atomic_target_idle_latency
