@@ -2003,19 +2003,29 @@ AtomicCompare). The second computes the sum, the logic operations, the signed
 and unsigned comparisons and the compare match, and merges the result into the
 line, so the adder and the comparators have a cycle of their own.
 
-If the atomic is not the entry's last target, the walker waits for the
-result, writes it into the line register and goes on, so the next target sees
-the result. If it is the last target, the walker leaves the entry to a hand-off
+If the atomic is not the entry's last target, the walker reads the next
+target's write slot while the arithmetic runs and gives the next atomic the
+result line straight from ``cf_mshr_atomic``, so the next target sees the
+result without waiting for the line register. If it is the last target, was
+performed and the fill did not fail, the walker leaves the entry to a hand-off
 register behind ``cf_mshr_atomic`` and takes the next entry at once. A walk
 whose only target is an atomic thus holds the walker for three cycles (start,
 target and write slot read, data), and the next walk overlaps the arithmetic
-(AT1). The hand-off register takes the result two cycles later, offers the line
-to ``cf_comp`` as dirty, and frees the entry and returns its credit when
-``cf_comp`` accepts it. Until then the entry stays valid and closing, so
-ingress holds its line as during any walk. The hand-off register has priority
-over the walker at ``cf_comp``. The walker does not hand an entry over while
-the register or the arithmetic pipeline holds another one that could not drain
-in time.
+(AT1). The hand-off register takes the result, offers the line to ``cf_comp``
+as dirty, with the entry's poison flag, and frees the entry and returns its
+credit when ``cf_comp`` accepts it. Until then the entry stays valid and
+closing, so ingress holds its line as during any walk, and the entry cannot be
+chosen for a walk again, because its complete bit was cleared when its walk was
+chosen. An entry whose atomic was not performed (failed fill, poisoned line)
+ends in the walker as before, so a failed fill is never installed and a
+poisoned line keeps its poison.
+
+Two entries can be freed in one cycle, one by the walker and one by the
+hand-off register, so ``cf_mshr`` returns up to two credits a cycle. The second
+input of ``cf_comp`` is granted a line at a time. A fast fill that has sent its
+first beat keeps the input for its second, the hand-off register wins over the
+walker and over a fast fill that has not started, and the walker does not hand
+an entry over while the register still holds one.
 
 An entry with an atomic target has a write target, so it never takes the fast
 path, its fill is never a clean fill and so never a bypass candidate, and it is
@@ -2044,12 +2054,21 @@ Budgets
 
 Idle atomic on a cached line, cycle 0 being the AW handshake and the W beat
 offered from cycle 1: the W beat completes the write slot at cycle 1, the
-request is dispatched and passes T0 to T3 as a partial-write hit by about cycle
-7, the old line is read from the region SRAMs and decoded into the MSHR line
-buffer (two more cycles for a compressed line), the entry closes and is walked,
-and the completion and the R slot write follow three cycles after the walk
-starts. The targets are 20 cycles to B and R for raw and zero lines and 24 for
-compressed lines.
+request passes T0 at 3 and T3 at 6 as a partial-write hit, the old line is in
+the MSHR line buffer at about 8 (four cycles later for a compressed line, which
+goes through the decompressor), the walk runs from about 11 to 13, B leaves at
+about 15 and the R beat at 16 to 17. A compressed line gives B at about 19 and
+R at 20 to 21. The targets are 20 and 24, so the margin is three to four
+cycles.
+
+Contended counter (16 IDs, one location, the line compressed to one
+sub-block after the first add): the pass of one atomic leaves T3 before the
+next request to the line can be granted, so each entry collects the atomics
+that reach T3 before its old line arrives, about two. The entry's walk, its
+install and the next entry's read of the line take about 31 cycles, so one
+atomic completes about every 15.5 cycles against the target of one per 16. The
+margin is small, which is why the walker overlaps a chained atomic's write slot
+read with the arithmetic.
 
 Random atomics on different lines each need their own walk. At three walker
 cycles per atomic-only entry the walker carries one atomic per three cycles,

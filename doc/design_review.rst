@@ -85,7 +85,12 @@ are both in UR24.
 AT1 to AT5 come from a review of the AXI5 atomics plan before its RTL was
 written. One reviewer who had no part in the plan got the requirements, the
 architecture and interface notes and the plan, and worked cases by reading.
-Five faults were found, and the plan was fixed as the rows say.
+Five faults were found, and the plan was fixed as the rows say. AT6 to AT16
+come from a second review, of the plan as written into the architecture and
+interface notes with the walker's hand-off register and the new readies, by
+another reviewer who had no part in it, got the requirements and the changed
+notes, worked cases by reading only and ran nothing. The notes were fixed as
+the rows say before the RTL was merged.
 
 Every test named below is a top-level test of ``dv/tests/tests.list``. ``make test`` runs
 it in the simulator from unknown values and from a random two-state start, and in
@@ -950,3 +955,88 @@ known issues of the README. Checks marked "not run" have not been done.
      - The input is ``s_axi_awatop_i``. The latency is counted from the AW
        handshake, with the W beat offered from the next cycle.
      - test_atomic_target_idle_latency
+   * - AT6
+     - An entry whose only target is an atomic goes to the hand-off register
+       and stays valid and closing. Under a rule of "closing and clear of the
+       pipeline" alone, the idle walker picks it again, reads a write slot that
+       may already belong to a new AW, applies the atomic twice and completes
+       it twice.
+     - high
+     - An entry's complete bit is cleared when its walk is chosen, so it is
+       never chosen again. The note says so.
+     - the one-completion check of the slice monitor in every atomic test
+   * - AT7
+     - A failed fill with targets [partial write, atomic] hands its last
+       atomic to the hand-off register, which installs the bad fill dirty. A
+       poisoned line with the same targets is installed without its poison.
+     - medium
+     - Only an entry whose last atomic was performed on a good line goes to
+       the register, and the register carries the poison flag. Others end in
+       the walker as before.
+     - test_atomic_fill_error_mixed, test_atomic_poisoned_line
+   * - AT8
+     - The register frees an entry in the cycle that the walker frees another
+       (a failed read-only fill). A credit return of one a cycle loses a
+       credit each time, and 32 losses stop every read and partial write.
+     - medium
+     - ``cf_mshr`` returns up to two credits a cycle.
+     - credit assertions of ``cf_ingress``, test_random_atomics
+   * - AT9
+     - The register and a fast fill both feed the second input of
+       ``cf_comp``. The register could enter between a fast fill's two beats,
+       or wait without limit behind a stream of fast fills.
+     - medium
+     - The input is granted a line at a time. A fast fill that has sent its
+       first beat keeps it, and the register wins over a fast fill that has
+       not started.
+     - test_random_atomics_prefetch_bypass
+   * - AT10
+     - Contended counter: each entry collects about two atomics, and the walk
+       with the chained atomic waiting for the line register, the install and
+       the next read of the line take 33 cycles, 16.5 per atomic against one
+       per 16.
+     - high
+     - A chained atomic's write slot is read during the arithmetic and takes
+       the result line from ``cf_mshr_atomic``. The note gives the budget of
+       about 15.5 cycles.
+     - test_atomic_target_contended_counter
+   * - AT11
+     - The idle budget put T3 at cycle 7 and two decompressor cycles on a
+       compressed line. Recomputed, T3 is at 6 and the decompressor adds four.
+     - low
+     - The note gives the corrected budget, 15 to 17 cycles raw and 19 to 21
+       compressed against 20 and 24.
+     - test_atomic_target_idle_latency
+   * - AT12
+     - The AR acceptance rule named the return slots only, although an AR
+       also needs a queue entry and AW now takes one as well.
+     - low
+     - The interface note states that AR needs two free queue entries.
+     - test_at4_ar_atomic_same_cycle
+   * - AT13
+     - 63 reads and one atomic hold every return slot while RREADY is low. AW
+       then waits for plain writes too, which the interface did not say.
+     - low
+     - The interface note says so.
+     - not a change of behaviour, no test
+   * - AT14
+     - The maintenance row said that a clean ordered before an atomic leaves
+       the line to be fetched again, which contradicts the check that an
+       atomic on a cached line reads nothing downstream.
+     - low
+     - Only an invalidate or clean-and-invalidate ordered before the atomic
+       makes it fetch the line.
+     - not a change of behaviour, no test
+   * - AT15
+     - A full write and an atomic waiting on one poisoned line, or on one
+       failed fill, had no stated outcome.
+     - low
+     - The error table gives both: performed with OKAY on the full write's
+       data, and SLVERR with no effect after a failed fill.
+     - test_atomic_fill_error_mixed, test_atomic_poisoned_line
+   * - AT16
+     - RID of an atomic's R, the order of its R and B, and the data that an
+       atomic behind writes of its entry returns were not stated.
+     - low
+     - The interface note states them.
+     - the reference model's checks in every atomic test

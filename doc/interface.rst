@@ -569,10 +569,12 @@ It changes the result of ADD and of the four comparisons only. Old value,
 operand and result are read and written in the same byte order. The compare of
 AtomicCompare is a byte-by-byte equality.
 
-R data. AtomicLoad, AtomicSwap and AtomicCompare return one R beat with RLAST,
-whose data is the 32-byte half of the line selected by A[5] as it was before
-the atomic. The location's lanes carry its old value, and the other lanes the
-rest of that half. AtomicStore returns no R beat.
+R data. AtomicLoad, AtomicSwap and AtomicCompare return one R beat with RLAST
+and RID equal to AWID, whose data is the 32-byte half of the line selected by
+A[5] as it was before the atomic, with every earlier write and atomic of the
+line applied. The location's lanes carry its old value, and the other lanes
+the rest of that half. AtomicStore returns no R beat. The R beat and the B of
+one atomic may come in either order.
 
 Outcome. Every legal atomic answers OKAY on B, and on R where it has one,
 unless one of the errors below applies. A compare that does not match is a
@@ -593,15 +595,18 @@ size comes from its new contents, as for any write.
        least one) for AWATOP ``110001`` and AWLEN + 1 beats otherwise. It counts
        in ``CNT_ILLEGAL`` only.
    * - the fill of the line returns an error
-     - The atomic answers SLVERR on B and on R and has no effect. The strobed
-       write of the entry's plain writes carries none of its bytes, and no
-       write is sent when no plain write waited on the fill.
+     - The atomic answers SLVERR on B and on R and has no effect, even behind
+       a full write that waited on the same fill. The strobed write of the
+       entry's plain writes carries none of its bytes, and no write is sent
+       when no plain write waited on the fill.
    * - uncorrectable error in the cached copy of a clean line
      - The line is fetched again from memory and the atomic is performed on
        the new copy, as for a partial write.
    * - uncorrectable error in the cached copy of a dirty line (poisoned)
      - The atomic is not performed and answers SLVERR on B and on R. The line
-       keeps its data and its poison.
+       keeps its data and its poison. A full write accepted before the atomic
+       and waiting with it replaces the bad line, and the atomic is then
+       performed on the full write's data with OKAY.
 
 The two errors after dispatch count in ``CNT_ATOMIC_ERROR``, and every
 performed atomic in ``CNT_ATOMIC``. Apart from these two counters, an atomic
@@ -734,9 +739,10 @@ Requests to the same line take effect in the order the slice accepts them.
      - As for a partial write: the atomic is performed on the queued line, or
        waits for the write's B and is performed on memory's copy.
    * - atomic and maintenance of its line
-     - The atomic is a write. A clean or invalidate ordered after it writes
-       its result back. One ordered before it leaves the line to be fetched
-       again for it.
+     - The atomic is a write. A clean or clean-and-invalidate ordered after it
+       writes its result back. An invalidate or clean-and-invalidate ordered
+       before it leaves the line to be fetched again for it, and a clean
+       ordered before it leaves the line cached.
    * - AR and atomic with R of one ID accepted in the same cycle
      - Both are answered, the atomic's R beat first, to the same line or to
        different lines.
