@@ -144,6 +144,50 @@ module cf_ingress
         && (!two_beats || (burst == BurstIncr && !upper) || burst == BurstWrap);
   endfunction
 
+  // One beat and no lock. The location is aligned to its size, which is half the outbound
+  // size for AtomicCompare, whose burst wraps when the outbound window starts below it.
+  function automatic logic legal_atomic(logic [AtopWidth-1:0] atop, logic [7:0] len,
+                                        logic [2:0] size, logic [1:0] burst, logic lock,
+                                        logic [LineOffsetWidth-1:0] offset);
+    logic compare;
+    logic known;
+    logic [LineOffsetWidth-1:0] outbound_mask;
+    logic [LineOffsetWidth-1:0] location_mask;
+    compare = atop == 6'b110001;
+    known = atop[5:4] == 2'b01 || atop[5:4] == 2'b10 || atop == 6'b110000 || compare;
+    outbound_mask = LineOffsetWidth'((7'd1 << size) - 7'd1);
+    location_mask = compare ? outbound_mask >> 1 : outbound_mask;
+    return known && len == '0 && !lock && (offset & location_mask) == '0
+        && (compare ? size >= 3'd1 && size <= 3'd5 : size <= 3'd3)
+        && burst == ((compare && (offset & outbound_mask) != '0) ? BurstWrap : BurstIncr);
+  endfunction
+
+  function automatic atomic_t atomic_fields(logic [AtopWidth-1:0] atop, logic [2:0] size,
+                                            logic [LineOffsetWidth-1:0] offset);
+    atomic_t fields;
+    case (atop[5:4])
+      2'b01: fields.kind = AtomicStore;
+      2'b10: fields.kind = AtomicLoad;
+      default: fields.kind = atop[0] ? AtomicCompare : AtomicSwap;
+    endcase
+    fields.op = atomic_op_e'(atop[2:0]);
+    fields.big_endian = atop[3];
+    fields.size = size;
+    fields.offset = offset;
+    return fields;
+  endfunction
+
+  // R beats of an atomic's return slot less one. An illegal AtomicCompare answers half its
+  // W beats, at least one, and every other illegal atomic one beat per W beat. A legal
+  // atomic has one W beat and so gets one beat here without its check.
+  function automatic logic [7:0] atomic_return_len(logic [AtopWidth-1:0] atop,
+                                                   logic [7:0] len);
+    if (atop == 6'b110001) begin
+      return len == '0 ? '0 : (len - 8'd1) >> 1;
+    end
+    return len;
+  endfunction
+
   logic                           accepting_q;  // out of reset and initialized
   logic                           running_q;  // out of reset
   logic                           fill_valid;
@@ -151,6 +195,8 @@ module cf_ingress
   logic                           wdb_read_valid;
   logic                           aw_fire;
   logic                           aw_legal;
+  logic                           aw_atomic;
+  logic                           aw_return;  // atomic with R, legal or not
   logic                           ar_fire;
   logic                           ar_legal;
   logic                           maint_fire;
@@ -166,7 +212,10 @@ module cf_ingress
   logic   [       EntryWidth-1:0] write_entry;
   logic   [       EntryWidth-1:0] read_entry;
   logic   [  Cfg.ReturnSlots-1:0] rslot_free;
-  logic   [       RslotWidth-1:0] rslot;
+  logic                           rslot_one_free;
+  logic                           rslot_two_free;
+  logic   [       RslotWidth-1:0] read_rslot;
+  logic   [       RslotWidth-1:0] atomic_rslot;
   logic   [   Cfg.WriteSlots-1:0] wslot_free;
   logic   [       WslotWidth-1:0] wslot;
 
@@ -188,9 +237,12 @@ module cf_ingress
 
   // FREE SLOTS AND ENTRIES
   // Writes take the lowest free entry and reads or maintenance the highest, so both fit
-  // in one cycle when two entries are free.
+  // in one cycle when two entries are free. Return slots are shared the same way, the
+  // lowest to an atomic and the highest to a read.
   assign queue_one_free = |queue_free;
   assign queue_two_free = (queue_free & (queue_free - 1'b1)) != '0;
+  assign rslot_one_free = |rslot_free;
+  assign rslot_two_free = (rslot_free & (rslot_free - 1'b1)) != '0;
 
   always_comb begin
     write_entry = '0;
@@ -205,10 +257,16 @@ module cf_ingress
         read_entry = EntryWidth'(entry);
       end
     end
-    rslot = '0;
+    atomic_rslot = '0;
     for (int slot = Cfg.ReturnSlots - 1; slot >= 0; slot--) begin
       if (rslot_free[slot]) begin
-        rslot = RslotWidth'(slot);
+        atomic_rslot = RslotWidth'(slot);
+      end
+    end
+    read_rslot = '0;
+    for (int slot = 0; slot < Cfg.ReturnSlots; slot++) begin
+      if (rslot_free[slot]) begin
+        read_rslot = RslotWidth'(slot);
       end
     end
     wslot = '0;
@@ -236,8 +294,9 @@ module cf_ingress
 
   // ADDRESS CHANNELS
   // Maintenance requests take the read side of the queue, so AR waits while one is offered.
-  assign s_axi_awready_o = accepting_q && |wslot_free && queue_one_free;
-  assign s_axi_arready_o = accepting_q && |rslot_free && queue_two_free && !maint_req_valid_i;
+  // AW does not look at AWATOP, and AR keeps a return slot for an atomic of the same cycle.
+  assign s_axi_awready_o = accepting_q && |wslot_free && queue_one_free && rslot_one_free;
+  assign s_axi_arready_o = accepting_q && rslot_two_free && queue_two_free && !maint_req_valid_i;
   assign maint_req_ready_o = accepting_q && queue_two_free;
 
   // A prefetch takes the read insert port when neither AR nor maintenance does. Its room
@@ -248,7 +307,12 @@ module cf_ingress
   assign ar_fire = s_axi_arvalid_i && s_axi_arready_o;
   assign maint_fire = maint_req_valid_i && maint_req_ready_o;
   assign pf_fire = pf_valid_i && pf_ready_o;
-  assign aw_legal = legal_request(
+  assign aw_atomic = s_axi_awatop_i != '0;
+  assign aw_return = aw_fire && s_axi_awatop_i[5];
+  assign aw_legal = aw_atomic ? legal_atomic(
+      s_axi_awatop_i, s_axi_awlen_i, s_axi_awsize_i, s_axi_awburst_i, s_axi_awlock_i,
+      s_axi_awaddr_i[LineOffsetWidth-1:0]
+  ) : legal_request(
       s_axi_awlen_i, s_axi_awsize_i, s_axi_awburst_i, s_axi_awaddr_i[5], s_axi_awaddr_i[4:0]
   );
   assign ar_legal = legal_request(
@@ -290,6 +354,8 @@ module cf_ingress
       .write_insert_laddr_i   (line_address(s_axi_awaddr_i)),
       .write_insert_part_i    (s_axi_awuser_i),
       .write_insert_slot_i    (wslot),
+      .write_insert_atomic_i  (aw_atomic),
+      .write_insert_rslot_i   (atomic_rslot),
       .read_insert_valid_i    (ar_fire || maint_fire),
       .read_insert_legal_i    (read_insert_legal),
       .read_insert_entry_i    (read_entry),
@@ -297,7 +363,7 @@ module cf_ingress
       .read_insert_op_i       (maint_req_i.op),
       .read_insert_laddr_i    (read_insert_laddr),
       .read_insert_part_i     (read_insert_part),
-      .read_insert_slot_i     (rslot),
+      .read_insert_slot_i     (read_rslot),
       .prefetch_insert_valid_i(pf_fire),
       .free_o                 (queue_free),
       .prefetch_room_o        (prefetch_room),
@@ -350,6 +416,10 @@ module cf_ingress
       .alloc_upper_i       (s_axi_awaddr_i[5]),
       .alloc_illegal_i     (!aw_legal),
       .alloc_entry_i       (write_entry),
+      .alloc_atomic_i      (aw_atomic),
+      .alloc_fields_i      (atomic_fields(
+          s_axi_awatop_i, s_axi_awsize_i, s_axi_awaddr_i[LineOffsetWidth-1:0]
+      )),
       .free_o              (wslot_free),
       .wdata_i             (s_axi_wdata_i),
       .wstrb_i             (s_axi_wstrb_i),
@@ -361,6 +431,9 @@ module cf_ingress
       .done_full_o         (done_full),
       .wr_ack_valid_i      (wr_ack_valid_i),
       .wr_ack_slot_i       (wr_ack_wslot_i),
+      .atomic_done_valid_i (atomic_done_valid_i),
+      .atomic_done_slot_i  (atomic_done_i.wslot),
+      .atomic_done_error_i (atomic_done_i.error),
       .release_valid_i     (wslot_release_valid_i),
       .release_slot_i      (wslot_release_i),
       .comp_release_valid_i(comp_release_valid),
@@ -390,12 +463,12 @@ module cf_ingress
   ) u_rbuf (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
-      .alloc_valid_i   (ar_fire),
-      .alloc_slot_i    (rslot),
-      .alloc_id_i      (s_axi_arid_i),
-      .alloc_len_i     (s_axi_arlen_i),
-      .alloc_upper_i   (s_axi_araddr_i[5]),
-      .alloc_illegal_i (!ar_legal),
+      .alloc_valid_i   ({aw_return, ar_fire}),
+      .alloc_slot_i    ({atomic_rslot, read_rslot}),
+      .alloc_id_i      ({s_axi_awid_i, s_axi_arid_i}),
+      .alloc_len_i     ({atomic_return_len(s_axi_awatop_i, s_axi_awlen_i), s_axi_arlen_i}),
+      .alloc_upper_i   ({s_axi_awaddr_i[5], s_axi_araddr_i[5]}),
+      .alloc_illegal_i ({!aw_legal, !ar_legal}),
       .free_o          (rslot_free),
       .ret_valid_i     (ret_valid_i),
       .ret_i           (ret_i),
@@ -436,17 +509,13 @@ module cf_ingress
     events_o.illegal_request = illegal_total != '0;
   end
 
-  // Atomics are not yet taken apart from plain writes.
-  logic unused_atomic;
-  assign unused_atomic = ^{s_axi_awatop_i, atomic_done_valid_i, atomic_done_i};
-
   // ASSERTIONS
 `ifndef SYNTHESIS
   aw_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     s_axi_awvalid_i && !s_axi_awready_o |=> s_axi_awvalid_i && $stable(
       {s_axi_awid_i, s_axi_awaddr_i, s_axi_awlen_i, s_axi_awsize_i, s_axi_awburst_i,
-       s_axi_awlock_i, s_axi_awuser_i}
+       s_axi_awlock_i, s_axi_awuser_i, s_axi_awatop_i}
   ));
 
   w_held :
@@ -486,6 +555,14 @@ module cf_ingress
 
   prefetch_alone_on_read_port :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pf_fire |-> !ar_fire && !maint_fire);
+
+  atomic_and_read_slots_differ :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    aw_return && ar_fire |-> atomic_rslot != read_rslot);
+
+  return_slot_for_atomic :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    aw_return |-> rslot_free[atomic_rslot]);
 
   illegal_backlog_bounded :
   assert property (@(posedge clk_i) disable iff (!rst_ni) illegal_backlog_q != '1);

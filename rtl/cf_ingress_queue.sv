@@ -24,6 +24,8 @@ module cf_ingress_queue
     input  logic      [LineAddrWidth-1:0] write_insert_laddr_i,
     input  part_t                         write_insert_part_i,
     input  logic      [   WslotWidth-1:0] write_insert_slot_i,
+    input  logic                          write_insert_atomic_i,
+    input  logic      [   RslotWidth-1:0] write_insert_rslot_i,     // return slot of an atomic
     input  logic                          read_insert_valid_i,
     input  logic                          read_insert_legal_i,      // an illegal AR takes no entry
     input  logic      [   EntryWidth-1:0] read_insert_entry_i,
@@ -108,6 +110,7 @@ module cf_ingress_queue
   part_t part_q[Depth];
   logic [RslotWidth-1:0] rslot_q[Depth];
   logic [WslotWidth-1:0] wslot_q[Depth];
+  logic [Depth-1:0] atomic_q;
   logic [Depth-1:0] done_q;  // every W beat has arrived
   logic [Depth-1:0] full_q;  // two beats, every strobe set
   logic [Depth-1:0] sent_q;  // on its way to the compressor
@@ -250,7 +253,8 @@ module cf_ingress_queue
   logic incoming_older;
   logic incoming_held;
   logic incoming_eligible;
-  logic write_pairs_read;  // write and read side inserts of one line together
+  logic write_pairs_line;  // write and read side inserts of one line together
+  logic write_pairs_read;  // the same, with a legal write
 
   always_comb begin
     for (int unsigned entry = 0; entry < Depth; entry++) begin
@@ -258,10 +262,12 @@ module cf_ingress_queue
     end
   end
 
-  assign write_pairs_read = write_insert_valid_i && write_insert_legal_i
-      && write_insert_laddr_i == read_insert_laddr_i;
+  // The write's field checks stay off the bypass, so an illegal write of the line also
+  // sends the read through the queue. The legal bit reaches only the older set as data.
+  assign write_pairs_line = write_insert_valid_i && write_insert_laddr_i == read_insert_laddr_i;
+  assign write_pairs_read = write_pairs_line && write_insert_legal_i;
   assign incoming_older = (read_same_line & (~prefetch | offer_select_valid)) != '0
-      || write_pairs_read;
+      || write_pairs_line;
   assign incoming_held = read_insert_maint_i ? mshr_hit[Incoming]
       : mshr_closing[Incoming] || mshr_full[Incoming];
   assign incoming_eligible = read_insert_valid_i && read_insert_legal_i && !incoming_older && !line_busy[Incoming]
@@ -312,6 +318,7 @@ module cf_ingress_queue
         fields.part = part_q[entry];
         fields.rslot = rslot_q[entry];
         fields.wslot = wslot_q[entry];
+        fields.atomic = atomic_q[entry];
         fields.credit = kind_q[entry] != EntryMaint;
         case (kind_q[entry])
           EntryRead: fields.kind = TpRead;
@@ -591,8 +598,9 @@ module cf_ingress_queue
       op_q[write_insert_entry_i]    <= MaintClean;
       laddr_q[write_insert_entry_i] <= write_insert_laddr_i;
       part_q[write_insert_entry_i]  <= write_insert_part_i;
-      rslot_q[write_insert_entry_i] <= '0;
+      rslot_q[write_insert_entry_i] <= write_insert_rslot_i;
       wslot_q[write_insert_entry_i] <= write_insert_slot_i;
+      atomic_q[write_insert_entry_i] <= write_insert_atomic_i;
     end
     if (read_insert) begin
       if (prefetch_insert_valid_i) begin
@@ -605,6 +613,7 @@ module cf_ingress_queue
       part_q[read_insert_entry_i]  <= read_insert_part_i;
       rslot_q[read_insert_entry_i] <= prefetch_insert_valid_i ? '0 : read_insert_slot_i;
       wslot_q[read_insert_entry_i] <= '0;
+      atomic_q[read_insert_entry_i] <= 1'b0;
     end
   end
 
@@ -793,6 +802,15 @@ module cf_ingress_queue
       and (read_insert |-> !valid_q[read_insert_entry_i])
       and (write_insert_valid_i && read_insert |->
            write_insert_entry_i != read_insert_entry_i));
+
+  atomic_never_to_compressor :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    offer_valid_q && offer_comp_q |-> !atomic_q[offer_entry_q]);
+
+  atomic_only_as_write :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    tp_req_valid_o && tp_req_o.atomic |-> tp_req_o.kind == TpWrite && tp_req_o.credit
+      && kind_q[offer_entry_q] == EntryWrite);
 
   done_for_waiting_write :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -12,13 +12,14 @@ module cf_ingress_rbuf
     input logic clk_i,
     input logic rst_ni,
 
-    input  logic                  alloc_valid_i,
-    input  logic [IndexWidth-1:0] alloc_slot_i,
-    input  logic [   IdWidth-1:0] alloc_id_i,
-    input  logic [           7:0] alloc_len_i,
-    input  logic                  alloc_upper_i,    // first beat is the upper half
-    input  logic                  alloc_illegal_i,  // answered with SLVERR and zeros
-    output logic [     Slots-1:0] free_o,
+    // alloc 0 is a read, alloc 1 an atomic with R, ordered ahead of the read
+    input  logic [1:0]                 alloc_valid_i,
+    input  logic [1:0][IndexWidth-1:0] alloc_slot_i,
+    input  logic [1:0][   IdWidth-1:0] alloc_id_i,
+    input  logic [1:0][           7:0] alloc_len_i,
+    input  logic [1:0]                 alloc_upper_i,    // first beat is the upper half
+    input  logic [1:0]                 alloc_illegal_i,  // answered with SLVERR and zeros
+    output logic [     Slots-1:0]      free_o,
 
     input logic ret_valid_i,
     input ret_t ret_i,
@@ -548,20 +549,24 @@ module cf_ingress_rbuf
         ready_q[fill_ret_i.rslot] <= 2'b11;
         error_q[fill_ret_i.rslot] <= {2{fill_ret_i.error}};
       end
-      if (alloc_valid_i) begin
-        valid_q[alloc_slot_i]   <= 1'b1;
-        upper_q[alloc_slot_i]   <= alloc_upper_i;
-        illegal_q[alloc_slot_i] <= alloc_illegal_i;
-        ready_q[alloc_slot_i]   <= {2{alloc_illegal_i}};
-        error_q[alloc_slot_i]   <= {2{alloc_illegal_i}};
+      for (int unsigned alloc = 0; alloc < 2; alloc++) begin
+        if (alloc_valid_i[alloc]) begin
+          valid_q[alloc_slot_i[alloc]]   <= 1'b1;
+          upper_q[alloc_slot_i[alloc]]   <= alloc_upper_i[alloc];
+          illegal_q[alloc_slot_i[alloc]] <= alloc_illegal_i[alloc];
+          ready_q[alloc_slot_i[alloc]]   <= {2{alloc_illegal_i[alloc]}};
+          error_q[alloc_slot_i[alloc]]   <= {2{alloc_illegal_i[alloc]}};
+        end
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (alloc_valid_i) begin
-      len_q[alloc_slot_i] <= alloc_len_i;
-      id_q[alloc_slot_i]  <= alloc_id_i;
+    for (int unsigned alloc = 0; alloc < 2; alloc++) begin
+      if (alloc_valid_i[alloc]) begin
+        len_q[alloc_slot_i[alloc]] <= alloc_len_i[alloc];
+        id_q[alloc_slot_i[alloc]]  <= alloc_id_i[alloc];
+      end
     end
   end
 
@@ -569,7 +574,8 @@ module cf_ingress_rbuf
   cf_ingress_order #(
       .Slots  (Slots),
       .IdWidth(IdWidth),
-      .Retires(3)
+      .Retires(3),
+      .Allocs (2)
   ) u_order (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
@@ -591,9 +597,14 @@ module cf_ingress_rbuf
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       age_count_q <= 0;
-    end else if (alloc_valid_i) begin
-      age_q[alloc_slot_i] <= age_count_q;
-      age_count_q <= age_count_q + 1;
+    end else begin
+      if (alloc_valid_i[1]) begin
+        age_q[alloc_slot_i[1]] <= age_count_q;
+      end
+      if (alloc_valid_i[0]) begin
+        age_q[alloc_slot_i[0]] <= age_count_q + (alloc_valid_i[1] ? 1 : 0);
+      end
+      age_count_q <= age_count_q + (alloc_valid_i[0] ? 1 : 0) + (alloc_valid_i[1] ? 1 : 0);
     end
   end
 
@@ -611,7 +622,10 @@ module cf_ingress_rbuf
   assert property (@(posedge clk_i) disable iff (!rst_ni) !order_broken);
 
   alloc_slot_free :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_valid_i |-> !valid_q[alloc_slot_i]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (alloc_valid_i[0] |-> !valid_q[alloc_slot_i[0]])
+      and (alloc_valid_i[1] |-> !valid_q[alloc_slot_i[1]])
+      and (&alloc_valid_i |-> alloc_slot_i[0] != alloc_slot_i[1]));
 
   retire_slot_allocated :
   assert property (@(posedge clk_i) disable iff (!rst_ni) retire_valid |-> valid_q[retire_slot]);
@@ -623,11 +637,13 @@ module cf_ingress_rbuf
   fill_to_allocated_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     fill_fire |-> valid_q[fill_ret_i.rslot] && !illegal_q[fill_ret_i.rslot]
-      && !(alloc_valid_i && alloc_slot_i == fill_ret_i.rslot));
+      && !(alloc_valid_i[0] && alloc_slot_i[0] == fill_ret_i.rslot)
+      && !(alloc_valid_i[1] && alloc_slot_i[1] == fill_ret_i.rslot));
 
   stage_not_on_alloc :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    stage_valid_q && alloc_valid_i |-> stage_slot_q != alloc_slot_i);
+    (stage_valid_q && alloc_valid_i[0] |-> stage_slot_q != alloc_slot_i[0])
+      and (stage_valid_q && alloc_valid_i[1] |-> stage_slot_q != alloc_slot_i[1]));
 
   output_queue_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) count_q <= 2'd2);
@@ -675,7 +691,8 @@ module cf_ingress_rbuf
 
   legal_length :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    alloc_valid_i && !alloc_illegal_i |-> alloc_len_i <= 8'd1);
+    (alloc_valid_i[0] && !alloc_illegal_i[0] |-> alloc_len_i[0] <= 8'd1)
+      and (alloc_valid_i[1] && !alloc_illegal_i[1] |-> alloc_len_i[1] == 8'd0));
 
   r_valid_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -20,6 +20,8 @@ module cf_ingress_wbuf
     input  logic                  alloc_upper_i,    // first beat is the upper half
     input  logic                  alloc_illegal_i,  // beats are dropped, B is SLVERR
     input  logic [EntryWidth-1:0] alloc_entry_i,    // request queue entry
+    input  logic                  alloc_atomic_i,   // AWATOP not zero, legal or not
+    input  atomic_t               alloc_fields_i,
     output logic [     Slots-1:0] free_o,
 
     input logic [BeatBits-1:0] wdata_i,
@@ -35,6 +37,9 @@ module cf_ingress_wbuf
 
     input logic                  wr_ack_valid_i,
     input logic [IndexWidth-1:0] wr_ack_slot_i,
+    input logic                  atomic_done_valid_i,
+    input logic [IndexWidth-1:0] atomic_done_slot_i,
+    input logic                  atomic_done_error_i,
 
     input logic                  release_valid_i,
     input logic [IndexWidth-1:0] release_slot_i,
@@ -66,6 +71,8 @@ module cf_ingress_wbuf
   logic  [          Slots-1:0] busy_q;
   logic  [          Slots-1:0] upper_q;
   logic  [          Slots-1:0] illegal_q;
+  logic  [          Slots-1:0] atomic_q;
+  atomic_t                     fields_q                                [Slots];
   logic  [          Slots-1:0] acked_q;  // B may be sent
   logic  [          Slots-1:0] error_q;
   logic  [          Slots-1:0] released_q;  // data no longer needed
@@ -97,6 +104,8 @@ module cf_ingress_wbuf
   logic  [      HalfWidth-1:0] ram_rdata                               [    2];
   logic                        mshr_read_q;
   logic                        own_read_q;
+  atomic_t                     read_fields_q;
+  logic  [      BeatBytes-1:0] beat_strb;
 
   // B CHANNEL
   logic  [          Slots-1:0] b_eligible;
@@ -143,14 +152,18 @@ module cf_ingress_wbuf
   assign done_entry_o = entry_q[order_slot];
   assign done_full_o  = len_q[order_slot] == 8'd1 && strobes_full_q && &wstrb_i;
 
-  // A one-beat write clears the strobes of the other half.
+  // A one-beat write clears the strobes of the other half. Every data lane is stored
+  // whatever its strobe. An atomic stores no strobes, so that a merge of the plain writes
+  // of its line never takes its operand bytes.
+  assign beat_strb = atomic_q[order_slot] ? '0 : wstrb_i;
+
   always_comb begin
     ram_write = '0;
     ram_wdata[0] = '0;
     ram_wdata[1] = '0;
     if (w_fire && !illegal_q[order_slot]) begin
       ram_write[beat_half] = 1'b1;
-      ram_wdata[beat_half] = {wstrb_i, wdata_i};
+      ram_wdata[beat_half] = {beat_strb, wdata_i};
       if (len_q[order_slot] == '0) begin
         ram_write[!beat_half] = 1'b1;
       end
@@ -188,10 +201,17 @@ module cf_ingress_wbuf
     end
   end
 
+  // The fields are read beside the RAMs, so they come with the line and strobes.
+  always_ff @(posedge clk_i) begin
+    if (ram_read) begin
+      read_fields_q <= fields_q[ram_read_slot];
+    end
+  end
+
   assign mshr_data_valid_o = mshr_read_q;
   assign own_data_valid_o = own_read_q;
   assign read_data_o.line = {ram_rdata[1][BeatBits-1:0], ram_rdata[0][BeatBits-1:0]};
-  assign read_data_o.atomic = '0;
+  assign read_data_o.atomic = read_fields_q;
   assign read_data_o.strb = {
     ram_rdata[1][HalfWidth-1:BeatBits], ram_rdata[0][HalfWidth-1:BeatBits]
   };
@@ -276,6 +296,7 @@ module cf_ingress_wbuf
       busy_q     <= '0;
       upper_q    <= '0;
       illegal_q  <= '0;
+      atomic_q   <= '0;
       acked_q    <= '0;
       error_q    <= '0;
       released_q <= '0;
@@ -287,6 +308,10 @@ module cf_ingress_wbuf
       if (wr_ack_valid_i) begin
         acked_q[wr_ack_slot_i] <= 1'b1;
       end
+      if (atomic_done_valid_i) begin
+        acked_q[atomic_done_slot_i] <= 1'b1;
+        error_q[atomic_done_slot_i] <= atomic_done_error_i;
+      end
       if (order_pop && illegal_q[order_slot]) begin
         acked_q[order_slot] <= 1'b1;
       end
@@ -294,6 +319,7 @@ module cf_ingress_wbuf
         busy_q[alloc_slot_i]     <= 1'b1;
         upper_q[alloc_slot_i]    <= alloc_upper_i;
         illegal_q[alloc_slot_i]  <= alloc_illegal_i;
+        atomic_q[alloc_slot_i]   <= alloc_atomic_i;
         acked_q[alloc_slot_i]    <= 1'b0;
         error_q[alloc_slot_i]    <= alloc_illegal_i;
         released_q[alloc_slot_i] <= 1'b0;
@@ -307,6 +333,7 @@ module cf_ingress_wbuf
       len_q[alloc_slot_i]   <= alloc_len_i;
       id_q[alloc_slot_i]    <= alloc_id_i;
       entry_q[alloc_slot_i] <= alloc_entry_i;
+      fields_q[alloc_slot_i] <= alloc_fields_i;
     end
   end
 
@@ -346,6 +373,27 @@ module cf_ingress_wbuf
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     wr_ack_valid_i |-> busy_q[wr_ack_slot_i] && !acked_q[wr_ack_slot_i]
       && !illegal_q[wr_ack_slot_i]);
+
+  no_ack_of_atomic :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    wr_ack_valid_i |-> !atomic_q[wr_ack_slot_i]);
+
+  atomic_done_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    atomic_done_valid_i |-> busy_q[atomic_done_slot_i] && atomic_q[atomic_done_slot_i]
+      && !illegal_q[atomic_done_slot_i] && !acked_q[atomic_done_slot_i]);
+
+  atomic_done_apart_from_ack :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    atomic_done_valid_i && wr_ack_valid_i |-> atomic_done_slot_i != wr_ack_slot_i);
+
+  atomic_never_full :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    done_valid_o && atomic_q[order_slot] |-> !done_full_o);
+
+  atomic_single_beat :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    alloc_valid_i && alloc_atomic_i && !alloc_illegal_i |-> alloc_len_i == '0);
 
   release_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
