@@ -71,6 +71,10 @@ module tb_cf_ingress;
     CheckPrefetchCase,
     CheckUnknown,
     CheckWatchdog,
+    CheckAtomicDispatch,
+    CheckAtomicFields,
+    CheckAtomicData,
+    CheckAtomicCase,
     CheckCount
   } check_e;
 
@@ -109,6 +113,7 @@ module tb_cf_ingress;
     logic [1:0] burst;
     logic lock;
     part_t user;
+    logic [AtopWidth-1:0] atop;
     int unsigned strobe_mode;  // 0 all set, 1 random, 2 none
   } axi_req_t;
 
@@ -157,6 +162,13 @@ module tb_cf_ingress;
     int unsigned beats_out;
     longint unsigned first_r_cycle;
     bit done;
+    logic [AtopWidth-1:0] atop;
+    logic [2:0] size;
+    bit atomic;  // legal atomic
+    int unsigned rlen;  // R beats less one
+    int unsigned rslot;
+    int unsigned owed;  // responses still to come, R and B
+    bit b_error;
   } op_t;
 
   typedef struct {
@@ -238,6 +250,7 @@ module tb_cf_ingress;
   logic [1:0] awburst;
   logic awlock;
   part_t awuser;
+  logic [AtopWidth-1:0] awatop;
   logic awvalid;
   logic awready;
   beat_t wdata;
@@ -303,6 +316,8 @@ module tb_cf_ingress;
   logic pf_ready;
   pf_req_t pf_req;
   logic tp_pf_credit_return;
+  logic atomic_done_valid;
+  atomic_done_t atomic_done;
   cf_events_t events;
 
   cf_ingress #(
@@ -327,7 +342,7 @@ module tb_cf_ingress;
       .s_axi_awburst_i      (awburst),
       .s_axi_awlock_i       (awlock),
       .s_axi_awuser_i       (awuser),
-      .s_axi_awatop_i       ('0),
+      .s_axi_awatop_i       (awatop),
       .s_axi_awvalid_i      (awvalid),
       .s_axi_awready_o      (awready),
       .s_axi_wdata_i        (wdata),
@@ -375,8 +390,8 @@ module tb_cf_ingress;
       .tp_credit_return_i   (tp_credit_return),
       .mshr_credit_return_i (mshr_credit_return),
       .tp_pf_credit_return_i(tp_pf_credit_return),
-      .atomic_done_valid_i  (1'b0),
-      .atomic_done_i        ('0),
+      .atomic_done_valid_i  (atomic_done_valid),
+      .atomic_done_i        (atomic_done),
       .ret_valid_i          (ret_valid),
       .ret_i                (ret),
       .fill_ret_valid_i     (fill_ret_valid),
@@ -443,6 +458,7 @@ module tb_cf_ingress;
   int unsigned hit_percent;
   int unsigned ret_error_percent;
   int unsigned fill_error_percent;
+  int unsigned atomic_percent;  // share of atomics among the writes of the random phases
   int unsigned fill_delay_min;
   int unsigned fill_delay_max;
   int unsigned comp_delay_min;
@@ -502,6 +518,7 @@ module tb_cf_ingress;
   foreign_t foreign_q[$];
   ret_plan_t ret_plan[longint unsigned];
   int ack_todo[$];
+  int atomic_done_todo[$];
   int unsigned release_todo[$];
   int unsigned tp_credit_todo;
   int unsigned mshr_credit_todo;
@@ -545,6 +562,15 @@ module tb_cf_ingress;
   int unsigned pf_taken_at_queued;
   int unsigned pf_taken_at_credits;
   int unsigned returns_together;
+  int unsigned atomics_accepted;
+  int unsigned atomics_illegal;
+  int unsigned atomic_fields_checked;
+  int unsigned atomic_r_checked;
+  int unsigned atomic_b_checked;
+  int unsigned atomic_illegal_r_checked;
+  int unsigned atomic_done_with_ack;
+  int unsigned atomic_ar_pairs;
+  int unsigned atomic_ar_pairs_same_id;
 
   // REPORTING
   function automatic void fail(check_e kind, string text);
@@ -635,6 +661,35 @@ module tb_cf_ingress;
     return 1'b1;
   endfunction
 
+  // Legal atomic forms, as the interface note gives them
+  function automatic bit atomic_legal(axi_req_t req);
+    int unsigned bytes;
+    int unsigned offset;
+    bytes  = 1 << req.size;
+    offset = req.addr[5:0];
+    if (req.len != 0 || req.lock) return 1'b0;
+    if (req.atop[5:4] == 2'b01 || req.atop[5:4] == 2'b10 || req.atop == 6'b110000) begin
+      return bytes <= 8 && offset % bytes == 0 && req.burst == BurstIncr;
+    end
+    if (req.atop == 6'b110001) begin
+      if (bytes < 2 || bytes > 32 || offset % (bytes / 2) != 0) return 1'b0;
+      return req.burst == (offset % bytes == 0 ? BurstIncr : BurstWrap);
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit write_legal(axi_req_t req);
+    if (req.atop == 0) return is_legal(req.addr, req.len, req.size, req.burst);
+    return atomic_legal(req);
+  endfunction
+
+  // R beats of an atomic with AWATOP[5] set
+  function automatic int unsigned atomic_r_beats(axi_req_t req, bit legal);
+    if (legal) return 1;
+    if (req.atop == 6'b110001) return (req.len + 1) / 2 == 0 ? 1 : (req.len + 1) / 2;
+    return req.len + 1;
+  endfunction
+
   function automatic int unsigned half_of(op_t op, int unsigned beat);
     if (op.len == 0) return op.addr[5];
     if (op.burst == BurstWrap) return op.addr[5] ^ beat[0];
@@ -678,6 +733,7 @@ module tb_cf_ingress;
     req.lock = chance(10);
     req.user = part_t'(rand_below(Partitions));
     req.strobe_mode = 1;
+    req.atop = '0;
     upper = rand_below(2);
     if (len == 0) begin
       req.burst = chance(50) ? BurstFixed : BurstIncr;
@@ -714,6 +770,67 @@ module tb_cf_ingress;
       default: begin
         req.len   = 8'd1;
         req.burst = BurstFixed;
+      end
+    endcase
+    return req;
+  endfunction
+
+  // Kind 0 AtomicStore, 1 AtomicLoad, 2 AtomicSwap, 3 AtomicCompare
+  function automatic logic [AtopWidth-1:0] atop_of(int unsigned kind);
+    case (kind)
+      0: return {2'b01, 4'(rand_below(16))};
+      1: return {2'b10, 4'(rand_below(16))};
+      2: return 6'b110000;
+      default: return 6'b110001;
+    endcase
+  endfunction
+
+  // An atomic with the burst that its size and offset call for, legal when the size and
+  // offset are.
+  function automatic axi_req_t atomic_req(laddr_t laddr, logic [AtopWidth-1:0] atop,
+                                          int unsigned size, int unsigned offset);
+    axi_req_t req;
+    req.id = id_t'(rand_below(16));
+    req.len = 8'd0;
+    req.size = 3'(size);
+    req.lock = 1'b0;
+    req.user = part_t'(rand_below(Partitions));
+    req.atop = atop;
+    req.strobe_mode = chance(50) ? 1 : 2;
+    req.addr = addr_of(laddr, offset[5], offset[4:0]);
+    req.burst = atop == 6'b110001 && offset % (1 << size) != 0 ? BurstWrap : BurstIncr;
+    return req;
+  endfunction
+
+  function automatic axi_req_t legal_atomic_req(laddr_t laddr);
+    int unsigned kind;
+    int unsigned size;
+    int unsigned location;
+    kind = rand_below(4);
+    size = kind == 3 ? rand_range(1, 5) : rand_below(4);
+    location = kind == 3 ? (1 << size) / 2 : 1 << size;
+    return atomic_req(laddr, atop_of(kind), size, rand_below(64) / location * location);
+  endfunction
+
+  // One field of a legal atomic made wrong
+  function automatic axi_req_t illegal_atomic_req(laddr_t laddr);
+    axi_req_t req;
+    req = legal_atomic_req(laddr);
+    case (rand_below(
+        6
+    ))
+      0: req.len = chance(70) ? 8'(rand_range(1, 3)) : 8'(rand_range(4, 255));
+      1: req.lock = 1'b1;
+      2: req.burst = chance(50) ? BurstFixed : 2'b11;
+      3: req.size = req.atop == 6'b110001 ? (chance(50) ? 3'd0 : 3'(rand_range(6, 7)))
+          : 3'(rand_range(4, 7));
+      4: req.addr[0] = 1'b1;
+      default: begin
+        req.atop = 6'(rand_range(1, 63));
+        while (req.atop[5:4] == 2'b01 || req.atop[5:4] == 2'b10 || req.atop == 6'b110000
+               || req.atop == 6'b110001) begin
+          req.atop = 6'(rand_range(1, 63));
+        end
       end
     endcase
     return req;
@@ -774,7 +891,17 @@ module tb_cf_ingress;
     op.len = req.len;
     op.burst = req.burst;
     op.user = req.user;
-    op.legal = (kind == OpMaint) ? 1'b1 : is_legal(req.addr, req.len, req.size, req.burst);
+    op.atop = kind == OpWrite ? req.atop : '0;
+    op.size = req.size;
+    if (kind == OpMaint || kind == OpPrefetch) op.legal = 1'b1;
+    else if (kind == OpWrite) op.legal = write_legal(req);
+    else op.legal = is_legal(req.addr, req.len, req.size, req.burst);
+    op.atomic = op.legal && op.atop != 0;
+    op.rlen = req.len;
+    if (op.atop != 0) op.rlen = atomic_r_beats(req, op.legal) - 1;
+    op.rslot = 0;
+    op.owed = kind == OpWrite && op.atop[5] ? 2 : 1;
+    op.b_error = 1'b0;
     op.laddr = line_of(req.addr);
     op.maint = MaintClean;
     op.accept_cycle = cycle;
@@ -804,6 +931,12 @@ module tb_cf_ingress;
 
   // A legal request answered without a dispatch has been reported by the R or B check. It
   // leaves the dispatch order so that later requests to its line still match.
+  // The R and the B of an atomic close it together.
+  function automatic void answered(int seq);
+    ops[seq].owed--;
+    if (ops[seq].owed == 0) close_op(seq);
+  endfunction
+
   function automatic void close_op(int seq);
     if (ops[seq].legal && !ops[seq].dispatched) begin
       foreach (undispatched[i]) begin
@@ -990,6 +1123,13 @@ module tb_cf_ingress;
     ops[seq].dispatch_cycle = cycle;
     progress();
 
+    if (tp_req.atomic != ops[seq].atomic) begin
+      fail(CheckAtomicDispatch, $sformatf(
+           "%s seq %0d AWATOP %b dispatched with atomic %0d", what, seq, ops[seq].atop,
+           tp_req.atomic));
+    end
+    if (ops[seq].atomic && ops[seq].atop[5]) ops[seq].rslot = tp_req.rslot;
+
     if (kind == OpMaint) begin
       tp_kind_e expected;
       case (ops[seq].maint)
@@ -1080,6 +1220,8 @@ module tb_cf_ingress;
 
     if (!ops[seq].full)
       fail(CheckDispatchField, $sformatf("partial write seq %0d sent to cf_comp", seq));
+    if (ops[seq].atomic)
+      fail(CheckAtomicDispatch, $sformatf("atomic seq %0d sent to cf_comp", seq));
     if (mshr[2]) begin
       fail(CheckDispatchField, $sformatf(
            "full write seq %0d sent to cf_comp while its line has an MSHR entry", seq));
@@ -1135,10 +1277,17 @@ module tb_cf_ingress;
     req.burst = awburst;
     req.lock = awlock;
     req.user = awuser;
+    req.atop = awatop;
     req.strobe_mode = 0;
     seq = new_op(OpWrite, req);
     write_order.push_back(seq);
     w_owed.push_back(seq);
+    // An atomic with R joins the reads of its ID ahead of an AR of the same cycle.
+    if (awatop[5]) read_order.push_back(seq);
+    if (awatop != 0) begin
+      atomics_accepted++;
+      if (!ops[seq].legal) atomics_illegal++;
+    end
     if (first_aw_cycle == 0) first_aw_cycle = cycle;
     progress();
   endtask
@@ -1153,6 +1302,7 @@ module tb_cf_ingress;
     req.burst = arburst;
     req.lock = arlock;
     req.user = aruser;
+    req.atop = '0;
     req.strobe_mode = 0;
     seq = new_op(OpRead, req);
     read_order.push_back(seq);
@@ -1170,6 +1320,7 @@ module tb_cf_ingress;
     req.burst = BurstIncr;
     req.lock = 1'b0;
     req.user = '0;
+    req.atop = '0;
     req.strobe_mode = 0;
     seq = new_op(OpMaint, req);
     ops[seq].laddr = maint_req.laddr;
@@ -1187,6 +1338,7 @@ module tb_cf_ingress;
     req.burst = BurstIncr;
     req.lock = 1'b0;
     req.user = pf_req.part;
+    req.atop = '0;
     req.strobe_mode = 0;
     seq = new_op(OpPrefetch, req);
     ops[seq].laddr = pf_req.laddr;
@@ -1323,7 +1475,7 @@ module tb_cf_ingress;
       fail(CheckRInterleave, $sformatf(
            "R beat of seq %0d inside the burst of seq %0d", seq, r_burst_seq));
     end
-    last = (ops[seq].beats_out == ops[seq].len);
+    last = (ops[seq].beats_out == ops[seq].rlen);
     if (!ops[seq].legal) begin
       expected = '0;
       resp = RespSlvErr;
@@ -1378,19 +1530,23 @@ module tb_cf_ingress;
     end
     if (rlast != last) begin
       fail(CheckRLast, $sformatf(
-           "seq %0d beat %0d of %0d RLAST %0d", seq, ops[seq].beats_out, ops[seq].len + 1, rlast));
+           "seq %0d beat %0d of %0d RLAST %0d", seq, ops[seq].beats_out, ops[seq].rlen + 1, rlast));
     end
     ops[seq].beats_out++;
     r_burst_seq = seq;
-    if (ops[seq].beats_out == ops[seq].len + 1) begin
+    if (ops[seq].beats_out == ops[seq].rlen + 1) begin
       r_burst_seq = -1;
       read_order.delete(index);
-      if (ops[seq].legal) begin
+      if (ops[seq].atomic) begin
+        atomic_r_checked++;
+      end else if (ops[seq].kind == OpWrite) begin
+        atomic_illegal_r_checked++;
+      end else if (ops[seq].legal) begin
         reads_checked++;
       end else begin
         illegal_checked++;
       end
-      close_op(seq);
+      answered(seq);
     end
     progress();
   endtask
@@ -1412,14 +1568,17 @@ module tb_cf_ingress;
     if (ops[seq].legal && !ops[seq].acked) begin
       fail(CheckBEarly, $sformatf("B of write seq %0d before its wr_ack", seq));
     end
-    resp = ops[seq].legal ? RespOkay : RespSlvErr;
+    resp = ops[seq].legal && !ops[seq].b_error ? RespOkay : RespSlvErr;
     if (bresp != resp) begin
-      fail(CheckBResp, $sformatf("seq %0d ID %0d BRESP %0d, expected %0d", seq, bid, bresp, resp));
+      fail(CheckBResp, $sformatf(
+           "seq %0d ID %0d AWATOP %b BRESP %0d, expected %0d", seq, bid, ops[seq].atop, bresp,
+           resp));
     end
     write_order.delete(index);
-    if (ops[seq].legal) writes_checked++;
+    if (ops[seq].atomic) atomic_b_checked++;
+    else if (ops[seq].legal) writes_checked++;
     else illegal_checked++;
-    close_op(seq);
+    answered(seq);
   endtask
 
   // HANDSHAKE RULES
@@ -1589,8 +1748,11 @@ module tb_cf_ingress;
           add_target(index, item.seq, 1'b0, item.slot);
         end
       end
+      // An atomic is a partial write whose walk reads the old line and answers it, with no
+      // acknowledge at T3.
       TpWrite: begin
-        apply_write(item.seq);
+        if (ops[item.seq].atomic) ops[item.seq].rdata = line_image(item.laddr);
+        else apply_write(item.seq);
         if (index >= 0) begin
           add_target(index, item.seq, 1'b1, item.slot);
           tp_credit_todo++;
@@ -1598,7 +1760,7 @@ module tb_cf_ingress;
           index = new_entry(item.laddr);
           add_target(index, item.seq, 1'b1, item.slot);
         end
-        ack_todo.push_back(item.seq);
+        if (!ops[item.seq].atomic) ack_todo.push_back(item.seq);
       end
       // A prefetch pass is dropped when its line is cached or has an MSHR entry, and its
       // credit comes back from a register in the next cycle. Otherwise it allocates an entry
@@ -1742,6 +1904,7 @@ module tb_cf_ingress;
         awburst <= req.burst;
         awlock <= req.lock;
         awuser <= req.user;
+        awatop <= req.atop;
         queue_w_beats(req);
       end
     end
@@ -1909,6 +2072,16 @@ module tb_cf_ingress;
       wr_ack_wslot <= ops[seq].slot;
       ops[seq].acked = 1'b1;
     end
+    atomic_done_valid <= 1'b0;
+    if (atomic_done_todo.size() > 0 && chance(wdb_valid_percent)) begin
+      int seq;
+      seq = atomic_done_todo.pop_front();
+      atomic_done_valid <= 1'b1;
+      atomic_done.wslot <= ops[seq].slot;
+      atomic_done.error <= ops[seq].b_error;
+      ops[seq].acked = 1'b1;
+      if (index >= 0) atomic_done_with_ack++;
+    end
     wslot_release_valid <= 1'b0;
     if (release_todo.size() > 0) begin
       int unsigned slot;
@@ -1947,6 +2120,8 @@ module tb_cf_ingress;
       wdb_expect = 1'b0;
       if (!wdb_rd_data_valid) begin
         fail(CheckWdbPort, $sformatf("no wdb_rd data one cycle after the read of seq %0d", seq));
+      end else if (ops[seq].atomic) begin
+        check_atomic_read(seq);
       end else begin
         if (wdb_rd_data.strb != ops[seq].strb) begin
           fail(CheckMergeData, $sformatf(
@@ -1976,6 +2151,20 @@ module tb_cf_ingress;
       wdb_expect = 1'b1;
       wdb_expect_seq = item.seq;
       release_todo.push_back(item.slot);
+      // The walk answers an atomic from the line as it stood, with the fill's error.
+      if (ops[item.seq].atomic) begin
+        ops[item.seq].b_error = item.error;
+        atomic_done_todo.push_back(item.seq);
+        if (ops[item.seq].atop[5]) begin
+          port_item_t answer;
+          answer.seq = item.seq;
+          answer.entry = -1;
+          answer.slot = ops[item.seq].rslot;
+          answer.line = ops[item.seq].rdata;
+          answer.error = item.error;
+          fill_todo.push_back(answer);
+        end
+      end
       index = -1;
       foreach (entries[i]) if (entries[i].id == item.entry) index = i;
       if (index >= 0) entries[index].pending--;
@@ -1994,6 +2183,47 @@ module tb_cf_ingress;
       progress();
     end
   endtask
+
+  // The write data read port carries the whole half of a legal atomic, whatever its strobes,
+  // and the fields of its AW.
+  function automatic void check_atomic_read(int seq);
+    int unsigned half;
+    atomic_kind_e kind;
+    half = ops[seq].addr[5];
+    if (wdb_rd_data.line[half*BeatBits+:BeatBits] != ops[seq].data[half*BeatBits+:BeatBits]) begin
+      fail(CheckAtomicData, $sformatf(
+           "atomic seq %0d half %0d is %h, expected %h",
+           seq,
+           half,
+           wdb_rd_data.line[half*BeatBits+:64],
+           ops[seq].data[half*BeatBits+:64]
+           ));
+    end
+    case (ops[seq].atop[5:4])
+      2'b01: kind = AtomicStore;
+      2'b10: kind = AtomicLoad;
+      default: kind = ops[seq].atop[0] ? AtomicCompare : AtomicSwap;
+    endcase
+    if (wdb_rd_data.atomic.kind != kind || wdb_rd_data.atomic.size != ops[seq].size
+        || wdb_rd_data.atomic.offset != ops[seq].addr[5:0]
+        || ((kind == AtomicStore || kind == AtomicLoad)
+            && (wdb_rd_data.atomic.op != atomic_op_e'(ops[seq].atop[2:0])
+                || wdb_rd_data.atomic.big_endian != ops[seq].atop[3]))) begin
+      fail(CheckAtomicFields, $sformatf(
+           "atomic seq %0d AWATOP %b size %0d offset %0d read as kind %s op %s big %0d size %0d offset %0d",
+           seq,
+           ops[seq].atop,
+           ops[seq].size,
+           ops[seq].addr[5:0],
+           wdb_rd_data.atomic.kind.name(),
+           wdb_rd_data.atomic.op.name(),
+           wdb_rd_data.atomic.big_endian,
+           wdb_rd_data.atomic.size,
+           wdb_rd_data.atomic.offset
+           ));
+    end
+    atomic_fields_checked++;
+  endfunction
 
   // CYCLE STEP
   function automatic void clear_models();
@@ -2016,6 +2246,7 @@ module tb_cf_ingress;
     foreign_q = {};
     ret_plan.delete();
     ack_todo = {};
+    atomic_done_todo = {};
     release_todo = {};
     tp_credit_todo = 0;
     mshr_credit_todo = 0;
@@ -2054,6 +2285,9 @@ module tb_cf_ingress;
     fill_ret_valid <= 1'b0;
     wdb_rd_valid <= 1'b0;
     wr_ack_valid <= 1'b0;
+    atomic_done_valid <= 1'b0;
+    atomic_done <= '0;
+    awatop <= '0;
     wslot_release_valid <= 1'b0;
     tp_credit_return <= 1'b0;
     tp_pf_credit_return <= 1'b0;
@@ -2105,12 +2339,13 @@ module tb_cf_ingress;
     if (arvalid && arready) on_ar();
     if (maint_valid && maint_ready) on_maint();
     if (pf_valid && pf_ready) on_prefetch();
-    if (aw_now && arvalid && arready && !is_legal(
-            awaddr, awlen, awsize, awburst
-        ) && !is_legal(
-            araddr, arlen, arsize, arburst
-        )) begin
+    if (aw_now && arvalid && arready && !ops[write_order[write_order.size()-1]].legal
+        && !is_legal(araddr, arlen, arsize, arburst)) begin
       illegal_same_cycle = 1'b1;
+    end
+    if (aw_now && arvalid && arready && awatop[5]) begin
+      atomic_ar_pairs++;
+      if (awid == arid) atomic_ar_pairs_same_id++;
     end
     if (aw_now && arvalid && arready && line_of(awaddr) == line_of(araddr)) same_line_pairs++;
     if (wvalid && wready) on_w(aw_now);
@@ -2187,6 +2422,7 @@ module tb_cf_ingress;
     credit_hold_until = 0;
     pf_withdraw_percent = 0;
     prefetch_percent = 0;
+    atomic_percent = 0;
   endtask
 
   function automatic bit model_idle();
@@ -2194,6 +2430,7 @@ module tb_cf_ingress;
         ar_todo.size() == 0 && aw_todo.size() == 0 && w_todo.size() == 0 &&
         maint_todo.size() == 0 && pipe.size() == 0 && entries.size() == 0 &&
         comp_q.size() == 0 && ack_todo.size() == 0 && release_todo.size() == 0 &&
+        atomic_done_todo.size() == 0 &&
         tp_credit_todo == 0 && mshr_credit_todo == 0 && foreign_q.size() == 0 &&
         ret_plan.size() == 0 && pf_todo.size() == 0 && !pf_valid && pf_credit_todo == 0;
   endfunction
@@ -2425,6 +2662,9 @@ module tb_cf_ingress;
       req  = chance(8) ? illegal_req(pool_line()) : legal_req(pool_line(), rand_below(2));
       if (chance(30)) req.strobe_mode = 0;
       if (chance(3)) req.strobe_mode = 2;
+      if (pick >= 50 && pick < 95 && chance(atomic_percent)) begin
+        req = chance(10) ? illegal_atomic_req(pool_line()) : legal_atomic_req(pool_line());
+      end
       if (pick < 50) push_read(req);
       else if (pick < 95) push_write(req);
       else push_maint(pool_line());
@@ -2537,6 +2777,161 @@ module tb_cf_ingress;
     if (first_ar_cycle == 0 || first_ar_cycle > init_cycle + 1) begin
       fail(CheckInit, $sformatf(
            "AR after reset taken at cycle %0d, init_done at %0d", first_ar_cycle, init_cycle));
+    end
+  endtask
+
+  // ATOMIC CASES
+  task automatic throttle();
+    if (aw_todo.size() + ar_todo.size() > 24) begin
+      do @(negedge clk); while (aw_todo.size() + ar_todo.size() > 8);
+    end
+  endtask
+
+  // Every AWATOP code, and every kind with every size, offset and burst, with AWLEN and
+  // AWLOCK set apart
+  task automatic run_atomic_decode();
+    axi_req_t req;
+    int unsigned legal_seen;
+    int unsigned illegal_seen;
+    default_knobs();
+    set_traffic_knobs(100, 80);
+    make_pool(32);
+    legal_seen = 0;
+    illegal_seen = 0;
+    for (int unsigned code = 1; code < 64; code++) begin
+      for (int unsigned size = 0; size < 4; size++) begin
+        req = atomic_req(pool_line(), 6'(code), size, 8);
+        if (write_legal(req)) legal_seen++;
+        else illegal_seen++;
+        push_write(req);
+        throttle();
+      end
+    end
+    for (int unsigned kind = 0; kind < 4; kind++) begin
+      for (int unsigned size = 0; size < 8; size++) begin
+        for (int unsigned offset = 0; offset < 64; offset++) begin
+          req = atomic_req(pool_line(), atop_of(kind), size, offset);
+          if (write_legal(req)) legal_seen++;
+          else illegal_seen++;
+          push_write(req);
+          // the other bursts, and the one-beat WRAP outside AtomicCompare
+          if (offset % 8 == 0 || (kind == 3 && offset % 4 == 2)) begin
+            for (int unsigned burst = 0; burst < 4; burst++) begin
+              if (2'(burst) == req.burst) continue;
+              req.burst = 2'(burst);
+              req.id = id_t'(rand_below(16));
+              push_write(req);
+              illegal_seen++;
+            end
+          end
+          throttle();
+        end
+        req = atomic_req(pool_line(), atop_of(kind), size, 0);
+        req.len = 8'(rand_range(1, 3));
+        push_write(req);
+        req = atomic_req(pool_line(), atop_of(kind), size, 0);
+        req.lock = 1'b1;
+        push_write(req);
+        illegal_seen += 2;
+      end
+    end
+    wait_idle("atomic decode");
+    $display("tb_cf_ingress: atomic decode with %0d legal and %0d illegal forms", legal_seen,
+             illegal_seen);
+  endtask
+
+  // Illegal atomics answer every W beat and, with AWATOP[5], the R beats of the AT2 rule.
+  task automatic run_atomic_beats();
+    axi_req_t req;
+    int unsigned lengths[9] = '{0, 1, 2, 3, 4, 5, 8, 254, 255};
+    logic [AtopWidth-1:0] codes[7] = '{6'b110001, 6'b100000, 6'b101111, 6'b110000, 6'b111010,
+                                         6'b010101, 6'b000110};
+    int unsigned start;
+    default_knobs();
+    set_traffic_knobs(100, 80);
+    make_pool(16);
+    start = atomic_illegal_r_checked;
+    foreach (codes[c]) begin
+      foreach (lengths[l]) begin
+        req = atomic_req(pool_line(), codes[c], 2, 0);
+        req.len = 8'(lengths[l]);
+        if (req.len == 0) req.lock = 1'b1;
+        push_write(req);
+        if (chance(50)) push_read(legal_req(pool_line(), rand_below(2)));
+        throttle();
+      end
+    end
+    wait_idle("illegal atomic beats");
+    // five of the codes have AWATOP[5] set
+    if (atomic_illegal_r_checked - start != 5 * 9) begin
+      fail(CheckAtomicCase, $sformatf(
+           "%0d illegal atomics answered on R, expected 45", atomic_illegal_r_checked - start));
+    end
+  endtask
+
+  // AR and an atomic with R in one cycle, of one ID and of two
+  task automatic run_atomic_with_read();
+    axi_req_t atomic;
+    axi_req_t read;
+    int unsigned start;
+    int unsigned same_id_start;
+    default_knobs();
+    set_traffic_knobs(100, 100);
+    make_pool(32);
+    start = atomic_ar_pairs;
+    same_id_start = atomic_ar_pairs_same_id;
+    for (int i = 0; i < 24; i++) begin
+      atomic = atomic_req(pool_line(), atop_of(1 + rand_below(3)), 2, 4 * rand_below(16));
+      read = legal_req(chance(30) ? line_of(atomic.addr) : pool_line(), rand_below(2));
+      if (i % 4 != 3) read.id = atomic.id;
+      hit_percent = i % 2 == 0 ? 100 : 0;
+      push_write(atomic);
+      push_read(read);
+      wait_idle("AR and atomic together");
+    end
+    if (atomic_ar_pairs_same_id - same_id_start < 18 || atomic_ar_pairs - start < 24) begin
+      fail(CheckAtomicCase, $sformatf(
+           "%0d AR and atomic pairs accepted together, %0d of one ID, expected 24 and 18",
+           atomic_ar_pairs - start,
+           atomic_ar_pairs_same_id - same_id_start
+           ));
+    end
+    // back to back, with reads of the same IDs around them
+    set_traffic_knobs(100, 60);
+    hit_percent = 60;
+    for (int i = 0; i < 200; i++) begin
+      atomic = legal_atomic_req(pool_line());
+      atomic.id = id_t'(rand_below(4));
+      read = legal_req(pool_line(), rand_below(2));
+      read.id = id_t'(rand_below(4));
+      push_write(atomic);
+      push_read(read);
+      throttle();
+    end
+    wait_idle("atomics among reads of few IDs");
+  endtask
+
+  task automatic run_atomics(int unsigned count);
+    run_atomic_decode();
+    run_atomic_beats();
+    run_atomic_with_read();
+    default_knobs();
+    atomic_percent = 40;
+    run_random(count, 24, "random with atomics");
+    default_knobs();
+    set_traffic_knobs(90, 40);
+    atomic_percent = 60;
+    fill_delay_max = 120;
+    run_random(count / 2, 64, "random with atomics, slow units");
+    if (atomic_fields_checked == 0 || atomic_done_with_ack == 0 || atomic_b_checked == 0
+        || atomic_r_checked == 0) begin
+      fail(CheckAtomicCase, $sformatf(
+           "atomic coverage: %0d fields read, %0d B, %0d R, %0d completions beside a T3 acknowledge",
+           atomic_fields_checked,
+           atomic_b_checked,
+           atomic_r_checked,
+           atomic_done_with_ack
+           ));
     end
   endtask
 
@@ -2800,6 +3195,13 @@ module tb_cf_ingress;
     $display("tb_cf_ingress: %0d AW and AR pairs to one line accepted in the same cycle",
              same_line_pairs);
     $display(
+        "tb_cf_ingress: %0d atomics accepted (%0d illegal), %0d B and %0d R of legal ones, %0d illegal R bursts, %0d fields read",
+        atomics_accepted, atomics_illegal, atomic_b_checked, atomic_r_checked,
+        atomic_illegal_r_checked, atomic_fields_checked);
+    $display(
+        "tb_cf_ingress: %0d atomics with R accepted beside an AR, %0d of the same ID, %0d completions beside a T3 acknowledge",
+        atomic_ar_pairs, atomic_ar_pairs_same_id, atomic_done_with_ack);
+    $display(
         "tb_cf_ingress: %0d prefetches dispatched (%0d dropped at T3, %0d allocated), refused beside AR %0d, maintenance %0d, at 7 entries %0d, 4 queued %0d, 8 credits %0d",
         pf_checked, pf_dropped, pf_allocated, pf_refused_ar, pf_refused_maint, pf_refused_entries,
         pf_refused_queued, pf_refused_credits);
@@ -2865,6 +3267,7 @@ module tb_cf_ingress;
     prefetch_percent = 40;
     fill_delay_max   = 120;
     run_random(count / 4, 64, "random with prefetches, slow units");
+    run_atomics(count / 2);
 
     print_summary();
     $finish;
