@@ -488,7 +488,7 @@ module tb_cf_ingress;
   int unsigned credits_max;
   int unsigned illegal_accepted;
   int unsigned illegal_events;
-  bit illegal_same_cycle;
+  int unsigned illegal_pairs;  // illegal AW and AR accepted together
   longint unsigned init_cycle;
   longint unsigned first_ar_cycle;
   longint unsigned first_aw_cycle;
@@ -571,6 +571,8 @@ module tb_cf_ingress;
   int unsigned atomic_done_with_ack;
   int unsigned atomic_ar_pairs;
   int unsigned atomic_ar_pairs_same_id;
+  int unsigned aw_held_on_return;  // cycles AW waited for a return slot alone
+  int unsigned ar_held_on_return;  // cycles AR waited with one return slot free
 
   // REPORTING
   function automatic void fail(check_e kind, string text);
@@ -1581,6 +1583,36 @@ module tb_cf_ingress;
     answered(seq);
   endtask
 
+  // AW needs a write slot, a queue entry and a return slot free, and AR two return slots and
+  // two queue entries and no maintenance request. The free sets are read from the unit.
+  task automatic check_address_readies();
+    int unsigned return_free;
+    int unsigned write_free;
+    int unsigned queue_free;
+    bit aw_expected;
+    bit ar_expected;
+    return_free = $countones(u_ingress.rslot_free);
+    write_free = $countones(u_ingress.wslot_free);
+    queue_free = $countones(u_ingress.queue_free);
+    aw_expected = accepting_model && write_free >= 1 && queue_free >= 1 && return_free >= 1;
+    ar_expected = accepting_model && return_free >= 2 && queue_free >= 2 && !maint_valid;
+    if (awready !== aw_expected || arready !== ar_expected) begin
+      fail(CheckReady, $sformatf(
+           "AWREADY %0d ARREADY %0d with %0d write slots, %0d return slots, %0d entries free, maintenance %0d",
+           awready,
+           arready,
+           write_free,
+           return_free,
+           queue_free,
+           maint_valid
+           ));
+    end
+    if (awvalid && !awready && return_free == 0 && write_free > 0 && queue_free > 0) begin
+      aw_held_on_return++;
+    end
+    if (arvalid && !arready && return_free == 1 && queue_free >= 2) ar_held_on_return++;
+  endtask
+
   // HANDSHAKE RULES
   task automatic check_upstream_rules();
     if (prev_rvalid && !prev_rready) begin
@@ -2324,6 +2356,7 @@ module tb_cf_ingress;
     end
 
     check_upstream_rules();
+    check_address_readies();
     check_prefetch_ready();
     if (events.illegal_request) illegal_events++;
     begin
@@ -2341,7 +2374,7 @@ module tb_cf_ingress;
     if (pf_valid && pf_ready) on_prefetch();
     if (aw_now && arvalid && arready && !ops[write_order[write_order.size()-1]].legal
         && !is_legal(araddr, arlen, arsize, arburst)) begin
-      illegal_same_cycle = 1'b1;
+      illegal_pairs++;
     end
     if (aw_now && arvalid && arready && awatop[5]) begin
       atomic_ar_pairs++;
@@ -2446,7 +2479,7 @@ module tb_cf_ingress;
       fail(CheckDispatchOrder, $sformatf(
            "%s: %0d requests never dispatched", phase, undispatched.size()));
     end
-    if (!illegal_same_cycle && illegal_events != illegal_accepted) begin
+    if (illegal_events != illegal_accepted) begin
       fail(CheckEvents, $sformatf(
            "%s: %0d illegal_request events for %0d illegal requests",
            phase,
@@ -2909,6 +2942,26 @@ module tb_cf_ingress;
       throttle();
     end
     wait_idle("atomics among reads of few IDs");
+
+    // R stalled, so the reads and atomics fill every return slot
+    set_traffic_knobs(100, 100);
+    r_ready_percent = 0;
+    hit_percent = 100;
+    for (int i = 0; i < 70; i++) push_read(legal_req(pool_line(), rand_below(2)));
+    repeat (300) @(negedge clk);
+    for (int i = 0; i < 12; i++) begin
+      push_write(atomic_req(pool_line(), atop_of(1 + rand_below(3)), 3, 8 * rand_below(8)));
+    end
+    repeat (300) @(negedge clk);
+    r_ready_percent = 100;
+    wait_idle("return slots exhausted");
+    if (aw_held_on_return == 0 || ar_held_on_return == 0) begin
+      fail(CheckAtomicCase, $sformatf(
+           "AW held for a return slot in %0d cycles and AR with one slot free in %0d",
+           aw_held_on_return,
+           ar_held_on_return
+           ));
+    end
   endtask
 
   task automatic run_atomics(int unsigned count);
@@ -3194,6 +3247,8 @@ module tb_cf_ingress;
         hold_seen[0], hold_seen[1], hold_seen[2], hold_seen[3], hold_seen[4]);
     $display("tb_cf_ingress: %0d AW and AR pairs to one line accepted in the same cycle",
              same_line_pairs);
+    $display("tb_cf_ingress: %0d illegal AW and AR pairs accepted in the same cycle",
+             illegal_pairs);
     $display(
         "tb_cf_ingress: %0d atomics accepted (%0d illegal), %0d B and %0d R of legal ones, %0d illegal R bursts, %0d fields read",
         atomics_accepted, atomics_illegal, atomic_b_checked, atomic_r_checked,
@@ -3201,6 +3256,9 @@ module tb_cf_ingress;
     $display(
         "tb_cf_ingress: %0d atomics with R accepted beside an AR, %0d of the same ID, %0d completions beside a T3 acknowledge",
         atomic_ar_pairs, atomic_ar_pairs_same_id, atomic_done_with_ack);
+    $display(
+        "tb_cf_ingress: %0d cycles of AW held for a return slot alone, %0d of AR held with one return slot free",
+        aw_held_on_return, ar_held_on_return);
     $display(
         "tb_cf_ingress: %0d prefetches dispatched (%0d dropped at T3, %0d allocated), refused beside AR %0d, maintenance %0d, at 7 entries %0d, 4 queued %0d, 8 credits %0d",
         pf_checked, pf_dropped, pf_allocated, pf_refused_ar, pf_refused_maint, pf_refused_entries,
@@ -3235,7 +3293,7 @@ module tb_cf_ingress;
     cycle = 0;
     last_progress = 0;
     measure = 1'b0;
-    illegal_same_cycle = 1'b0;
+    illegal_pairs = 0;
     clear_models();
     default_knobs();
     rst_n = 1'b0;
