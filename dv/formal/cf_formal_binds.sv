@@ -72,7 +72,8 @@ bind cf_wbuf cf_sva_wbuf #(
 bind cf_ingress_order cf_sva_order #(
     .Slots  (Slots),
     .IdWidth(IdWidth),
-    .Retires(Retires)
+    .Retires(Retires),
+    .Allocs (Allocs)
 ) u_sva_order (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),

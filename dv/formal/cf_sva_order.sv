@@ -3,13 +3,14 @@ module cf_sva_order #(
     parameter int unsigned Slots = 64,
     parameter int unsigned IdWidth = 8,
     parameter int unsigned Retires = 1,
+    parameter int unsigned Allocs = 1,  // with two, alloc 1 is the older of a pair
     localparam int unsigned SlotWidth = cf_pkg::index_width(Slots)
 ) (
     input logic                                clk_i,
     input logic                                rst_ni,
-    input logic                                alloc_valid_i,
-    input logic [SlotWidth-1:0]                alloc_slot_i,
-    input logic [  IdWidth-1:0]                alloc_id_i,
+    input logic [   Allocs-1:0]                alloc_valid_i,
+    input logic [   Allocs-1:0][SlotWidth-1:0] alloc_slot_i,
+    input logic [   Allocs-1:0][  IdWidth-1:0] alloc_id_i,
     input logic [  Retires-1:0]                retire_valid_i,
     input logic [  Retires-1:0][SlotWidth-1:0] retire_slot_i,
     input logic [    Slots-1:0]                head_i
@@ -52,13 +53,20 @@ module cf_sva_order #(
           if (retired[other]) older_q[slot][other] <= 1'b0;
         end
       end
-      if (alloc_valid_i) begin
-        active_q[alloc_slot_i] <= 1'b1;
-        id_q[alloc_slot_i] <= alloc_id_i;
-        for (int unsigned slot = 0; slot < Slots; slot++) begin
-          older_q[slot][alloc_slot_i] <= active_q[slot] && !retired[slot];
-          older_q[alloc_slot_i][slot] <= 1'b0;
+      for (int unsigned alloc = 0; alloc < Allocs; alloc++) begin
+        if (alloc_valid_i[alloc]) begin
+          active_q[alloc_slot_i[alloc]] <= 1'b1;
+          id_q[alloc_slot_i[alloc]] <= alloc_id_i[alloc];
+          for (int unsigned slot = 0; slot < Slots; slot++) begin
+            older_q[slot][alloc_slot_i[alloc]] <= active_q[slot] && !retired[slot];
+            older_q[alloc_slot_i[alloc]][slot] <= 1'b0;
+          end
         end
+      end
+
+      // Of two slots allocated together, alloc 1 is the older.
+      if (Allocs > 1 && alloc_valid_i[0] && alloc_valid_i[Allocs-1]) begin
+        older_q[alloc_slot_i[Allocs-1]][alloc_slot_i[0]] <= 1'b1;
       end
     end
   end
