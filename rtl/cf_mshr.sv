@@ -106,10 +106,18 @@ module cf_mshr
   typedef logic [TargetAddrWidth-1:0] target_addr_t;
 
   typedef struct packed {
-    logic write;
+    logic write;  // also set for an atomic, which reads its write slot
+    logic atomic;
     logic [RslotWidth-1:0] rslot;
     logic [WslotWidth-1:0] wslot;
   } target_t;
+
+  typedef struct packed {
+    logic handover;  // last target of its walk, the result goes to the hand-off register
+    idx_t idx;
+    laddr_t laddr;
+    part_t part;
+  } atomic_ctx_t;
 
   function automatic idx_t encode(entry_mask_t mask);
     idx_t index;
@@ -140,6 +148,7 @@ module cf_mshr
   entry_mask_t poison_q;  // install with uncorrectable check bits
   count_t [Entries-1:0] count_q;
   count_t [Entries-1:0] write_end_q;  // position after the last write target, 0 if none
+  entry_mask_t plain_write_q;  // a write target that is not an atomic
   entry_mask_t prefetch_q;  // prefetch entry that no demand has joined
   entry_mask_t silent_q;  // failed fill of a prefetch entry, log held back
   entry_mask_t refetch_q;  // cached copy was bad, line read from memory instead
@@ -205,6 +214,8 @@ module cf_mshr
   // A prefetch allocation brings no target, so its list starts empty.
   logic         req_target;
   logic         req_prefetch;
+  logic         req_write;  // plain or atomic
+  logic         req_plain_write;
   target_t      new_target;
   logic         target_we_q;
   target_addr_t target_waddr_q;
@@ -215,8 +226,11 @@ module cf_mshr
 
   assign req_prefetch = req_i.alloc && req_i.prefetch;
   assign req_target = req_valid_i && !req_prefetch;
+  assign req_write = req_i.write || req_i.atomic;
+  assign req_plain_write = req_i.write && !req_i.atomic;
 
-  assign new_target.write = req_i.write;
+  assign new_target.write = req_write;
+  assign new_target.atomic = req_i.atomic;
   assign new_target.rslot = req_i.rslot;
   assign new_target.wslot = req_i.wslot;
 
@@ -419,6 +433,21 @@ module cf_mshr
   logic        walk_busy;
   idx_t        walk_idx;
   logic        walk_done;
+  logic        walk_handed;
+  logic        walker_comp_valid;
+  logic        walker_comp_ready;
+  comp_in_t    walker_comp;
+  logic        atomic_valid;
+  atomic_t     atomic_fields;
+  line_t       atomic_line;
+  line_t       atomic_data;
+  logic        atomic_handover;
+  logic        atomic_handover_ok;
+  logic        atomic_result_valid;
+  line_t       atomic_result_line;
+  logic        atomic_done_valid;
+  logic        atomic_done_error;
+  logic [WslotWidth-1:0] atomic_done_wslot;
 
   assign beat_idx = rd_beat_i.mshr;
 
@@ -441,11 +470,12 @@ module cf_mshr
       .entry_poison_i       (poison_q),
       .entry_count_i        (count_q),
       .entry_write_end_i    (write_end_q),
+      .entry_plain_write_i  (plain_write_q),
       .entry_prefetch_i     (prefetch_q),
       .entry_refetch_i      (refetch_q),
       .walk_ready_i         (complete_q & line_clear_q),
       .req_valid_i          (req_target),
-      .req_write_i          (req_i.write),
+      .req_write_i          (req_write),
       .req_idx_i            (req_i.idx),
       .tp_busy_valid_i      (tp_busy_valid_i),
       .tp_busy_laddr_i      (tp_busy_laddr_i),
@@ -460,6 +490,7 @@ module cf_mshr
       .walk_busy_o          (walk_busy),
       .walk_idx_o           (walk_idx),
       .walk_done_o          (walk_done),
+      .walk_handed_o        (walk_handed),
       .hold_valid_i         (hold_valid),
       .fwd_valid_i          (fwd_valid_i),
       .target_read_o        (target_re),
@@ -467,12 +498,13 @@ module cf_mshr
       .target_write_i       (target_rdata.write),
       .target_rslot_i       (target_rdata.rslot),
       .target_wslot_i       (target_rdata.wslot),
+      .target_atomic_i      (target_rdata.atomic),
       .buffer_read_o        (buffer_re),
       .buffer_idx_o         (buffer_raddr),
       .buffer_line_i        (buffer_line),
-      .comp_valid_o         (comp_valid_o),
-      .comp_ready_i         (comp_ready_i),
-      .comp_o               (comp_o),
+      .comp_valid_o         (walker_comp_valid),
+      .comp_ready_i         (walker_comp_ready),
+      .comp_o               (walker_comp),
       .fill_ret_valid_o     (fill_ret_valid_o),
       .fill_ret_ready_i     (fill_ret_ready_i),
       .fill_ret_o           (fill_ret_o),
@@ -483,6 +515,17 @@ module cf_mshr
       .wdb_rd_data_i        (wdb_rd_data_i),
       .wslot_release_valid_o(wslot_release_valid_o),
       .wslot_release_o      (wslot_release_o),
+      .atomic_valid_o       (atomic_valid),
+      .atomic_o             (atomic_fields),
+      .atomic_line_o        (atomic_line),
+      .atomic_data_o        (atomic_data),
+      .atomic_handover_o    (atomic_handover),
+      .atomic_handover_ok_i (atomic_handover_ok),
+      .atomic_result_valid_i(atomic_result_valid),
+      .atomic_result_line_i (atomic_result_line),
+      .atomic_done_valid_o  (atomic_done_valid),
+      .atomic_done_wslot_o  (atomic_done_wslot),
+      .atomic_done_error_o  (atomic_done_error),
       .wb_part_next_valid_o (wb_part_next_valid_o),
       .wb_part_next_laddr_o (wb_part_next_laddr_o),
       .wb_part_valid_o      (wb_part_valid_o),
@@ -490,15 +533,119 @@ module cf_mshr
       .wb_part_o            (wb_part_o)
   );
 
+  // ATOMIC ARITHMETIC AND HAND-OFF REGISTER
+  // The result of an entry's last target is handed over here, and the entry stays valid
+  // and closing until cf_comp takes the line. The walker hands over only when the register
+  // is free by the time the result arrives, that is when it is empty or drains now and no
+  // other hand-over is in the pipeline. The register wins cf_comp over the walker, except
+  // that an offer of the walker that was not taken is kept, so the port stays stable.
+  atomic_ctx_t atomic_ctx;
+  logic        atomic_out_valid;
+  line_t       atomic_out_line;
+  logic        atomic_out_written;
+  atomic_ctx_t atomic_out_ctx;
+  logic [1:0]  handover_fly_q;
+  logic        handoff_valid_q;
+  line_t       handoff_line_q;
+  laddr_t      handoff_laddr_q;
+  part_t       handoff_part_q;
+  idx_t        handoff_idx_q;
+  logic        walker_lock_q;
+  logic        handoff_offer;
+  logic        handoff_take;
+  logic        handoff_load;
+  comp_in_t    handoff_comp;
+
+  assign atomic_ctx.handover = atomic_handover;
+  assign atomic_ctx.idx = walk_idx;
+  assign atomic_ctx.laddr = walker_comp.laddr;
+  assign atomic_ctx.part = walker_comp.part;
+
+  cf_mshr_atomic #(
+      .ctx_t(atomic_ctx_t)
+  ) u_atomic (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .in_valid_i   (atomic_valid),
+      .in_atomic_i  (atomic_fields),
+      .in_line_i    (atomic_line),
+      .in_data_i    (atomic_data),
+      .in_ctx_i     (atomic_ctx),
+      .out_valid_o  (atomic_out_valid),
+      .out_line_o   (atomic_out_line),
+      .out_written_o(atomic_out_written),
+      .out_ctx_o    (atomic_out_ctx)
+  );
+
+  assign atomic_result_valid = atomic_out_valid && !atomic_out_ctx.handover;
+  assign atomic_result_line = atomic_out_line;
+  assign handoff_load = atomic_out_valid && atomic_out_ctx.handover;
+
+  assign handoff_offer = handoff_valid_q && !walker_lock_q;
+  assign handoff_take = handoff_offer && comp_ready_i;
+  assign atomic_handover_ok = handover_fly_q == '0 && (!handoff_valid_q || handoff_take);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      handover_fly_q  <= '0;
+      handoff_valid_q <= 1'b0;
+      handoff_laddr_q <= '0;
+      handoff_part_q  <= '0;
+      handoff_idx_q   <= '0;
+      walker_lock_q   <= 1'b0;
+    end else begin
+      handover_fly_q <= {handover_fly_q[0], atomic_handover};
+      walker_lock_q  <= walker_comp_valid && !handoff_offer && !comp_ready_i;
+      if (handoff_load) begin
+        handoff_valid_q <= 1'b1;
+        handoff_laddr_q <= atomic_out_ctx.laddr;
+        handoff_part_q  <= atomic_out_ctx.part;
+        handoff_idx_q   <= atomic_out_ctx.idx;
+      end else if (handoff_take) begin
+        handoff_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (handoff_load) begin
+      handoff_line_q <= atomic_out_line;
+    end
+  end
+
+  // A performed atomic leaves the line dirty even when it wrote nothing.
+  always_comb begin
+    handoff_comp = '0;
+    handoff_comp.laddr = handoff_laddr_q;
+    handoff_comp.part = handoff_part_q;
+    handoff_comp.line = handoff_line_q;
+    handoff_comp.dirty = 1'b1;
+  end
+
+  assign walker_comp_ready = comp_ready_i && !handoff_offer;
+  assign comp_valid_o = handoff_offer || walker_comp_valid;
+  assign comp_o = handoff_offer ? handoff_comp : walker_comp;
+
+  // Completions
+  assign atomic_done_valid_o = atomic_done_valid;
+  assign atomic_done_o.wslot = atomic_done_wslot;
+  assign atomic_done_o.error = atomic_done_error;
+
   // ENTRY UPDATES
+  logic        walk_free;
   entry_mask_t freed;
   entry_mask_t allocated;
+
+  assign walk_free = walk_done && !walk_handed;
 
   always_comb begin
     freed = '0;
     allocated = '0;
-    if (walk_done) begin
+    if (walk_free) begin
       freed[walk_idx] = 1'b1;
+    end
+    if (handoff_take) begin
+      freed[handoff_idx_q] = 1'b1;
     end
     if (req_valid_i && req_i.alloc) begin
       allocated[req_i.idx] = 1'b1;
@@ -520,6 +667,7 @@ module cf_mshr
       poison_q     <= '0;
       count_q      <= '0;
       write_end_q  <= '0;
+      plain_write_q <= '0;
       prefetch_q   <= '0;
       silent_q     <= '0;
       refetch_q    <= '0;
@@ -538,7 +686,8 @@ module cf_mshr
           error_q[entry]      <= 1'b0;
           poison_q[entry]     <= 1'b0;
           count_q[entry]      <= req_prefetch ? '0 : count_t'(1);
-          write_end_q[entry]  <= req_i.write && !req_prefetch ? count_t'(1) : '0;
+          write_end_q[entry]  <= req_write && !req_prefetch ? count_t'(1) : '0;
+          plain_write_q[entry] <= req_plain_write && !req_prefetch;
           prefetch_q[entry]   <= req_prefetch;
           silent_q[entry]     <= 1'b0;
           refetch_q[entry]    <= 1'b0;
@@ -553,8 +702,11 @@ module cf_mshr
           if (req_valid_i && req_i.idx == idx_t'(entry)) begin
             count_q[entry] <= count_q[entry] + 1'b1;
             prefetch_q[entry] <= 1'b0;
-            if (req_i.write) begin
+            if (req_write) begin
               write_end_q[entry] <= count_q[entry] + 1'b1;
+            end
+            if (req_plain_write) begin
+              plain_write_q[entry] <= 1'b1;
             end
           end
 
@@ -605,7 +757,8 @@ module cf_mshr
     end
   end
 
-  assign credit_return_o = {1'b0, walk_done};
+  // A count: the walker and the hand-off register can each free an entry in a cycle.
+  assign credit_return_o = 2'(walk_free) + 2'(handoff_take);
   assign busy_o = valid_q;
 
   // ERRORS AND EVENTS
@@ -628,6 +781,8 @@ module cf_mshr
   logic        prefetch_join;
   logic        pf_late_q;
   logic        pf_failed_q;
+  logic        atomic_performed_q;
+  logic        atomic_error_q;
 
   assign beat_log = beat_take && beat_upper && beat_error && !prefetch_q[beat_idx];
   assign late_log = (chosen_q & silent_q & ~prefetch_q) != '0;
@@ -651,6 +806,8 @@ module cf_mshr
       forward_q   <= 1'b0;
       pf_late_q   <= 1'b0;
       pf_failed_q <= 1'b0;
+      atomic_performed_q <= 1'b0;
+      atomic_error_q <= 1'b0;
     end else begin
       chosen_q    <= walk_chosen;
       err_valid_q <= beat_log || late_log;
@@ -662,6 +819,8 @@ module cf_mshr
       forward_q   <= fwd_take;
       pf_late_q   <= prefetch_join;
       pf_failed_q <= prefetch_failed;
+      atomic_performed_q <= atomic_done_valid && !atomic_done_error;
+      atomic_error_q <= atomic_done_valid && atomic_done_error;
     end
   end
 
@@ -674,14 +833,14 @@ module cf_mshr
     events_o.forward = forward_q;
     events_o.pf_late = pf_late_q;
     events_o.pf_failed = pf_failed_q;
+    events_o.atomic_performed = atomic_performed_q;
+    events_o.atomic_error = atomic_error_q;
   end
 
   // The line source of a forward is known to the buffer, and beats are counted per entry.
+  // The walker knows the written bit of a compare from the line itself.
   logic unused_inputs;
-  assign unused_inputs = ^{rd_beat_i.last, req_i.wbuf, req_i.atomic};
-
-  assign atomic_done_valid_o = 1'b0;
-  assign atomic_done_o = '0;
+  assign unused_inputs = ^{rd_beat_i.last, req_i.wbuf, atomic_out_written};
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -778,6 +937,84 @@ module cf_mshr
 
   credits_within_entries :
   assert property (@(posedge clk_i) disable iff (!rst_ni) walk_done |-> valid_q[walk_idx]);
+
+  // Atomics
+  logic [Cfg.WriteSlots-1:0] atomic_open_q;  // atomic target not yet completed, by write slot
+  entry_mask_t               has_atomic_q;
+  count_t [Entries-1:0]      atomics_left_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      atomic_open_q  <= '0;
+      has_atomic_q   <= '0;
+      atomics_left_q <= '0;
+    end else begin
+      if (atomic_done_valid) begin
+        atomic_open_q[atomic_done_wslot] <= 1'b0;
+        atomics_left_q[walk_idx] <= atomics_left_q[walk_idx] - 1'b1;
+      end
+      if (req_target && req_i.atomic) begin
+        atomic_open_q[req_i.wslot] <= 1'b1;
+        has_atomic_q[req_i.idx] <= 1'b1;
+        atomics_left_q[req_i.idx] <= (req_i.alloc ? '0 : atomics_left_q[req_i.idx]) + 1'b1;
+      end else if (req_valid_i && req_i.alloc) begin
+        has_atomic_q[req_i.idx] <= 1'b0;
+        atomics_left_q[req_i.idx] <= '0;
+      end
+    end
+  end
+
+  atomic_target_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    req_target && req_i.atomic |-> !atomic_open_q[req_i.wslot]);
+
+  atomic_completes_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    atomic_done_valid |-> atomic_open_q[atomic_done_wslot] && walk_busy &&
+        atomics_left_q[walk_idx] != '0);
+
+  atomic_all_completed_at_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    walk_done |-> atomics_left_q[walk_idx] == count_t'(atomic_done_valid));
+
+  atomic_never_fast :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    beat_take && beat_fast |-> !has_atomic_q[beat_idx] && !(req_target && req_i.atomic &&
+        req_i.idx == beat_idx));
+
+  atomic_never_clean_fill :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    walker_comp_valid && walker_comp.clean_fill |-> !has_atomic_q[walk_idx]);
+
+  handoff_never_overwritten :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    handoff_load |-> !handoff_valid_q || handoff_take);
+
+  handover_of_valid_entry :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    atomic_handover |-> valid_q[walk_idx] && closing_q[walk_idx] && has_atomic_q[walk_idx]);
+
+  handoff_entry_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    handoff_valid_q |-> valid_q[handoff_idx_q] && closing_q[handoff_idx_q] &&
+        !complete_q[handoff_idx_q] && laddr_q[handoff_idx_q] == handoff_laddr_q);
+
+  freed_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(walk_free && handoff_take && walk_idx == handoff_idx_q) && (freed & ~valid_q) == '0);
+
+  idx_t handover_idx_q;
+
+  always_ff @(posedge clk_i) begin
+    if (atomic_handover) begin
+      handover_idx_q <= walk_idx;
+    end
+  end
+
+  no_join_during_handoff :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    req_valid_i && !req_i.alloc |-> !(handoff_valid_q && handoff_idx_q == req_i.idx) &&
+        !(handover_fly_q != '0 && handover_idx_q == req_i.idx));
 
   beat_for_open_read :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -27,6 +27,7 @@ module cf_mshr_walker
     input logic [Cfg.Mshrs-1:0] entry_poison_i,
     input logic [Cfg.Mshrs-1:0][CountWidth-1:0] entry_count_i,
     input logic [Cfg.Mshrs-1:0][CountWidth-1:0] entry_write_end_i,
+    input logic [Cfg.Mshrs-1:0] entry_plain_write_i,  // a write target that is not an atomic
     input logic [Cfg.Mshrs-1:0] entry_prefetch_i,  // no demand joined, no target
     input logic [Cfg.Mshrs-1:0] entry_refetch_i,  // cached copy was bad, line read again
     input logic [Cfg.Mshrs-1:0] walk_ready_i,  // line complete and clear of the tagpipe
@@ -50,6 +51,7 @@ module cf_mshr_walker
     output logic                 walk_busy_o,
     output logic [MshrWidth-1:0] walk_idx_o,
     output logic                 walk_done_o,
+    output logic                 walk_handed_o,  // walk ended, entry left to the atomic hand-off
 
     input logic hold_valid_i,
     input logic fwd_valid_i,
@@ -59,6 +61,7 @@ module cf_mshr_walker
     input  logic                       target_write_i,
     input  logic [     RslotWidth-1:0] target_rslot_i,
     input  logic [     WslotWidth-1:0] target_wslot_i,
+    input  logic                       target_atomic_i,
 
     output logic                  buffer_read_o,
     output logic  [MshrWidth-1:0] buffer_idx_o,
@@ -80,6 +83,19 @@ module cf_mshr_walker
 
     output logic                  wslot_release_valid_o,
     output logic [WslotWidth-1:0] wslot_release_o,
+
+    output logic    atomic_valid_o,
+    output atomic_t atomic_o,
+    output line_t   atomic_line_o,
+    output line_t   atomic_data_o,
+    output logic    atomic_handover_o,  // result goes to the hand-off register, walk ends
+    input  logic    atomic_handover_ok_i,
+    input  logic    atomic_result_valid_i,
+    input  line_t   atomic_result_line_i,
+
+    output logic                  atomic_done_valid_o,
+    output logic [WslotWidth-1:0] atomic_done_wslot_o,
+    output logic                  atomic_done_error_o,
 
     output logic                         wb_part_next_valid_o,  // a partial line is held next cycle
     output logic     [LineAddrWidth-1:0] wb_part_next_laddr_o,
@@ -209,6 +225,7 @@ module cf_mshr_walker
   logic                         walk_dirty_q;
   logic                         walk_prefetch_q;
   logic                         walk_clean_q;  // clean fill from memory
+  logic                         walk_plain_q;
   logic        [ Cfg.Mshrs-1:0] entry_clean;
   logic                         walk_fill_error;
   logic                         run;
@@ -224,29 +241,104 @@ module cf_mshr_walker
   logic                         handoff_take;
   logic                         walk_done;
 
+  // ATOMIC TARGETS
+  // An atomic reads its write slot like a write. In the cycle its data arrives (or later, while
+  // the return port is busy) it writes the old line to its return slot, completes and enters
+  // the arithmetic pipeline. No other target moves until the result is back in the line
+  // register, except after the last target, whose result goes to the hand-off register
+  // instead while the next walk starts.
+  logic                  atomic_issue;
+  logic                  at_data_q;  // write slot data arrives this cycle
+  logic                  at_hold_q;  // data kept, return port was busy
+  logic                  at_last_q;
+  logic [RslotWidth-1:0] at_rslot_q;
+  logic [WslotWidth-1:0] at_wslot_q;
+  atomic_t               at_fields_q;
+  beat_t                 at_half_q;  // the outbound window lies in this half
+  logic [1:0]            at_fly_q;  // result on its way back to the line register
+  logic                  at_go;
+  atomic_t               at_fields;
+  logic                  at_needs_return;
+  logic                  at_return_valid;
+  logic                  at_complete;
+  logic                  at_feed;
+  logic                  at_handover;
+  logic                  atomic_block;
+  logic                  read_return_valid;
+  beat_t                 at_half;
+
+  assign at_go = at_data_q || at_hold_q;
+  assign at_fields = at_data_q ? wdb_rd_data_i.atomic : at_fields_q;
+  assign at_needs_return = at_fields.kind != AtomicStore;
+  assign at_return_valid = at_go && at_needs_return;
+  assign at_complete = at_go && (!at_needs_return || fill_ret_ready_i);
+  assign at_feed = at_complete && !walk_error_q;
+  assign at_handover = at_feed && at_last_q && atomic_handover_ok_i;
+  assign atomic_block = at_go || at_fly_q[0];
+  assign at_half = wdb_rd_data_i.line[wdb_rd_data_i.atomic.offset[LineOffsetWidth-1]*BeatBits+:BeatBits];
+
   assign run = walk_state_q == WalkRun;
   assign walk_fill_error = walk_error_q && !walk_poison_q;
 
   assign targets_left = exec_ptr_q != walk_count_q;
-  assign target_write = run && targets_left && target_write_i;
-  assign target_read = run && targets_left && !target_write_i;
-  assign line_settling = walk_first_q || pending_q;
+  assign target_write = run && targets_left && target_write_i && !atomic_block;
+  assign target_read = run && targets_left && !target_write_i && !atomic_block;
+  assign line_settling = walk_first_q || pending_q || atomic_block || at_fly_q[1];
 
   // Writes issue back to back, and a read waits one cycle for the merge before it.
   assign wdb_rd_valid_o = target_write;
   assign wdb_rd_wslot_o = target_wslot_i;
-  assign fill_ret_valid_o = target_read && !line_settling;
-  assign fill_ret_o.rslot = target_rslot_i;
+  assign read_return_valid = target_read && !line_settling;
+  assign fill_ret_valid_o = read_return_valid || at_return_valid;
+  assign fill_ret_o.rslot = at_go ? at_rslot_q : target_rslot_i;
   assign fill_ret_o.line = line_q;
   assign fill_ret_o.error = walk_error_q;
 
-  assign advance = (wdb_rd_valid_o && wdb_rd_ready_i) || (fill_ret_valid_o && fill_ret_ready_i);
+  assign atomic_issue = wdb_rd_valid_o && wdb_rd_ready_i && target_atomic_i;
+  assign advance = (wdb_rd_valid_o && wdb_rd_ready_i) || (read_return_valid && fill_ret_ready_i);
   assign exec_ptr_next = exec_ptr_q + count_t'(advance);
 
+  assign atomic_valid_o = at_feed;
+  assign atomic_o = at_fields;
+  assign atomic_line_o = line_q;
+  assign atomic_data_o = at_data_q ? wdb_rd_data_i.line : {at_half_q, at_half_q};
+  assign atomic_handover_o = at_handover;
+
+  assign atomic_done_valid_o = at_complete;
+  assign atomic_done_wslot_o = at_wslot_q;
+  assign atomic_done_error_o = walk_error_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      at_data_q  <= 1'b0;
+      at_hold_q  <= 1'b0;
+      at_last_q  <= 1'b0;
+      at_rslot_q <= '0;
+      at_wslot_q <= '0;
+      at_fly_q   <= '0;
+    end else begin
+      at_data_q <= atomic_issue;
+      at_hold_q <= at_go && !at_complete;
+      at_fly_q  <= {at_fly_q[0], at_feed && !at_handover};
+      if (atomic_issue) begin
+        at_last_q  <= exec_ptr_next == walk_count_q;
+        at_rslot_q <= target_rslot_i;
+        at_wslot_q <= target_wslot_i;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (at_data_q) begin
+      at_fields_q <= wdb_rd_data_i.atomic;
+      at_half_q   <= at_half;
+    end
+  end
+
   // The line is final once the last write has merged, so the hand-off runs beside the reads
-  // that follow it.
+  // that follow it. A failed fill whose write targets are all atomics sends no partial line.
   assign writes_done = exec_ptr_q >= walk_write_end_q;
-  assign need_handoff = !walk_fill_error || walk_write_end_q != '0;
+  assign need_handoff = !walk_fill_error || walk_plain_q;
   assign handoff_valid = run && !handed_q && need_handoff && writes_done && !line_settling;
   assign comp_valid_o = handoff_valid && !walk_fill_error;
   assign wb_part_valid_o = handoff_valid && walk_fill_error;
@@ -267,8 +359,8 @@ module cf_mshr_walker
   assign wb_part_o.line = line_q;
   assign wb_part_o.strb = strb_q;
 
-  assign walk_done = run && exec_ptr_next == walk_count_q && (handed_q || !need_handoff ||
-      handoff_take);
+  assign walk_done = run && exec_ptr_next == walk_count_q && !atomic_issue && (at_handover ||
+      (!atomic_block && !at_fly_q[1] && (handed_q || !need_handoff || handoff_take)));
 
   // A fast fill waits for an idle walker instead of a walk that ends in the same cycle, so
   // the ready signals of the compressor and the return port stay off the beat ready.
@@ -316,9 +408,9 @@ module cf_mshr_walker
   logic keep_partial;
 
   assign start_partial = !run && next_valid_q && entry_error_i[next_idx_q] &&
-      !entry_poison_i[next_idx_q] && entry_write_end_i[next_idx_q] != '0;
-  assign keep_partial = run && !walk_done && walk_fill_error && walk_write_end_q != '0 &&
-      !handed_q && !handoff_take;
+      !entry_poison_i[next_idx_q] && entry_plain_write_i[next_idx_q];
+  assign keep_partial = run && !walk_done && walk_fill_error && walk_plain_q && !handed_q &&
+      !handoff_take;
   assign wb_part_next_valid_o = start_partial || keep_partial;
   assign wb_part_next_laddr_o = run ? walk_laddr_q : entry_laddr_i[next_idx_q];
 
@@ -359,7 +451,7 @@ module cf_mshr_walker
   // reads behind it answer OKAY, as after a full write hit.
   logic full_merge;
 
-  assign full_merge = walk_poison_q && merge_strb == '1;
+  assign full_merge = walk_poison_q && merge_strb == '1 && !at_data_q;
 
   always_comb begin
     merged_line = line_q;
@@ -387,6 +479,7 @@ module cf_mshr_walker
       walk_dirty_q     <= 1'b0;
       walk_prefetch_q  <= 1'b0;
       walk_clean_q     <= 1'b0;
+      walk_plain_q     <= 1'b0;
       exec_ptr_q       <= '0;
       pending_q        <= 1'b0;
       pending_wslot_q  <= '0;
@@ -407,6 +500,7 @@ module cf_mshr_walker
         walk_dirty_q <= entry_src_i[walk_start_idx] == SrcCache && entry_dirty_i[walk_start_idx];
         walk_prefetch_q <= entry_prefetch_i[walk_start_idx];
         walk_clean_q <= normal_start ? entry_clean[next_idx_q] : entry_clean[low_idx_q];
+        walk_plain_q <= entry_plain_write_i[walk_start_idx];
         walk_first_q <= normal_start;
         exec_ptr_q <= '0;
         handed_q <= 1'b0;
@@ -439,7 +533,9 @@ module cf_mshr_walker
     end else if (walk_first_q) begin
       line_q <= buffer_line_i;
       strb_q <= '0;
-    end else if (pending_q) begin
+    end else if (atomic_result_valid_i) begin
+      line_q <= atomic_result_line_i;
+    end else if (pending_q && !at_data_q) begin
       line_q <= merged_line;
       strb_q <= strb_q | merge_strb;
     end
@@ -454,10 +550,11 @@ module cf_mshr_walker
   assign walk_busy_o   = run;
   assign walk_idx_o    = walk_idx_q;
   assign walk_done_o   = walk_done;
+  assign walk_handed_o = at_handover;
 
   // The beat count is checked against the entry in cf_mshr.
   logic unused_last;
-  assign unused_last = ^{rd_beat_i.last, wdb_rd_data_i.atomic};
+  assign unused_last = rd_beat_i.last;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -473,6 +570,39 @@ module cf_mshr_walker
   clean_fill_plain :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     comp_valid_o && comp_o.clean_fill |-> !comp_o.dirty && !comp_o.poison);
+
+  // Atomic targets
+  atomic_data_in_walk :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) at_go || at_fly_q != '0 |-> run);
+
+  atomic_result_when_waited :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) atomic_result_valid_i == at_fly_q[1]);
+
+  atomic_return_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    fill_ret_valid_o && fill_ret_ready_i && at_go |-> at_complete && at_needs_return);
+
+  atomic_completes_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) at_complete |=> !at_go);
+
+  atomic_store_has_no_return :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    at_go && at_fields.kind == AtomicStore |-> !fill_ret_valid_o && at_complete);
+
+  atomic_issue_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    atomic_issue |=> !wdb_rd_valid_o && !read_return_valid);
+
+  atomic_walk_ends_clear :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    walk_done && !at_handover |-> !at_go && at_fly_q == '0);
+
+  handover_ends_walk :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    at_handover |-> walk_done && !handed_q && !comp_valid_o && !wb_part_valid_o);
+
+  no_merge_after_atomic :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(atomic_result_valid_i && pending_q));
 
   prefetch_walk_empty :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

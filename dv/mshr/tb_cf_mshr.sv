@@ -216,7 +216,7 @@ module tb_cf_mshr;
       if (events.pf_late) late_count++;
       if (events.pf_failed) failed_count++;
       if (events.fill) fill_count++;
-      credit_count += credit_return[0] + credit_return[1];
+      credit_count += credit_return;
     end
   end
 
