@@ -112,13 +112,6 @@ module cf_mshr
     logic [WslotWidth-1:0] wslot;
   } target_t;
 
-  typedef struct packed {
-    logic handover;  // last target of its walk, the result goes to the hand-off register
-    idx_t idx;
-    laddr_t laddr;
-    part_t part;
-  } atomic_ctx_t;
-
   function automatic idx_t encode(entry_mask_t mask);
     idx_t index;
     index = '0;
@@ -534,97 +527,41 @@ module cf_mshr
   );
 
   // ATOMIC ARITHMETIC AND HAND-OFF REGISTER
-  // The result of an entry's last target is handed over here, and the entry stays valid
-  // and closing until cf_comp takes the line. The walker hands over only when the register
-  // is free by the time the result arrives, that is when it is empty or drains now and no
-  // other hand-over is in the pipeline. The register wins cf_comp over the walker, except
-  // that an offer of the walker that was not taken is kept, so the port stays stable.
-  atomic_ctx_t atomic_ctx;
-  logic        atomic_out_valid;
-  line_t       atomic_out_line;
-  logic        atomic_out_written;
-  atomic_ctx_t atomic_out_ctx;
-  logic [1:0]  handover_fly_q;
-  logic        handoff_valid_q;
-  line_t       handoff_line_q;
-  laddr_t      handoff_laddr_q;
-  part_t       handoff_part_q;
-  idx_t        handoff_idx_q;
-  logic        walker_lock_q;
-  logic        handoff_offer;
-  logic        handoff_take;
-  logic        handoff_load;
-  comp_in_t    handoff_comp;
+  logic     handoff_valid;
+  idx_t     handoff_idx;
+  laddr_t   handoff_laddr;
+  logic     handoff_take;
+  logic     handover_busy;
+  idx_t     handover_idx;
 
-  assign atomic_ctx.handover = atomic_handover;
-  assign atomic_ctx.idx = walk_idx;
-  assign atomic_ctx.laddr = walker_comp.laddr;
-  assign atomic_ctx.part = walker_comp.part;
-
-  cf_mshr_atomic #(
-      .ctx_t(atomic_ctx_t)
-  ) u_atomic (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .in_valid_i   (atomic_valid),
-      .in_atomic_i  (atomic_fields),
-      .in_line_i    (atomic_line),
-      .in_data_i    (atomic_data),
-      .in_ctx_i     (atomic_ctx),
-      .out_valid_o  (atomic_out_valid),
-      .out_line_o   (atomic_out_line),
-      .out_written_o(atomic_out_written),
-      .out_ctx_o    (atomic_out_ctx)
+  cf_mshr_handoff #(
+      .Cfg      (Cfg),
+      .comp_in_t(comp_in_t)
+  ) u_handoff (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .atomic_valid_i      (atomic_valid),
+      .atomic_i            (atomic_fields),
+      .atomic_line_i       (atomic_line),
+      .atomic_data_i       (atomic_data),
+      .atomic_handover_i   (atomic_handover),
+      .atomic_idx_i        (walk_idx),
+      .atomic_handover_ok_o(atomic_handover_ok),
+      .result_valid_o      (atomic_result_valid),
+      .result_line_o       (atomic_result_line),
+      .walker_comp_valid_i (walker_comp_valid),
+      .walker_comp_ready_o (walker_comp_ready),
+      .walker_comp_i       (walker_comp),
+      .comp_valid_o        (comp_valid_o),
+      .comp_ready_i        (comp_ready_i),
+      .comp_o              (comp_o),
+      .handoff_valid_o     (handoff_valid),
+      .handoff_idx_o       (handoff_idx),
+      .handoff_laddr_o     (handoff_laddr),
+      .handoff_take_o      (handoff_take),
+      .handover_busy_o     (handover_busy),
+      .handover_idx_o      (handover_idx)
   );
-
-  assign atomic_result_valid = atomic_out_valid && !atomic_out_ctx.handover;
-  assign atomic_result_line = atomic_out_line;
-  assign handoff_load = atomic_out_valid && atomic_out_ctx.handover;
-
-  assign handoff_offer = handoff_valid_q && !walker_lock_q;
-  assign handoff_take = handoff_offer && comp_ready_i;
-  assign atomic_handover_ok = handover_fly_q == '0 && (!handoff_valid_q || handoff_take);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      handover_fly_q  <= '0;
-      handoff_valid_q <= 1'b0;
-      handoff_laddr_q <= '0;
-      handoff_part_q  <= '0;
-      handoff_idx_q   <= '0;
-      walker_lock_q   <= 1'b0;
-    end else begin
-      handover_fly_q <= {handover_fly_q[0], atomic_handover};
-      walker_lock_q  <= walker_comp_valid && !handoff_offer && !comp_ready_i;
-      if (handoff_load) begin
-        handoff_valid_q <= 1'b1;
-        handoff_laddr_q <= atomic_out_ctx.laddr;
-        handoff_part_q  <= atomic_out_ctx.part;
-        handoff_idx_q   <= atomic_out_ctx.idx;
-      end else if (handoff_take) begin
-        handoff_valid_q <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (handoff_load) begin
-      handoff_line_q <= atomic_out_line;
-    end
-  end
-
-  // A performed atomic leaves the line dirty even when it wrote nothing.
-  always_comb begin
-    handoff_comp = '0;
-    handoff_comp.laddr = handoff_laddr_q;
-    handoff_comp.part = handoff_part_q;
-    handoff_comp.line = handoff_line_q;
-    handoff_comp.dirty = 1'b1;
-  end
-
-  assign walker_comp_ready = comp_ready_i && !handoff_offer;
-  assign comp_valid_o = handoff_offer || walker_comp_valid;
-  assign comp_o = handoff_offer ? handoff_comp : walker_comp;
 
   // Completions
   assign atomic_done_valid_o = atomic_done_valid;
@@ -645,7 +582,7 @@ module cf_mshr
       freed[walk_idx] = 1'b1;
     end
     if (handoff_take) begin
-      freed[handoff_idx_q] = 1'b1;
+      freed[handoff_idx] = 1'b1;
     end
     if (req_valid_i && req_i.alloc) begin
       allocated[req_i.idx] = 1'b1;
@@ -838,9 +775,8 @@ module cf_mshr
   end
 
   // The line source of a forward is known to the buffer, and beats are counted per entry.
-  // The walker knows the written bit of a compare from the line itself.
   logic unused_inputs;
-  assign unused_inputs = ^{rd_beat_i.last, req_i.wbuf, atomic_out_written};
+  assign unused_inputs = ^{rd_beat_i.last, req_i.wbuf};
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -986,35 +922,28 @@ module cf_mshr
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     walker_comp_valid && walker_comp.clean_fill |-> !has_atomic_q[walk_idx]);
 
-  handoff_never_overwritten :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    handoff_load |-> !handoff_valid_q || handoff_take);
-
   handover_of_valid_entry :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     atomic_handover |-> valid_q[walk_idx] && closing_q[walk_idx] && has_atomic_q[walk_idx]);
 
   handoff_entry_kept :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    handoff_valid_q |-> valid_q[handoff_idx_q] && closing_q[handoff_idx_q] &&
-        !complete_q[handoff_idx_q] && laddr_q[handoff_idx_q] == handoff_laddr_q);
+    handoff_valid |-> valid_q[handoff_idx] && closing_q[handoff_idx] &&
+        !complete_q[handoff_idx] && laddr_q[handoff_idx] == handoff_laddr);
+
+  handover_entry_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    handover_busy |-> valid_q[handover_idx] && closing_q[handover_idx] &&
+        !complete_q[handover_idx]);
 
   freed_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !(walk_free && handoff_take && walk_idx == handoff_idx_q) && (freed & ~valid_q) == '0);
-
-  idx_t handover_idx_q;
-
-  always_ff @(posedge clk_i) begin
-    if (atomic_handover) begin
-      handover_idx_q <= walk_idx;
-    end
-  end
+    !(walk_free && handoff_take && walk_idx == handoff_idx) && (freed & ~valid_q) == '0);
 
   no_join_during_handoff :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    req_valid_i && !req_i.alloc |-> !(handoff_valid_q && handoff_idx_q == req_i.idx) &&
-        !(handover_fly_q != '0 && handover_idx_q == req_i.idx));
+    req_valid_i && !req_i.alloc |-> !(handoff_valid && handoff_idx == req_i.idx) &&
+        !(handover_busy && handover_idx == req_i.idx));
 
   beat_for_open_read :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -27,6 +27,7 @@ ${CF_ROOT}/rtl/cf_inv_queue.sv
 ${CF_ROOT}/rtl/cf_data.sv
 ${CF_ROOT}/rtl/cf_mshr_lines.sv
 ${CF_ROOT}/rtl/cf_mshr_atomic.sv
+${CF_ROOT}/rtl/cf_mshr_handoff.sv
 ${CF_ROOT}/rtl/cf_mshr_walker.sv
 ${CF_ROOT}/rtl/cf_mshr.sv
 ${CF_ROOT}/rtl/cf_wbuf_tracker.sv
