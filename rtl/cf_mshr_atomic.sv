@@ -32,31 +32,31 @@ module cf_mshr_atomic
   typedef logic [3:0] rot_t;
 
   function automatic chunk_t rotate_down(chunk_t value, rot_t amount);
-    chunk_t result;
+    chunk_t moved;
     rot_t   source;
     for (int unsigned byte_index = 0; byte_index < ChunkBytes; byte_index++) begin
       source = rot_t'(byte_index) + amount;
-      result[byte_index] = value[source];
+      moved[byte_index] = value[source];
     end
-    return result;
+    return moved;
   endfunction
 
   function automatic chunk_t rotate_up(chunk_t value, rot_t amount);
-    chunk_t result;
+    chunk_t moved;
     rot_t   source;
     for (int unsigned byte_index = 0; byte_index < ChunkBytes; byte_index++) begin
       source = rot_t'(byte_index) - amount;
-      result[byte_index] = value[source];
+      moved[byte_index] = value[source];
     end
-    return result;
+    return moved;
   endfunction
 
   function automatic chunk_t reverse(chunk_t value);
-    chunk_t result;
+    chunk_t reversed;
     for (int unsigned byte_index = 0; byte_index < ChunkBytes; byte_index++) begin
-      result[byte_index] = value[ChunkBytes-1-byte_index];
+      reversed[byte_index] = value[ChunkBytes-1-byte_index];
     end
-    return result;
+    return reversed;
   endfunction
 
   // STAGE 1: LANES

@@ -1,6 +1,6 @@
 `include "cf_typedef.svh"
 
-// Directed testbench of cf_mshr: prefetch entries, clean fills and the read issue report.
+// Directed testbench of cf_mshr: prefetch entries, clean fills, the read issue report and atomics.
 /* verilator lint_off BLKSEQ */
 /* verilator lint_off UNUSEDSIGNAL */
 module tb_cf_mshr;
@@ -61,8 +61,10 @@ module tb_cf_mshr;
   logic cache_valid;
   mshr_data_t cache;
   logic comp_valid;
+  logic comp_ready;
   comp_in_t comp;
   logic fill_ret_valid;
+  logic ret_ready;
   fill_ret_t fill_ret;
   logic wdb_rd_valid;
   logic [WslotWidth-1:0] wdb_rd_wslot;
@@ -70,6 +72,8 @@ module tb_cf_mshr;
   wdata_t wdb_data;
   logic wslot_release_valid;
   logic [WslotWidth-1:0] wslot_release;
+  logic atomic_done_valid;
+  atomic_done_t atomic_done;
   logic wb_part_next_valid;
   laddr_t wb_part_next_laddr;
   logic wb_part_valid;
@@ -125,10 +129,10 @@ module tb_cf_mshr;
       .cache_valid_i        (cache_valid),
       .cache_i              (cache),
       .comp_valid_o         (comp_valid),
-      .comp_ready_i         (1'b1),
+      .comp_ready_i         (comp_ready),
       .comp_o               (comp),
       .fill_ret_valid_o     (fill_ret_valid),
-      .fill_ret_ready_i     (1'b1),
+      .fill_ret_ready_i     (ret_ready),
       .fill_ret_o           (fill_ret),
       .wdb_rd_valid_o       (wdb_rd_valid),
       .wdb_rd_ready_i       (1'b1),
@@ -137,8 +141,8 @@ module tb_cf_mshr;
       .wdb_rd_data_i        (wdb_data),
       .wslot_release_valid_o(wslot_release_valid),
       .wslot_release_o      (wslot_release),
-      .atomic_done_valid_o  (),
-      .atomic_done_o        (),
+      .atomic_done_valid_o  (atomic_done_valid),
+      .atomic_done_o        (atomic_done),
       .wb_part_next_valid_o (wb_part_next_valid),
       .wb_part_next_laddr_o (wb_part_next_laddr),
       .wb_part_valid_o      (wb_part_valid),
@@ -153,19 +157,41 @@ module tb_cf_mshr;
   assign lookup_laddr = '0;
 
   // WRITE DATA
-  // Every write slot holds the same bytes: the lowest eight bytes of the line.
+  // A write slot holds the lowest eight bytes of the line unless a case loads it. The data is
+  // unknown outside the cycle after a read.
   localparam strb_t WriteStrb = strb_t'(8'hff);
   localparam line_t WriteLine = {LineBytes{8'h5a}};
+
+  line_t slot_line[Cfg.WriteSlots];
+  strb_t slot_strb[Cfg.WriteSlots];
+  atomic_t slot_atomic[Cfg.WriteSlots];
+  wslot_t read_wslot;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wdb_data_valid <= 1'b0;
     end else begin
       wdb_data_valid <= wdb_rd_valid;
+      read_wslot <= wdb_rd_wslot;
     end
   end
 
-  assign wdb_data = '{line: WriteLine, strb: WriteStrb};
+  always_comb begin
+    wdb_data = 'x;
+    if (wdb_data_valid) begin
+      wdb_data.line = slot_line[read_wslot];
+      wdb_data.strb = slot_strb[read_wslot];
+      wdb_data.atomic = slot_atomic[read_wslot];
+    end
+  end
+
+  task automatic reset_slots();
+    for (int unsigned slot = 0; slot < Cfg.WriteSlots; slot++) begin
+      slot_line[slot] = WriteLine;
+      slot_strb[slot] = WriteStrb;
+      slot_atomic[slot] = '0;
+    end
+  endtask
 
   // RECORDS
   logic [Entries-1:0] read_sent;
@@ -199,11 +225,11 @@ module tb_cf_mshr;
   always @(posedge clk) begin
     if (rst_n) begin
       if (rd_req_valid && rd_req_ready) read_sent[rd_req.mshr] = 1'b1;
-      if (comp_valid) begin
+      if (comp_valid && comp_ready) begin
         comp_count++;
         comp_seen = comp;
       end
-      if (fill_ret_valid) begin
+      if (fill_ret_valid && ret_ready) begin
         return_count++;
         return_seen = fill_ret;
       end
@@ -273,6 +299,8 @@ module tb_cf_mshr;
     fwd           = '0;
     cache_valid   = 1'b0;
     cache         = '0;
+    comp_ready    = 1'b1;
+    ret_ready     = 1'b1;
   endtask
 
   // One T3 request at the next rising edge. An allocation takes the free entry that the
@@ -765,6 +793,741 @@ module tb_cf_mshr;
     expect_issues("issue order", 4);
   endtask
 
+  // ATOMIC REFERENCE
+  // One atomic on a line, byte by byte from the interface note.
+  function automatic line_t atomic_reference(input line_t line, input line_t data,
+                                             input atomic_t fields);
+    int unsigned outbound;
+    int unsigned length;
+    int unsigned base;
+    int unsigned swap_base;
+    logic [63:0] old_number;
+    logic [63:0] operand;
+    logic [63:0] result;
+    logic [63:0] sign;
+    logic [63:0] keep;
+    bit match;
+    bit less_signed;
+    bit less_unsigned;
+    line_t next;
+    next = line;
+    base = fields.offset;
+    outbound = 1 << fields.size;
+    length = fields.kind == AtomicCompare ? outbound / 2 : outbound;
+    if (fields.kind == AtomicCompare) begin
+      swap_base = base % outbound == 0 ? base + length : base - length;
+      match = 1'b1;
+      for (int unsigned i = 0; i < length; i++) begin
+        if (line[(base+i)*8+:8] != data[(base+i)*8+:8]) match = 1'b0;
+      end
+      if (match) begin
+        for (int unsigned i = 0; i < length; i++) next[(base+i)*8+:8] = data[(swap_base+i)*8+:8];
+      end
+      return next;
+    end
+    old_number = '0;
+    operand = '0;
+    for (int unsigned i = 0; i < length; i++) begin
+      int unsigned shift;
+      shift = fields.big_endian ? 8 * (length - 1 - i) : 8 * i;
+      old_number |= 64'(line[(base+i)*8+:8]) << shift;
+      operand |= 64'(data[(base+i)*8+:8]) << shift;
+    end
+    keep = length == 8 ? '1 : (64'd1 << (8 * length)) - 1;
+    sign = 64'd1 << (8 * length - 1);
+    less_unsigned = old_number < operand;
+    less_signed = (old_number ^ sign) < (operand ^ sign);
+    if (fields.kind == AtomicSwap) begin
+      result = operand;
+    end else begin
+      case (fields.op)
+        AtomicAdd:  result = old_number + operand;
+        AtomicClr:  result = old_number & ~operand;
+        AtomicEor:  result = old_number ^ operand;
+        AtomicSet:  result = old_number | operand;
+        AtomicSmax: result = less_signed ? operand : old_number;
+        AtomicSmin: result = less_signed ? old_number : operand;
+        AtomicUmax: result = less_unsigned ? operand : old_number;
+        default:    result = less_unsigned ? old_number : operand;
+      endcase
+    end
+    result &= keep;
+    for (int unsigned i = 0; i < length; i++) begin
+      int unsigned shift;
+      shift = fields.big_endian ? 8 * (length - 1 - i) : 8 * i;
+      next[(base+i)*8+:8] = result[shift+:8];
+    end
+    return next;
+  endfunction
+
+  function automatic atomic_t atomic_fields(input atomic_kind_e kind, input atomic_op_e op,
+                                            input bit big_endian, input int unsigned size,
+                                            input int unsigned offset);
+    atomic_t fields;
+    fields.kind = kind;
+    fields.op = op;
+    fields.big_endian = big_endian;
+    fields.size = 3'(size);
+    fields.offset = LineOffsetWidth'(offset);
+    return fields;
+  endfunction
+
+  function automatic line_t random_line();
+    line_t line;
+    for (int unsigned word = 0; word < LineBytes / 4; word++) begin
+      line[word*32+:32] = $urandom;
+    end
+    return line;
+  endfunction
+
+  // A legal atomic of any type at a random place.
+  function automatic atomic_t random_atomic();
+    atomic_kind_e kind;
+    int unsigned size;
+    int unsigned length;
+    kind = atomic_kind_e'($urandom_range(3));
+    size = kind == AtomicCompare ? $urandom_range(5, 1) : $urandom_range(3);
+    length = kind == AtomicCompare ? (1 << size) / 2 : 1 << size;
+    return atomic_fields(kind, atomic_op_e'($urandom_range(7)), 1'($urandom_range(1)), size,
+                         $urandom_range(LineBytes / length - 1) * length);
+  endfunction
+
+  // An atomic slot holds random data and strobes, since atomics ignore the strobes.
+  task automatic load_atomic(input int unsigned slot, input atomic_t fields);
+    slot_line[slot] = random_line();
+    slot_strb[slot] = {$urandom, $urandom};
+    slot_atomic[slot] = fields;
+  endtask
+
+  task automatic load_write(input int unsigned slot, input strb_t strb);
+    slot_line[slot] = random_line();
+    slot_strb[slot] = strb;
+    slot_atomic[slot] = '0;
+  endtask
+
+  // Makes the compare value of a Compare slot equal to the location in the given line.
+  task automatic make_match(input int unsigned slot, input line_t line);
+    int unsigned length;
+    int unsigned base;
+    length = (1 << slot_atomic[slot].size) / 2;
+    base = slot_atomic[slot].offset;
+    for (int unsigned i = 0; i < length; i++) begin
+      slot_line[slot][(base+i)*8+:8] = line[(base+i)*8+:8];
+    end
+  endtask
+
+  // WALK MODEL
+  typedef enum {
+    TargetRead,
+    TargetWrite,
+    TargetAtomic
+  } target_kind_e;
+
+  typedef struct {
+    target_kind_e kind;
+    int unsigned rslot;
+    int unsigned wslot;
+  } target_spec_t;
+
+  typedef struct {
+    line_t line;
+    bit error;
+  } return_expect_t;
+
+  typedef struct {
+    line_t line;
+    bit dirty;
+    bit poison;
+  } comp_expect_t;
+
+  typedef struct {
+    line_t line;
+    strb_t strb;
+  } part_expect_t;
+
+  bit model_on;  // the atomic cases check every observation against the model
+  return_expect_t return_expected[int unsigned];
+  bit done_expected[int unsigned];
+  comp_expect_t comp_expected[laddr_t];
+  part_expect_t part_expected[laddr_t];
+  bit atomic_rslot[int unsigned];
+  int unsigned performed_expected;
+  int unsigned atomic_error_expected;
+  int unsigned performed_seen;
+  int unsigned atomic_error_seen;
+  int unsigned done_seen;
+  int unsigned held_returns;
+  int unsigned kept_handovers;
+  int unsigned cycle;
+  int unsigned done_cycles[$];
+
+  function automatic target_spec_t target(input target_kind_e kind, input int unsigned rslot,
+                                          input int unsigned wslot);
+    target_spec_t spec;
+    spec.kind = kind;
+    spec.rslot = rslot;
+    spec.wslot = wslot;
+    return spec;
+  endfunction
+
+  function automatic line_t merge_write(input line_t line, input int unsigned slot);
+    line_t result;
+    result = line;
+    for (int unsigned byte_index = 0; byte_index < LineBytes; byte_index++) begin
+      if (slot_strb[slot][byte_index]) result[byte_index*8+:8] = slot_line[slot][byte_index*8+:8];
+    end
+    return result;
+  endfunction
+
+  // The line after the given targets when nothing fails.
+  function automatic line_t line_after(input line_t line, input target_spec_t targets[$]);
+    line_t current;
+    current = line;
+    foreach (targets[index]) begin
+      if (targets[index].kind == TargetWrite) begin
+        current = merge_write(current, targets[index].wslot);
+      end else if (targets[index].kind == TargetAtomic) begin
+        current = atomic_reference(current, slot_line[targets[index].wslot],
+                                   slot_atomic[targets[index].wslot]);
+      end
+    end
+    return current;
+  endfunction
+
+  // Expected returns, completions and the hand-off of one entry, walked in target order.
+  task automatic expect_walk(input laddr_t laddr, input line_t line, input bit fill_error,
+                             input bit poison, input bit source_dirty,
+                             input target_spec_t targets[$]);
+    line_t current;
+    strb_t strb;
+    bit error;
+    bit plain;
+    bit dirty;
+    current = line;
+    strb = '0;
+    error = fill_error || poison;
+    plain = 1'b0;
+    dirty = source_dirty || poison;
+    foreach (targets[index]) begin
+      int unsigned rslot;
+      int unsigned wslot;
+      rslot = targets[index].rslot;
+      wslot = targets[index].wslot;
+      case (targets[index].kind)
+        TargetRead: begin
+          return_expected[rslot] = '{line: current, error: error};
+        end
+        TargetWrite: begin
+          plain = 1'b1;
+          dirty = 1'b1;
+          current = merge_write(current, wslot);
+          strb |= slot_strb[wslot];
+        end
+        default: begin
+          dirty = 1'b1;
+          atomic_rslot[rslot] = 1'b1;
+          if (slot_atomic[wslot].kind != AtomicStore) begin
+            return_expected[rslot] = '{line: current, error: error};
+          end
+          done_expected[wslot] = error;
+          if (error) begin
+            atomic_error_expected++;
+          end else begin
+            performed_expected++;
+            current = atomic_reference(current, slot_line[wslot], slot_atomic[wslot]);
+          end
+        end
+      endcase
+    end
+    if (fill_error) begin
+      if (plain) part_expected[laddr] = '{line: current, strb: strb};
+    end else begin
+      comp_expected[laddr] = '{line: current, dirty: dirty, poison: poison};
+    end
+  endtask
+
+  task automatic clear_model();
+    return_expected.delete();
+    done_expected.delete();
+    comp_expected.delete();
+    part_expected.delete();
+    atomic_rslot.delete();
+    performed_expected = 0;
+    atomic_error_expected = 0;
+    performed_seen = 0;
+    atomic_error_seen = 0;
+    done_seen = 0;
+    held_returns = 0;
+    kept_handovers = 0;
+    done_cycles.delete();
+    clear_records();
+  endtask
+
+  task automatic expect_model(input string name, input int unsigned entries);
+    repeat (4) @(negedge clk);
+    check(return_expected.num() == 0, $sformatf("%s: %0d returns missing", name,
+          return_expected.num()));
+    check(done_expected.num() == 0, $sformatf("%s: %0d completions missing", name,
+          done_expected.num()));
+    check(comp_expected.num() == 0, $sformatf("%s: %0d hand-offs missing", name,
+          comp_expected.num()));
+    check(part_expected.num() == 0, $sformatf("%s: %0d partial lines missing", name,
+          part_expected.num()));
+    check(performed_seen == performed_expected && atomic_error_seen == atomic_error_expected,
+          $sformatf("%s: %0d performed and %0d error events, expected %0d and %0d", name,
+          performed_seen, atomic_error_seen, performed_expected, atomic_error_expected));
+    check(credit_count == entries, $sformatf("%s: %0d credits returned, expected %0d", name,
+          credit_count, entries));
+    check(lines_valid == '0, $sformatf("%s: entries left valid", name));
+  endtask
+
+  // Every observation must be expected. Returns and hand-offs of failed fills are checked for
+  // the error alone, and partial lines on their strobed bytes.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cycle = 0;
+    end else begin
+      cycle++;
+      if (fill_ret_valid && ret_ready && model_on) begin
+        if (!return_expected.exists(fill_ret.rslot)) begin
+          errors++;
+          $error("return to slot %0d not expected", fill_ret.rslot);
+        end else begin
+          return_expect_t expected;
+          expected = return_expected[fill_ret.rslot];
+          if (fill_ret.error != expected.error || !expected.error && fill_ret.line != expected.line) begin
+            errors++;
+            $error("return to slot %0d: error %0d, expected %0d%s", fill_ret.rslot, fill_ret.error,
+                   expected.error, fill_ret.line == expected.line ? "" : ", line differs");
+          end
+          return_expected.delete(fill_ret.rslot);
+        end
+      end
+      if (fill_ret_valid && !ret_ready && atomic_rslot.exists(fill_ret.rslot)) held_returns++;
+      if (atomic_done_valid) begin
+        done_seen++;
+        done_cycles.push_back(cycle);
+        if (!done_expected.exists(atomic_done.wslot)) begin
+          errors++;
+          $error("completion of write slot %0d not expected", atomic_done.wslot);
+        end else begin
+          if (atomic_done.error != done_expected[atomic_done.wslot]) begin
+            errors++;
+            $error("completion of write slot %0d: error %0d, expected %0d", atomic_done.wslot,
+                   atomic_done.error, done_expected[atomic_done.wslot]);
+          end
+          done_expected.delete(atomic_done.wslot);
+        end
+      end
+      if (comp_valid && comp_ready && model_on) begin
+        if (!comp_expected.exists(comp.laddr)) begin
+          errors++;
+          $error("hand-off of %h not expected", comp.laddr);
+        end else begin
+          comp_expect_t expected;
+          expected = comp_expected[comp.laddr];
+          if (comp.line != expected.line || comp.dirty != expected.dirty ||
+              comp.poison != expected.poison || comp.clean_fill || comp.prefetch || comp.ack) begin
+            errors++;
+            $error("hand-off of %h: dirty %0d poison %0d clean %0d, expected %0d %0d 0%s",
+                   comp.laddr, comp.dirty, comp.poison, comp.clean_fill, expected.dirty,
+                   expected.poison, comp.line == expected.line ? "" : ", line differs");
+          end
+          comp_expected.delete(comp.laddr);
+        end
+      end
+      if (wb_part_valid && model_on) begin
+        if (!part_expected.exists(wb_part.laddr)) begin
+          errors++;
+          $error("partial line of %h not expected", wb_part.laddr);
+        end else begin
+          part_expect_t expected;
+          bit same;
+          expected = part_expected[wb_part.laddr];
+          same = wb_part.strb == expected.strb;
+          for (int unsigned byte_index = 0; byte_index < LineBytes; byte_index++) begin
+            if (expected.strb[byte_index] &&
+                wb_part.line[byte_index*8+:8] != expected.line[byte_index*8+:8]) same = 1'b0;
+          end
+          if (!same) begin
+            errors++;
+            $error("partial line of %h differs", wb_part.laddr);
+          end
+          part_expected.delete(wb_part.laddr);
+        end
+      end
+      if (events.atomic_performed) performed_seen++;
+      if (events.atomic_error) atomic_error_seen++;
+      if (u_mshr.u_walker.at_feed && u_mshr.u_walker.at_last_q &&
+          !u_mshr.u_walker.atomic_handover_ok_i) begin
+        kept_handovers++;
+      end
+    end
+  end
+
+  // Random readiness of cf_comp and the return port while stall is set.
+  bit stall;
+
+  always @(negedge clk) begin
+    if (stall) begin
+      comp_ready = $urandom_range(2) != 0;
+      ret_ready  = $urandom_range(3) != 0;
+    end
+  end
+
+  task automatic stop_stall();
+    stall = 1'b0;
+    comp_ready = 1'b1;
+    ret_ready = 1'b1;
+  endtask
+
+  // ATOMIC CASES
+  task automatic send_target(input bit alloc, input laddr_t laddr, input mshr_idx_t idx,
+                             input target_spec_t spec, input mshr_src_e src, input bit dirty);
+    mshr_req_t next;
+    next = '0;
+    next.alloc = alloc;
+    next.idx = idx;
+    next.laddr = laddr;
+    next.part = part_t'(1);
+    next.src = src;
+    next.dirty = dirty;
+    next.write = spec.kind != TargetRead;
+    next.atomic = spec.kind == TargetAtomic;
+    next.rslot = rslot_t'(spec.rslot);
+    next.wslot = wslot_t'(spec.wslot);
+    req_valid = 1'b1;
+    req = next;
+    @(negedge clk);
+    req_valid = 1'b0;
+    req = '0;
+  endtask
+
+  // The first target comes with the allocation, the others join.
+  task automatic open_entry(input mshr_src_e src, input bit dirty, input laddr_t laddr,
+                            input target_spec_t targets[$], output mshr_idx_t idx);
+    check(free_valid, "no free entry");
+    idx = free_idx;
+    read_sent[idx] = 1'b0;
+    foreach (targets[index]) begin
+      send_target(index == 0, laddr, idx, targets[index], src, dirty);
+    end
+  endtask
+
+  task automatic fill(input mshr_idx_t idx, input line_t line, input bit lower_error,
+                      input bit upper_error);
+    wait_read(idx);
+    beat(idx, 1'b0, lower_error, line[0+:BeatBits]);
+    beat(idx, 1'b1, upper_error, line[BeatBits+:BeatBits]);
+  endtask
+
+  // One atomic alone on a cached line, for a spread of types, sizes, offsets and orders.
+  task automatic case_atomic_alone();
+    atomic_t list[$];
+    list.push_back(atomic_fields(AtomicLoad, AtomicAdd, 1'b0, 3, 8));
+    list.push_back(atomic_fields(AtomicLoad, AtomicAdd, 1'b1, 2, 52));
+    list.push_back(atomic_fields(AtomicStore, AtomicSmax, 1'b1, 2, 36));
+    list.push_back(atomic_fields(AtomicStore, AtomicSmin, 1'b0, 3, 56));
+    list.push_back(atomic_fields(AtomicLoad, AtomicUmax, 1'b1, 3, 24));
+    list.push_back(atomic_fields(AtomicLoad, AtomicUmin, 1'b0, 0, 17));
+    list.push_back(atomic_fields(AtomicLoad, AtomicClr, 1'b0, 2, 20));
+    list.push_back(atomic_fields(AtomicStore, AtomicEor, 1'b1, 3, 0));
+    list.push_back(atomic_fields(AtomicLoad, AtomicSet, 1'b0, 1, 46));
+    list.push_back(atomic_fields(AtomicSwap, AtomicAdd, 1'b0, 1, 62));
+    list.push_back(atomic_fields(AtomicSwap, AtomicAdd, 1'b0, 3, 32));
+    list.push_back(atomic_fields(AtomicCompare, AtomicAdd, 1'b0, 5, 32));
+    list.push_back(atomic_fields(AtomicCompare, AtomicAdd, 1'b0, 5, 16));
+    list.push_back(atomic_fields(AtomicCompare, AtomicAdd, 1'b0, 2, 6));
+    list.push_back(atomic_fields(AtomicCompare, AtomicAdd, 1'b0, 1, 41));
+    list.push_back(atomic_fields(AtomicCompare, AtomicAdd, 1'b0, 4, 8));
+    clear_model();
+    foreach (list[index]) begin
+      mshr_idx_t idx;
+      laddr_t laddr;
+      line_t old_line;
+      target_spec_t targets[$];
+      laddr = laddr_t'(32'h1000 + 32'h40 * index);
+      old_line = random_line();
+      load_atomic(1, list[index]);
+      if (list[index].kind == AtomicCompare && index % 2 == 1) make_match(1, old_line);
+      targets = '{target(TargetAtomic, 30, 1)};
+      expect_walk(laddr, old_line, 1'b0, 1'b0, 1'b0, targets);
+      open_entry(SrcCache, 1'b0, laddr, targets, idx);
+      cache_line(idx, old_line, 1'b0);
+      wait_free(idx);
+    end
+    expect_model("atomic alone", list.size());
+  endtask
+
+  // An atomic alone on a miss is never a fast fill.
+  task automatic case_atomic_miss();
+    mshr_idx_t idx;
+    laddr_t laddr = laddr_t'(32'h1800);
+    line_t line;
+    target_spec_t targets[$];
+    clear_model();
+    line = random_line();
+    load_atomic(2, atomic_fields(AtomicLoad, AtomicAdd, 1'b0, 3, 40));
+    targets = '{target(TargetAtomic, 31, 2)};
+    expect_walk(laddr, line, 1'b0, 1'b0, 1'b0, targets);
+    open_entry(SrcMemory, 1'b0, laddr, targets, idx);
+    fill(idx, line, 1'b0, 1'b0);
+    wait_free(idx);
+    expect_model("atomic miss", 1);
+    check(fill_count == 1, "atomic miss: no fill event");
+  endtask
+
+  // Reads, writes and atomics in one list. Writes and atomics overlap, so each one sees
+  // the one before it, and the compares match the line as the targets before them leave it.
+  task automatic case_atomic_mixed(input bit stalled, input bit atomic_last);
+    mshr_idx_t idx;
+    laddr_t laddr;
+    line_t line;
+    target_spec_t targets[$];
+    string name;
+    laddr = laddr_t'(32'h2000 + 32'h40 * {stalled, atomic_last});
+    name = $sformatf("atomic mixed, stalled %0d, atomic last %0d", stalled, atomic_last);
+    clear_model();
+    line = random_line();
+    load_write(3, strb_t'(64'h0000_0000_0000_ffff));
+    load_atomic(4, atomic_fields(AtomicLoad, AtomicAdd, 1'b0, 3, 8));
+    load_atomic(5, atomic_fields(AtomicSwap, AtomicAdd, 1'b0, 2, 12));
+    load_write(6, strb_t'(64'h0000_0000_0000_3000));
+    load_atomic(7, atomic_fields(AtomicCompare, AtomicAdd, 1'b0, 3, 8));
+    load_atomic(8, atomic_fields(AtomicStore, AtomicUmax, 1'b1, 1, 14));
+    targets = '{
+        target(TargetRead, 20, 0),
+        target(TargetWrite, 0, 3),
+        target(TargetAtomic, 21, 4),
+        target(TargetRead, 22, 0),
+        target(TargetAtomic, 23, 5),
+        target(TargetWrite, 0, 6),
+        target(TargetAtomic, 24, 7),
+        target(TargetRead, 25, 0)
+    };
+    if (atomic_last) targets[7] = target(TargetAtomic, 26, 8);
+    make_match(7, line_after(line, targets[0:5]));
+    expect_walk(laddr, line, 1'b0, 1'b0, 1'b0, targets);
+    open_entry(SrcMemory, 1'b0, laddr, targets, idx);
+    stall = stalled;
+    fill(idx, line, 1'b0, 1'b0);
+    wait_free(idx);
+    stop_stall();
+    expect_model(name, 1);
+  endtask
+
+  // Two atomics on one location: the second sees the first's result. As the last two targets
+  // the second is handed over, and before a read the read sees both.
+  task automatic case_two_atomics(input bit read_after);
+    mshr_idx_t idx;
+    laddr_t laddr;
+    line_t line;
+    target_spec_t targets[$];
+    string name;
+    laddr = laddr_t'(read_after ? 32'h2200 : 32'h2240);
+    name = $sformatf("two atomics, read after %0d", read_after);
+    clear_model();
+    line = random_line();
+    load_atomic(9, atomic_fields(AtomicLoad, AtomicAdd, 1'b0, 2, 40));
+    load_atomic(10, atomic_fields(AtomicLoad, AtomicAdd, 1'b0, 2, 40));
+    targets = '{target(TargetAtomic, 27, 9), target(TargetAtomic, 28, 10)};
+    if (read_after) targets.push_back(target(TargetRead, 29, 0));
+    expect_walk(laddr, line, 1'b0, 1'b0, 1'b1, targets);
+    open_entry(SrcCache, 1'b1, laddr, targets, idx);
+    cache_line(idx, line, 1'b0);
+    wait_free(idx);
+    expect_model(name, 1);
+  endtask
+
+  // A failed fill answers every atomic with an error, and the partial line carries the
+  // plain writes alone, or is not sent when there are none.
+  task automatic case_atomic_fill_error(input bit plain);
+    mshr_idx_t idx;
+    laddr_t laddr;
+    line_t line;
+    target_spec_t targets[$];
+    string name;
+    laddr = laddr_t'(plain ? 32'h2400 : 32'h2440);
+    name = $sformatf("atomic fill error, plain writes %0d", plain);
+    clear_model();
+    line = random_line();
+    load_write(11, strb_t'(64'h0000_0000_0000_00ff));
+    load_atomic(12, atomic_fields(AtomicLoad, AtomicAdd, 1'b0, 3, 0));
+    load_atomic(13, atomic_fields(AtomicStore, AtomicSet, 1'b0, 3, 8));
+    load_atomic(14, atomic_fields(AtomicCompare, AtomicAdd, 1'b0, 5, 0));
+    make_match(14, line);
+    targets = '{
+        target(TargetAtomic, 32, 12),
+        target(TargetRead, 33, 0),
+        target(TargetAtomic, 34, 13),
+        target(TargetAtomic, 35, 14)
+    };
+    if (plain) begin
+      targets.push_front(target(TargetWrite, 0, 11));
+      targets.push_back(target(TargetWrite, 0, 11));
+    end
+    expect_walk(laddr, line, 1'b1, 1'b0, 1'b0, targets);
+    open_entry(SrcMemory, 1'b0, laddr, targets, idx);
+    fill(idx, line, 1'b0, 1'b1);
+    wait_free(idx);
+    expect_model(name, 1);
+    check(part_count == 32'(plain), $sformatf("%s: %0d partial lines", name, part_count));
+    check(comp_count == 0, $sformatf("%s: %0d hand-offs", name, comp_count));
+  endtask
+
+  // A poisoned line keeps its data and poison, and its atomics answer with an error.
+  task automatic case_atomic_poisoned();
+    mshr_idx_t idx;
+    laddr_t laddr = laddr_t'(32'h2600);
+    line_t line;
+    target_spec_t targets[$];
+    clear_model();
+    line = random_line();
+    load_atomic(15, atomic_fields(AtomicLoad, AtomicAdd, 1'b0, 3, 16));
+    load_atomic(16, atomic_fields(AtomicCompare, AtomicAdd, 1'b0, 3, 16));
+    make_match(16, line);
+    load_atomic(17, atomic_fields(AtomicStore, AtomicEor, 1'b0, 0, 3));
+    targets = '{
+        target(TargetAtomic, 36, 15),
+        target(TargetRead, 37, 0),
+        target(TargetAtomic, 38, 16),
+        target(TargetAtomic, 39, 17)
+    };
+    expect_walk(laddr, line, 1'b0, 1'b1, 1'b1, targets);
+    open_entry(SrcCache, 1'b1, laddr, targets, idx);
+    cache_line(idx, line, 1'b1);
+    wait_free(idx);
+    expect_model("atomic poisoned", 1);
+  endtask
+
+  // A bad copy of a clean line is read again, and the atomic is performed on the new copy.
+  task automatic case_atomic_refetch();
+    mshr_idx_t idx;
+    laddr_t laddr = laddr_t'(32'h2800);
+    line_t bad_line;
+    line_t line;
+    target_spec_t targets[$];
+    clear_model();
+    bad_line = random_line();
+    line = random_line();
+    load_atomic(18, atomic_fields(AtomicCompare, AtomicAdd, 1'b0, 4, 24));
+    make_match(18, line);
+    load_atomic(19, atomic_fields(AtomicLoad, AtomicSmax, 1'b1, 3, 48));
+    targets = '{target(TargetAtomic, 40, 18), target(TargetAtomic, 41, 19)};
+    expect_walk(laddr, line, 1'b0, 1'b0, 1'b0, targets);
+    open_entry(SrcCache, 1'b0, laddr, targets, idx);
+    cache_line(idx, bad_line, 1'b1);
+    fill(idx, line, 1'b0, 1'b0);
+    wait_free(idx);
+    expect_model("atomic refetch", 1);
+  endtask
+
+  // Entries with one random atomic each, whose lines arrive back to back. Without stalls
+  // the walker completes one every three cycles. With stalls, results and hand-offs wait.
+  task automatic case_atomic_stream(input bit stalled, input int unsigned entries);
+    mshr_idx_t idx[$];
+    line_t lines[$];
+    laddr_t laddr;
+    string name;
+    int unsigned widest;
+    name = $sformatf("atomic stream, stalled %0d", stalled);
+    clear_model();
+    for (int unsigned entry = 0; entry < entries; entry++) begin
+      target_spec_t targets[$];
+      mshr_idx_t entry_idx;
+      laddr = laddr_t'(32'h3000 + 32'h40 * entry + 32'h1000 * stalled);
+      lines.push_back(random_line());
+      load_atomic(entry, random_atomic());
+      if (slot_atomic[entry].kind == AtomicCompare && $urandom_range(1)) begin
+        make_match(entry, lines[entry]);
+      end
+      targets = '{target(TargetAtomic, entry, entry)};
+      expect_walk(laddr, lines[entry], 1'b0, 1'b0, 1'b0, targets);
+      open_entry(SrcCache, 1'b0, laddr, targets, entry_idx);
+      idx.push_back(entry_idx);
+    end
+    stall = stalled;
+    for (int unsigned entry = 0; entry < entries; entry++) begin
+      cache_line(idx[entry], lines[entry], 1'b0);
+    end
+    for (int unsigned entry = 0; entry < entries; entry++) begin
+      wait_free(idx[entry]);
+    end
+    stop_stall();
+    expect_model(name, entries);
+    widest = 0;
+    for (int unsigned done = 1; done < done_cycles.size(); done++) begin
+      if (done_cycles[done] - done_cycles[done-1] > widest) begin
+        widest = done_cycles[done] - done_cycles[done-1];
+      end
+    end
+    $display("%s: %0d completions, widest gap %0d cycles, %0d returns held, %0d kept",
+             name, done_seen, widest, held_returns, kept_handovers);
+    if (!stalled) begin
+      check(widest <= 3, $sformatf("%s: completions %0d cycles apart, expected at most 3",
+            name, widest));
+    end
+  endtask
+
+  // Several mixed entries at once under random stalls, checked against the model.
+  task automatic case_atomic_random(input int unsigned rounds);
+    int unsigned held;
+    int unsigned kept;
+    held = 0;
+    kept = 0;
+    for (int unsigned round = 0; round < rounds; round++) begin
+      mshr_idx_t idx[4];
+      line_t lines[4];
+      int unsigned slot;
+      int unsigned rslot;
+      clear_model();
+      slot = 0;
+      rslot = 0;
+      for (int unsigned entry = 0; entry < 4; entry++) begin
+        target_spec_t targets[$];
+        laddr_t laddr;
+        int unsigned count;
+        laddr = laddr_t'(32'h8000 + 32'h40 * entry + 32'h100 * round);
+        lines[entry] = random_line();
+        count = $urandom_range(Cfg.MshrTargets, 1);
+        for (int unsigned position = 0; position < count; position++) begin
+          case ($urandom_range(2))
+            0: targets.push_back(target(TargetRead, rslot, 0));
+            1: begin
+              load_write(slot, {$urandom, $urandom} & {$urandom, $urandom});
+              targets.push_back(target(TargetWrite, 0, slot));
+              slot++;
+            end
+            default: begin
+              load_atomic(slot, random_atomic());
+              if (slot_atomic[slot].kind == AtomicCompare && $urandom_range(1)) begin
+                make_match(slot, line_after(lines[entry], targets));
+              end
+              targets.push_back(target(TargetAtomic, rslot, slot));
+              slot++;
+            end
+          endcase
+          rslot++;
+        end
+        expect_walk(laddr, lines[entry], 1'b0, 1'b0, 1'b0, targets);
+        open_entry(SrcCache, 1'b0, laddr, targets, idx[entry]);
+      end
+      stall = 1'b1;
+      for (int unsigned entry = 0; entry < 4; entry++) begin
+        cache_line(idx[entry], lines[entry], 1'b0);
+      end
+      for (int unsigned entry = 0; entry < 4; entry++) begin
+        wait_free(idx[entry]);
+      end
+      stop_stall();
+      expect_model($sformatf("atomic random, round %0d", round), 4);
+      held += held_returns;
+      kept += kept_handovers;
+    end
+    $display("atomic random: %0d returns held, %0d hand-overs kept by the walker", held, kept);
+    check(held > 0, "atomic random: no atomic return was held");
+  endtask
+
   // SEQUENCE
   initial begin
     errors = 0;
@@ -772,6 +1535,9 @@ module tb_cf_mshr;
       void'($urandom(seed));
     end
     read_sent  = '0;
+    stall      = 1'b0;
+    model_on   = 1'b0;
+    reset_slots();
     busy_valid = '0;
     busy_laddr = '0;
     idle();
@@ -803,6 +1569,23 @@ module tb_cf_mshr;
     case_join_at_issue(1'b0);
     case_join_at_issue(1'b1);
     case_issue_order();
+
+    model_on = 1'b1;
+    case_atomic_alone();
+    case_atomic_miss();
+    case_atomic_mixed(1'b0, 1'b0);
+    case_atomic_mixed(1'b0, 1'b1);
+    case_atomic_mixed(1'b1, 1'b0);
+    case_atomic_mixed(1'b1, 1'b1);
+    case_two_atomics(1'b0);
+    case_two_atomics(1'b1);
+    case_atomic_fill_error(1'b1);
+    case_atomic_fill_error(1'b0);
+    case_atomic_poisoned();
+    case_atomic_refetch();
+    case_atomic_stream(1'b0, 12);
+    case_atomic_stream(1'b1, 12);
+    case_atomic_random(12);
 
     if (errors == 0) begin
       $display("TEST PASSED");
