@@ -19,65 +19,39 @@ module cf_mshr_atomic
     output ctx_t  out_ctx_o
 );
 
-  // Every location lies in one aligned 16-byte chunk of the line, because it is at most 16
-  // bytes long and aligned to its length. Both stages work on that chunk through one rotation
-  // amount. Going down by it, the location of a Store, Load or Swap lands in bytes 0 to 7 as a
-  // number whose most significant byte is byte 7, and a Compare location lands in bytes 0 up.
-  // The result goes back up by the same amount.
-  localparam int unsigned ChunkBytes = 16;
+  // A Store, Load or Swap location lies in one aligned 8-byte word. Its old value and operand
+  // are registered as 64-bit numbers whose most significant byte is byte 7, with zeros below
+  // a shorter location, so the sum wraps at the size and the comparisons need no size. A
+  // Compare needs no numbers: the bytes are compared in place and the swap value is taken
+  // from the other half of the window in the second stage.
   localparam int unsigned WordBytes = 8;
+  localparam int unsigned HalfBytes = LineBytes / 2;
+  localparam int unsigned Lengths = 5;  // 1, 2, 4, 8 and 16 bytes
 
-  typedef logic [ChunkBytes-1:0][7:0] chunk_t;
+  typedef logic [WordBytes-1:0][7:0] word_t;
   typedef logic [LineBytes-1:0][7:0] line_bytes_t;
-  typedef logic [3:0] rot_t;
-
-  function automatic chunk_t rotate_down(chunk_t value, rot_t amount);
-    chunk_t moved;
-    rot_t   source;
-    for (int unsigned byte_index = 0; byte_index < ChunkBytes; byte_index++) begin
-      source = rot_t'(byte_index) + amount;
-      moved[byte_index] = value[source];
-    end
-    return moved;
-  endfunction
-
-  function automatic chunk_t rotate_up(chunk_t value, rot_t amount);
-    chunk_t moved;
-    rot_t   source;
-    for (int unsigned byte_index = 0; byte_index < ChunkBytes; byte_index++) begin
-      source = rot_t'(byte_index) - amount;
-      moved[byte_index] = value[source];
-    end
-    return moved;
-  endfunction
-
-  function automatic chunk_t reverse(chunk_t value);
-    chunk_t reversed;
-    for (int unsigned byte_index = 0; byte_index < ChunkBytes; byte_index++) begin
-      reversed[byte_index] = value[ChunkBytes-1-byte_index];
-    end
-    return reversed;
-  endfunction
+  typedef logic [HalfBytes-1:0][7:0] half_t;
+  typedef logic [WordBytes*8-1:0] number_t;
+  typedef logic [2:0] byte_index_t;
 
   // STAGE 1: LANES
-  logic                             compare;
-  logic        [               2:0] length_log;  // location of 1 to 16 bytes
-  logic        [               4:0] length;
-  logic        [LineOffsetWidth-1:0] swap_offset;
-  rot_t                             rot;
-  line_bytes_t                      line_bytes;
-  line_bytes_t                      data_bytes;
-  chunk_t                           line_chunk;
-  chunk_t                           data_chunk;
-  chunk_t                           swap_chunk;
-  chunk_t                           line_down;
-  chunk_t                           data_down;
-  chunk_t                           line_number;
-  chunk_t                           data_number;
-  chunk_t                           old_value;
-  chunk_t                           operand_value;
-  chunk_t                           swap_value;
-  logic        [     LineBytes-1:0] location;
+  logic                                 compare;
+  logic        [                   2:0] length_log;
+  logic        [           Lengths-1:0] length;  // one-hot
+  logic        [LineOffsetWidth-1:0]    length_mask;  // offset bits inside the location
+  byte_index_t                          word_offset;
+  line_bytes_t                          line_bytes;
+  line_bytes_t                          data_bytes;
+  word_t                                line_word;
+  word_t                                data_word;
+  word_t                                line_down;
+  word_t                                data_down;
+  number_t                              old_number_in;
+  number_t                              operand_number_in;
+  logic        [         LineBytes-1:0] location;
+  logic        [         LineBytes-1:0] equal;
+  byte_index_t [         WordBytes-1:0] place;  // byte of the result that goes to each word byte
+  half_t                                data_half;
 
   assign compare = in_atomic_i.kind == AtomicCompare;
 
@@ -89,68 +63,93 @@ module cf_mshr_atomic
     end
   end
 
-  assign length = 5'd1 << length_log;
-
-  // The swap value fills the other half of the outbound window.
-  assign swap_offset = in_atomic_i.offset ^ LineOffsetWidth'(length);
-
-  always_comb begin
-    if (compare) begin
-      rot = in_atomic_i.offset[3:0];
-    end else if (in_atomic_i.big_endian) begin
-      rot = in_atomic_i.offset[3:0] + rot_t'(8);
-    end else begin
-      rot = in_atomic_i.offset[3:0] + rot_t'(length) + rot_t'(8);
-    end
-  end
+  assign length = Lengths'(1) << length_log;
+  assign length_mask = LineOffsetWidth'({length[4], length[4:3] != '0, length[4:2] != '0,
+                                         length[4:1] != '0});
+  assign word_offset = in_atomic_i.offset[2:0];
 
   assign line_bytes = in_line_i;
   assign data_bytes = in_data_i;
-  assign line_chunk = line_bytes[in_atomic_i.offset[5:4]*ChunkBytes+:ChunkBytes];
-  assign data_chunk = data_bytes[in_atomic_i.offset[5:4]*ChunkBytes+:ChunkBytes];
-  assign swap_chunk = data_bytes[swap_offset[5:4]*ChunkBytes+:ChunkBytes];
+  assign line_word = line_bytes[in_atomic_i.offset[5:3]*WordBytes+:WordBytes];
+  assign data_word = data_bytes[in_atomic_i.offset[5:3]*WordBytes+:WordBytes];
 
-  assign line_down = rotate_down(line_chunk, rot);
-  assign data_down = rotate_down(data_chunk, rot);
-  assign line_number = in_atomic_i.big_endian ? reverse(line_down) : line_down;
-  assign data_number = in_atomic_i.big_endian ? reverse(data_down) : data_down;
-  assign swap_value = rotate_down(swap_chunk, swap_offset[3:0]);
-
-  // Bytes outside the location are zero, so the numbers are left-aligned in 64 bits.
+  // The location moves down to byte 0 of the word, bytes past it become zero, and the
+  // number is formed in its byte order.
   always_comb begin
-    old_value = '0;
-    operand_value = '0;
-    for (int unsigned byte_index = 0; byte_index < ChunkBytes; byte_index++) begin
-      if (compare) begin
-        if (byte_index < 32'(length)) begin
-          old_value[byte_index]     = line_down[byte_index];
-          operand_value[byte_index] = data_down[byte_index];
-        end
-      end else if (byte_index < WordBytes && byte_index >= WordBytes - 32'(length)) begin
-        old_value[byte_index]     = line_number[byte_index];
-        operand_value[byte_index] = data_number[byte_index];
+    byte_index_t source;
+    for (int unsigned index = 0; index < WordBytes; index++) begin
+      source = byte_index_t'(index) + word_offset;
+      line_down[index] = line_word[source];
+      data_down[index] = data_word[source];
+      if (index >= 2 && length[1:0] != '0 || index >= 4 && length[2] || index == 1 && length[0]) begin
+        line_down[index] = '0;
+        data_down[index] = '0;
       end
     end
   end
 
   always_comb begin
-    for (int unsigned byte_index = 0; byte_index < LineBytes; byte_index++) begin
-      location[byte_index] = ((LineOffsetWidth'(byte_index) ^ in_atomic_i.offset) &
-                              ~LineOffsetWidth'(length - 5'd1)) == '0;
+    old_number_in = '0;
+    operand_number_in = '0;
+    for (int unsigned index = 0; index < WordBytes; index++) begin
+      if (in_atomic_i.big_endian) begin
+        old_number_in[index*8+:8]     = line_down[WordBytes-1-index];
+        operand_number_in[index*8+:8] = data_down[WordBytes-1-index];
+      end else if (length[0]) begin
+        if (index == 7) begin
+          old_number_in[index*8+:8]     = line_down[0];
+          operand_number_in[index*8+:8] = data_down[0];
+        end
+      end else if (length[1]) begin
+        if (index >= 6) begin
+          old_number_in[index*8+:8]     = line_down[index-6];
+          operand_number_in[index*8+:8] = data_down[index-6];
+        end
+      end else if (length[2]) begin
+        if (index >= 4) begin
+          old_number_in[index*8+:8]     = line_down[index-4];
+          operand_number_in[index*8+:8] = data_down[index-4];
+        end
+      end else begin
+        old_number_in[index*8+:8]     = line_down[index];
+        operand_number_in[index*8+:8] = data_down[index];
+      end
     end
   end
 
-  logic                 stage_valid_q;
-  line_t                stage_line_q;
-  logic [LineBytes-1:0] stage_location_q;
-  chunk_t               stage_old_q;
-  chunk_t               stage_operand_q;
-  chunk_t               stage_swap_q;
-  rot_t                 stage_rot_q;
-  atomic_kind_e         stage_kind_q;
-  atomic_op_e           stage_op_q;
-  logic                 stage_big_endian_q;
-  ctx_t                 stage_ctx_q;
+  // Word byte q holds location byte q - offset, which is number byte 7 - i under big endian
+  // and 8 - L + i under little endian.
+  always_comb begin
+    byte_index_t location_byte;
+    byte_index_t shift;
+    shift = length[0] ? 3'd7 : length[1] ? 3'd6 : length[2] ? 3'd4 : 3'd0;
+    for (int unsigned index = 0; index < WordBytes; index++) begin
+      location_byte = byte_index_t'(index) - word_offset;
+      place[index] = in_atomic_i.big_endian ? 3'd7 - location_byte : location_byte + shift;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned index = 0; index < LineBytes; index++) begin
+      location[index] = ((LineOffsetWidth'(index) ^ in_atomic_i.offset) & ~length_mask) == '0;
+      equal[index] = line_bytes[index] == data_bytes[index];
+    end
+  end
+
+  assign data_half = data_bytes[in_atomic_i.offset[5]*HalfBytes+:HalfBytes];
+
+  logic                                 stage_valid_q;
+  line_t                                stage_line_q;
+  logic        [         LineBytes-1:0] stage_location_q;
+  logic        [         LineBytes-1:0] stage_equal_q;
+  number_t                              stage_old_q;
+  number_t                              stage_operand_q;
+  half_t                                stage_half_q;
+  byte_index_t [         WordBytes-1:0] stage_place_q;
+  logic        [           Lengths-1:0] stage_length_q;
+  atomic_kind_e                         stage_kind_q;
+  atomic_op_e                           stage_op_q;
+  ctx_t                                 stage_ctx_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -162,38 +161,91 @@ module cf_mshr_atomic
 
   always_ff @(posedge clk_i) begin
     if (in_valid_i) begin
-      stage_line_q       <= in_line_i;
-      stage_location_q   <= location;
-      stage_old_q        <= old_value;
-      stage_operand_q    <= operand_value;
-      stage_swap_q       <= swap_value;
-      stage_rot_q        <= rot;
-      stage_kind_q       <= in_atomic_i.kind;
-      stage_op_q         <= in_atomic_i.op;
-      stage_big_endian_q <= in_atomic_i.big_endian;
-      stage_ctx_q        <= in_ctx_i;
+      stage_line_q     <= in_line_i;
+      stage_location_q <= location;
+      stage_equal_q    <= equal;
+      stage_old_q      <= old_number_in;
+      stage_operand_q  <= operand_number_in;
+      stage_half_q     <= data_half;
+      stage_place_q    <= place;
+      stage_length_q   <= length;
+      stage_kind_q     <= in_atomic_i.kind;
+      stage_op_q       <= in_atomic_i.op;
+      stage_ctx_q      <= in_ctx_i;
     end
   end
 
   // STAGE 2: ARITHMETIC AND MERGE
-  logic   [WordBytes*8-1:0] old_number;
-  logic   [WordBytes*8-1:0] operand_number;
-  logic   [WordBytes*8-1:0] sum;
-  logic                     signed_less;
-  logic                     unsigned_less;
-  logic   [WordBytes*8-1:0] result;
-  logic                     match;
-  logic                     written;
-  chunk_t                   result_chunk;
-  chunk_t                   placed;
-  line_bytes_t              merged;
+  // The adder and the comparators are written as log-depth trees, because a plain + and <
+  // are mapped as ripple chains that take the whole cycle.
+  localparam int unsigned NumberBits = WordBytes * 8;
+  localparam int unsigned LowBits = NumberBits - 1;
 
-  assign old_number = stage_old_q[WordBytes-1:0];
-  assign operand_number = stage_operand_q[WordBytes-1:0];
+  function automatic number_t prefix_sum(number_t a, number_t b);
+    number_t generate_bits;
+    number_t propagate_bits;
+    number_t next_generate;
+    number_t next_propagate;
+    generate_bits  = a & b;
+    propagate_bits = a ^ b;
+    for (int unsigned span = 1; span < NumberBits; span *= 2) begin
+      next_generate  = generate_bits;
+      next_propagate = propagate_bits;
+      for (int unsigned bit_index = span; bit_index < NumberBits; bit_index++) begin
+        next_generate[bit_index] = generate_bits[bit_index] ||
+            propagate_bits[bit_index] && generate_bits[bit_index-span];
+        next_propagate[bit_index] = propagate_bits[bit_index] && propagate_bits[bit_index-span];
+      end
+      generate_bits  = next_generate;
+      propagate_bits = next_propagate;
+    end
+    return a ^ b ^ {generate_bits[NumberBits-2:0], 1'b0};
+  endfunction
 
-  assign sum = old_number + operand_number;
-  assign signed_less = $signed(old_number) < $signed(operand_number);
-  assign unsigned_less = old_number < operand_number;
+  // Less of the bits below the sign, merged in pairs from the top.
+  function automatic logic low_less(logic [LowBits-1:0] a, logic [LowBits-1:0] b);
+    logic [LowBits-1:0] less;
+    logic [LowBits-1:0] equal_bits;
+    less       = ~a & b;
+    equal_bits = ~(a ^ b);
+    for (int unsigned width = LowBits; width > 1; width = (width + 1) / 2) begin
+      for (int unsigned pair = 0; pair < width / 2; pair++) begin
+        less[pair]       = less[2*pair+1] || equal_bits[2*pair+1] && less[2*pair];
+        equal_bits[pair] = equal_bits[2*pair+1] && equal_bits[2*pair];
+      end
+      if (width % 2 == 1) begin
+        less[width/2]       = less[width-1];
+        equal_bits[width/2] = equal_bits[width-1];
+      end
+    end
+    return less[0];
+  endfunction
+
+  number_t              old_number;
+  number_t              operand_number;
+  number_t              sum;
+  logic                 lower_less;
+  logic                 sign_equal;
+  logic                 signed_less;
+  logic                 unsigned_less;
+  number_t              result;
+  word_t                result_bytes;
+  word_t                placed;
+  line_bytes_t          swapped;
+  logic                 match;
+  logic                 written;
+  line_bytes_t          line_in;
+  line_bytes_t          merged;
+
+  assign old_number = stage_old_q;
+  assign operand_number = stage_operand_q;
+
+  assign sum = prefix_sum(old_number, operand_number);
+  assign lower_less = low_less(old_number[LowBits-1:0], operand_number[LowBits-1:0]);
+  assign sign_equal = old_number[LowBits] == operand_number[LowBits];
+  assign signed_less = old_number[LowBits] && !operand_number[LowBits] || sign_equal && lower_less;
+  assign unsigned_less = !old_number[LowBits] && operand_number[LowBits] ||
+      sign_equal && lower_less;
 
   always_comb begin
     case (stage_op_q)
@@ -211,26 +263,35 @@ module cf_mshr_atomic
     end
   end
 
-  assign match = stage_old_q == stage_operand_q;
-  assign written = stage_kind_q != AtomicCompare || match;
+  assign result_bytes = result;
 
   always_comb begin
-    if (stage_kind_q == AtomicCompare) begin
-      result_chunk = stage_swap_q;
-    end else if (stage_big_endian_q) begin
-      result_chunk = reverse({{(ChunkBytes - WordBytes) * 8{1'b0}}, result});
-    end else begin
-      result_chunk = {{(ChunkBytes - WordBytes) * 8{1'b0}}, result};
+    for (int unsigned index = 0; index < WordBytes; index++) begin
+      placed[index] = result_bytes[stage_place_q[index]];
     end
   end
 
-  assign placed = rotate_up(result_chunk, stage_rot_q);
+  // The swap value of location byte p is byte p XOR L, in the same half of the line.
+  always_comb begin
+    for (int unsigned index = 0; index < LineBytes; index++) begin
+      swapped[index] = '0;
+      for (int unsigned length_index = 0; length_index < Lengths; length_index++) begin
+        if (stage_length_q[length_index]) begin
+          swapped[index] = stage_half_q[(index^(1<<length_index))%HalfBytes];
+        end
+      end
+    end
+  end
+
+  assign match = (stage_equal_q | ~stage_location_q) == '1;
+  assign written = stage_kind_q != AtomicCompare || match;
+  assign line_in = stage_line_q;
 
   always_comb begin
-    merged = stage_line_q;
-    for (int unsigned byte_index = 0; byte_index < LineBytes; byte_index++) begin
-      if (stage_location_q[byte_index] && written) begin
-        merged[byte_index] = placed[byte_index%ChunkBytes];
+    merged = line_in;
+    for (int unsigned index = 0; index < LineBytes; index++) begin
+      if (stage_location_q[index] && written) begin
+        merged[index] = stage_kind_q == AtomicCompare ? swapped[index] : placed[index%WordBytes];
       end
     end
   end
