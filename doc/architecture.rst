@@ -2017,6 +2017,18 @@ over the walker at ``cf_comp``. The walker does not hand an entry over while
 the register or the arithmetic pipeline holds another one that could not drain
 in time.
 
+The RTL departs from this in three points. If the return port is busy in the
+cycle the data arrives, the walker keeps the old line on the port and copies
+the half of the write data that holds the outbound window, and it starts the
+arithmetic and reports the completion in the cycle the port takes the line.
+If the hand-off register could not take the result in time, the walker keeps
+the entry, waits for the result as for an atomic that is not the last target
+and hands the line off itself. For AtomicCompare the first stage registers the
+byte-by-byte equality of the line and the write data, with the half of the
+write data that holds the swap value, and the second stage reduces the
+equality over the location and writes the swap value on a match. The
+arithmetic and the hand-off register are placed in ``cf_mshr_handoff``.
+
 An entry with an atomic target has a write target, so it never takes the fast
 path, its fill is never a clean fill and so never a bypass candidate, and it is
 installed dirty once an atomic is performed, even when the atomic wrote
