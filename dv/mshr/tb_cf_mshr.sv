@@ -1165,18 +1165,24 @@ module tb_cf_mshr;
     end
   end
 
-  // Random readiness of cf_comp and the return port while stall is set.
+  // Random readiness of cf_comp and the return port while stall is set. Long stalls hold
+  // cf_comp off for eight cycles of every ten, so the hand-off register stays full.
   bit stall;
+  bit long_stall;
 
   always @(negedge clk) begin
     if (stall) begin
       comp_ready = $urandom_range(2) != 0;
       ret_ready  = $urandom_range(3) != 0;
     end
+    if (long_stall) begin
+      comp_ready = cycle % 10 >= 8;
+    end
   end
 
   task automatic stop_stall();
     stall = 1'b0;
+    long_stall = 1'b0;
     comp_ready = 1'b1;
     ret_ready = 1'b1;
   endtask
@@ -1424,18 +1430,19 @@ module tb_cf_mshr;
 
   // Entries with one random atomic each, whose lines arrive back to back. Without stalls
   // the walker completes one every three cycles. With stalls, results and hand-offs wait.
-  task automatic case_atomic_stream(input bit stalled, input int unsigned entries);
+  task automatic case_atomic_stream(input bit stalled, input int unsigned entries,
+                                    input bit held_off = 1'b0);
     mshr_idx_t idx[$];
     line_t lines[$];
     laddr_t laddr;
     string name;
     int unsigned widest;
-    name = $sformatf("atomic stream, stalled %0d", stalled);
+    name = $sformatf("atomic stream, stalled %0d, cf_comp held off %0d", stalled, held_off);
     clear_model();
     for (int unsigned entry = 0; entry < entries; entry++) begin
       target_spec_t targets[$];
       mshr_idx_t entry_idx;
-      laddr = laddr_t'(32'h3000 + 32'h40 * entry + 32'h1000 * stalled);
+      laddr = laddr_t'(32'h3000 + 32'h40 * entry + 32'h1000 * stalled + 32'h2000 * held_off);
       lines.push_back(random_line());
       load_atomic(entry, random_atomic());
       if (slot_atomic[entry].kind == AtomicCompare && $urandom_range(1)) begin
@@ -1447,6 +1454,7 @@ module tb_cf_mshr;
       idx.push_back(entry_idx);
     end
     stall = stalled;
+    long_stall = held_off;
     for (int unsigned entry = 0; entry < entries; entry++) begin
       cache_line(idx[entry], lines[entry], 1'b0);
     end
@@ -1463,7 +1471,9 @@ module tb_cf_mshr;
     end
     $display("%s: %0d completions, widest gap %0d cycles, %0d returns held, %0d kept",
              name, done_seen, widest, held_returns, kept_handovers);
-    if (!stalled) begin
+    if (held_off) begin
+      check(kept_handovers > 0, $sformatf("%s: no hand-over was kept by the walker", name));
+    end else if (!stalled) begin
       check(widest <= 3, $sformatf("%s: completions %0d cycles apart, expected at most 3",
             name, widest));
     end
@@ -1536,6 +1546,7 @@ module tb_cf_mshr;
     end
     read_sent  = '0;
     stall      = 1'b0;
+    long_stall = 1'b0;
     model_on   = 1'b0;
     reset_slots();
     busy_valid = '0;
@@ -1585,6 +1596,7 @@ module tb_cf_mshr;
     case_atomic_refetch();
     case_atomic_stream(1'b0, 12);
     case_atomic_stream(1'b1, 12);
+    case_atomic_stream(1'b0, 12, 1'b1);
     case_atomic_random(12);
 
     if (errors == 0) begin
