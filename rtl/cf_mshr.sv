@@ -869,7 +869,7 @@ module cf_mshr
 
   failed_prefetch_hands_off_nothing :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    comp_valid_o || wb_part_valid_o |-> !(prefetch_q[walk_idx] && error_q[walk_idx]));
+    walker_comp_valid || wb_part_valid_o |-> !(prefetch_q[walk_idx] && error_q[walk_idx]));
 
   credits_within_entries :
   assert property (@(posedge clk_i) disable iff (!rst_ni) walk_done |-> valid_q[walk_idx]);
