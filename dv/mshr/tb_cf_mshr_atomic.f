@@ -1,0 +1,5 @@
++incdir+${CF_ROOT}/rtl
+${CF_ROOT}/rtl/cf_pkg.sv
+-f ${CF_ROOT}/rtl/cf_common.f
+${CF_ROOT}/rtl/cf_mshr_atomic.sv
+${CF_ROOT}/dv/mshr/tb_cf_mshr_atomic.sv
