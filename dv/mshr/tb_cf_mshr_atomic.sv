@@ -350,15 +350,22 @@ module tb_cf_mshr_atomic;
   endfunction
 
   function automatic string describe(atomic_t atomic);
+    string order = "little";
+    if (atomic.big_endian) begin
+      order = "big";
+    end
     return $sformatf("%s %s %s size %0d offset %0d", kind_name(atomic.kind), op_name(atomic.op),
-                     atomic.big_endian ? "big" : "little", atomic.size, atomic.offset);
+                     order, atomic.size, atomic.offset);
   endfunction
 
   // Bytes in address order, as a 64-bit access would see them on a little-endian bus.
   function automatic string bytes_of(line_t line, int unsigned start, int unsigned length);
     string text = "";
     for (int unsigned index = 0; index < length; index++) begin
-      text = {text, index == 0 ? "" : "_", $sformatf("%02h", line[8*(start+index)+:8])};
+      if (index != 0) begin
+        text = {text, "_"};
+      end
+      text = {text, $sformatf("%02h", line[8*(start+index)+:8])};
     end
     return text;
   endfunction
@@ -402,10 +409,15 @@ module tb_cf_mshr_atomic;
   endtask
 
   task automatic check_outputs();
-    logic due = in_flight.size() != 0 && in_flight[0].due == cycle;
+    logic  due = in_flight.size() != 0 && in_flight[0].due == cycle;
+    string which = "";
+
+    if (due) begin
+      which = $sformatf(" for case %0d", in_flight[0].number);
+    end
     if (out_valid !== due) begin
       report($sformatf("out_valid_o is %b in cycle %0d, expected %b%s", out_valid, cycle, due,
-                       due ? $sformatf(" for case %0d", in_flight[0].number) : ""));
+                       which));
     end else if (due) begin
       check_result(in_flight[0]);
     end
