@@ -21,7 +21,7 @@ module cf_formal_counters
   `include "cf_typedef.svh"
   `CF_TYPEDEF_ALL(Cfg)
 
-  localparam int unsigned Counters = 22;
+  localparam int unsigned Counters = 24;
   localparam int unsigned CountWidth = 32;
   localparam int unsigned CntEviction = 5;
   localparam logic [ApbAddrWidth-1:0] CntClearAddr = 12'h0FC;
@@ -96,6 +96,8 @@ module cf_formal_counters
       pulses[19] += count_t'(events_i[source].pf_failed);
       pulses[20] += count_t'(events_i[source].bypass);
       pulses[21] += count_t'(events_i[source].low_priority);
+      pulses[22] += count_t'(events_i[source].atomic_performed);
+      pulses[23] += count_t'(events_i[source].atomic_error);
     end
   end
 

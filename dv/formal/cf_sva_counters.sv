@@ -1,6 +1,6 @@
 // Event counters against a wrapping reference, in simulation.
 module cf_sva_counters #(
-    parameter int unsigned Counters = 22,
+    parameter int unsigned Counters = 24,
     parameter int unsigned EventSources = 1
 ) (
     input logic                                        clk_i,
@@ -42,6 +42,8 @@ module cf_sva_counters #(
       pulses[19] += count_t'(events_i[source].pf_failed);
       pulses[20] += count_t'(events_i[source].bypass);
       pulses[21] += count_t'(events_i[source].low_priority);
+      pulses[22] += count_t'(events_i[source].atomic_performed);
+      pulses[23] += count_t'(events_i[source].atomic_error);
     end
   end
 
