@@ -29,6 +29,7 @@ const
   EarlyFree: true;        -- an entry is freed when its write is issued, not at its B
   Bypass: true;           -- a clean fill from memory may leave T3 without installing
   WritebackErrors: true;  -- one error response on B per run
+  Atomics: true;          -- atomics, performed in the walk and acknowledged there
 
   -- RULE SWITCHES
   -- Each switch removes the rule that prevents one review finding. All are
@@ -52,6 +53,8 @@ const
   NoPrefetchDrop: false;    -- a prefetch pass allocates whatever its line has
   NoBypassSourceCheck: false; -- BY3, a fill forwarded from the write-back buffer is a candidate
   NoBypassCleanCheck: false;  -- a fill that a write joined is a candidate
+  NoAtomicWalkAck: false;   -- an atomic is acknowledged OKAY at T3 like a partial write
+  NoHandoffHold: false;     -- an atomic's entry is freed before the hand-off register installs
 
 type
   Line: scalarset(LineCount);
@@ -62,7 +65,7 @@ type
   Rank: 0..WbufCount+TrackerCount-1;
   EccCount: 0..EccQueueDepth;
 
-  RequestKind: enum { ReqRead, ReqFull, ReqPartial, ReqClean, ReqCleanInv, ReqPrefetch };
+  RequestKind: enum { ReqRead, ReqFull, ReqPartial, ReqAtomic, ReqClean, ReqCleanInv, ReqPrefetch };
   Request: record
     kind: RequestKind;
     line: Line;
@@ -70,8 +73,8 @@ type
     beats: boolean;       -- write data arrived
   end;
 
-  OpKind: enum { OpRead, OpPartial, OpMerge, OpInstall, OpClean, OpCleanInv, OpWalk, OpScrub,
-                 OpEccInv, OpPrefetch };
+  OpKind: enum { OpRead, OpPartial, OpAtomic, OpMerge, OpInstall, OpClean, OpCleanInv, OpWalk,
+                 OpScrub, OpEccInv, OpPrefetch };
   Source: enum { SrcMemory, SrcWbuf, SrcCache, SrcWrite };
   Op: record
     kind: OpKind;
@@ -88,12 +91,14 @@ type
     MsRead,               -- AR issued
     MsLocal,              -- data coming from the cache or the write-back buffer
     MsFast,               -- first beat taken on the fast path
-    MsClosing             -- line arriving or present, waits for its line to leave T0..T3
+    MsClosing,            -- line arriving or present, waits for its line to leave T0..T3
+    MsHandoff             -- walked, its line waits in the hand-off register
   };
-  TargetKind: enum { TgRead, TgPartial, TgFull };
+  TargetKind: enum { TgRead, TgPartial, TgFull, TgAtomic };
   Target: record
     kind: TargetKind;
     age: Age;
+    acked: boolean;       -- atomic: B already sent
   end;
   Mshr: record
     valid: boolean;
@@ -146,6 +151,17 @@ type
     rank: Rank;
   end;
 
+  -- The walker leaves an entry whose last target is a performed atomic here
+  -- and walks on. The entry stays valid and closing until the install.
+  Handoff: record
+    valid: boolean;
+    line: Line;
+    data: Age;
+    source: Source;
+    entry: MshrIdx;
+    snap: boolean;        -- only with NoHandoffHold, which frees the entry early
+  end;
+
   MaintKind: enum { MaintClean, MaintCleanInv, MaintFlush };
   MaintState: enum { MtIdle, MtAddress, MtDrain, MtWalk, MtWait };
   Maint: record
@@ -184,6 +200,7 @@ var
   mshr: array [MshrIdx] of Mshr;
   comp: array [0..CompCount-1] of CompEntry;
   compCount: 0..CompCount;
+  handoff: Handoff;
   wb: array [WbIdx] of WbEntry;
   trk: array [TrkIdx] of Tracker;
   maint: Maint;
@@ -244,7 +261,7 @@ end;
 
 function IsWrite(k: RequestKind): boolean;
 begin
-  return k = ReqFull | k = ReqPartial;
+  return k = ReqFull | k = ReqPartial | k = ReqAtomic;
 end;
 
 function IsMaint(k: RequestKind): boolean;
@@ -276,7 +293,7 @@ begin
   for i: 0..PipeDepth-1 do
     if i < pipeCount & HasLine(pipe[i].kind) & pipe[i].line = l then
       switch pipe[i].kind
-      case OpRead, OpPartial, OpMerge:
+      case OpRead, OpPartial, OpAtomic, OpMerge:
         pipe[i].age := Later(pipe[i].age);
       case OpInstall:
         pipe[i].age := Inc(pipe[i].age);
@@ -317,11 +334,90 @@ begin
     endif;
   endfor;
 
+  if handoff.valid & handoff.line = l then handoff.data := Inc(handoff.data); endif;
+
   if maint.state != MtIdle then
     if maint.kind = MaintFlush then
       maint.flushExpect[l] := Inc(maint.flushExpect[l]);
     elsif maint.line = l then
       maint.expect := Inc(maint.expect);
+    endif;
+  endif;
+end;
+
+-- A failed atomic has no effect, so its version holds the same bytes as the
+-- one before it. Every version older than atomic age a is taken one step
+-- newer, which removes the atomic from the line's history. Stale and corrupt
+-- ages stay as they are.
+function Dec(x: Age; a: Age): Age;
+begin
+  if x != AgeBad & x < AgeStale & x > a then return x - 1; endif;
+  return x;
+end;
+
+procedure Unbump(l: Line; a: Age);
+begin
+  if set.valid & set.line = l then set.data := Dec(set.data, a); endif;
+  memory[l] := Dec(memory[l], a);
+  lastAck[l] := Dec(lastAck[l], a);
+
+  for i: 0..IngressLimit-1 do
+    if i < ingressCount & ingress[i].line = l then
+      if !IsMaint(ingress[i].kind) & ingress[i].kind != ReqPrefetch then
+        ingress[i].age := Dec(ingress[i].age, a);
+      endif;
+    endif;
+  endfor;
+
+  for i: 0..PipeDepth-1 do
+    if i < pipeCount & HasLine(pipe[i].kind) & pipe[i].line = l then
+      switch pipe[i].kind
+      case OpRead, OpPartial, OpAtomic, OpMerge, OpInstall:
+        pipe[i].age := Dec(pipe[i].age, a);
+      else
+      endswitch;
+    endif;
+  endfor;
+
+  for m: MshrIdx do
+    if mshr[m].valid & mshr[m].line = l then
+      if !isundefined(mshr[m].data) then mshr[m].data := Dec(mshr[m].data, a); endif;
+      for t: 0..TargetCount-1 do
+        if t < mshr[m].count then
+          mshr[m].target[t].age := Dec(mshr[m].target[t].age, a);
+        endif;
+      endfor;
+    endif;
+  endfor;
+
+  for i: 0..CompCount-1 do
+    if i < compCount & comp[i].line = l & !isundefined(comp[i].data) then
+      comp[i].data := Dec(comp[i].data, a);
+    endif;
+  endfor;
+
+  for e: WbIdx do
+    if wb[e].valid & wb[e].line = l then
+      if !isundefined(wb[e].data) then wb[e].data := Dec(wb[e].data, a); endif;
+      if !wb[e].full then wb[e].need := Dec(wb[e].need, a); endif;
+      if wb[e].victim then wb[e].victimData := Dec(wb[e].victimData, a); endif;
+    endif;
+  endfor;
+
+  for t: TrkIdx do
+    if trk[t].valid & trk[t].line = l then
+      trk[t].data := Dec(trk[t].data, a);
+      if !trk[t].full then trk[t].need := Dec(trk[t].need, a); endif;
+    endif;
+  endfor;
+
+  if handoff.valid & handoff.line = l then handoff.data := Dec(handoff.data, a); endif;
+
+  if maint.state != MtIdle then
+    if maint.kind = MaintFlush then
+      maint.flushExpect[l] := Dec(maint.flushExpect[l], a);
+    elsif maint.line = l then
+      maint.expect := Dec(maint.expect, a);
     endif;
   endif;
 end;
@@ -356,13 +452,25 @@ end;
 
 function Closing(m: MshrIdx): boolean;
 begin
-  return mshr[m].state = MsFast | mshr[m].state = MsClosing;
+  return mshr[m].state = MsFast | mshr[m].state = MsClosing | mshr[m].state = MsHandoff;
 end;
 
 function HasWriteTarget(m: MshrIdx): boolean;
 begin
   for t: 0..TargetCount-1 do
     if t < mshr[m].count & mshr[m].target[t].kind != TgRead then return true; endif;
+  endfor;
+  return false;
+end;
+
+-- Plain writes go into the strobed partial line of a failed fill, atomics never.
+function HasPlainWrite(m: MshrIdx): boolean;
+begin
+  for t: 0..TargetCount-1 do
+    if t < mshr[m].count
+       & (mshr[m].target[t].kind = TgPartial | mshr[m].target[t].kind = TgFull) then
+      return true;
+    endif;
   endfor;
   return false;
 end;
@@ -413,7 +521,7 @@ end;
 function PartialWaiting(): boolean;
 begin
   return exists m: MshrIdx do
-           mshr[m].valid & mshr[m].failed & mshr[m].state = MsClosing & HasWriteTarget(m)
+           mshr[m].valid & mshr[m].failed & mshr[m].state = MsClosing & HasPlainWrite(m)
          endexists;
 end;
 
@@ -486,7 +594,7 @@ begin
   switch ingress[i].kind
   case ReqRead, ReqPrefetch:
     return credit > 0 & pipeCount < PipeDepth;
-  case ReqPartial:
+  case ReqPartial, ReqAtomic:
     return ingress[i].beats & credit > 0 & pipeCount < PipeDepth;
   case ReqFull:
     if !ingress[i].beats then return false; endif;
@@ -627,6 +735,7 @@ begin
   undefine mshr[m].target[t];
   mshr[m].target[t].kind := kind;
   mshr[m].target[t].age := age;
+  mshr[m].target[t].acked := false;
   mshr[m].count := t + 1;
 end;
 
@@ -877,6 +986,16 @@ begin
   set.valid := false;
 end;
 
+-- T3 sends no B for an atomic, the walk does. Only NoAtomicWalkAck sends an
+-- OKAY here, before the outcome is known.
+procedure AtomicAckAtT3(m: MshrIdx; l: Line; age: Age);
+begin
+  if NoAtomicWalkAck then
+    mshr[m].target[mshr[m].count - 1].acked := true;
+    Ack(l, age);
+  endif;
+end;
+
 procedure Decide(skip: boolean; bypass: boolean);
 var op: Op;
 var l: Line;
@@ -912,7 +1031,7 @@ begin
       AllocatePrefetch(l);
     endif;
 
-  case OpRead, OpPartial, OpMerge:
+  case OpRead, OpPartial, OpAtomic, OpMerge:
     -- DR1 is prevented by an MSHR match taking precedence over a tag hit. The
     -- first demand join of a prefetch entry clears its flag (PF2).
     for m: MshrIdx do
@@ -921,6 +1040,9 @@ begin
         if !NoPrefetchJoinClear then mshr[m].prefetch := false; endif;
         if op.kind = OpRead then
           AddTarget(m, TgRead, op.age);
+        elsif op.kind = OpAtomic then
+          AddTarget(m, TgAtomic, op.age);
+          AtomicAckAtT3(m, l, op.age);
         else
           AddTarget(m, op.kind = OpMerge ? TgFull : TgPartial, op.age);
           Ack(l, op.age);
@@ -947,8 +1069,13 @@ begin
       else
         if Present(l) then set.prefetched := false; endif;
         Allocate(l, Present(l), slot);
-        AddTarget(slot, TgPartial, op.age);
-        Ack(l, op.age);
+        if op.kind = OpAtomic then
+          AddTarget(slot, TgAtomic, op.age);
+          AtomicAckAtT3(slot, l, op.age);
+        else
+          AddTarget(slot, TgPartial, op.age);
+          Ack(l, op.age);
+        endif;
         if Present(l) & set.bad & !set.dirty then EccRequest(l); endif;
       endif;
     endif;
@@ -1009,16 +1136,23 @@ begin
 end;
 
 -- MSHR hand-off: walk the targets in order, then install or, after a failed
--- fill, write the merged bytes back strobed.
+-- fill, write the merged bytes back strobed. An atomic reads the line as it
+-- stands, which must be exactly the version before it, and writes its own.
+-- An entry whose last target is a performed atomic goes to the hand-off
+-- register instead of cf_comp.
 procedure HandOff(m: MshrIdx);
 var data: Age;
 var have: boolean;
 var full: boolean;
 var need: Age;
 var dirty: boolean;
+var last: boolean;
+var l: Line;
 begin
+  l := mshr[m].line;
   have := false;
   full := false;
+  last := false;
   dirty := mshr[m].source = SrcCache;
   if !mshr[m].failed then data := mshr[m].data; endif;
   need := 0;
@@ -1026,6 +1160,7 @@ begin
   for t: 0..TargetCount-1 do
     if t < mshr[m].count then
       alias tg: mshr[m].target[t] do
+        last := tg.kind = TgAtomic & !mshr[m].failed;
         if mshr[m].failed then
           switch tg.kind
           case TgRead:
@@ -1041,17 +1176,31 @@ begin
             else
               data := Merge(data, tg.age);
             endif;
+          -- SLVERR on B and R, no effect and no bytes in the partial line
+          case TgAtomic:
+            assert !tg.acked "atomic acknowledged OKAY before its fill failed";
+            Unbump(l, tg.age);
+            if have then
+              data := Dec(data, tg.age);
+              if !full then need := Dec(need, tg.age); endif;
+            endif;
+            busy := busy - 1;
           endswitch;
         else
           switch tg.kind
           case TgRead:
-            CheckRead(mshr[m].line, data, tg.age);
+            CheckRead(l, data, tg.age);
           case TgFull:
             data := tg.age;
             dirty := true;
           case TgPartial:
             data := Merge(data, tg.age);
             dirty := true;
+          case TgAtomic:
+            CheckRead(l, data, tg.age + 1);
+            data := Merge(data, tg.age);
+            dirty := true;
+            if !tg.acked then Ack(l, tg.age); endif;
           endswitch;
         endif;
         if tg.kind = TgRead then busy := busy - 1; endif;
@@ -1062,22 +1211,38 @@ begin
   -- An entry that no demand joined installs clean with the prefetched bit
   -- (PF2). A failed one with no target leaves nothing.
   if mshr[m].failed then
-    if have then WritePartial(mshr[m].line, full, need, data); endif;
+    if have then WritePartial(l, full, need, data); endif;
+    FreeMshr(m);
+  elsif last then
+    handoff.valid := true;
+    handoff.line := l;
+    handoff.data := data;
+    handoff.source := mshr[m].source;
+    handoff.entry := m;
+    if NoHandoffHold then
+      handoff.snap := maint.mshrSnap[m];
+      FreeMshr(m);
+    else
+      mshr[m].state := MsHandoff;
+      undefine mshr[m].data;
+      undefine mshr[m].target;
+      mshr[m].count := 0;
+    endif;
   else
     if mshr[m].prefetch then dirty := false; endif;
-    PushComp(mshr[m].line, data, dirty, mshr[m].source, true, maint.mshrSnap[m], mshr[m].prefetch,
+    PushComp(l, data, dirty, mshr[m].source, true, maint.mshrSnap[m], mshr[m].prefetch,
              Bypass & Candidate(m));
+    FreeMshr(m);
   endif;
-  FreeMshr(m);
 end;
 
 function HandOffReady(m: MshrIdx): boolean;
 begin
   if !NoClosingWait & InPipe(mshr[m].line) then return false; endif;
   if mshr[m].failed then
-    return !HasWriteTarget(m) | (!HasUnissued(mshr[m].line) & FreeCount() >= 2);
+    return !HasPlainWrite(m) | (!HasUnissued(mshr[m].line) & FreeCount() >= 2);
   endif;
-  return compCount < CompCount;
+  return compCount < CompCount & !handoff.valid;
 end;
 
 -- Write-back issue. DR6 is prevented because an entry that an MSHR or a
@@ -1103,8 +1268,8 @@ begin
     if mshr[m].valid then n := n + 1; endif;
   endfor;
   for i: 0..PipeDepth-1 do
-    if i < pipeCount & (pipe[i].kind = OpRead | pipe[i].kind = OpPartial | pipe[i].kind = OpMerge
-                        | pipe[i].kind = OpPrefetch) then
+    if i < pipeCount & (pipe[i].kind = OpRead | pipe[i].kind = OpPartial | pipe[i].kind = OpAtomic
+                        | pipe[i].kind = OpMerge | pipe[i].kind = OpPrefetch) then
       n := n + 1;
     endif;
   endfor;
@@ -1135,23 +1300,27 @@ end;
 function Settled(l: Line): boolean;
 begin
   if InPipe(l) | InComp(l) | HasMshr(l) then return false; endif;
+  if handoff.valid & handoff.line = l then return false; endif;
   for i: 0..IngressLimit-1 do
     if i < ingressCount & ingress[i].line = l then return false; endif;
   endfor;
   return !exists e: WbIdx do wb[e].valid & wb[e].line = l & wb[e].victim endexists;
 end;
 
--- Newest copy of l held anywhere in the slice or memory.
+-- Newest copy of l held anywhere in the slice or memory. An atomic that has
+-- not been acknowledged does not count.
 function Newest(l: Line): Age;
 var v: Age;
 begin
   v := memory[l];
   if Present(l) then v := Newer(v, set.data); endif;
+  if handoff.valid & handoff.line = l then v := Newer(v, handoff.data); endif;
   for m: MshrIdx do
     if mshr[m].valid & mshr[m].line = l then
       if !isundefined(mshr[m].data) then v := Newer(v, mshr[m].data); endif;
       for t: 0..TargetCount-1 do
-        if t < mshr[m].count & mshr[m].target[t].kind != TgRead then
+        if t < mshr[m].count & mshr[m].target[t].kind != TgRead
+           & (mshr[m].target[t].kind != TgAtomic | mshr[m].target[t].acked) then
           v := Newer(v, mshr[m].target[t].age);
         endif;
       endfor;
@@ -1174,6 +1343,7 @@ begin
   return v;
 end;
 
+-- An atomic stays busy until its walk, so it is pending only when acknowledged.
 function AckedPending(): 0..MshrCount * TargetCount;
 var n: 0..MshrCount * TargetCount;
 begin
@@ -1181,7 +1351,10 @@ begin
   for m: MshrIdx do
     if mshr[m].valid then
       for t: 0..TargetCount-1 do
-        if t < mshr[m].count & mshr[m].target[t].kind != TgRead then n := n + 1; endif;
+        if t < mshr[m].count & mshr[m].target[t].kind != TgRead
+           & (mshr[m].target[t].kind != TgAtomic | mshr[m].target[t].acked) then
+          n := n + 1;
+        endif;
       endfor;
     endif;
   endfor;
@@ -1261,6 +1434,8 @@ startstate
   endfor;
   undefine comp;
   compCount := 0;
+  undefine handoff;
+  handoff.valid := false;
   for e: WbIdx do
     undefine wb[e];
     wb[e].valid := false;
@@ -1313,12 +1488,27 @@ ruleset l: Line do
     Accept(ReqPartial, l, true);
   end;
 
+  rule "accept atomic"
+    Atomics & WriteAllowed() & CanAccept(1)
+  ==>
+  begin
+    Accept(ReqAtomic, l, true);
+  end;
+
   -- AW and AR to one line in the same cycle are ordered write first
   rule "accept partial write and read together"
     SameCyclePairs & WriteAllowed() & CanAccept(2)
   ==>
   begin
     Accept(ReqPartial, l, false);
+    Accept(ReqRead, l, false);
+  end;
+
+  rule "accept atomic and read together"
+    Atomics & SameCyclePairs & WriteAllowed() & CanAccept(2)
+  ==>
+  begin
+    Accept(ReqAtomic, l, false);
     Accept(ReqRead, l, false);
   end;
 endruleset;
@@ -1368,6 +1558,9 @@ ruleset i: 0..IngressLimit-1 do
     case ReqPartial:
       credit := credit - 1;
       PushPipe(OpPartial, request.line, request.age);
+    case ReqAtomic:
+      credit := credit - 1;
+      PushPipe(OpAtomic, request.line, request.age);
     case ReqFull:
       if HasMshr(request.line) then
         credit := credit - 1;
@@ -1507,6 +1700,26 @@ ruleset m: MshrIdx do
     HandOff(m);
   end;
 endruleset;
+
+-- The register frees the entry and returns its credit only when cf_comp takes
+-- the line, so ingress holds the line until then.
+rule "hand-off register installs"
+  handoff.valid & compCount < CompCount
+==>
+var snap: boolean;
+begin
+  if NoHandoffHold then
+    snap := handoff.snap;
+  else
+    assert mshr[handoff.entry].valid & mshr[handoff.entry].state = MsHandoff
+      "hand-off register without its entry";
+    snap := maint.mshrSnap[handoff.entry];
+  endif;
+  PushComp(handoff.line, handoff.data, true, handoff.source, true, snap, false, false);
+  if !NoHandoffHold then FreeMshr(handoff.entry); endif;
+  undefine handoff;
+  handoff.valid := false;
+end;
 
 -- WRITE-BACK BUFFER AND MEMORY WRITES
 

@@ -12,35 +12,40 @@ MODEL_MEMORY  ?= 8388608
 # Each run is a copy of a model with some constants changed. Together the
 # message runs cover every feature, one run alone would not finish in time.
 MODEL_MSG_RUNS  := msg_requests msg_trackers msg_errors msg_clean msg_flush msg_ecc msg_prefetch \
-                   msg_bypass
+                   msg_bypass msg_atomic
 MODEL_PIPE_RUNS := pipe_fill pipe_victims pipe_ecc pipe_prefetch pipe_bypass
 
 MODEL_SET_msg_requests := EarlyFree=false FillErrors=false MaintByAddress=false MaintWalk=false \
-                          EccErrors=false Prefetch=false WritebackErrors=false Bypass=false
+                          EccErrors=false Prefetch=false WritebackErrors=false Bypass=false \
+                          Atomics=false
 MODEL_SET_msg_trackers := CompCount=1 FullWrites=false SameCyclePairs=false FillErrors=false \
                           NotPlaced=false FastPath=false MaintByAddress=false MaintWalk=false \
-                          EccErrors=false Prefetch=false WritebackErrors=false Bypass=false
+                          EccErrors=false Prefetch=false WritebackErrors=false Bypass=false \
+                          Atomics=false
 MODEL_SET_msg_errors   := EarlyFree=false NotPlaced=false SameCyclePairs=false \
                           MaintByAddress=false MaintWalk=false EccErrors=false Prefetch=false \
-                          WritebackErrors=false Bypass=false
+                          WritebackErrors=false Bypass=false Atomics=false
 MODEL_SET_msg_clean    := EarlyFree=false TrackerCount=1 RequestCount=1 FullWrites=false \
                           SameCyclePairs=false FillErrors=false NotPlaced=false FastPath=false \
                           AddressClean=false MaintWalk=false WritesInMaint=false EccErrors=false \
-                          Prefetch=false WritebackErrors=false
+                          Prefetch=false WritebackErrors=false Atomics=false
 MODEL_SET_msg_flush    := EarlyFree=false RequestCount=1 FullWrites=false SameCyclePairs=false \
                           FillErrors=false NotPlaced=false FastPath=false MaintByAddress=false \
                           WritesInMaint=false EccErrors=false Prefetch=false \
-                          WritebackErrors=false
+                          WritebackErrors=false Atomics=false
 MODEL_SET_msg_ecc      := EarlyFree=false TrackerCount=1 RequestCount=1 EccQueueDepth=2 \
                           FullWrites=false SameCyclePairs=false NotPlaced=false FastPath=false \
                           MaintByAddress=false MaintWalk=false Prefetch=false \
-                          WritebackErrors=false Bypass=false
+                          WritebackErrors=false Bypass=false Atomics=false
 MODEL_SET_msg_prefetch := TrackerCount=1 RequestCount=1 InFlightLimit=1 SameCyclePairs=false \
                           NotPlaced=false MaintByAddress=false MaintWalk=false EccErrors=false \
-                          WritebackErrors=false Bypass=false
+                          WritebackErrors=false Bypass=false Atomics=false
 MODEL_SET_msg_bypass   := RequestCount=1 InFlightLimit=1 TrackerCount=1 SameCyclePairs=false \
                           FullWrites=false FillErrors=false NotPlaced=false MaintByAddress=false \
-                          MaintWalk=false EccErrors=false Prefetch=false
+                          MaintWalk=false EccErrors=false Prefetch=false Atomics=false
+MODEL_SET_msg_atomic   := CompCount=1 EarlyFree=false FullWrites=false NotPlaced=false \
+                          FastPath=false MaintByAddress=false MaintWalk=false EccErrors=false \
+                          Prefetch=false WritebackErrors=false Bypass=false
 MODEL_SET_pipe_fill    := CompCount=1 VictimDelay=false TrackerDelay=false EccErrors=false \
                           Prefetch=false Bypass=false
 MODEL_SET_pipe_victims := TrackerCount=1 CompCount=1 FastPath=false RequestCount=1 \
@@ -63,7 +68,8 @@ MODEL_MSG_SWITCHES := msg_requests-NoMshrFirst msg_requests-NoClosingWait \
                       msg_clean-NoMaintMshrHold msg_ecc-NoEccCleanCheck msg_ecc-NoEccIngressStop \
                       msg_trackers-NoTrackerWait msg_prefetch-NoPrefetchJoinClear \
                       msg_prefetch-NoPrefetchDrop msg_bypass-NoBypassSourceCheck \
-                      msg_bypass-NoBypassCleanCheck
+                      msg_bypass-NoBypassCleanCheck msg_atomic-NoAtomicWalkAck \
+                      msg_atomic-NoHandoffHold
 MODEL_PIPE_SWITCHES := pipe_fill-NoMshrFirst pipe_fill-NoClosingWait pipe_fill-NoFastPathCheck \
                        pipe_fill-NoClosingDelay pipe_fill-NoInterlock pipe_fill-NoForwarding \
                        pipe_victims-NoDropOlder pipe_victims-NoForwardWait \
