@@ -93,16 +93,17 @@ module cf_formal_mshr
   cf_events_t events;
 
   cf_mshr #(
-      .Cfg        (Cfg),
-      .mshr_req_t (mshr_req_t),
-      .fill_req_t (fill_req_t),
-      .fill_beat_t(fill_beat_t),
-      .comp_in_t  (comp_in_t),
-      .fill_ret_t (fill_ret_t),
-      .wdata_t    (wdata_t),
-      .mshr_data_t(mshr_data_t),
-      .wb_part_t  (wb_part_t),
-      .err_log_t  (err_log_t)
+      .Cfg          (Cfg),
+      .mshr_req_t   (mshr_req_t),
+      .fill_req_t   (fill_req_t),
+      .fill_beat_t  (fill_beat_t),
+      .comp_in_t    (comp_in_t),
+      .fill_ret_t   (fill_ret_t),
+      .wdata_t      (wdata_t),
+      .mshr_data_t  (mshr_data_t),
+      .wb_part_t    (wb_part_t),
+      .err_log_t    (err_log_t),
+      .atomic_done_t(atomic_done_t)
   ) u_mshr (
       .clk_i                (clk_i),
       .rst_ni               (rst_ni),
@@ -126,6 +127,8 @@ module cf_formal_mshr
       .rd_beat_valid_i      (rd_beat_valid_i),
       .rd_beat_ready_o      (rd_beat_ready),
       .rd_beat_i            (rd_beat),
+      .read_issue_valid_o   (),
+      .read_issue_laddr_o   (),
       .wbuf_lookup_valid_o  (),
       .wbuf_lookup_laddr_o  (),
       .wbuf_lookup_hit_i    (wbuf_lookup_hit_i),
@@ -147,6 +150,10 @@ module cf_formal_mshr
       .wdb_rd_data_i        ('0),
       .wslot_release_valid_o(),
       .wslot_release_o      (),
+      .atomic_done_valid_o  (),
+      .atomic_done_o        (),
+      .wb_part_next_valid_o (),
+      .wb_part_next_laddr_o (),
       .wb_part_valid_o      (),
       .wb_part_ready_i      (wb_part_ready_i),
       .wb_part_o            (),
