@@ -14,7 +14,8 @@ the pass because the victim reads are queued behind it, and an issued write
 leaves its entry and waits for its B in a tracker. Both also hold the ECC
 invalidation pass and its request queue, the prefetch pass of
 ``cf_prefetch`` with its flagged MSHR entries and the prefetched bit, and the
-install that the compressibility-aware policy bypasses.
+install that the compressibility-aware policy bypasses. The message model also
+holds the AXI5 atomics, which the walk of an MSHR entry performs.
 
 The message model (``dv/protocol/cf_msg.m``) treats each unit as a state
 machine that exchanges messages with the others in any order. The pipeline
@@ -30,7 +31,9 @@ and age k is k writes older. Accepting a write ages every copy of its line,
 in the cache, the MSHR line buffers and targets, cf_comp, the write-back
 buffer, memory and the operations in flight. A partial write merged onto any
 base other than the version just before it yields a corrupt value, which no
-later write can repair. A full write replaces the line. Ages saturate at 3
+later write can repair. A full write replaces the line. An atomic is a partial
+write whose walk also reads the line, so it must find exactly the version
+before its own. Ages saturate at 3
 in the message model and at 4 in the pipeline model, and both models assert
 that a pending write or read never ages that far.
 
@@ -95,6 +98,27 @@ The model contains these parts:
   the set and takes no write-back entry, and its cf_comp entry is freed. The
   model asserts that a later read of the line, which misses, would get
   exactly the bypassed line from memory and the write-back buffer.
+- Against every other request of its line an atomic is a write. It is
+  accepted with its W beat, ages the line like a write, waits in ingress under the
+  same rules and takes one credit. At T3 it joins the line's entry or
+  allocates one from the cache, the write-back buffer or memory like a
+  partial write, but T3 sends no B. Its target is walked in its place. The
+  walk checks that the line as it stands, which the R beat returns, is
+  exactly the last version accepted before the atomic, writes the atomic's
+  own version and sends B. An AR accepted in the same cycle as an atomic to
+  its line is ordered behind it.
+- An entry whose last target is a performed atomic goes to the hand-off
+  register, which holds one line. The entry stays valid and closing, so
+  ingress holds its line, and it is not walked again. The register installs
+  the line dirty when cf_comp has room and only then frees the entry and
+  returns its credit. While the register is full the walker hands no other
+  line over.
+- A failed fill answers every atomic of its entry SLVERR on B and R. The
+  atomic has no effect, so its version holds the bytes of the one before it,
+  and the model renumbers every older copy of the line one version newer.
+  The strobed partial line carries only the plain writes, and an entry whose
+  write targets are all atomics writes nothing back and does not hold an
+  entry of the buffer for a partial line.
 - An error response on B leaves memory as it was and frees the tracker as
   if the write had succeeded, once per run. The interface note accepts that
   the write is lost to a later miss, so the data and order checks of a line
@@ -118,7 +142,7 @@ installed onto a present line, a maintenance operation that meets an MSHR or
 an ECC request that finds the queue full.
 
 The full model does not finish in five minutes, so ``make model`` runs it in
-eight configurations that together cover every part. Two constants cut the
+ten configurations that together cover every part. Two constants cut the
 write-back buffer down. ``EarlyFree`` set to false counts an issued write
 against the free entries until its B, as the buffer did before the trackers,
 and ``TrackerCount`` set to 1 leaves one write outstanding downstream. The
@@ -163,8 +187,18 @@ issue still moves the write and any maintenance mark into a tracker.
        partial writes, bypassed installs, one write error, fast path, entries
        freed at issue and one tracker, no full writes, no same-cycle pairs, no
        fill errors, no installs left unplaced, no maintenance
+   * - msg_atomic
+     - reads, partial writes and atomics, same-cycle pairs (a partial write or
+       an atomic with a read), fill errors, one cf_comp entry, entries kept
+       until B, no full writes, no fast path, no installs left unplaced, no
+       maintenance
+   * - msg_atomic_full
+     - reads, full and partial writes and atomics, fill errors, one cf_comp
+       entry, entries kept until B and one tracker, no same-cycle pairs, no
+       fast path, no installs left unplaced, no maintenance
 
-Only msg_ecc has the ECC error, and only msg_prefetch has prefetches. Bypassed
+Only msg_ecc has the ECC error, only msg_prefetch has prefetches, and only
+msg_atomic and msg_atomic_full have atomics (the constant ``Atomics``). Bypassed
 installs are in msg_bypass, msg_clean and msg_flush, and the write error in
 msg_bypass alone. In
 every run an acknowledged write that has not been merged yet still counts
@@ -302,6 +336,11 @@ Properties
        write-back entry or tracker (through the ownership checks), a line
        with the prefetched bit is clean, and an entry that a write joined
        installs that write (PF2, through the data checks)
+   * - atomics
+     - the walk of an atomic finds exactly the version accepted before it, its
+       B comes from the walk with the outcome of the atomic, and the line of
+       an entry in the hand-off register stays held until it is installed
+       (message, through the ownership and data checks)
    * - bypass
      - a bypassed install is a candidate, and a later read of its line would
        get exactly the bypassed line (message). A bypassed install writes no
@@ -379,7 +418,12 @@ limits are:
 - pipe_ecc with two write-back entries, stopped at the 300 s bound after
   820,000 states
 - pipe_prefetch with two requests or unmerged writes in flight, stopped at
-  1,230,000 states after 326 s.
+  1,230,000 states after 326 s
+- msg_atomic with full writes, the fast path and two cf_comp entries, about
+  2,010,000 states after 146 s and its liveness check still running after
+  another minute, with one tracker, no fast path and no same-cycle pairs
+  instead stopped at 1,640,000 states after 167 s, and msg_atomic_full with
+  two trackers 1,217,168 states in 255 s.
 
 The trackers and the hold in T2 made the runs larger. Entries freed at issue
 add a place for a write, which doubled msg_requests, so only msg_trackers and
@@ -447,6 +491,67 @@ model.
 msg_ecc is within 9% of the state bound. The times depend on the load more
 than on the model, so a run near the time bound can fail on a busy machine.
 
+With the atomics, one ``make model`` call built and ran all fifteen runs, one at
+a time, in 45 minutes of wall time, most of it under a load average of 35 to 40
+on the shared machine. Every run reported no error and stayed within both
+bounds. The runs without atomics set ``Atomics`` to false and kept their state
+counts, except msg_requests, msg_errors and msg_clean, which moved by less than
+0.01%. We take this for the symmetry reduction of the verifier, which is not
+exact and depends on the layout of the state, which the new variables change.
+msg_atomic_full is the largest atomic run, at 78% of the state bound.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - states
+     - time (s)
+   * - msg_requests
+     - 1,176,371
+     - 178
+   * - msg_trackers
+     - 1,056,038
+     - 126
+   * - msg_errors
+     - 935,428
+     - 128
+   * - msg_clean
+     - 807,732
+     - 143
+   * - msg_flush
+     - 320,010
+     - 66
+   * - msg_ecc
+     - 1,370,926
+     - 213
+   * - msg_prefetch
+     - 1,069,185
+     - 219
+   * - msg_bypass
+     - 532,795
+     - 87
+   * - msg_atomic
+     - 674,159
+     - 126
+   * - msg_atomic_full
+     - 1,172,611
+     - 134
+   * - pipe_fill
+     - 785,980
+     - 141
+   * - pipe_victims
+     - 622,762
+     - 85
+   * - pipe_ecc
+     - 383,133
+     - 58
+   * - pipe_prefetch
+     - 420,353
+     - 98
+   * - pipe_bypass
+     - 63,941
+     - 12
+
 Every run reported no error. ``make model`` fails on an error,
 an invariant, a deadlock, a liveness failure, a run over 300 s, a run over
 1,500,000 states or a missing result line.
@@ -458,7 +563,8 @@ Each finding is prevented by a rule that the models contain, and each rule has
 a constant that removes it. ``make model-switches`` sets one constant at a
 time and requires a counterexample. In the last run every one appeared
 within seconds and after at most 39,075 states. The three bypass switches
-were run alone with the runs above. The verifier explores with
+were run alone with the runs above, and the two atomic switches alone with
+msg_atomic, each within a second. The verifier explores with
 two threads, so the first counterexample it reports, and its state count, can
 change from run to run. In that run ``NoIngressOrder`` ended on the model's
 own bound on pending versions, which a read reaches when writes to its line
@@ -558,6 +664,20 @@ by an MSHR and cf_comp at once. The counts below are from that run.
      - NoBypassCleanCheck
      - a partial write misses, its MSHR merges it onto the line from
        memory, and the install is bypassed, so the write is lost (35 states)
+   * - atomics
+     - an atomic is acknowledged by its walk, with its outcome, and not at T3
+     - NoAtomicWalkAck
+     - an atomic misses and is acknowledged OKAY at T3, then its fill fails,
+       so the B reports an atomic that had no effect (301 states)
+   * - AT6
+     - the entry of an atomic in the hand-off register stays valid and
+       closing until cf_comp takes the line
+     - NoHandoffHold
+     - an atomic misses and a read of its line is accepted behind it. The
+       walk frees the entry at once, the read passes ingress, misses at T3
+       and allocates a second entry, which reads memory while the register
+       still holds the result, and the install then meets that entry
+       (1,989 states)
 
 The pipeline model also removes its own rules. Without the hold in T2
 (``NoInterlock``) or without forwarding (``NoForwarding``), T3 acts on a stale
@@ -742,6 +862,29 @@ prefetch pass. The paragraph on the interlock still lets every partial write
 release and does not name the prefetch pass, so the case stands against that
 paragraph only.
 
+With atomics, msg_atomic and msg_atomic_full found no counterexample under
+the rules of the architecture and interface notes. The two atomic switches
+give the cases below, and each needs a directed test that drives it at the
+top level:
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - directed test
+   * - NoAtomicWalkAck. An atomic on a line that is not cached allocates an
+       entry that reads memory, and the fill returns an error. The B must be
+       SLVERR and come only after the error, with no other write waiting on
+       the fill, so no strobed write reaches memory.
+     - test_atomic_fill_error_mixed, with an entry whose only target is the
+       atomic beside the mixed one
+   * - NoHandoffHold. An atomic misses, and a read or another atomic of the
+       same line is accepted right behind it. The second request must wait
+       until the result is installed, and must then see it, with one memory
+       read of the line in all.
+     - test_atomic_target_contended_counter, whose atomics reach the line
+       while the result of the one before is in the hand-off register
+
 With the bypassed install neither model found a counterexample under the
 rules of the architecture note. In the message model the set holds one line,
 so a bypass of a clean fill from memory leaves the state that an install and a
@@ -854,6 +997,30 @@ Left out
   pipeline model has no write errors, so BY3 is checked in the message
   model alone. Fill errors are not in msg_bypass, so a failed fill is kept
   out of the candidates by construction in that run (it installs nothing).
+- The kind of an atomic. Every atomic reads its line in the walk and writes
+  a new version, and the model checks the version it reads, which is what the
+  R beat of AtomicLoad, Swap and Compare returns and what every kind computes
+  from. The arithmetic, the lanes, the byte order and the compare outcome are
+  left out, so a compare that does not match writes a version like any other
+  atomic. Illegal atomics and the per-ID order of R and B belong to ingress
+  and are not modelled.
+- Atomics on poisoned lines, because the model has no poisoned lines. Neither
+  atomic run has the ECC error, so the refetch of a clean line with a bad copy
+  is not checked with atomics, and neither has maintenance, prefetches,
+  bypassed installs, write errors or the fast path. An atomic entry never
+  takes the fast path, but a read-only fill beside it could.
+- The walker's timing with atomics: the early write-slot read of a chained
+  atomic, the two credit returns of one cycle, the grant of the second
+  cf_comp input between the register, the walker and a fast fill, and the
+  RTL's fallback in which the walker keeps an entry that the register cannot
+  take in time and hands it off itself. In the model the walker waits while
+  the register is full, which gives the same messages.
+- A failed atomic is taken out of the line's history by making every older
+  copy one version newer. Copies that are already stale stay stale, which
+  can only turn an exact copy into a stale one, never the reverse. A failed
+  atomic whose bytes reached the line would give the same version, so the
+  rule that the strobed partial line carries none of them is held by the
+  model but not checked by it.
 - The message model has no cycle timing, so it cannot see M1, which needs the
   registered line check of the ECC invalidation and the grant order of T0.
 - The pipeline model has no full writes, so the part of the ECC line check

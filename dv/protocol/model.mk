@@ -12,7 +12,7 @@ MODEL_MEMORY  ?= 8388608
 # Each run is a copy of a model with some constants changed. Together the
 # message runs cover every feature, one run alone would not finish in time.
 MODEL_MSG_RUNS  := msg_requests msg_trackers msg_errors msg_clean msg_flush msg_ecc msg_prefetch \
-                   msg_bypass msg_atomic
+                   msg_bypass msg_atomic msg_atomic_full
 MODEL_PIPE_RUNS := pipe_fill pipe_victims pipe_ecc pipe_prefetch pipe_bypass
 
 MODEL_SET_msg_requests := EarlyFree=false FillErrors=false MaintByAddress=false MaintWalk=false \
@@ -46,6 +46,9 @@ MODEL_SET_msg_bypass   := RequestCount=1 InFlightLimit=1 TrackerCount=1 SameCycl
 MODEL_SET_msg_atomic   := CompCount=1 EarlyFree=false FullWrites=false NotPlaced=false \
                           FastPath=false MaintByAddress=false MaintWalk=false EccErrors=false \
                           Prefetch=false WritebackErrors=false Bypass=false
+MODEL_SET_msg_atomic_full := CompCount=1 TrackerCount=1 EarlyFree=false SameCyclePairs=false \
+                             NotPlaced=false FastPath=false MaintByAddress=false MaintWalk=false \
+                             EccErrors=false Prefetch=false WritebackErrors=false Bypass=false
 MODEL_SET_pipe_fill    := CompCount=1 VictimDelay=false TrackerDelay=false EccErrors=false \
                           Prefetch=false Bypass=false
 MODEL_SET_pipe_victims := TrackerCount=1 CompCount=1 FastPath=false RequestCount=1 \
