@@ -160,7 +160,9 @@ module cf_mshr
   // Every entry is compared with the pipeline and the result registered. A line is clear
   // for its walk once it was closing and free of the pipeline in the previous cycle: ingress
   // sees the closing bit in that cycle, so no pass on the line can start after the check.
+  // The fast path takes the plain compare of the previous cycle.
   entry_mask_t in_tagpipe;
+  entry_mask_t in_tagpipe_q;
   entry_mask_t line_clear_q;
 
   always_comb begin
@@ -172,8 +174,10 @@ module cf_mshr
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       line_clear_q <= '0;
+      in_tagpipe_q <= '0;
     end else begin
       line_clear_q <= closing_q & ~in_tagpipe;
+      in_tagpipe_q <= in_tagpipe;
     end
   end
 
@@ -435,7 +439,7 @@ module cf_mshr
   line_t       atomic_line;
   line_t       atomic_data;
   logic        atomic_handover;
-  logic        atomic_handover_ok;
+  logic        atomic_ready;
   logic        atomic_result_valid;
   line_t       atomic_result_line;
   logic        atomic_done_valid;
@@ -467,6 +471,7 @@ module cf_mshr
       .entry_prefetch_i     (prefetch_q),
       .entry_refetch_i      (refetch_q),
       .walk_ready_i         (complete_q & line_clear_q),
+      .entry_busy_i         (in_tagpipe_q),
       .req_valid_i          (req_target),
       .req_write_i          (req_write),
       .req_idx_i            (req_i.idx),
@@ -513,7 +518,7 @@ module cf_mshr
       .atomic_line_o        (atomic_line),
       .atomic_data_o        (atomic_data),
       .atomic_handover_o    (atomic_handover),
-      .atomic_handover_ok_i (atomic_handover_ok),
+      .atomic_ready_i       (atomic_ready),
       .atomic_result_valid_i(atomic_result_valid),
       .atomic_result_line_i (atomic_result_line),
       .atomic_done_valid_o  (atomic_done_valid),
@@ -546,7 +551,7 @@ module cf_mshr
       .atomic_data_i       (atomic_data),
       .atomic_handover_i   (atomic_handover),
       .atomic_idx_i        (walk_idx),
-      .atomic_handover_ok_o(atomic_handover_ok),
+      .atomic_ready_o      (atomic_ready),
       .result_valid_o      (atomic_result_valid),
       .result_line_o       (atomic_result_line),
       .walker_comp_valid_i (walker_comp_valid),

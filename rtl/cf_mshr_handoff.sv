@@ -16,7 +16,7 @@ module cf_mshr_handoff
     input  line_t                atomic_data_i,
     input  logic                 atomic_handover_i,  // last target, the walk ends now
     input  logic [MshrWidth-1:0] atomic_idx_i,
-    output logic                 atomic_handover_ok_o,
+    output logic                 atomic_ready_o,  // the result of an atomic fed now can leave
     output logic                 result_valid_o,  // result of a target that is not the last
     output line_t                result_line_o,
 
@@ -77,66 +77,47 @@ module cf_mshr_handoff
   assign result_line_o = out_line;
 
   // HAND-OFF REGISTER
-  // The entry stays valid and closing until cf_comp takes the line. The walker hands over only
-  // when the register is free by the time the result arrives, that is when it is empty or
-  // drains now and no other hand-over is in the pipeline. The register wins cf_comp over the
+  // The output register of the arithmetic serves as the hand-off register. A handed-over
+  // result stays there until cf_comp takes it, and the walker feeds no atomic meanwhile, so
+  // the register is never overwritten. The walker's decision uses registers alone, which
+  // keeps the compressor's ready off the end of the walk. The register wins cf_comp over the
   // walker, except that a walker offer that was not taken is kept, so the port stays stable.
   logic [1:0] fly_q;
   idx_t       fly_idx_q;
-  logic       valid_q;
-  line_t      line_q;
-  laddr_t     laddr_q;
-  part_t      part_q;
-  idx_t       idx_q;
+  logic       held_q;  // result offered and not yet taken
   logic       walker_lock_q;
-  logic       load;
+  logic       held;
   logic       offer;
   logic       take;
   comp_in_t   handoff_comp;
 
-  assign load = out_valid && out_ctx.handover;
-  assign offer = valid_q && !walker_lock_q;
+  assign held = out_valid && out_ctx.handover || held_q;
+  assign offer = held && !walker_lock_q;
   assign take = offer && comp_ready_i;
-  assign atomic_handover_ok_o = fly_q == '0 && (!valid_q || take);
+  assign atomic_ready_o = fly_q == '0 && !held_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fly_q         <= '0;
       fly_idx_q     <= '0;
-      valid_q       <= 1'b0;
-      laddr_q       <= '0;
-      part_q        <= '0;
-      idx_q         <= '0;
+      held_q        <= 1'b0;
       walker_lock_q <= 1'b0;
     end else begin
       fly_q         <= {fly_q[0], atomic_handover_i};
       walker_lock_q <= walker_comp_valid_i && !offer && !comp_ready_i;
+      held_q        <= held && !take;
       if (atomic_handover_i) begin
         fly_idx_q <= atomic_idx_i;
       end
-      if (load) begin
-        valid_q <= 1'b1;
-        laddr_q <= out_ctx.laddr;
-        part_q  <= out_ctx.part;
-        idx_q   <= out_ctx.idx;
-      end else if (take) begin
-        valid_q <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (load) begin
-      line_q <= out_line;
     end
   end
 
   // A performed atomic leaves the line dirty even when it wrote nothing.
   always_comb begin
     handoff_comp       = '0;
-    handoff_comp.laddr = laddr_q;
-    handoff_comp.part  = part_q;
-    handoff_comp.line  = line_q;
+    handoff_comp.laddr = out_ctx.laddr;
+    handoff_comp.part  = out_ctx.part;
+    handoff_comp.line  = out_line;
     handoff_comp.dirty = 1'b1;
   end
 
@@ -144,9 +125,9 @@ module cf_mshr_handoff
   assign comp_valid_o = offer || walker_comp_valid_i;
   assign comp_o = offer ? handoff_comp : walker_comp_i;
 
-  assign handoff_valid_o = valid_q;
-  assign handoff_idx_o = idx_q;
-  assign handoff_laddr_o = laddr_q;
+  assign handoff_valid_o = held;
+  assign handoff_idx_o = out_ctx.idx;
+  assign handoff_laddr_o = out_ctx.laddr;
   assign handoff_take_o = take;
   assign handover_busy_o = fly_q != '0;
   assign handover_idx_o = fly_idx_q;
@@ -158,16 +139,24 @@ module cf_mshr_handoff
   // ASSERTIONS
 `ifndef SYNTHESIS
   register_never_overwritten :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) load |-> !valid_q || take);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) held_q |-> !out_valid);
+
+  held_result_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    held_q |-> $stable(out_line) && $stable(out_ctx));
+
+  fed_only_when_ready :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) atomic_valid_i |-> atomic_ready_o);
 
   handover_arrives_in_order :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) load == fly_q[1]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (out_valid && out_ctx.handover) == fly_q[1]);
 
   handover_is_fed :
   assert property (@(posedge clk_i) disable iff (!rst_ni) atomic_handover_i |-> atomic_valid_i);
 
   handover_index_kept :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) load |-> out_ctx.idx == fly_idx_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    out_valid && out_ctx.handover |-> out_ctx.idx == fly_idx_q);
 
   walker_offer_kept :
   assert property (@(posedge clk_i) disable iff (!rst_ni) walker_lock_q |-> walker_comp_valid_i);

@@ -31,6 +31,7 @@ module cf_mshr_walker
     input logic [Cfg.Mshrs-1:0] entry_prefetch_i,  // no demand joined, no target
     input logic [Cfg.Mshrs-1:0] entry_refetch_i,  // cached copy was bad, line read again
     input logic [Cfg.Mshrs-1:0] walk_ready_i,  // line complete and clear of the tagpipe
+    input logic [Cfg.Mshrs-1:0] entry_busy_i,  // line was in the tagpipe in the previous cycle
 
     input logic                 req_valid_i,
     input logic                 req_write_i,
@@ -89,7 +90,7 @@ module cf_mshr_walker
     output line_t   atomic_line_o,
     output line_t   atomic_data_o,
     output logic    atomic_handover_o,  // result goes to the hand-off register, walk ends
-    input  logic    atomic_handover_ok_i,
+    input  logic    atomic_ready_i,  // no handed-over result waits in the arithmetic
     input  logic    atomic_result_valid_i,
     input  line_t   atomic_result_line_i,
 
@@ -118,6 +119,20 @@ module cf_mshr_walker
     WalkRun
   } walk_state_e;
 
+  typedef struct packed {
+    idx_t   idx;
+    laddr_t laddr;
+    part_t  part;
+    count_t count;
+    count_t write_end;
+    logic   error;
+    logic   poison;
+    logic   dirty;
+    logic   prefetch;
+    logic   clean;  // clean fill from memory
+    logic   plain;
+  } start_t;
+
   function automatic idx_t encode(entry_mask_t mask);
     idx_t index;
     index = '0;
@@ -133,22 +148,13 @@ module cf_mshr_walker
     return target_addr_t'(entry) * target_addr_t'(Targets) + target_addr_t'(position);
   endfunction
 
-  function automatic logic line_in_tagpipe(laddr_t laddr, logic [TpStages-1:0] busy_valid,
-                                           logic [TpStages-1:0][LineAddrWidth-1:0] busy_laddr);
-    logic busy;
-    busy = 1'b0;
-    for (int unsigned stage = 0; stage < TpStages; stage++) begin
-      busy |= busy_valid[stage] && busy_laddr[stage] == laddr;
-    end
-    return busy;
-  endfunction
-
   // FILL BEATS
   // The fast path judges the tagpipe a cycle or more after the first beat, once the closing
-  // hold is visible to ingress, so no target can join after the choice. The line of the
-  // first beat is registered so that the live busy lines meet one compare and no entry
-  // multiplexer. A pass that started in the cycle of the first beat shows up only now, so
-  // the registered per-entry bits cannot be used here.
+  // hold is visible to ingress, so no target can join after the choice. From then on a busy
+  // stage other than T1 holds a pass that was in a busy stage in the previous cycle, so the
+  // registered compare of the entry covers it. A pass granted in the cycle of the first beat
+  // reaches T1 in the cycle after it, which can be the last beat, so T1 alone is compared
+  // live, with the line of the first beat.
   idx_t   beat_idx;
   logic   beat_take;
   logic   beat_upper;
@@ -160,7 +166,10 @@ module cf_mshr_walker
   beat_t  low_q;
   logic   low_line_busy;
   logic   fast_ok;
+  logic   fast_try;
   logic   walker_free;
+  logic   walk_start;
+  logic   start_fast;
   logic   normal_start;
   logic   fast_load;
   logic   beat_error;
@@ -168,13 +177,13 @@ module cf_mshr_walker
   assign beat_idx = rd_beat_i.mshr;
   assign beat_upper = entry_first_beat_i[beat_idx];
   assign beat_error = rd_beat_i.error || entry_error_i[beat_idx];
-  assign low_line_busy = line_in_tagpipe(low_laddr_q, tp_busy_valid_i, tp_busy_laddr_i);
+  assign low_line_busy = entry_busy_i[low_idx_q] ||
+      tp_busy_valid_i[0] && tp_busy_laddr_i[0] == low_laddr_q;
   assign fast_ok = low_valid_q && low_idx_q == beat_idx && low_clean_q && !rd_beat_i.error &&
       !low_line_busy;
   assign beat_fast = fast_ok;
   assign rd_beat_ready_o = fast_ok ? walker_free && !normal_start : !hold_valid_i && !fwd_valid_i;
   assign beat_take = rd_beat_valid_i && rd_beat_ready_o;
-  assign fast_load = beat_take && fast_ok;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -226,7 +235,6 @@ module cf_mshr_walker
   logic                         walk_prefetch_q;
   logic                         walk_clean_q;  // clean fill from memory
   logic                         walk_plain_q;
-  logic        [ Cfg.Mshrs-1:0] entry_clean;
   logic                         walk_fill_error;
   logic                         run;
   logic                         targets_left;
@@ -243,10 +251,10 @@ module cf_mshr_walker
 
   // ATOMIC TARGETS
   // An atomic reads its write slot like a write. In the cycle its data arrives (or later, while
-  // the return port is busy) it writes the old line to its return slot, completes and enters
-  // the arithmetic pipeline. No other target moves until the result is back in the line
-  // register, except after the last target, whose result goes to the hand-off register
-  // instead while the next walk starts.
+  // the return port is busy or a handed-over line still waits for cf_comp) it writes the old
+  // line to its return slot, completes and enters the arithmetic pipeline. No other target
+  // moves until the result is back in the line register, except after the last target, whose
+  // result goes to the hand-off register instead while the next walk starts.
   logic                  atomic_issue;
   logic                  at_data_q;  // write slot data arrives this cycle
   logic                  at_hold_q;  // data kept, return port was busy
@@ -257,6 +265,7 @@ module cf_mshr_walker
   beat_t                 at_half_q;  // the outbound window lies in this half
   logic [1:0]            at_fly_q;  // result on its way back to the line register
   logic                  at_go;
+  logic                  at_free;  // arithmetic free, or not needed
   atomic_t               at_fields;
   logic                  at_needs_return;
   logic                  at_return_valid;
@@ -270,10 +279,11 @@ module cf_mshr_walker
   assign at_go = at_data_q || at_hold_q;
   assign at_fields = at_data_q ? wdb_rd_data_i.atomic : at_fields_q;
   assign at_needs_return = at_fields.kind != AtomicStore;
-  assign at_return_valid = at_go && at_needs_return;
-  assign at_complete = at_go && (!at_needs_return || fill_ret_ready_i);
+  assign at_free = walk_error_q || atomic_ready_i;
+  assign at_return_valid = at_go && at_needs_return && at_free;
+  assign at_complete = at_go && (!at_needs_return || fill_ret_ready_i) && at_free;
   assign at_feed = at_complete && !walk_error_q;
-  assign at_handover = at_feed && at_last_q && atomic_handover_ok_i;
+  assign at_handover = at_feed && at_last_q;
   assign atomic_block = at_go || at_fly_q[0];
   assign at_half = wdb_rd_data_i.line[wdb_rd_data_i.atomic.offset[LineOffsetWidth-1]*BeatBits+:BeatBits];
 
@@ -384,7 +394,14 @@ module cf_mshr_walker
   );
 
   assign next_load = !next_valid_q && walk_grant != '0;
-  assign normal_start = !run && next_valid_q && (prefer_normal_q || !(rd_beat_valid_i && fast_ok));
+
+  // A fast fill starts on a beat that passes the check, unless a chosen entry has waited for
+  // a fast fill before. Every other start is the chosen entry's.
+  assign fast_try = rd_beat_valid_i && fast_ok;
+  assign walk_start = !run && (next_valid_q || fast_try);
+  assign start_fast = fast_try && !(next_valid_q && prefer_normal_q);
+  assign normal_start = walk_start && !start_fast;
+  assign fast_load = walk_start && start_fast;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -414,28 +431,46 @@ module cf_mshr_walker
   assign wb_part_next_valid_o = start_partial || keep_partial;
   assign wb_part_next_laddr_o = run ? walk_laddr_q : entry_laddr_i[next_idx_q];
 
-  assign walk_start_idx = normal_start ? next_idx_q : low_idx_q;
+  // START CANDIDATES
+  // The start choice ends late, behind the fast-path check, so the state of the chosen entry
+  // and of the fast fill is gathered from registers first and the choice only selects.
+  idx_t        [1:0] candidate_idx;
+  start_t [1:0] candidate;
+  start_t       start_state;
 
-  // The start choice ends late, so the clean mark of both candidates is formed first and the
-  // choice only selects.
+  assign candidate_idx = {low_idx_q, next_idx_q};
+
   always_comb begin
-    for (int unsigned entry = 0; entry < Cfg.Mshrs; entry++) begin
-      entry_clean[entry] = entry_src_i[entry] == SrcMemory && !entry_refetch_i[entry] &&
+    for (int unsigned side = 0; side < 2; side++) begin
+      idx_t entry;
+      entry = candidate_idx[side];
+      candidate[side].idx = entry;
+      candidate[side].laddr = entry_laddr_i[entry];
+      candidate[side].part = entry_part_i[entry];
+      candidate[side].count = entry_count_i[entry];
+      candidate[side].write_end = entry_write_end_i[entry];
+      candidate[side].error = entry_error_i[entry];
+      candidate[side].poison = entry_poison_i[entry];
+      candidate[side].dirty = entry_src_i[entry] == SrcCache && entry_dirty_i[entry];
+      candidate[side].prefetch = entry_prefetch_i[entry];
+      candidate[side].clean = entry_src_i[entry] == SrcMemory && !entry_refetch_i[entry] &&
           entry_write_end_i[entry] == '0 && !entry_error_i[entry] && !entry_poison_i[entry];
+      candidate[side].plain = entry_plain_write_i[entry];
     end
   end
+
+  assign start_state = candidate[start_fast];
+  assign walk_start_idx = start_state.idx;
+
   assign buffer_read_o = normal_start;
   assign buffer_idx_o  = next_idx_q;
 
   always_comb begin
     target_read_o = 1'b0;
     target_addr_o = target_addr(walk_idx_q, exec_ptr_next);
-    if (normal_start) begin
+    if (walk_start) begin
       target_read_o = 1'b1;
-      target_addr_o = target_addr(next_idx_q, '0);
-    end else if (fast_load) begin
-      target_read_o = 1'b1;
-      target_addr_o = target_addr(low_idx_q, '0);
+      target_addr_o = target_addr(start_state.idx, '0);
     end else if (run && exec_ptr_next != walk_count_q) begin
       target_read_o = 1'b1;
     end
@@ -488,20 +523,20 @@ module cf_mshr_walker
     end else begin
       pending_q       <= wdb_rd_valid_o && wdb_rd_ready_i;
       pending_wslot_q <= target_wslot_i;
-      if (normal_start || fast_load) begin
+      if (walk_start) begin
         walk_state_q <= WalkRun;
-        walk_idx_q <= walk_start_idx;
-        walk_laddr_q <= entry_laddr_i[walk_start_idx];
-        walk_part_q <= entry_part_i[walk_start_idx];
-        walk_count_q <= entry_count_i[walk_start_idx];
-        walk_write_end_q <= entry_write_end_i[walk_start_idx];
-        walk_error_q <= entry_error_i[walk_start_idx];
-        walk_poison_q <= entry_poison_i[walk_start_idx];
-        walk_dirty_q <= entry_src_i[walk_start_idx] == SrcCache && entry_dirty_i[walk_start_idx];
-        walk_prefetch_q <= entry_prefetch_i[walk_start_idx];
-        walk_clean_q <= normal_start ? entry_clean[next_idx_q] : entry_clean[low_idx_q];
-        walk_plain_q <= entry_plain_write_i[walk_start_idx];
-        walk_first_q <= normal_start;
+        walk_idx_q <= start_state.idx;
+        walk_laddr_q <= start_state.laddr;
+        walk_part_q <= start_state.part;
+        walk_count_q <= start_state.count;
+        walk_write_end_q <= start_state.write_end;
+        walk_error_q <= start_state.error;
+        walk_poison_q <= start_state.poison;
+        walk_dirty_q <= start_state.dirty;
+        walk_prefetch_q <= start_state.prefetch;
+        walk_clean_q <= start_state.clean;
+        walk_plain_q <= start_state.plain;
+        walk_first_q <= !start_fast;
         exec_ptr_q <= '0;
         handed_q <= 1'b0;
       end else if (walk_done) begin
@@ -564,8 +599,25 @@ module cf_mshr_walker
   // A walk takes the entry state of its start, so no target may join a prefetch entry then.
   no_join_at_walk_start :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (normal_start || fast_load) && entry_prefetch_i[walk_start_idx] |->
+    walk_start && entry_prefetch_i[walk_start_idx] |->
         !(req_valid_i && req_idx_i == walk_start_idx));
+
+  fast_start_takes_beat :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fast_load == (beat_take && fast_ok));
+
+  // The split busy check must agree with a live compare of every stage.
+  logic live_busy;
+
+  always_comb begin
+    live_busy = 1'b0;
+    for (int unsigned stage = 0; stage < TpStages; stage++) begin
+      live_busy |= tp_busy_valid_i[stage] && tp_busy_laddr_i[stage] == low_laddr_q;
+    end
+  end
+
+  fast_check_covers_tagpipe :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    fast_load |-> !live_busy);
 
   clean_fill_plain :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -587,7 +639,7 @@ module cf_mshr_walker
 
   atomic_store_has_no_return :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    at_go && at_fields.kind == AtomicStore |-> !fill_ret_valid_o && at_complete);
+    at_go && at_fields.kind == AtomicStore |-> !fill_ret_valid_o && at_complete == at_free);
 
   atomic_issue_alone :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

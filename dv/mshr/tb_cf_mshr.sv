@@ -957,7 +957,7 @@ module tb_cf_mshr;
   int unsigned atomic_error_seen;
   int unsigned done_seen;
   int unsigned held_returns;
-  int unsigned kept_handovers;
+  int unsigned waited_feeds;
   int unsigned cycle;
   int unsigned done_cycles[$];
 
@@ -1058,7 +1058,7 @@ module tb_cf_mshr;
     atomic_error_seen = 0;
     done_seen = 0;
     held_returns = 0;
-    kept_handovers = 0;
+    waited_feeds = 0;
     done_cycles.delete();
     clear_records();
   endtask
@@ -1158,9 +1158,9 @@ module tb_cf_mshr;
       end
       if (events.atomic_performed) performed_seen++;
       if (events.atomic_error) atomic_error_seen++;
-      if (u_mshr.u_walker.at_feed && u_mshr.u_walker.at_last_q &&
-          !u_mshr.u_walker.atomic_handover_ok_i) begin
-        kept_handovers++;
+      if (u_mshr.u_walker.at_data_q && !u_mshr.u_walker.walk_error_q &&
+          !u_mshr.u_walker.atomic_ready_i) begin
+        waited_feeds++;
       end
     end
   end
@@ -1469,10 +1469,11 @@ module tb_cf_mshr;
         widest = done_cycles[done] - done_cycles[done-1];
       end
     end
-    $display("%s: %0d completions, widest gap %0d cycles, %0d returns held, %0d kept",
-             name, done_seen, widest, held_returns, kept_handovers);
+    $display("%s: %0d completions, widest gap %0d cycles, %0d returns held, %0d waited",
+             name, done_seen, widest, held_returns, waited_feeds);
     if (held_off) begin
-      check(kept_handovers > 0, $sformatf("%s: no hand-over was kept by the walker", name));
+      check(waited_feeds > 0, $sformatf("%s: no atomic waited for the hand-off register",
+            name));
     end else if (!stalled) begin
       check(widest <= 3, $sformatf("%s: completions %0d cycles apart, expected at most 3",
             name, widest));
@@ -1482,9 +1483,9 @@ module tb_cf_mshr;
   // Several mixed entries at once under random stalls, checked against the model.
   task automatic case_atomic_random(input int unsigned rounds);
     int unsigned held;
-    int unsigned kept;
+    int unsigned waited;
     held = 0;
-    kept = 0;
+    waited = 0;
     for (int unsigned round = 0; round < rounds; round++) begin
       mshr_idx_t idx[4];
       line_t lines[4];
@@ -1532,9 +1533,10 @@ module tb_cf_mshr;
       stop_stall();
       expect_model($sformatf("atomic random, round %0d", round), 4);
       held += held_returns;
-      kept += kept_handovers;
+      waited += waited_feeds;
     end
-    $display("atomic random: %0d returns held, %0d hand-overs kept by the walker", held, kept);
+    $display("atomic random: %0d returns held, %0d atomics waited for the hand-off register",
+             held, waited);
     check(held > 0, "atomic random: no atomic return was held");
   endtask
 
