@@ -254,7 +254,9 @@ module cf_mshr_walker
   // the return port is busy or a handed-over line still waits for cf_comp) it writes the old
   // line to its return slot, completes and enters the arithmetic pipeline. No other target
   // moves until the result is back in the line register, except after the last target, whose
-  // result goes to the hand-off register instead while the next walk starts.
+  // result goes to the hand-off register instead while the next walk starts, and a write slot
+  // read, which may issue while the arithmetic runs. Its data then arrives with the result,
+  // and the merge or the next atomic takes the result straight from the arithmetic.
   logic                  atomic_issue;
   logic                  at_data_q;  // write slot data arrives this cycle
   logic                  at_hold_q;  // data kept, return port was busy
@@ -272,7 +274,8 @@ module cf_mshr_walker
   logic                  at_complete;
   logic                  at_feed;
   logic                  at_handover;
-  logic                  atomic_block;
+  logic                  line_busy;  // line register still waits for a result
+  line_t                 line_now;  // line as the targets so far left it
   logic                  read_return_valid;
   beat_t                 at_half;
 
@@ -284,16 +287,17 @@ module cf_mshr_walker
   assign at_complete = at_go && (!at_needs_return || fill_ret_ready_i) && at_free;
   assign at_feed = at_complete && !walk_error_q;
   assign at_handover = at_feed && at_last_q;
-  assign atomic_block = at_go || at_fly_q[0];
+  assign line_busy = at_go || at_fly_q != '0;
+  assign line_now = atomic_result_valid_i ? atomic_result_line_i : line_q;
   assign at_half = wdb_rd_data_i.line[wdb_rd_data_i.atomic.offset[LineOffsetWidth-1]*BeatBits+:BeatBits];
 
   assign run = walk_state_q == WalkRun;
   assign walk_fill_error = walk_error_q && !walk_poison_q;
 
   assign targets_left = exec_ptr_q != walk_count_q;
-  assign target_write = run && targets_left && target_write_i && !atomic_block;
-  assign target_read = run && targets_left && !target_write_i && !atomic_block;
-  assign line_settling = walk_first_q || pending_q || atomic_block || at_fly_q[1];
+  assign target_write = run && targets_left && target_write_i && !at_go;
+  assign target_read = run && targets_left && !target_write_i && !line_busy;
+  assign line_settling = walk_first_q || pending_q || line_busy;
 
   // Writes issue back to back, and a read waits one cycle for the merge before it.
   assign wdb_rd_valid_o = target_write;
@@ -301,7 +305,7 @@ module cf_mshr_walker
   assign read_return_valid = target_read && !line_settling;
   assign fill_ret_valid_o = read_return_valid || at_return_valid;
   assign fill_ret_o.rslot = at_go ? at_rslot_q : target_rslot_i;
-  assign fill_ret_o.line = line_q;
+  assign fill_ret_o.line = line_now;
   assign fill_ret_o.error = walk_error_q;
 
   assign atomic_issue = wdb_rd_valid_o && wdb_rd_ready_i && target_atomic_i;
@@ -310,7 +314,7 @@ module cf_mshr_walker
 
   assign atomic_valid_o = at_feed;
   assign atomic_o = at_fields;
-  assign atomic_line_o = line_q;
+  assign atomic_line_o = line_now;
   assign atomic_data_o = at_data_q ? wdb_rd_data_i.line : {at_half_q, at_half_q};
   assign atomic_handover_o = at_handover;
 
@@ -370,7 +374,7 @@ module cf_mshr_walker
   assign wb_part_o.strb = strb_q;
 
   assign walk_done = run && exec_ptr_next == walk_count_q && !atomic_issue && (at_handover ||
-      (!atomic_block && !at_fly_q[1] && (handed_q || !need_handoff || handoff_take)));
+      (!line_busy && (handed_q || !need_handoff || handoff_take)));
 
   // A fast fill waits for an idle walker instead of a walk that ends in the same cycle, so
   // the ready signals of the compressor and the return port stay off the beat ready.
@@ -489,7 +493,7 @@ module cf_mshr_walker
   assign full_merge = walk_poison_q && merge_strb == '1 && !at_data_q;
 
   always_comb begin
-    merged_line = line_q;
+    merged_line = line_now;
     for (int unsigned byte_index = 0; byte_index < LineBytes; byte_index++) begin
       if (merge_strb[byte_index]) begin
         merged_line[byte_index*8+:8] = wdb_rd_data_i.line[byte_index*8+:8];
@@ -568,11 +572,11 @@ module cf_mshr_walker
     end else if (walk_first_q) begin
       line_q <= buffer_line_i;
       strb_q <= '0;
-    end else if (atomic_result_valid_i) begin
-      line_q <= atomic_result_line_i;
     end else if (pending_q && !at_data_q) begin
       line_q <= merged_line;
       strb_q <= strb_q | merge_strb;
+    end else if (atomic_result_valid_i) begin
+      line_q <= atomic_result_line_i;
     end
   end
 
@@ -653,8 +657,15 @@ module cf_mshr_walker
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     at_handover |-> walk_done && !handed_q && !comp_valid_o && !wb_part_valid_o);
 
-  no_merge_after_atomic :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(atomic_result_valid_i && pending_q));
+  // A read or hand-off sees the line register only once every result is back in it.
+  line_final_for_reads :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    read_return_valid || handoff_valid |-> !atomic_result_valid_i && at_fly_q == '0);
+
+  // A write slot read that overlaps the arithmetic brings its data with the result.
+  chained_data_with_result :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    wdb_rd_valid_o && wdb_rd_ready_i && at_fly_q[0] |=> pending_q && atomic_result_valid_i);
 
   prefetch_walk_empty :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

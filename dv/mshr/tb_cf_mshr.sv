@@ -1345,6 +1345,52 @@ module tb_cf_mshr;
     expect_model(name, 1);
   endtask
 
+  // Atomics in a chain on one location: the write slot of each one is read while the
+  // arithmetic of the one before runs, so without stalls they complete two cycles apart.
+  task automatic case_atomic_chain();
+    mshr_idx_t idx;
+    laddr_t laddr;
+    line_t line;
+    target_spec_t targets[$];
+    int unsigned widest;
+    string name;
+    laddr = laddr_t'(32'h2280);
+    name = "atomic chain";
+    clear_model();
+    line = random_line();
+    load_atomic(11, atomic_fields(AtomicLoad, AtomicAdd, 1'b0, 3, 16));
+    load_atomic(12, atomic_fields(AtomicSwap, AtomicAdd, 1'b0, 3, 16));
+    load_atomic(13, atomic_fields(AtomicLoad, AtomicSmax, 1'b1, 3, 16));
+    load_write(14, strb_t'(64'h0000_0000_00ff_0000));
+    load_atomic(15, atomic_fields(AtomicStore, AtomicEor, 1'b0, 2, 20));
+    load_atomic(16, atomic_fields(AtomicLoad, AtomicAdd, 1'b0, 3, 16));
+    targets = '{
+        target(TargetAtomic, 30, 11),
+        target(TargetAtomic, 31, 12),
+        target(TargetAtomic, 32, 13),
+        target(TargetWrite, 0, 14),
+        target(TargetAtomic, 33, 15),
+        target(TargetAtomic, 34, 16),
+        target(TargetRead, 35, 0)
+    };
+    expect_walk(laddr, line, 1'b0, 1'b0, 1'b0, targets);
+    open_entry(SrcCache, 1'b0, laddr, targets, idx);
+    cache_line(idx, line, 1'b0);
+    wait_free(idx);
+    expect_model(name, 1);
+    check(done_cycles.size() == 5, $sformatf("%s: %0d completions, expected 5", name,
+          done_cycles.size()));
+    widest = 0;
+    for (int unsigned done = 1; done < done_cycles.size(); done++) begin
+      if (done == 3) continue;  // the plain write sits between these two
+      if (done_cycles[done] - done_cycles[done-1] > widest) begin
+        widest = done_cycles[done] - done_cycles[done-1];
+      end
+    end
+    check(widest <= 2, $sformatf("%s: chained completions %0d cycles apart, expected 2", name,
+          widest));
+  endtask
+
   // A failed fill answers every atomic with an error, and the partial line carries the
   // plain writes alone, or is not sent when there are none.
   task automatic case_atomic_fill_error(input bit plain);
@@ -1592,6 +1638,7 @@ module tb_cf_mshr;
     case_atomic_mixed(1'b1, 1'b1);
     case_two_atomics(1'b0);
     case_two_atomics(1'b1);
+    case_atomic_chain();
     case_atomic_fill_error(1'b1);
     case_atomic_fill_error(1'b0);
     case_atomic_poisoned();
