@@ -1217,13 +1217,19 @@ of these hold in the cycle of its last beat:
 * no operation on the line is in T0 to T3 or in the holding queue.
 
 Because the closing hold starts with the first beat, no target can be added
-after this check. The check compares the current ``busy`` lines with the line
-registered at the first beat. The registered clear bits of the walker cannot be
-used here, because a request handshaked in the cycle of the first beat is
-listed only from the cycle of the last beat when the beats are back to back. The beats then go straight from the downstream R register to
-the return slots and to ``cf_comp``, and the entry is freed when ``cf_comp``
-accepts the line. Otherwise the beats fill the line buffer and the entry closes
-normally. A fill from the write-back buffer or the cache always closes normally.
+after this check. The check uses the compare of every entry with the ``busy``
+lines that ``cf_mshr`` registers each cycle, so it sees the pipeline as it was
+one cycle before the last beat. From the cycle after the first beat a pass on
+the line can only move between busy stages, so that compare covers every stage
+but T1. A request handshaked in the cycle of the first beat reaches T1 in the
+next cycle, which is the last beat when the beats are back to back, so T1 alone
+is compared live with the line registered at the first beat. A pass that was in
+the pipeline one cycle before the last beat therefore counts even when it has
+left by the last beat, and the fill then closes normally. The beats then go
+straight from the downstream R register to the return slots and to ``cf_comp``,
+and the entry is freed when ``cf_comp`` accepts the line. Otherwise the beats
+fill the line buffer and the entry closes normally. A fill from the write-back
+buffer or the cache always closes normally.
 
 If the return-slot port or ``cf_comp`` cannot take a beat, RREADY is held low.
 
@@ -2003,22 +2009,23 @@ AtomicCompare). The second computes the sum, the logic operations, the signed
 and unsigned comparisons and the compare match, and merges the result into the
 line, so the adder and the comparators have a cycle of their own.
 
-If the atomic is not the entry's last target, the walker reads the next
-target's write slot while the arithmetic runs and gives the next atomic the
-result line straight from ``cf_mshr_atomic``, so the next target sees the
-result without waiting for the line register. If it is the last target, was
-performed and the fill did not fail, the walker leaves the entry to a hand-off
-register behind ``cf_mshr_atomic`` and takes the next entry at once. A walk
-whose only target is an atomic thus holds the walker for three cycles (start,
-target and write slot read, data), and the next walk overlaps the arithmetic
-(AT1). The hand-off register takes the result, offers the line to ``cf_comp``
-as dirty, with the entry's poison flag, and frees the entry and returns its
-credit when ``cf_comp`` accepts it. Until then the entry stays valid and
-closing, so ingress holds its line as during any walk, and the entry cannot be
-chosen for a walk again, because its complete bit was cleared when its walk was
-chosen. An entry whose atomic was not performed (failed fill, poisoned line)
-ends in the walker as before, so a failed fill is never installed and a
-poisoned line keeps its poison.
+If the atomic is not the entry's last target, the walker reads the next target's
+write slot while the arithmetic runs and gives the next atomic the result line
+straight from ``cf_mshr_atomic``, so the next target sees the result without
+waiting for the line register. A plain write in that place merges into the
+result in the same way, and chained atomics complete two cycles apart. If it is
+the last target, was performed and the fill did not fail, the walker leaves the
+entry to a hand-off register behind ``cf_mshr_atomic`` and takes the next entry
+at once. A walk whose only target is an atomic thus holds the walker for three
+cycles (start, target and write slot read, data), and the next walk overlaps the
+arithmetic (AT1). The hand-off register takes the result, offers the line to
+``cf_comp`` as dirty, with the entry's poison flag, and frees the entry and
+returns its credit when ``cf_comp`` accepts it. Until then the entry stays valid
+and closing, so ingress holds its line as during any walk, and the entry cannot
+be chosen for a walk again, because its complete bit was cleared when its walk
+was chosen. An entry whose atomic was not performed (failed fill, poisoned line)
+ends in the walker as before, so a failed fill is never installed and a poisoned
+line keeps its poison.
 
 Two entries can be freed in one cycle, one by the walker and one by the
 hand-off register, so ``cf_mshr`` returns up to two credits a cycle. The second
@@ -2028,16 +2035,19 @@ walker and over a fast fill that has not started, and the walker does not hand
 an entry over while the register still holds one.
 
 The RTL departs from this in three points. If the return port is busy in the
-cycle the data arrives, the walker keeps the old line on the port and copies
-the half of the write data that holds the outbound window, and it starts the
-arithmetic and reports the completion in the cycle the port takes the line.
-If the hand-off register could not take the result in time, the walker keeps
-the entry, waits for the result as for an atomic that is not the last target
-and hands the line off itself. For AtomicCompare the first stage registers the
-byte-by-byte equality of the line and the write data, with the half of the
-write data that holds the swap value, and the second stage reduces the
-equality over the location and writes the swap value on a match. The
-arithmetic and the hand-off register are placed in ``cf_mshr_handoff``.
+cycle the data arrives, the walker keeps the old line on the port and copies the
+half of the write data that holds the outbound window, and it starts the
+arithmetic and reports the completion in the cycle the port takes the line. The
+hand-off register is the output register of the arithmetic, which keeps a
+handed-over line until ``cf_comp`` takes it. While it holds one, the walker
+feeds no atomic and keeps the data as when the return port is busy, so the
+return and the completion wait too. The walker decides this from registers
+alone, which keeps the ready of ``cf_comp`` off the end of the walk. For
+AtomicCompare the first stage registers the byte-by-byte equality of the line
+and the write data, with the half of the write data that holds the swap value,
+and the second stage reduces the equality over the location and writes the swap
+value on a match. The arithmetic and the hand-off register are placed in
+``cf_mshr_handoff``.
 
 An entry with an atomic target has a write target, so it never takes the fast
 path, its fill is never a clean fill and so never a bypass candidate, and it is
