@@ -251,12 +251,12 @@ module cf_mshr_walker
 
   // ATOMIC TARGETS
   // An atomic reads its write slot like a write. In the cycle its data arrives (or later, while
-  // the return port is busy or a handed-over line still waits for cf_comp) it writes the old
-  // line to its return slot, completes and enters the arithmetic pipeline. No other target
-  // moves until the result is back in the line register, except after the last target, whose
-  // result goes to the hand-off register instead while the next walk starts, and a write slot
-  // read, which may issue while the arithmetic runs. Its data then arrives with the result,
-  // and the merge or the next atomic takes the result straight from the arithmetic.
+  // the return port is busy or a handed-over line waits for cf_comp) it writes the old line to
+  // its return slot, completes and enters the arithmetic. The next target's write slot is read
+  // while the arithmetic runs, and its data arrives with the result, which the merge or the
+  // next atomic takes straight from the arithmetic. Reads and the hand-off wait until the
+  // result is back in the line register. The result of the last target goes to the hand-off
+  // register instead, while the next walk starts.
   logic                  atomic_issue;
   logic                  at_data_q;  // write slot data arrives this cycle
   logic                  at_hold_q;  // data kept, return port was busy
@@ -438,7 +438,7 @@ module cf_mshr_walker
   // START CANDIDATES
   // The start choice ends late, behind the fast-path check, so the state of the chosen entry
   // and of the fast fill is gathered from registers first and the choice only selects.
-  idx_t        [1:0] candidate_idx;
+  idx_t   [1:0] candidate_idx;
   start_t [1:0] candidate;
   start_t       start_state;
 
