@@ -266,6 +266,10 @@ module cf_mshr
   // the entries held in any of the three. An entry that needs a read cannot close or be
   // freed, so a pick that waits is still good. A line in an MSHR never gains a write-back
   // entry, so a lookup that missed stays true while the request waits.
+  // The lookup answer comes late in the cycle, so the lookup register empties whenever the
+  // request register can take it, and the answer only decides whether the request becomes
+  // valid. A hit therefore waits with a busy request register before it is dropped, which
+  // keeps the answer off the pick and the round-robin.
   entry_mask_t read_grant;
   logic        pick_valid_q;
   idx_t        pick_idx_q;
@@ -281,13 +285,14 @@ module cf_mshr
   laddr_t      request_laddr_q;
   entry_mask_t read_taken;
   entry_mask_t read_wanted;
+  entry_mask_t request_taken;
   logic        pick_load;
-  logic        lookup_move;
-  logic        lookup_drop;
+  logic        lookup_exit;
   logic        lookup_load;
   logic        read_sent;
 
-  assign read_taken  = pick_mask_q | lookup_mask_q | request_mask_q;
+  assign request_taken = request_valid_q ? request_mask_q : '0;
+  assign read_taken = pick_mask_q | lookup_mask_q | request_taken;
   assign read_wanted = need_read_q & ~read_taken;
 
   always_comb begin
@@ -298,9 +303,8 @@ module cf_mshr
   end
 
   assign read_sent   = request_valid_q && rd_req_ready_i;
-  assign lookup_drop = lookup_valid_q && wbuf_lookup_hit_i;
-  assign lookup_move = lookup_valid_q && !wbuf_lookup_hit_i && (!request_valid_q || read_sent);
-  assign lookup_load = (!lookup_valid_q || lookup_drop || lookup_move) && pick_valid_q;
+  assign lookup_exit = lookup_valid_q && (!request_valid_q || read_sent);
+  assign lookup_load = (!lookup_valid_q || lookup_exit) && pick_valid_q;
   assign pick_load   = !pick_valid_q || lookup_load;
 
   cf_rr_arbiter #(
@@ -337,12 +341,12 @@ module cf_mshr
         lookup_idx_q   <= pick_idx_q;
         lookup_mask_q  <= pick_mask_q;
         lookup_laddr_q <= pick_laddr;
-      end else if (lookup_drop || lookup_move) begin
+      end else if (lookup_exit) begin
         lookup_valid_q <= 1'b0;
         lookup_mask_q  <= '0;
       end
-      if (lookup_move) begin
-        request_valid_q <= 1'b1;
+      if (lookup_exit) begin
+        request_valid_q <= !wbuf_lookup_hit_i;
         request_idx_q   <= lookup_idx_q;
         request_mask_q  <= lookup_mask_q;
         request_laddr_q <= lookup_laddr_q;
@@ -967,8 +971,8 @@ module cf_mshr
 
   read_stages_apart :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (pick_mask_q & lookup_mask_q) == '0 && (pick_mask_q & request_mask_q) == '0 &&
-        (lookup_mask_q & request_mask_q) == '0);
+    (pick_mask_q & lookup_mask_q) == '0 && (pick_mask_q & request_taken) == '0 &&
+        (lookup_mask_q & request_taken) == '0);
 
   pick_mask_one_entry :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -983,6 +987,12 @@ module cf_mshr
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     lookup_valid_q |-> valid_q[lookup_idx_q] && need_read_q[lookup_idx_q] &&
         laddr_q[lookup_idx_q] == lookup_laddr_q);
+
+  request_still_needs_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    request_valid_q |-> valid_q[request_idx_q] && need_read_q[request_idx_q] &&
+        laddr_q[request_idx_q] == request_laddr_q &&
+        request_mask_q == Entries'(1) << request_idx_q);
 
   rd_req_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
