@@ -288,6 +288,7 @@ module cf_mshr
   entry_mask_t request_taken;
   logic        pick_load;
   logic        lookup_exit;
+  logic        lookup_drop;
   logic        lookup_load;
   logic        read_sent;
 
@@ -304,6 +305,7 @@ module cf_mshr
 
   assign read_sent   = request_valid_q && rd_req_ready_i;
   assign lookup_exit = lookup_valid_q && (!request_valid_q || read_sent);
+  assign lookup_drop = lookup_exit && wbuf_lookup_hit_i;
   assign lookup_load = (!lookup_valid_q || lookup_exit) && pick_valid_q;
   assign pick_load   = !pick_valid_q || lookup_load;
 
@@ -346,7 +348,7 @@ module cf_mshr
         lookup_mask_q  <= '0;
       end
       if (lookup_exit) begin
-        request_valid_q <= !wbuf_lookup_hit_i;
+        request_valid_q <= !lookup_drop;
         request_idx_q   <= lookup_idx_q;
         request_mask_q  <= lookup_mask_q;
         request_laddr_q <= lookup_laddr_q;
