@@ -502,6 +502,48 @@ module tb_cf_mshr;
     expect_issues("alone, walked", 0);
   endtask
 
+  // Back-to-back beats with a pass of the line in one busy stage. A pass in T1 at the last
+  // beat alone is one granted at the first beat, and a pass in a later stage was already in
+  // the pipeline at the first beat. Either keeps the fill off the fast path, and with no pass
+  // the fill takes it.
+  int unsigned fast_fills;
+
+  always @(posedge clk) begin
+    if (u_mshr.beat_take && u_mshr.beat_fast) fast_fills++;
+  end
+
+  task automatic case_busy_stage(input int unsigned stage, input bit shown, input bit last_only);
+    mshr_idx_t idx;
+    laddr_t laddr;
+    int unsigned fast_before;
+    string name;
+    laddr = laddr_t'(32'h4000 + 32'h40 * stage + 32'h400 * last_only + 32'h800 * shown);
+    name = $sformatf("busy stage %0d, shown %0d, at the last beat only %0d", stage, shown,
+                     last_only);
+    clear_records();
+    allocate(1'b1, laddr, idx);
+    wait_read(idx);
+    fast_before = fast_fills;
+    if (shown && !last_only) begin
+      busy_valid[stage] = 1'b1;
+      busy_laddr[stage] = laddr;
+    end
+    beat(idx, 1'b0, 1'b0, pattern(laddr, 1'b0));
+    if (shown && last_only) begin
+      busy_valid[stage] = 1'b1;
+      busy_laddr[stage] = laddr;
+    end
+    beat(idx, 1'b1, 1'b0, pattern(laddr, 1'b1));
+    repeat (2) @(negedge clk);
+    busy_valid[stage] = 1'b0;
+    busy_laddr[stage] = '0;
+    wait_free(idx);
+    expect_counts(name, 1, 0, 0, 0, 0, 0, 0);
+    expect_handoff(name, laddr, 1'b1, 1'b0, fill_line(laddr), 1'b1);
+    check(fast_fills - fast_before == int'(!shown), $sformatf("%s: %0d fast fills, expected %0d",
+          name, fast_fills - fast_before, int'(!shown)));
+  endtask
+
   // Two reads join, only the first is late, and the line is handed off as a demand fill.
   task automatic case_read_joins();
     mshr_idx_t idx;
@@ -1589,6 +1631,7 @@ module tb_cf_mshr;
   // SEQUENCE
   initial begin
     errors = 0;
+    fast_fills = 0;
     if ($value$plusargs("seed=%d", seed)) begin
       void'($urandom(seed));
     end
@@ -1628,6 +1671,11 @@ module tb_cf_mshr;
     case_join_at_issue(1'b0);
     case_join_at_issue(1'b1);
     case_issue_order();
+    case_busy_stage(0, 1'b0, 1'b0);
+    case_busy_stage(0, 1'b1, 1'b1);
+    for (int unsigned stage = 0; stage < TpStages; stage++) begin
+      case_busy_stage(stage, 1'b1, 1'b0);
+    end
 
     model_on = 1'b1;
     case_atomic_alone();
