@@ -160,7 +160,9 @@ module cf_mshr
   // Every entry is compared with the pipeline and the result registered. A line is clear
   // for its walk once it was closing and free of the pipeline in the previous cycle: ingress
   // sees the closing bit in that cycle, so no pass on the line can start after the check.
+  // The fast path takes the plain compare of the previous cycle.
   entry_mask_t in_tagpipe;
+  entry_mask_t in_tagpipe_q;
   entry_mask_t line_clear_q;
 
   always_comb begin
@@ -172,8 +174,10 @@ module cf_mshr
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       line_clear_q <= '0;
+      in_tagpipe_q <= '0;
     end else begin
       line_clear_q <= closing_q & ~in_tagpipe;
+      in_tagpipe_q <= in_tagpipe;
     end
   end
 
@@ -262,6 +266,10 @@ module cf_mshr
   // the entries held in any of the three. An entry that needs a read cannot close or be
   // freed, so a pick that waits is still good. A line in an MSHR never gains a write-back
   // entry, so a lookup that missed stays true while the request waits.
+  // The lookup answer comes late in the cycle, so the lookup register empties whenever the
+  // request register can take it, and the answer only decides whether the request becomes
+  // valid. A hit therefore waits with a busy request register before it is dropped, which
+  // keeps the answer off the pick and the round-robin.
   entry_mask_t read_grant;
   logic        pick_valid_q;
   idx_t        pick_idx_q;
@@ -277,13 +285,15 @@ module cf_mshr
   laddr_t      request_laddr_q;
   entry_mask_t read_taken;
   entry_mask_t read_wanted;
+  entry_mask_t request_taken;
   logic        pick_load;
-  logic        lookup_move;
+  logic        lookup_exit;
   logic        lookup_drop;
   logic        lookup_load;
   logic        read_sent;
 
-  assign read_taken  = pick_mask_q | lookup_mask_q | request_mask_q;
+  assign request_taken = request_valid_q ? request_mask_q : '0;
+  assign read_taken = pick_mask_q | lookup_mask_q | request_taken;
   assign read_wanted = need_read_q & ~read_taken;
 
   always_comb begin
@@ -294,9 +304,9 @@ module cf_mshr
   end
 
   assign read_sent   = request_valid_q && rd_req_ready_i;
-  assign lookup_drop = lookup_valid_q && wbuf_lookup_hit_i;
-  assign lookup_move = lookup_valid_q && !wbuf_lookup_hit_i && (!request_valid_q || read_sent);
-  assign lookup_load = (!lookup_valid_q || lookup_drop || lookup_move) && pick_valid_q;
+  assign lookup_exit = lookup_valid_q && (!request_valid_q || read_sent);
+  assign lookup_drop = lookup_exit && wbuf_lookup_hit_i;
+  assign lookup_load = (!lookup_valid_q || lookup_exit) && pick_valid_q;
   assign pick_load   = !pick_valid_q || lookup_load;
 
   cf_rr_arbiter #(
@@ -333,12 +343,12 @@ module cf_mshr
         lookup_idx_q   <= pick_idx_q;
         lookup_mask_q  <= pick_mask_q;
         lookup_laddr_q <= pick_laddr;
-      end else if (lookup_drop || lookup_move) begin
+      end else if (lookup_exit) begin
         lookup_valid_q <= 1'b0;
         lookup_mask_q  <= '0;
       end
-      if (lookup_move) begin
-        request_valid_q <= 1'b1;
+      if (lookup_exit) begin
+        request_valid_q <= !lookup_drop;
         request_idx_q   <= lookup_idx_q;
         request_mask_q  <= lookup_mask_q;
         request_laddr_q <= lookup_laddr_q;
@@ -435,7 +445,7 @@ module cf_mshr
   line_t       atomic_line;
   line_t       atomic_data;
   logic        atomic_handover;
-  logic        atomic_handover_ok;
+  logic        atomic_ready;
   logic        atomic_result_valid;
   line_t       atomic_result_line;
   logic        atomic_done_valid;
@@ -467,6 +477,7 @@ module cf_mshr
       .entry_prefetch_i     (prefetch_q),
       .entry_refetch_i      (refetch_q),
       .walk_ready_i         (complete_q & line_clear_q),
+      .entry_busy_i         (in_tagpipe_q),
       .req_valid_i          (req_target),
       .req_write_i          (req_write),
       .req_idx_i            (req_i.idx),
@@ -513,7 +524,7 @@ module cf_mshr
       .atomic_line_o        (atomic_line),
       .atomic_data_o        (atomic_data),
       .atomic_handover_o    (atomic_handover),
-      .atomic_handover_ok_i (atomic_handover_ok),
+      .atomic_ready_i       (atomic_ready),
       .atomic_result_valid_i(atomic_result_valid),
       .atomic_result_line_i (atomic_result_line),
       .atomic_done_valid_o  (atomic_done_valid),
@@ -546,7 +557,7 @@ module cf_mshr
       .atomic_data_i       (atomic_data),
       .atomic_handover_i   (atomic_handover),
       .atomic_idx_i        (walk_idx),
-      .atomic_handover_ok_o(atomic_handover_ok),
+      .atomic_ready_o      (atomic_ready),
       .result_valid_o      (atomic_result_valid),
       .result_line_o       (atomic_result_line),
       .walker_comp_valid_i (walker_comp_valid),
@@ -962,8 +973,8 @@ module cf_mshr
 
   read_stages_apart :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (pick_mask_q & lookup_mask_q) == '0 && (pick_mask_q & request_mask_q) == '0 &&
-        (lookup_mask_q & request_mask_q) == '0);
+    (pick_mask_q & lookup_mask_q) == '0 && (pick_mask_q & request_taken) == '0 &&
+        (lookup_mask_q & request_taken) == '0);
 
   pick_mask_one_entry :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -978,6 +989,12 @@ module cf_mshr
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     lookup_valid_q |-> valid_q[lookup_idx_q] && need_read_q[lookup_idx_q] &&
         laddr_q[lookup_idx_q] == lookup_laddr_q);
+
+  request_still_needs_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    request_valid_q |-> valid_q[request_idx_q] && need_read_q[request_idx_q] &&
+        laddr_q[request_idx_q] == request_laddr_q &&
+        request_mask_q == Entries'(1) << request_idx_q);
 
   rd_req_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

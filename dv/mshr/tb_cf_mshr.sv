@@ -502,6 +502,48 @@ module tb_cf_mshr;
     expect_issues("alone, walked", 0);
   endtask
 
+  // Back-to-back beats with a pass of the line in one busy stage. A pass in T1 at the last
+  // beat alone is one granted at the first beat, and a pass in a later stage was already in
+  // the pipeline at the first beat. Either keeps the fill off the fast path, and with no pass
+  // the fill takes it.
+  int unsigned fast_fills;
+
+  always @(posedge clk) begin
+    if (u_mshr.beat_take && u_mshr.beat_fast) fast_fills++;
+  end
+
+  task automatic case_busy_stage(input int unsigned stage, input bit shown, input bit last_only);
+    mshr_idx_t idx;
+    laddr_t laddr;
+    int unsigned fast_before;
+    string name;
+    laddr = laddr_t'(32'h4000 + 32'h40 * stage + 32'h400 * last_only + 32'h800 * shown);
+    name = $sformatf("busy stage %0d, shown %0d, at the last beat only %0d", stage, shown,
+                     last_only);
+    clear_records();
+    allocate(1'b1, laddr, idx);
+    wait_read(idx);
+    fast_before = fast_fills;
+    if (shown && !last_only) begin
+      busy_valid[stage] = 1'b1;
+      busy_laddr[stage] = laddr;
+    end
+    beat(idx, 1'b0, 1'b0, pattern(laddr, 1'b0));
+    if (shown && last_only) begin
+      busy_valid[stage] = 1'b1;
+      busy_laddr[stage] = laddr;
+    end
+    beat(idx, 1'b1, 1'b0, pattern(laddr, 1'b1));
+    repeat (2) @(negedge clk);
+    busy_valid[stage] = 1'b0;
+    busy_laddr[stage] = '0;
+    wait_free(idx);
+    expect_counts(name, 1, 0, 0, 0, 0, 0, 0);
+    expect_handoff(name, laddr, 1'b1, 1'b0, fill_line(laddr), 1'b1);
+    check(fast_fills - fast_before == int'(!shown), $sformatf("%s: %0d fast fills, expected %0d",
+          name, fast_fills - fast_before, int'(!shown)));
+  endtask
+
   // Two reads join, only the first is late, and the line is handed off as a demand fill.
   task automatic case_read_joins();
     mshr_idx_t idx;
@@ -957,7 +999,7 @@ module tb_cf_mshr;
   int unsigned atomic_error_seen;
   int unsigned done_seen;
   int unsigned held_returns;
-  int unsigned kept_handovers;
+  int unsigned waited_feeds;
   int unsigned cycle;
   int unsigned done_cycles[$];
 
@@ -1058,7 +1100,7 @@ module tb_cf_mshr;
     atomic_error_seen = 0;
     done_seen = 0;
     held_returns = 0;
-    kept_handovers = 0;
+    waited_feeds = 0;
     done_cycles.delete();
     clear_records();
   endtask
@@ -1158,9 +1200,9 @@ module tb_cf_mshr;
       end
       if (events.atomic_performed) performed_seen++;
       if (events.atomic_error) atomic_error_seen++;
-      if (u_mshr.u_walker.at_feed && u_mshr.u_walker.at_last_q &&
-          !u_mshr.u_walker.atomic_handover_ok_i) begin
-        kept_handovers++;
+      if (u_mshr.u_walker.at_data_q && !u_mshr.u_walker.walk_error_q &&
+          !u_mshr.u_walker.atomic_ready_i) begin
+        waited_feeds++;
       end
     end
   end
@@ -1345,6 +1387,52 @@ module tb_cf_mshr;
     expect_model(name, 1);
   endtask
 
+  // Atomics in a chain on one location: the write slot of each one is read while the
+  // arithmetic of the one before runs, so without stalls they complete two cycles apart.
+  task automatic case_atomic_chain();
+    mshr_idx_t idx;
+    laddr_t laddr;
+    line_t line;
+    target_spec_t targets[$];
+    int unsigned widest;
+    string name;
+    laddr = laddr_t'(32'h2280);
+    name = "atomic chain";
+    clear_model();
+    line = random_line();
+    load_atomic(11, atomic_fields(AtomicLoad, AtomicAdd, 1'b0, 3, 16));
+    load_atomic(12, atomic_fields(AtomicSwap, AtomicAdd, 1'b0, 3, 16));
+    load_atomic(13, atomic_fields(AtomicLoad, AtomicSmax, 1'b1, 3, 16));
+    load_write(14, strb_t'(64'h0000_0000_00ff_0000));
+    load_atomic(15, atomic_fields(AtomicStore, AtomicEor, 1'b0, 2, 20));
+    load_atomic(16, atomic_fields(AtomicLoad, AtomicAdd, 1'b0, 3, 16));
+    targets = '{
+        target(TargetAtomic, 30, 11),
+        target(TargetAtomic, 31, 12),
+        target(TargetAtomic, 32, 13),
+        target(TargetWrite, 0, 14),
+        target(TargetAtomic, 33, 15),
+        target(TargetAtomic, 34, 16),
+        target(TargetRead, 35, 0)
+    };
+    expect_walk(laddr, line, 1'b0, 1'b0, 1'b0, targets);
+    open_entry(SrcCache, 1'b0, laddr, targets, idx);
+    cache_line(idx, line, 1'b0);
+    wait_free(idx);
+    expect_model(name, 1);
+    check(done_cycles.size() == 5, $sformatf("%s: %0d completions, expected 5", name,
+          done_cycles.size()));
+    widest = 0;
+    for (int unsigned done = 1; done < done_cycles.size(); done++) begin
+      if (done == 3) continue;  // the plain write sits between these two
+      if (done_cycles[done] - done_cycles[done-1] > widest) begin
+        widest = done_cycles[done] - done_cycles[done-1];
+      end
+    end
+    check(widest <= 2, $sformatf("%s: chained completions %0d cycles apart, expected 2", name,
+          widest));
+  endtask
+
   // A failed fill answers every atomic with an error, and the partial line carries the
   // plain writes alone, or is not sent when there are none.
   task automatic case_atomic_fill_error(input bit plain);
@@ -1469,10 +1557,11 @@ module tb_cf_mshr;
         widest = done_cycles[done] - done_cycles[done-1];
       end
     end
-    $display("%s: %0d completions, widest gap %0d cycles, %0d returns held, %0d kept",
-             name, done_seen, widest, held_returns, kept_handovers);
+    $display("%s: %0d completions, widest gap %0d cycles, %0d returns held, %0d waited",
+             name, done_seen, widest, held_returns, waited_feeds);
     if (held_off) begin
-      check(kept_handovers > 0, $sformatf("%s: no hand-over was kept by the walker", name));
+      check(waited_feeds > 0, $sformatf("%s: no atomic waited for the hand-off register",
+            name));
     end else if (!stalled) begin
       check(widest <= 3, $sformatf("%s: completions %0d cycles apart, expected at most 3",
             name, widest));
@@ -1482,9 +1571,9 @@ module tb_cf_mshr;
   // Several mixed entries at once under random stalls, checked against the model.
   task automatic case_atomic_random(input int unsigned rounds);
     int unsigned held;
-    int unsigned kept;
+    int unsigned waited;
     held = 0;
-    kept = 0;
+    waited = 0;
     for (int unsigned round = 0; round < rounds; round++) begin
       mshr_idx_t idx[4];
       line_t lines[4];
@@ -1532,15 +1621,17 @@ module tb_cf_mshr;
       stop_stall();
       expect_model($sformatf("atomic random, round %0d", round), 4);
       held += held_returns;
-      kept += kept_handovers;
+      waited += waited_feeds;
     end
-    $display("atomic random: %0d returns held, %0d hand-overs kept by the walker", held, kept);
+    $display("atomic random: %0d returns held, %0d atomics waited for the hand-off register",
+             held, waited);
     check(held > 0, "atomic random: no atomic return was held");
   endtask
 
   // SEQUENCE
   initial begin
     errors = 0;
+    fast_fills = 0;
     if ($value$plusargs("seed=%d", seed)) begin
       void'($urandom(seed));
     end
@@ -1580,6 +1671,11 @@ module tb_cf_mshr;
     case_join_at_issue(1'b0);
     case_join_at_issue(1'b1);
     case_issue_order();
+    case_busy_stage(0, 1'b0, 1'b0);
+    case_busy_stage(0, 1'b1, 1'b1);
+    for (int unsigned stage = 0; stage < TpStages; stage++) begin
+      case_busy_stage(stage, 1'b1, 1'b0);
+    end
 
     model_on = 1'b1;
     case_atomic_alone();
@@ -1590,6 +1686,7 @@ module tb_cf_mshr;
     case_atomic_mixed(1'b1, 1'b1);
     case_two_atomics(1'b0);
     case_two_atomics(1'b1);
+    case_atomic_chain();
     case_atomic_fill_error(1'b1);
     case_atomic_fill_error(1'b0);
     case_atomic_poisoned();
