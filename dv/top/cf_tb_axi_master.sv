@@ -18,6 +18,7 @@ module cf_tb_axi_master
     output logic [1:0] awburst_o,
     output logic awlock_o,
     output logic [AxiUserWidth-1:0] awuser_o,
+    output logic [AtopWidth-1:0] awatop_o,
     output logic awvalid_o,
     input logic awready_i,
     output logic [BeatBits-1:0] wdata_o,
@@ -54,6 +55,7 @@ module cf_tb_axi_master
     logic [1:0] burst;
     logic lock;
     logic [AxiUserWidth-1:0] user;
+    logic [AtopWidth-1:0] atop;
   } request_t;
 
   typedef struct packed {
@@ -81,6 +83,7 @@ module cf_tb_axi_master
     request.burst = burst;
     request.lock = lock;
     request.user = AxiUserWidth'(user);
+    request.atop = '0;
     ar_queue.push_back(request);
     issued_reads++;
   endtask
@@ -99,12 +102,39 @@ module cf_tb_axi_master
     request.burst = burst;
     request.lock = lock;
     request.user = AxiUserWidth'(user);
+    request.atop = '0;
     aw_queue.push_back(request);
     for (int unsigned index = 0; index <= len; index++) begin
       int unsigned half;
       half = beat_half(address, burst, index) % 2;
       beat.data = data[half*BeatBits+:BeatBits];
       beat.strb = strb[half*BeatBytes+:BeatBytes];
+      beat.last = index == len;
+      aw_beats.push_back(beat);
+    end
+    issued_writes++;
+  endtask
+
+  // Every beat carries the same data, since the location and operand lanes follow AWADDR.
+  task automatic atomic(input int unsigned id, input addr_t address, input logic [5:0] atop,
+                        input logic [2:0] size, input beat_t data,
+                        input logic [1:0] burst = BurstIncr, input int unsigned len = 0,
+                        input int unsigned user = 0, input bit lock = 0,
+                        input logic [BeatBytes-1:0] strb = '1);
+    request_t request;
+    w_beat_t  beat;
+    request.id = IdWidth'(id);
+    request.address = address;
+    request.len = 8'(len);
+    request.size = size;
+    request.burst = burst;
+    request.lock = lock;
+    request.user = AxiUserWidth'(user);
+    request.atop = atop;
+    aw_queue.push_back(request);
+    for (int unsigned index = 0; index <= len; index++) begin
+      beat.data = data;
+      beat.strb = strb;
       beat.last = index == len;
       aw_beats.push_back(beat);
     end
@@ -134,7 +164,7 @@ module cf_tb_axi_master
       awvalid_o <= 1'b0;
       wvalid_o <= 1'b0;
       rready_o <= 1'b0;
-      {awid_o, awaddr_o, awlen_o, awsize_o, awburst_o, awlock_o, awuser_o} <= '0;
+      {awid_o, awaddr_o, awlen_o, awsize_o, awburst_o, awlock_o, awuser_o, awatop_o} <= '0;
       {arid_o, araddr_o, arlen_o, arsize_o, arburst_o, arlock_o, aruser_o} <= '0;
       {wdata_o, wstrb_o, wlast_o} <= '0;
       bready_o <= 1'b0;
@@ -174,6 +204,7 @@ module cf_tb_axi_master
           awburst_o <= request.burst;
           awlock_o <= request.lock;
           awuser_o <= request.user;
+          awatop_o <= request.atop;
           awvalid_o <= 1'b1;
         end else begin
           awvalid_o <= 1'b0;
@@ -198,6 +229,11 @@ module cf_tb_axi_master
       rready_o <= rready_pct >= 100 || $urandom_range(99) < rready_pct;
       bready_o <= bready_pct >= 100 || $urandom_range(99) < bready_pct;
     end
+  end
+
+  // The slice monitors take AWATOP for the reference model from here.
+  always_comb begin
+    up_awatop = awatop_o;
   end
 
   // unused response fields are checked at the slice ports

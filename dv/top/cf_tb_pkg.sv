@@ -171,6 +171,7 @@ package cf_tb_pkg;
   int unsigned up_reads_done;
   int unsigned up_writes_done;
   int unsigned up_slverr_beats;
+  logic [AtopWidth-1:0] up_awatop;  // AWATOP shown by the manager
   int unsigned last_read_latency;
   int unsigned last_read_first_half;
 

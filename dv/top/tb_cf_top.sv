@@ -112,6 +112,7 @@ module tb_cf_top;
       .awburst_o(f_awburst),
       .awlock_o (f_awlock),
       .awuser_o (f_awuser),
+      .awatop_o (f_awatop),
       .awvalid_o(f_awvalid),
       .awready_i(f_awready),
       .wdata_o  (f_wdata),
@@ -139,8 +140,6 @@ module tb_cf_top;
       .rvalid_i (f_rvalid),
       .rready_o (f_rready)
   );
-
-  assign f_awatop = '0;
 
   cf_tb_interleaver #(
       .Slices     (Slices),
