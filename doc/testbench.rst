@@ -148,6 +148,75 @@ Its command must still match the placement of the line's last install.
 ``test_counter_events`` compares all fourteen counters exactly after each step
 of a directed sequence, where the interface note fixes every outcome.
 
+Atomics
+-------
+
+The manager's ``atomic`` task queues one AW with its AWATOP and AWLEN + 1 W
+beats that all carry the same 32-byte data, with every strobe set unless the
+caller passes others. Plain writes and reads send AWATOP 0. The interleaver
+routes an atomic's AW and W like any write, and its R beats take the same
+merge as read beats, which keeps the order of each slice and holds a burst of
+SLVERR beats together until RLAST. The slice monitors do not see AWATOP and
+AWLOCK, so the manager leaves them in ``up_awatop`` and ``up_awlock`` of
+``cf_tb_pkg``, where ``on_aw`` reads them at the handshake.
+
+An atomic is a write in the model. A legal one takes the next version of its
+line at its AW, as a plain write does, and that version is made when its W
+beat arrives, by functions of the model's own that follow the interface note
+byte by byte (lanes, endianness, size, operation and the compare window). An
+atomic with AWATOP[5] set also enters the read order of its ID at the AW, ahead
+of an AR of the same ID accepted in that cycle. Its R beat must carry RLAST
+and the half of the line at A[5] of the version before the atomic. Later
+reads, installs and write-backs are judged against the versions that include
+it, so where and when the slice runs the atomic changes no expected value.
+
+The outcome of a legal atomic is fixed in three ways:
+
+* On a line whose reads are expected OKAY the atomic must answer OKAY on R and
+  B.
+* A test can fix the outcome of a line's atomics with ``set_atomic_mode``, for
+  example SLVERR on a poisoned line or on the first fill of a line with a
+  planted fill error.
+* On any other line either answer is taken, R and B must agree, and the first
+  SLVERR takes the atomic's effect back and rebuilds the later versions of the
+  line without it.
+
+An illegal atomic or a reserved AWATOP must answer SLVERR on B, and, with
+AWATOP[5] set, the number of SLVERR beats with zero data that the interface
+note gives. It changes no version.
+
+The model counts the atomics answered OKAY and those answered SLVERR after
+dispatch per slice at their B. The random profiles compare ``CNT_ATOMIC`` and
+``CNT_ATOMIC_ERROR`` with these counts exactly, at the same points and over the
+same window as the other counters. The cover module judges an AW by its plain
+fields alone, so the comparison of ``CNT_ILLEGAL`` and of the write outcomes
+moves each atomic that the model judges otherwise to its right side.
+
+The atomic profiles keep the AXI5 rule for IDs. Atomics use IDs 64 to 79, each
+with at most one atomic outstanding, and plain traffic uses IDs 0 to 15. About
+6% of the atomics are illegal or reserved.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - test
+     - traffic
+   * - ``test_random_atomics``
+     - 1,500 requests on three sets of every slice, 40% atomics, prefetcher and
+       bypass off, with a counter comparison half way.
+   * - ``test_random_atomics_hot``
+     - 2,000 requests on six hot lines per slice and raw fillers, half of them
+       atomics from sixteen IDs, with bursts of downstream AW stalls.
+   * - ``test_random_atomics_prefetch_bypass``
+     - 1,500 requests on fresh super-blocks and on a capacity window with an
+       aware leader, 35% atomics in all four partitions, prefetcher on and
+       bypass dueling.
+   * - ``test_random_atomics_errors``
+     - Atomics first on fresh lines whose fill fails, then joined by other
+       atomics, a partial write and a read, atomics on lines with a double bit
+       flip, and hot traffic between the rounds.
+
 Prefetcher
 ----------
 

@@ -234,6 +234,7 @@ module cf_tb_axi_master
   // The slice monitors take AWATOP for the reference model from here.
   always_comb begin
     up_awatop = awatop_o;
+    up_awlock = awlock_o;
   end
 
   // unused response fields are checked at the slice ports

@@ -172,6 +172,16 @@ package cf_tb_pkg;
   int unsigned up_writes_done;
   int unsigned up_slverr_beats;
   logic [AtopWidth-1:0] up_awatop;  // AWATOP shown by the manager
+  logic up_awlock;
+
+  // Atomic outcomes per slice, counted at B
+  int unsigned atomics_performed[Slices];
+  int unsigned atomics_failed[Slices];
+  int unsigned atomics_illegal[Slices];
+  // Atomics whose legality differs from that of a plain write of the same fields, which is
+  // how the event counts of the cover module class them
+  int unsigned atomics_plain_illegal[Slices];  // legal atomic, illegal as a plain write
+  int unsigned atomics_plain_legal[Slices];  // illegal atomic, legal as a plain write
   int unsigned last_read_latency;
   int unsigned last_read_first_half;
 
@@ -336,8 +346,27 @@ package cf_tb_pkg;
   // REFERENCE MODEL
   // Every legal write takes the next version of its line in AW order. A read sees the
   // version that was current when its AR was accepted.
+  class write_txn;
+    int unsigned slice;
+    int unsigned id;
+    addr_t address;
+    int unsigned len;
+    logic [1:0] burst;
+    bit legal;
+    key_t key;
+    int unsigned version;
+    int unsigned beats;
+    line_t data;
+    strb_t strb;
+    bit atomic;
+    logic [AtopWidth-1:0] atop;
+    logic [2:0] size;
+    line_mode_e outcome;  // ModeEither until the first response of an atomic decides it
+  endclass
+
   class line_history;
     line_t values[$];  // values[v] after the first v writes
+    write_txn writes[$];  // writes[v-1] made values[v]
     int unsigned accepted;  // writes accepted
     int unsigned acknowledged;  // highest version whose B was sent
     line_mode_e mode;
@@ -351,20 +380,6 @@ package cf_tb_pkg;
     endfunction
   endclass
 
-  class write_txn;
-    int unsigned slice;
-    int unsigned id;
-    addr_t address;
-    int unsigned len;
-    logic [1:0] burst;
-    bit legal;
-    key_t key;
-    int unsigned version;
-    int unsigned beats;
-    line_t data;
-    strb_t strb;
-  endclass
-
   class read_txn;
     int unsigned slice;
     int unsigned id;
@@ -376,9 +391,11 @@ package cf_tb_pkg;
     int unsigned version;
     int unsigned beats;
     int unsigned start_cycle;
+    write_txn atomic;  // the atomic whose R this is, null for a read
   endclass
 
   line_history lines[key_t];
+  line_mode_e atomic_modes[key_t];  // outcome of atomics on a line, where a test fixes it
   write_txn w_order[Slices][$];
   write_txn b_pending[int][$];
   read_txn r_pending[int][$];
@@ -432,6 +449,217 @@ package cf_tb_pkg;
     return int'(slice * UpIds + id);
   endfunction
 
+  // ATOMICS
+  localparam logic [AtopWidth-1:0] AtopSwap = 6'b110000;
+  localparam logic [AtopWidth-1:0] AtopCompare = 6'b110001;
+
+  function automatic bit atop_reserved(logic [AtopWidth-1:0] atop);
+    return atop[5:4] == 2'b11 && atop != AtopSwap && atop != AtopCompare;
+  endfunction
+
+  // Bytes of the location, the outbound window for AtomicCompare.
+  function automatic int unsigned atomic_bytes(logic [AtopWidth-1:0] atop, logic [2:0] size);
+    int unsigned outbound;
+    outbound = 1 << int'(size);
+    return atop == AtopCompare ? outbound / 2 : outbound;
+  endfunction
+
+  function automatic bit atomic_legal(logic [AtopWidth-1:0] atop, logic [2:0] size,
+                                      logic [7:0] len, logic [1:0] burst, addr_t address,
+                                      logic lock);
+    int unsigned offset;
+    int unsigned outbound;
+    int unsigned location;
+    if (atop == '0 || atop_reserved(atop) || len != 8'd0 || lock) begin
+      return 0;
+    end
+    offset = int'(address[5:0]);
+    outbound = 1 << int'(size);
+    if (atop == AtopCompare) begin
+      if (size < 3'd1 || size > 3'd5) begin
+        return 0;
+      end
+      location = outbound / 2;
+      if (offset % location != 0) begin
+        return 0;
+      end
+      return burst == (offset % outbound == 0 ? BurstIncr : BurstWrap);
+    end
+    return size <= 3'd3 && offset % outbound == 0 && burst == BurstIncr;
+  endfunction
+
+  // SLVERR beats of an illegal atomic with AWATOP[5] set, none without.
+  function automatic int unsigned atomic_error_beats(logic [AtopWidth-1:0] atop,
+                                                     logic [7:0] len);
+    if (!atop[5]) begin
+      return 0;
+    end
+    if (atop == AtopCompare) begin
+      return (int'(len) + 1) / 2 == 0 ? 1 : (int'(len) + 1) / 2;
+    end
+    return int'(len) + 1;
+  endfunction
+
+  // Value of count bytes of a line from byte first on, in the given byte order.
+  function automatic longint unsigned bytes_value(line_t line, int unsigned first,
+                                                  int unsigned count, bit big);
+    longint unsigned value;
+    value = 0;
+    for (int unsigned index = 0; index < count; index++) begin
+      longint unsigned octet;
+      octet = 64'(line[(first+index)*8+:8]);
+      value |= octet << (8 * (big ? count - 1 - index : index));
+    end
+    return value;
+  endfunction
+
+  function automatic line_t put_value(line_t line, int unsigned first, int unsigned count, bit big,
+                                      longint unsigned value);
+    line_t result;
+    result = line;
+    for (int unsigned index = 0; index < count; index++) begin
+      result[(first+index)*8+:8] = 8'(value >> (8 * (big ? count - 1 - index : index)));
+    end
+    return result;
+  endfunction
+
+  function automatic longint signed sign_extend(longint unsigned value, int unsigned count);
+    int unsigned shift;
+    shift = 64 - 8 * count;
+    return $signed(value << shift) >>> shift;
+  endfunction
+
+  function automatic longint unsigned operation(logic [2:0] op, longint unsigned old_value,
+                                                longint unsigned operand, int unsigned count);
+    longint unsigned mask;
+    longint signed old_signed;
+    longint signed operand_signed;
+    mask = count == 8 ? '1 : (64'd1 << (8 * count)) - 1;
+    old_signed = sign_extend(old_value, count);
+    operand_signed = sign_extend(operand, count);
+    case (op)
+      3'd0: return (old_value + operand) & mask;
+      3'd1: return old_value & ~operand;
+      3'd2: return old_value ^ operand;
+      3'd3: return old_value | operand;
+      3'd4: return old_signed > operand_signed ? old_value : operand;
+      3'd5: return old_signed < operand_signed ? old_value : operand;
+      3'd6: return old_value > operand ? old_value : operand;
+      default: return old_value < operand ? old_value : operand;
+    endcase
+  endfunction
+
+  // The line after a legal atomic whose W beat is data. The beat lane of line byte i is
+  // i mod 32, so the W data is spread over both halves and every location lane is taken from
+  // the half that holds it.
+  function automatic line_t atomic_result(line_t old_line, beat_t data,
+                                          logic [AtopWidth-1:0] atop, logic [2:0] size,
+                                          addr_t address);
+    line_t operands;
+    line_t result;
+    int unsigned offset;
+    int unsigned count;
+    operands = {data, data};
+    offset = int'(address[5:0]);
+    count = atomic_bytes(atop, size);
+    result = old_line;
+
+    // compare and swap move bytes, up to 16 of them
+    if (atop == AtopCompare) begin
+      int unsigned window;
+      int unsigned swap;
+      window = offset - offset % (2 * count);
+      swap = offset == window ? offset + count : window;
+      for (int unsigned index = 0; index < count; index++) begin
+        if (old_line[(offset+index)*8+:8] != operands[(offset+index)*8+:8]) begin
+          return old_line;
+        end
+      end
+      for (int unsigned index = 0; index < count; index++) begin
+        result[(offset+index)*8+:8] = operands[(swap+index)*8+:8];
+      end
+      return result;
+    end
+    if (atop == AtopSwap) begin
+      for (int unsigned index = 0; index < count; index++) begin
+        result[(offset+index)*8+:8] = operands[(offset+index)*8+:8];
+      end
+      return result;
+    end
+
+    // arithmetic on numbers of up to 8 bytes
+    return put_value(
+        old_line, offset, count, atop[3],
+        operation(
+        atop[2:0],
+        bytes_value(old_line, offset, count, atop[3]),
+        bytes_value(operands, offset, count, atop[3]),
+        count
+    ));
+  endfunction
+
+  // The version that a write makes from the one before it. A failed atomic makes none.
+  function automatic line_t apply_write(line_t old_line, write_txn txn);
+    if (!txn.atomic) begin
+      return merge_line(old_line, txn.data, txn.strb);
+    end
+    if (txn.outcome == ModeSlvErr) begin
+      return old_line;
+    end
+    return atomic_result(old_line, txn.data[int'(txn.address[5])*BeatBits+:BeatBits], txn.atop,
+                         txn.size, txn.address);
+  endfunction
+
+  // An atomic whose outcome was open and turned out to be an error takes its effect back, and
+  // every later version of the line is made again without it.
+  function automatic void atomic_outcome(write_txn txn, logic [1:0] resp, string channel);
+    line_history entry;
+    line_mode_e seen;
+    seen = resp == RespOkay ? ModeOkay : ModeSlvErr;
+    if (resp != RespOkay && resp != RespSlvErr) begin
+      fail($sformatf("atomic %h of %h answered %0d on %s", txn.atop, txn.address, resp, channel));
+      return;
+    end
+    if (txn.outcome != ModeEither) begin
+      if (seen != txn.outcome) begin
+        fail($sformatf(
+             "atomic %h of %h (slice %0d ID %0d) answered %s on %s, %s expected",
+             txn.atop,
+             txn.address,
+             txn.slice,
+             txn.id,
+             resp == RespOkay ? "OKAY" : "SLVERR",
+             channel,
+             txn.outcome == ModeOkay ? "OKAY" : "SLVERR"
+             ));
+      end
+      return;
+    end
+    txn.outcome = seen;
+    if (seen == ModeSlvErr) begin
+      entry = history(txn.key);
+      for (int unsigned version = txn.version; version < entry.values.size(); version++) begin
+        entry.values[version] = apply_write(entry.values[version-1], entry.writes[version-1]);
+      end
+    end
+  endfunction
+
+  // Fixes the outcome of later atomics on a line, for example SLVERR on a poisoned line.
+  // Without it an atomic on a line whose reads are expected OKAY must succeed, and one on any
+  // other line may answer either way.
+  function automatic void set_atomic_mode(key_t key, line_mode_e mode);
+    atomic_modes[key] = mode;
+  endfunction
+
+  function automatic line_mode_e atomic_mode(key_t key);
+    line_history entry;
+    if (atomic_modes.exists(key)) begin
+      return atomic_modes[key];
+    end
+    entry = history(key);
+    return entry.mode == ModeOkay ? ModeOkay : ModeEither;
+  endfunction
+
   // UPSTREAM MONITOR HOOKS
   function automatic void on_aw(int unsigned slice, int unsigned id, addr_t address,
                                 logic [7:0] len, logic [2:0] size, logic [1:0] burst);
@@ -442,20 +670,52 @@ package cf_tb_pkg;
     txn.address = address;
     txn.len = int'(len);
     txn.burst = burst;
-    txn.legal = request_legal(size, len, burst, address);
     txn.key = key_of(address);
     txn.beats = 0;
     txn.data = '0;
     txn.strb = '0;
+    txn.atop = up_awatop;
+    txn.size = size;
+    txn.atomic = up_awatop != '0;
+    txn.outcome = ModeOkay;
+    if (txn.atomic) begin
+      txn.legal = atomic_legal(up_awatop, size, len, burst, address, up_awlock);
+      atomics_plain_illegal[slice] += int'(txn.legal && !request_legal(size, len, burst, address));
+      atomics_plain_legal[slice] += int'(!txn.legal && request_legal(size, len, burst, address));
+    end else begin
+      txn.legal = request_legal(size, len, burst, address);
+    end
     if (txn.legal) begin
       line_history entry;
       entry = history(txn.key);
       entry.accepted++;
       txn.version = entry.accepted;
+      if (txn.atomic) begin
+        txn.outcome = atomic_mode(txn.key);
+      end
     end
     w_order[slice].push_back(txn);
     b_pending[txn_tag(slice, id)].push_back(txn);
     writes_open++;
+
+    // The R of an atomic takes its place among the reads of its ID at the AW.
+    if (txn.atomic && up_awatop[5]) begin
+      read_txn reader;
+      reader = new();
+      reader.slice = slice;
+      reader.id = id;
+      reader.address = address;
+      reader.burst = BurstIncr;
+      reader.legal = txn.legal;
+      reader.len = txn.legal ? 0 : atomic_error_beats(up_awatop, len) - 1;
+      reader.key = txn.key;
+      reader.version = txn.version;
+      reader.beats = 0;
+      reader.start_cycle = cycle;
+      reader.atomic = txn;
+      r_pending[txn_tag(slice, id)].push_back(reader);
+      reads_open++;
+    end
   endfunction
 
   function automatic void on_w(int unsigned slice, beat_t data, logic [BeatBytes-1:0] strb,
@@ -486,7 +746,8 @@ package cf_tb_pkg;
                entry.values.size()
                ));
         end else begin
-          entry.values.push_back(merge_line(entry.values[txn.version-1], txn.data, txn.strb));
+          entry.values.push_back(apply_write(entry.values[txn.version-1], txn));
+          entry.writes.push_back(txn);
         end
       end
     end
@@ -513,6 +774,36 @@ package cf_tb_pkg;
     end
     r_pending[txn_tag(slice, id)].push_back(txn);
     reads_open++;
+  endfunction
+
+  // One beat with RLAST, the half of the line at A[5] as it was before the atomic.
+  function automatic void check_atomic_r(read_txn txn, beat_t data, logic [1:0] resp);
+    line_history entry;
+    line_t expected;
+    int unsigned half;
+    atomic_outcome(txn.atomic, resp, "R");
+    entry = history(txn.key);
+    half  = int'(txn.address[5]);
+    if (resp != RespOkay || entry.lost || txn.version == 0) begin
+      return;
+    end
+    if (entry.values.size() <= txn.version) begin
+      fail($sformatf("atomic of %h answered on R before its W beat", txn.address));
+      return;
+    end
+    expected = entry.values[txn.version-1];
+    if (data != expected[half*BeatBits+:BeatBits]) begin
+      fail($sformatf(
+           "atomic %b of %h (slice %0d ID %0d, version %0d) returned %h, expected %h",
+           txn.atomic.atop,
+           txn.address,
+           txn.slice,
+           txn.id,
+           txn.version,
+           data,
+           expected[half*BeatBits+:BeatBits]
+           ));
+    end
   endfunction
 
   function automatic void on_r(int unsigned slice, int unsigned id, beat_t data, logic [1:0] resp,
@@ -547,7 +838,9 @@ package cf_tb_pkg;
     if (resp == RespSlvErr) begin
       up_slverr_beats++;
     end
-    if (!txn.legal) begin
+    if (txn.atomic != null && txn.legal) begin
+      check_atomic_r(txn, data, resp);
+    end else if (!txn.legal) begin
       if (resp != RespSlvErr || data != '0) begin
         fail($sformatf(
              "illegal read of %h (ARLEN %0d ARBURST %0d) answered %0d with data %h",
@@ -605,7 +898,7 @@ package cf_tb_pkg;
     if (txn.beats > txn.len) begin
       void'(r_pending[tag].pop_front());
       reads_open--;
-      up_reads_done++;
+      up_reads_done += int'(txn.atomic == null);
     end
   endfunction
 
@@ -621,13 +914,22 @@ package cf_tb_pkg;
     if (txn.beats != txn.len + 1) begin
       fail($sformatf("B for write %h sent before its W beats", txn.address));
     end
-    if (txn.legal && resp != RespOkay) begin
+    if (txn.legal && txn.atomic) begin
+      atomic_outcome(txn, resp, "B");
+      if (resp == RespOkay) begin
+        atomics_performed[slice]++;
+      end else begin
+        atomics_failed[slice]++;
+      end
+    end else if (txn.legal && resp != RespOkay) begin
       fail($sformatf("write of %h answered %0d, OKAY expected", txn.address, resp));
     end
+    atomics_illegal[slice] += int'(txn.atomic && !txn.legal);
     if (!txn.legal && resp != RespSlvErr) begin
       fail($sformatf(
-           "illegal write of %h (AWLEN %0d AWBURST %0d) answered %0d, SLVERR expected",
+           "illegal write of %h (AWATOP %b AWLEN %0d AWBURST %0d) answered %0d, SLVERR expected",
            txn.address,
+           txn.atop,
            txn.len,
            txn.burst,
            resp

@@ -36,3 +36,8 @@ task automatic test_random_pf();
 endtask
 
 `CF_TB_TEST("test_random_pf", test_random_pf())
+
+`CF_TB_TEST("test_random_atomics", test_random_atomics())
+`CF_TB_TEST("test_random_atomics_hot", test_random_atomics_hot())
+`CF_TB_TEST("test_random_atomics_prefetch_bypass", test_random_atomics_prefetch_bypass())
+`CF_TB_TEST("test_random_atomics_errors", test_random_atomics_errors())

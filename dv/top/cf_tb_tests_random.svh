@@ -49,6 +49,8 @@ bit profile_prefetch;  // the even seeds run with the prefetcher on
 int unsigned counter_base[Slices][EvCount];
 int unsigned seen_base[Slices][SeenCount];
 int unsigned ecc_base[Slices][2];
+int unsigned atomic_base[Slices][4];  // performed, failed, legal and illegal as plain writes
+longint unsigned atomic_counter_totals[2];
 int unsigned checkpoints_done;
 int unsigned stream_next;
 int unsigned fresh_next;
@@ -107,6 +109,12 @@ task automatic mark_counter_base();
       seen_base[slice][kind] = seen[slice][kind];
     end
     ecc_base[slice] = ecc_expected[slice];
+    atomic_base[slice] = '{
+        atomics_performed[slice],
+        atomics_failed[slice],
+        atomics_plain_illegal[slice],
+        atomics_plain_legal[slice]
+    };
   end
 endtask
 
@@ -140,8 +148,17 @@ task automatic compare_counters(input int unsigned slice, input int unsigned val
   int unsigned read_outcomes;
   int unsigned write_outcomes;
   int unsigned merges;
+  int unsigned illegal;
+  int unsigned plain_illegal;
+  int unsigned plain_legal;
+
+  // The cover module judges an AW by its plain-write fields, so atomics that the model judges
+  // otherwise move between the illegal and the write events.
+  plain_illegal = atomics_plain_illegal[slice] - atomic_base[slice][2];
+  plain_legal = atomics_plain_legal[slice] - atomic_base[slice][3];
   reads = window_events(slice, EvRead);
-  writes = window_events(slice, EvWrite);
+  writes = window_events(slice, EvWrite) + plain_illegal - plain_legal;
+  illegal = window_events(slice, EvIllegal) - plain_illegal + plain_legal;
   read_outcomes = window_seen(slice, SeenReadHit) + window_seen(slice, SeenReadMiss) +
       window_seen(slice, SeenReadMerge);
   write_outcomes = window_seen(slice, SeenWriteHit) + window_seen(slice, SeenWriteMiss) +
@@ -155,7 +172,7 @@ task automatic compare_counters(input int unsigned slice, input int unsigned val
                "the downstream port");
   expect_count(slice, 12, values[12], window_events(slice, EvDownWriteError),
                "the downstream port");
-  expect_count(slice, 13, values[13], window_events(slice, EvIllegal), "the upstream port");
+  expect_count(slice, 13, values[13], illegal, "the upstream port");
 
   // pass outcomes from the wiring
   expect_count(slice, 0, values[0], window_seen(slice, SeenReadHit), "the read commands");
@@ -233,6 +250,22 @@ endtask
 // BYPASS
 // Both counters count decisions that the monitor takes from the bypass unit at T2 and checks
 // against its own rules, at the leave of their installs.
+task automatic compare_atomic_counters(input int unsigned slice, input logic [31:0] performed,
+                                       input logic [31:0] failed);
+  int unsigned expected_performed;
+  int unsigned expected_failed;
+  expected_performed = atomics_performed[slice] - atomic_base[slice][0];
+  expected_failed = atomics_failed[slice] - atomic_base[slice][1];
+  if (performed !== 32'(expected_performed)) begin
+    fail($sformatf("slice %0d CNT_ATOMIC reads %0d, the atomics answered OKAY give %0d", slice,
+                   performed, expected_performed));
+  end
+  if (failed !== 32'(expected_failed)) begin
+    fail($sformatf("slice %0d CNT_ATOMIC_ERROR reads %0d, the legal atomics answered SLVERR give %0d",
+                   slice, failed, expected_failed));
+  end
+endtask
+
 task automatic compare_bypass_counters(input int unsigned slice,
                                        input int unsigned values[BypassCounterCount]);
   if (values[0] != window_seen(slice, SeenBypass)) begin
@@ -392,6 +425,19 @@ task automatic gather_counters(input bit compare, input bit total = 1'b1);
       compare_counters(slice, values);
     end
     begin
+      logic [31:0] performed;
+      logic [31:0] failed;
+      reg_read(slice, RegCntAtomic, performed);
+      reg_read(slice, RegCntAtomicError, failed);
+      if (total) begin
+        atomic_counter_totals[0] += performed;
+        atomic_counter_totals[1] += failed;
+      end
+      if (compare) begin
+        compare_atomic_counters(slice, performed, failed);
+      end
+    end
+    begin
       int unsigned bypass_values[BypassCounterCount];
       for (int unsigned index = 0; index < BypassCounterCount; index++) begin
         logic [31:0] value;
@@ -435,6 +481,8 @@ task automatic report_events();
   for (int unsigned slice = 0; slice < Slices; slice++) begin
     $display("slice %0d write-back buffer peak %0d unissued entries", slice, wb_peak[slice]);
   end
+  $display("counter CNT_ATOMIC: %0d", atomic_counter_totals[0]);
+  $display("counter CNT_ATOMIC_ERROR: %0d", atomic_counter_totals[1]);
   $display("counters compared at %0d points inside the profile and at its end", checkpoints_done);
   report_prefetch_totals();
   report_bypass_totals();
@@ -507,6 +555,7 @@ task automatic profile_start();
   for (int unsigned index = 0; index < BypassCounterCount; index++) begin
     bypass_counter_totals[index] = 0;
   end
+  atomic_counter_totals = '{0, 0};
   bypass_checks_done = 0;
   profile_prefetch = prefetch_seed();
   profile_prefetch_setup();
@@ -1203,4 +1252,334 @@ task automatic test_rand_everything_range_walk();
   end
   wait_idle();
   flush_and_compare();
+endtask
+
+// ATOMIC PROFILES
+// Atomics use IDs of their own, one atomic at most on each, so the manager keeps the AXI5
+// rule that an atomic's ID has nothing else outstanding. Plain traffic keeps IDs 0 to 15.
+localparam int unsigned AtomicIdBase = 64;
+localparam int unsigned AtomicIds = 16;
+localparam int unsigned AtomicIllegalPct = 6;
+
+int unsigned atomic_busy[AtomicIds];  // responses still due on each atomic ID
+int unsigned atomics_issued;
+int unsigned atomics_issued_illegal;
+int unsigned atomic_kinds_issued[4];
+
+always @(posedge clk or negedge rst_n) begin
+  if (!rst_n) begin
+    atomic_busy = '{default: 0};
+  end else begin
+    if (f_bvalid === 1'b1 && f_bready === 1'b1 && int'(f_bid) >= AtomicIdBase &&
+        int'(f_bid) < AtomicIdBase + AtomicIds && atomic_busy[int'(f_bid)-AtomicIdBase] != 0) begin
+      atomic_busy[int'(f_bid)-AtomicIdBase]--;
+    end
+    if (f_rvalid === 1'b1 && f_rready === 1'b1 && f_rlast === 1'b1 && int'(f_rid) >= AtomicIdBase &&
+        int'(f_rid) < AtomicIdBase + AtomicIds && atomic_busy[int'(f_rid)-AtomicIdBase] != 0) begin
+      atomic_busy[int'(f_rid)-AtomicIdBase]--;
+    end
+  end
+end
+
+// Waits for an atomic ID with nothing outstanding and claims it.
+task automatic claim_atomic_id(output int unsigned id, input int unsigned responses);
+  int unsigned start;
+  int unsigned waited;
+  start  = $urandom_range(AtomicIds - 1);
+  waited = 0;
+  forever begin
+    for (int unsigned offset = 0; offset < AtomicIds; offset++) begin
+      int unsigned index;
+      index = (start + offset) % AtomicIds;
+      if (atomic_busy[index] == 0) begin
+        atomic_busy[index] = responses;
+        id = AtomicIdBase + index;
+        return;
+      end
+    end
+    @(posedge clk);
+    waited++;
+    if (waited > QuietTimeout) begin
+      fail("no atomic ID became free");
+      summary();
+    end
+  end
+endtask
+
+function automatic beat_t random_beat();
+  beat_t data;
+  for (int unsigned word = 0; word < BeatBits / 32; word++) begin
+    case ($urandom_range(3))
+      0: data[word*32+:32] = 32'($urandom_range(7)) - 32'd4;  // near zero, both signs
+      1: data[word*32+:32] = $urandom_range(1) == 0 ? 32'h8000_0000 : 32'h7FFF_FFFF;
+      default: data[word*32+:32] = $urandom;
+    endcase
+  end
+  return data;
+endfunction
+
+// A legal atomic of any type, operation, byte order, size and offset. Half of the compares
+// take their compare value from the line as the model last knew it, so that some match.
+task automatic random_legal_atomic(input addr_t line, input int unsigned user);
+  logic [AtopWidth-1:0] atop;
+  logic [2:0] size;
+  logic [1:0] burst;
+  int unsigned kind;
+  int unsigned outbound;
+  int unsigned location;
+  int unsigned offset;
+  int unsigned id;
+  beat_t data;
+  kind = $urandom_range(3);
+  case (kind)
+    0: atop = {2'b01, 1'($urandom_range(1)), 3'($urandom_range(7))};
+    1: atop = {2'b10, 1'($urandom_range(1)), 3'($urandom_range(7))};
+    2: atop = AtopSwap;
+    default: atop = AtopCompare;
+  endcase
+  size = atop == AtopCompare ? 3'($urandom_range(1, 5)) : 3'($urandom_range(3));
+  outbound = 1 << int'(size);
+  location = atop == AtopCompare ? outbound / 2 : outbound;
+  offset = location * $urandom_range(LineBytes / location - 1);
+  burst = offset % outbound == 0 ? BurstIncr : BurstWrap;
+  data = random_beat();
+  if (atop == AtopCompare && $urandom_range(1) == 0) begin
+    line_t known;
+    known = current_line(key_of(line));
+    for (int unsigned index = 0; index < location; index++) begin
+      data[((offset+index)%BeatBytes)*8+:8] = known[(offset+index)*8+:8];
+    end
+  end
+  claim_atomic_id(id, atop[5] ? 2 : 1);
+  u_master.atomic(id, line | addr_t'(offset), atop, size, data, burst, 0, user);
+  atomics_issued++;
+  atomic_kinds_issued[kind]++;
+endtask
+
+// A reserved AWATOP or a legal one with one field broken.
+task automatic random_illegal_atomic(input addr_t line, input int unsigned user);
+  logic [AtopWidth-1:0] atop;
+  logic [2:0] size;
+  logic [1:0] burst;
+  int unsigned len;
+  int unsigned offset;
+  int unsigned id;
+  bit lock;
+  atop = {2'b10, 1'($urandom_range(1)), 3'($urandom_range(7))};
+  size = 3'($urandom_range(3));
+  burst = BurstIncr;
+  len = 0;
+  lock = 1'b0;
+  offset = (1 << int'(size)) * $urandom_range(LineBytes / (1 << int'(size)) - 1);
+  case ($urandom_range(7))
+    0: begin
+      atop = {2'b11, 4'($urandom_range(2, 15))};
+    end
+    1: begin
+      atop = $urandom_range(1) == 0 ? AtopCompare : {2'b01, 4'($urandom_range(15))};
+      len  = $urandom_range(1, 4);
+    end
+    2: lock = 1'b1;
+    3: size = 3'($urandom_range(4, 5));
+    4: offset = offset | 1 << $urandom_range(int'(size) == 0 ? 0 : int'(size) - 1);
+    5: burst = $urandom_range(1) == 0 ? BurstFixed : BurstWrap;
+    6: begin
+      atop = AtopCompare;
+      size = 3'($urandom_range(1, 5));
+      offset = (1 << int'(size)) * $urandom_range(LineBytes / (1 << int'(size)) - 1);
+      burst = $urandom_range(1) == 0 ? BurstWrap : BurstFixed;
+    end
+    default: begin
+      atop = AtopCompare;
+      size = $urandom_range(1) == 0 ? 3'd0 : 3'd6;
+    end
+  endcase
+  if (size == 3'd0 && atop == AtopCompare) begin
+    offset = 0;
+  end
+  offset = offset % LineBytes;
+  claim_atomic_id(id, atop[5] ? 2 : 1);
+  u_master.atomic(id, line | addr_t'(offset), atop, size, random_beat(), burst, len, user, lock,
+                  {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom});
+  atomics_issued++;
+  atomics_issued_illegal++;
+endtask
+
+task automatic random_atomic(input addr_t line, input int unsigned user = 0);
+  if ($urandom_range(99) < AtomicIllegalPct) begin
+    random_illegal_atomic(line, user);
+  end else begin
+    random_legal_atomic(line, user);
+  end
+endtask
+
+task automatic atomic_profile_start(input bit prefetch, input tb_bypass_mode_e mode);
+  profile_start();
+  atomics_issued = 0;
+  atomics_issued_illegal = 0;
+  atomic_kinds_issued = '{default: 0};
+  if (prefetch) begin
+    profile_prefetch = 1'b1;
+    profile_prefetch_setup();
+  end
+  bypass_setup(mode, 2);
+  mark_counter_base();
+endtask
+
+task automatic atomic_profile_finish();
+  int unsigned performed;
+  int unsigned failed;
+  profile_finish();
+  performed = 0;
+  failed = 0;
+  for (int unsigned slice = 0; slice < Slices; slice++) begin
+    performed += atomics_performed[slice];
+    failed += atomics_failed[slice];
+  end
+  $display("atomics issued %0d (%0d illegal), store %0d load %0d swap %0d compare %0d",
+           atomics_issued, atomics_issued_illegal, atomic_kinds_issued[0], atomic_kinds_issued[1],
+           atomic_kinds_issued[2], atomic_kinds_issued[3]);
+  $display("atomics answered OKAY %0d, SLVERR after dispatch %0d", performed, failed);
+  if (atomics_issued == 0 || performed == 0) begin
+    fail("no atomic was performed");
+  end
+endtask
+
+// Atomics among reads and writes on lines spread over three sets of every slice.
+task automatic test_random_atomics();
+  int unsigned set_base;
+  atomic_profile_start(1'b0, ModeOff);
+  set_base = $urandom_range(TbSets - 1);
+  for (int unsigned index = 0; index < 1500; index++) begin
+    addr_t line;
+    line = capacity_line(set_base);
+    if ($urandom_range(99) < 40) begin
+      random_atomic(line);
+    end else begin
+      profile_access(line, $urandom_range(15), 30, 30);
+    end
+    profile_pace();
+    if (index == 750) begin
+      counter_checkpoint();
+    end
+  end
+  atomic_profile_finish();
+endtask
+
+// Six hot lines per slice hammered by every atomic ID, with raw fillers that push them out.
+task automatic test_random_atomics_hot();
+  atomic_profile_start(1'b0, ModeOff);
+  set_memory(60);
+  start_stall_toggle(300);
+  for (int unsigned index = 0; index < 2000; index++) begin
+    int unsigned slice;
+    slice = profile_slice();
+    case ($urandom_range(9))
+      0, 1: write_line(filler_line(slice), make_line(RawSize), $urandom_range(HotIds - 1));
+      2, 3, 4: profile_access(hot_line(slice), $urandom_range(HotIds - 1), 50, 10);
+      default: random_atomic(hot_line(slice));
+    endcase
+    if ($urandom_range(3) == 0) begin
+      clocks(1);
+    end
+  end
+  atomic_profile_finish();
+  expect_event(EvSameLine, "request to a line with another open");
+  expect_counter(8, "secondary-miss merge");
+endtask
+
+// The prefetcher on and the bypass dueling, with atomics on fresh super-blocks, which trigger
+// prefetches, and on a capacity window with an aware leader.
+task automatic test_random_atomics_prefetch_bypass();
+  int unsigned set_base;
+  atomic_profile_start(1'b1, ModeDueling);
+  set_base = aware_window();
+  for (int unsigned index = 0; index < 1500; index++) begin
+    addr_t line;
+    case ($urandom_range(3))
+      0: line = profile_fresh_line(profile_slice()) + addr_t'($urandom_range(SuperLines - 1) *
+                                                             LineBytes);
+      default: line = capacity_line(set_base);
+    endcase
+    if ($urandom_range(99) < 35) begin
+      random_atomic(line, $urandom_range(Partitions - 1));
+    end else begin
+      profile_access(line, $urandom_range(15), 40, 30, $urandom_range(Partitions - 1));
+    end
+    profile_pace();
+  end
+  atomic_profile_finish();
+endtask
+
+// Atomics that meet failed fills and uncorrectable errors. The first atomic on a fresh line
+// with a planted fill error must fail, since nothing fetches the line before it with the
+// prefetcher off. The requests behind it may join the failed fill or refetch.
+task automatic test_random_atomics_errors();
+  atomic_profile_start(1'b0, ModeOff);
+  for (int unsigned round = 0; round < 6; round++) begin
+    for (int unsigned index = 0; index < 4; index++) begin
+      addr_t line;
+      key_t key;
+      line = profile_fresh_line(profile_slice());
+      key  = key_of(line);
+      mem_read_errors[key] = 1;
+      set_mode(key, ModeEither);
+      set_atomic_mode(key, ModeSlvErr);
+      random_legal_atomic(line, 0);
+      while (!u_master.idle()) begin
+        @(posedge clk);
+      end
+      set_atomic_mode(key, ModeEither);
+      random_legal_atomic(line, 0);
+      profile_partial(line, 4 + index);
+      profile_read(line, 8 + index);
+      random_legal_atomic(line, 0);
+      wait_idle();
+      mem_read_errors.delete(key);
+      set_mode(key, ModeOkay);
+      atomic_modes.delete(key);
+      random_legal_atomic(line, 0);
+      read_line(line, 1);
+    end
+    hot_traffic(150);
+    for (int unsigned index = 0; index < 60; index++) begin
+      random_atomic(hot_line(profile_slice()));
+    end
+    ecc_atomic_episode();
+  end
+  atomic_profile_finish();
+  expect_event(EvDownReadError, "failed fill");
+endtask
+
+// A double flip in a resident line, then atomics on it. A clean line is fetched again and the
+// atomic performed, a dirty one is poisoned and the atomic fails, so either answer is taken
+// and the model follows it. A full write then clears the flips.
+task automatic ecc_atomic_episode();
+  bit found;
+  addr_t line;
+  int unsigned size;
+  int unsigned sub_block;
+  int unsigned first_bit;
+  wait_idle();
+  pick_ecc_line(found, line, size);
+  if (!found) begin
+    return;
+  end
+  sub_block = $urandom_range(size - 1);
+  first_bit = $urandom_range(CodeWordBits - 1);
+  flip_stored_bit(line, sub_block, first_bit);
+  flip_stored_bit(line, sub_block, (first_bit + 1 + $urandom_range(CodeWordBits - 2)) %
+                  CodeWordBits, flip_actor);
+  set_mode(key_of(line), ModeEither);
+  random_legal_atomic(line, 0);
+  read_line(line, 1);
+  random_legal_atomic(line, 0);
+  wait_idle();
+  write_line(line, make_line(size), 2);
+  wait_idle();
+  set_mode(key_of(line), ModeOkay);
+  random_legal_atomic(line, 0);
+  read_line(line, 3);
+  wait_idle();
+  episodes_done[EpisodeEccDouble]++;
 endtask
