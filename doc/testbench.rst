@@ -194,7 +194,8 @@ moves each atomic that the model judges otherwise to its right side.
 
 The atomic profiles keep the AXI5 rule for IDs. Atomics use IDs 64 to 79, each
 with at most one atomic outstanding, and plain traffic uses IDs 0 to 15. About
-6% of the atomics are illegal or reserved.
+6% of the atomics are illegal or reserved, and a quarter of the legal ones
+carry random strobes, which the slice must ignore.
 
 .. list-table::
    :header-rows: 1
@@ -213,9 +214,12 @@ with at most one atomic outstanding, and plain traffic uses IDs 0 to 15. About
        aware leader, 35% atomics in all four partitions, prefetcher on and
        bypass dueling.
    * - ``test_random_atomics_errors``
-     - Atomics first on fresh lines whose fill fails, then joined by other
-       atomics, a partial write and a read, atomics on lines with a double bit
-       flip, and hot traffic between the rounds.
+     - Six rounds of three cases and hot traffic. An atomic is the first
+       request to a fresh line whose fill fails and must answer SLVERR, and
+       other atomics, a partial write and a read follow it. An atomic on a
+       cleaned line with a double bit flip must be performed on a new copy.
+       An atomic on a dirty line with a double bit flip (poisoned) must
+       answer SLVERR, and the line keeps its data until a full write.
 
 Prefetcher
 ----------

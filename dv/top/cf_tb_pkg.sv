@@ -617,13 +617,13 @@ package cf_tb_pkg;
     line_mode_e seen;
     seen = resp == RespOkay ? ModeOkay : ModeSlvErr;
     if (resp != RespOkay && resp != RespSlvErr) begin
-      fail($sformatf("atomic %h of %h answered %0d on %s", txn.atop, txn.address, resp, channel));
+      fail($sformatf("atomic %b of %h answered %0d on %s", txn.atop, txn.address, resp, channel));
       return;
     end
     if (txn.outcome != ModeEither) begin
       if (seen != txn.outcome) begin
         fail($sformatf(
-             "atomic %h of %h (slice %0d ID %0d) answered %s on %s, %s expected",
+             "atomic %b of %h (slice %0d ID %0d) answered %s on %s, %s expected",
              txn.atop,
              txn.address,
              txn.slice,

@@ -1330,6 +1330,7 @@ task automatic random_legal_atomic(input addr_t line, input int unsigned user);
   int unsigned offset;
   int unsigned id;
   beat_t data;
+  logic [BeatBytes-1:0] strb;
   kind = $urandom_range(3);
   case (kind)
     0: atop = {2'b01, 1'($urandom_range(1)), 3'($urandom_range(7))};
@@ -1343,6 +1344,8 @@ task automatic random_legal_atomic(input addr_t line, input int unsigned user);
   offset = location * $urandom_range(LineBytes / location - 1);
   burst = offset % outbound == 0 ? BurstIncr : BurstWrap;
   data = random_beat();
+  strb = $urandom_range(3) == 0 ? BeatBytes'({$urandom, $urandom, $urandom, $urandom, $urandom,
+                                              $urandom, $urandom, $urandom}) : '1;
   if (atop == AtopCompare && $urandom_range(1) == 0) begin
     line_t known;
     known = current_line(key_of(line));
@@ -1351,7 +1354,7 @@ task automatic random_legal_atomic(input addr_t line, input int unsigned user);
     end
   end
   claim_atomic_id(id, atop[5] ? 2 : 1);
-  u_master.atomic(id, line | addr_t'(offset), atop, size, data, burst, 0, user);
+  u_master.atomic(id, line | addr_t'(offset), atop, size, data, burst, 0, user, 0, strb);
   atomics_issued++;
   atomic_kinds_issued[kind]++;
 endtask
@@ -1549,35 +1552,80 @@ task automatic test_random_atomics_errors();
   end
   atomic_profile_finish();
   expect_event(EvDownReadError, "failed fill");
+  if (episodes_done[EpisodeEccSingle] == 0 || episodes_done[EpisodeEccDouble] == 0) begin
+    fail($sformatf("%0d refetch and %0d poison cases ran, both are needed",
+                   episodes_done[EpisodeEccSingle], episodes_done[EpisodeEccDouble]));
+  end
 endtask
 
-// A double flip in a resident line, then atomics on it. A clean line is fetched again and the
-// atomic performed, a dirty one is poisoned and the atomic fails, so either answer is taken
-// and the model follows it. A full write then clears the flips.
+// Flips two bits of one sub-block of a line whose placement the shadow and the monitor agree
+// on, so that the line reads with an uncorrectable error.
+task automatic flip_two_bits(input addr_t line, output bit flipped);
+  key_t key;
+  int unsigned slice;
+  int unsigned first_bit;
+  key = key_of(line);
+  slice = slice_of(line);
+  flipped = resident[slice].exists(key) && resident[slice][key].size != 0 &&
+      placements[slice].exists(key) && placements[slice][key].mask == resident[slice][key].mask &&
+      placements[slice][key].slots == resident[slice][key].slots &&
+      (resident[slice][key].mask & region_mask_t'(power_mask)) == '0;
+  if (!flipped) begin
+    return;
+  end
+  first_bit = $urandom_range(CodeWordBits - 1);
+  flip_stored_bit(line, 0, first_bit);
+  flip_stored_bit(line, 0, (first_bit + 1 + $urandom_range(CodeWordBits - 2)) % CodeWordBits,
+                  flip_actor);
+endtask
+
+// A clean line with an uncorrectable error is fetched again and the atomic is performed on the
+// new copy. A dirty one is poisoned, so the atomic fails and the line keeps its data until a
+// full write replaces it.
 task automatic ecc_atomic_episode();
   bit found;
+  bit flipped;
   addr_t line;
   int unsigned size;
-  int unsigned sub_block;
-  int unsigned first_bit;
+  key_t key;
   wait_idle();
   pick_ecc_line(found, line, size);
   if (!found) begin
     return;
   end
-  sub_block = $urandom_range(size - 1);
-  first_bit = $urandom_range(CodeWordBits - 1);
-  flip_stored_bit(line, sub_block, first_bit);
-  flip_stored_bit(line, sub_block, (first_bit + 1 + $urandom_range(CodeWordBits - 2)) %
-                  CodeWordBits, flip_actor);
-  set_mode(key_of(line), ModeEither);
+  key = key_of(line);
+  clean_line(line);
+  flip_two_bits(line, flipped);
+  if (flipped) begin
+    set_mode(key, ModeEither);
+    set_atomic_mode(key, ModeOkay);
+    random_legal_atomic(line, 0);
+    read_line(line, 1);
+    wait_idle();
+    set_mode(key, ModeOkay);
+    atomic_modes.delete(key);
+    read_line(line, 2);
+    wait_idle();
+    episodes_done[EpisodeEccSingle]++;
+  end
+
+  // the poisoned case
+  poke_bytes(line, 5);
+  wait_idle(60);
+  flip_two_bits(line, flipped);
+  if (!flipped) begin
+    return;
+  end
+  set_mode(key, ModeSlvErr);
+  set_atomic_mode(key, ModeSlvErr);
   random_legal_atomic(line, 0);
   read_line(line, 1);
   random_legal_atomic(line, 0);
   wait_idle();
   write_line(line, make_line(size), 2);
   wait_idle();
-  set_mode(key_of(line), ModeOkay);
+  set_mode(key, ModeOkay);
+  atomic_modes.delete(key);
   random_legal_atomic(line, 0);
   read_line(line, 3);
   wait_idle();
