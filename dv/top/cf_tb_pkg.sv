@@ -610,6 +610,13 @@ package cf_tb_pkg;
                          txn.size, txn.address);
   endfunction
 
+  function automatic string response_name(logic [1:0] resp);
+    if (resp == RespOkay) begin
+      return "OKAY";
+    end
+    return "SLVERR";
+  endfunction
+
   // An atomic whose outcome was open and turned out to be an error takes its effect back, and
   // every later version of the line is made again without it.
   function automatic void atomic_outcome(write_txn txn, logic [1:0] resp, string channel);
@@ -628,9 +635,9 @@ package cf_tb_pkg;
              txn.address,
              txn.slice,
              txn.id,
-             resp == RespOkay ? "OKAY" : "SLVERR",
+             response_name(resp),
              channel,
-             txn.outcome == ModeOkay ? "OKAY" : "SLVERR"
+             response_name(txn.outcome == ModeOkay ? RespOkay : RespSlvErr)
              ));
       end
       return;
