@@ -178,6 +178,8 @@ package cf_tb_pkg;
   int unsigned atomics_performed[Slices];
   int unsigned atomics_failed[Slices];
   int unsigned atomics_illegal[Slices];
+  int unsigned atomic_r_checked;  // R beats of atomics compared with the model
+  int unsigned atomic_compare_writes;  // AtomicCompare that changed its line
   // Atomics whose legality differs from that of a plain write of the same fields, which is
   // how the event counts of the cover module class them
   int unsigned atomics_plain_illegal[Slices];  // legal atomic, illegal as a plain write
@@ -755,6 +757,8 @@ package cf_tb_pkg;
         end else begin
           entry.values.push_back(apply_write(entry.values[txn.version-1], txn));
           entry.writes.push_back(txn);
+          atomic_compare_writes += int'(txn.atop == AtopCompare &&
+                                        entry.values[txn.version] != entry.values[txn.version-1]);
         end
       end
     end
@@ -799,6 +803,7 @@ package cf_tb_pkg;
       return;
     end
     expected = entry.values[txn.version-1];
+    atomic_r_checked++;
     if (data != expected[half*BeatBits+:BeatBits]) begin
       fail($sformatf(
            "atomic %b of %h (slice %0d ID %0d, version %0d) returned %h, expected %h",

@@ -1443,6 +1443,8 @@ task automatic atomic_profile_finish();
            atomics_issued, atomics_issued_illegal, atomic_kinds_issued[0], atomic_kinds_issued[1],
            atomic_kinds_issued[2], atomic_kinds_issued[3]);
   $display("atomics answered OKAY %0d, SLVERR after dispatch %0d", performed, failed);
+  $display("atomic R beats checked against the model %0d, compares that changed their line %0d",
+           atomic_r_checked, atomic_compare_writes);
   if (atomics_issued == 0 || performed == 0) begin
     fail("no atomic was performed");
   end
