@@ -181,6 +181,11 @@ The outcome of a legal atomic is fixed in three ways:
   SLVERR takes the atomic's effect back and rebuilds the later versions of the
   line without it.
 
+A read of such a line that answers OKAY after the atomic's AW but before the
+atomic's first response is judged as if the atomic had been performed. In the
+profiles nothing else waits on an atomic's ID, so its B leaves within a few
+cycles of its walk, well before a refetch could answer a later read.
+
 An illegal atomic or a reserved AWATOP must answer SLVERR on B, and, with
 AWATOP[5] set, the number of SLVERR beats with zero data that the interface
 note gives. It changes no version.
