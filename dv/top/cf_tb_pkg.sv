@@ -455,8 +455,10 @@ package cf_tb_pkg;
   localparam logic [AtopWidth-1:0] AtopSwap = 6'b110000;
   localparam logic [AtopWidth-1:0] AtopCompare = 6'b110001;
 
+  // Codes 00 with any low bit set and 11 other than AtomicSwap and AtomicCompare.
   function automatic bit atop_reserved(logic [AtopWidth-1:0] atop);
-    return atop[5:4] == 2'b11 && atop != AtopSwap && atop != AtopCompare;
+    return (atop[5:4] == 2'b00 && atop != '0)
+        || (atop[5:4] == 2'b11 && atop != AtopSwap && atop != AtopCompare);
   endfunction
 
   // Bytes of the location, the outbound window for AtomicCompare.
