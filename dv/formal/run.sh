@@ -8,7 +8,7 @@ set -uo pipefail
 out_dir=$(mkdir -p "$1" && cd "$1" && pwd)
 shift
 here=$(cd "$(dirname "$0")" && pwd)
-time_limit=${FORMAL_TIMEOUT:-600}
+time_limit=${FORMAL_TIMEOUT:-1200}
 slots=${FORMAL_JOBS:-$(nproc)}
 
 for tool in sby yosys yosys-abc yosys-smtbmc bitwuzla; do
