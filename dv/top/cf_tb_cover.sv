@@ -33,6 +33,8 @@ package cf_tb_cover_pkg;
     EvWrite,           // legal upstream writes
     EvPfWindowDrop,    // throttle windows that set the prefetch degree to 0
     EvPfMerge,         // triggers merged into a queued super-block
+    EvAtomic,          // legal atomics answered OKAY on B
+    EvAtomicError,     // legal atomics answered SLVERR on B
     EvCount
   } event_e;
 
@@ -79,10 +81,13 @@ endpackage
 module cf_tb_cover
   import cf_pkg::*;
   import cf_tb_pkg::*;
+  import cf_tb_atomic_pkg::*;
   import cf_tb_cover_pkg::*;
 #(
     parameter int unsigned Slice = 0,
-    parameter type dcmd_t = logic
+    parameter type dcmd_t = logic,
+    parameter type mshr_req_t = logic,
+    parameter type atomic_done_t = logic
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -93,12 +98,16 @@ module cf_tb_cover
     input logic [7:0] awlen_i,
     input logic [2:0] awsize_i,
     input logic [1:0] awburst_i,
+    input logic awlock_i,
+    input logic [AtopWidth-1:0] awatop_i,
     input logic awvalid_i,
     input logic awready_i,
+    input logic [BeatBits-1:0] wdata_i,
     input logic [BeatBytes-1:0] wstrb_i,
     input logic wvalid_i,
     input logic wready_i,
     input logic [7:0] bid_i,
+    input logic [1:0] bresp_i,
     input logic bvalid_i,
     input logic bready_i,
     input logic [7:0] arid_i,
@@ -109,6 +118,8 @@ module cf_tb_cover
     input logic arvalid_i,
     input logic arready_i,
     input logic [7:0] rid_i,
+    input logic [BeatBits-1:0] rdata_i,
+    input logic [1:0] rresp_i,
     input logic rlast_i,
     input logic rvalid_i,
     input logic rready_i,
@@ -117,6 +128,12 @@ module cf_tb_cover
     input logic  dcmd_valid_i,
     input logic  dcmd_ready_i,
     input dcmd_t dcmd_i,
+
+    // MSHR requests and atomic completions
+    input logic mshr_req_valid_i,
+    input mshr_req_t mshr_req_i,
+    input logic atomic_done_valid_i,
+    input atomic_done_t atomic_done_i,
 
     // downstream port
     input logic [TbAddrWidth-1:0] m_araddr_i,
@@ -158,7 +175,17 @@ module cf_tb_cover
     bit full;
     int unsigned beats;
     int unsigned len;
+    int serial;  // atomic, -1 for a plain write
   } write_t;
+
+  typedef struct {
+    atomic_decode_t op;
+    beat_t wdata;
+    beat_t old_half;
+    bit r_seen;
+    bit b_seen;
+    bit error;
+  } atomic_txn_t;
 
   // SHADOW
   key_t slot_owner[TbSets][SetSlots];
@@ -171,7 +198,13 @@ module cf_tb_cover
   int unsigned open_lines[key_t];
   key_t read_keys[UpIds][$];
   key_t write_keys[UpIds][$];
+  int atomic_writes[UpIds][$];  // atomic of each write in B order, -1 for a plain write
   write_t write_order[$];
+  int atomic_reads[UpIds][$];  // atomic of each read in R order, -1 for an AR
+  atomic_txn_t atomic_txns[int unsigned];
+  int unsigned atomic_serial;
+  int unsigned wslot_entry[TbCfg.WriteSlots];  // MSHR entry of each atomic at T3
+  int unsigned entry_atomics[int unsigned];  // completions per MSHR entry since its allocation
   int unsigned partial_cycle[key_t];  // last partial write accepted
   int unsigned install_cycle[key_t];  // last install seen
   bit down_read_error[64];
@@ -208,6 +241,14 @@ module cf_tb_cover
   int unsigned sample_follower;
   int unsigned sample_selector;
   int unsigned sample_decision;
+  int unsigned sample_kind;
+  int unsigned sample_atomic_size;
+  int unsigned sample_atomic_op;
+  int unsigned sample_endian;
+  int unsigned sample_source;
+  int unsigned sample_outcome;
+  int unsigned sample_illegal;
+  bit sample_event;
   bit follower_q;
   int unsigned selector_q;
   bit dueling_q;
@@ -305,6 +346,65 @@ module cf_tb_cover
     }
   endgroup
 
+  covergroup atomic_kind_cg;
+    kind: coverpoint sample_kind {
+      bins store = {AtomicStore};
+      bins load = {AtomicLoad};
+      bins swap = {AtomicSwap};
+      bins compare = {AtomicCompare};
+    }
+    size: coverpoint sample_atomic_size {bins sizes[] = {[0 : 5]};}
+  endgroup
+
+  // AtomicStore and AtomicLoad alone carry an operation and an endianness
+  covergroup atomic_op_cg;
+    op: coverpoint sample_atomic_op {
+      bins add = {AtomicAdd};
+      bins clr = {AtomicClr};
+      bins eor = {AtomicEor};
+      bins set = {AtomicSet};
+      bins smax = {AtomicSmax};
+      bins smin = {AtomicSmin};
+      bins umax = {AtomicUmax};
+      bins umin = {AtomicUmin};
+    }
+    endian: coverpoint sample_endian {bins little = {0}; bins big = {1};}
+  endgroup
+
+  covergroup atomic_source_cg;
+    source: coverpoint sample_source {
+      bins memory = {SrcMemory}; bins wbuf = {SrcWbuf}; bins cache = {SrcCache}; bins joined = {3};
+    }
+  endgroup
+
+  covergroup atomic_outcome_cg;
+    outcome: coverpoint sample_outcome {
+      bins written = {OutcomeWritten};
+      bins mismatch = {OutcomeMismatch};
+      bins failed = {OutcomeFailed};
+      bins illegal = {OutcomeIllegal};
+    }
+  endgroup
+
+  covergroup atomic_illegal_cg;
+    reason: coverpoint sample_illegal {
+      bins reserved = {IllegalReserved};
+      bins length = {IllegalLength};
+      bins lock = {IllegalLock};
+      bins size = {IllegalSize};
+      bins align = {IllegalAlign};
+      bins burst = {IllegalBurst};
+    }
+  endgroup
+
+  covergroup atomic_walk_cg;
+    two_in_walk: coverpoint sample_event {bins two = {1};}
+  endgroup
+
+  covergroup atomic_with_read_cg;
+    same_cycle: coverpoint sample_event {bins same_id = {1};}
+  endgroup
+
   install_cg install_cover = new();
   request_cg request_cover = new();
   strobe_cg strobe_cover = new();
@@ -321,6 +421,13 @@ module cf_tb_cover
   bypass_follower_cg bypass_follower_cover = new();
   bypass_selector_cg bypass_selector_cover = new();
   bypass_decision_cg bypass_decision_cover = new();
+  atomic_kind_cg atomic_kind_cover = new();
+  atomic_op_cg atomic_op_cover = new();
+  atomic_source_cg atomic_source_cover = new();
+  atomic_outcome_cg atomic_outcome_cover = new();
+  atomic_illegal_cg atomic_illegal_cover = new();
+  atomic_walk_cg atomic_walk_cover = new();
+  atomic_with_read_cg atomic_with_read_cover = new();
 
   // HELPERS
   function automatic int unsigned slot_index(int unsigned region, int unsigned slot);
@@ -382,6 +489,12 @@ module cf_tb_cover
       write_keys[id].delete();
     end
     write_order.delete();
+    for (int unsigned id = 0; id < UpIds; id++) begin
+      atomic_reads[id].delete();
+      atomic_writes[id].delete();
+    end
+    atomic_txns.delete();
+    entry_atomics.delete();
     unissued.delete();
     wb_high = 12;
   endfunction
@@ -589,6 +702,70 @@ module cf_tb_cover
     end
   endfunction
 
+  // ATOMICS
+  // An atomic is sampled once both its B and, with AWATOP[5] set, its R have been seen. A
+  // compare that does not match is told from the old value in R and the compare value in W.
+  function automatic void close_atomic(int unsigned serial);
+    atomic_txn_t atomic;
+    atomic = atomic_txns[serial];
+    if (!atomic.b_seen || (atomic.op.has_r && !atomic.r_seen)) begin
+      return;
+    end
+    atomic_txns.delete(serial);
+    if (!atomic.op.legal) begin
+      sample_outcome = OutcomeIllegal;
+    end else if (atomic.error) begin
+      sample_outcome = OutcomeFailed;
+      events[Slice][EvAtomicError]++;
+    end else begin
+      events[Slice][EvAtomic]++;
+      sample_outcome = OutcomeWritten;
+      if (atomic.op.kind == AtomicCompare && !compare_matches(
+              atomic.op, atomic.old_half, atomic.wdata
+          )) begin
+        sample_outcome = OutcomeMismatch;
+      end
+      sample_kind = int'(atomic.op.kind);
+      sample_atomic_size = atomic.op.size_code;
+      atomic_kind_cover.sample();
+      if (atomic.op.kind == AtomicStore || atomic.op.kind == AtomicLoad) begin
+        sample_atomic_op = int'(atomic.op.op);
+        sample_endian = int'(atomic.op.big_endian);
+        atomic_op_cover.sample();
+      end
+    end
+    atomic_outcome_cover.sample();
+  endfunction
+
+  function automatic int on_atomic_request(atomic_decode_t op, key_t key, int unsigned id);
+    atomic_txn_t atomic;
+    sample_open = open_lines.exists(key) && open_lines[key] != 0;
+    if (!op.legal) begin
+      events[Slice][EvIllegal]++;
+      sample_illegal = int'(op.reason);
+      atomic_illegal_cover.sample();
+    end else begin
+      if (sample_open) begin
+        events[Slice][EvSameLine]++;
+      end
+      events[Slice][EvWrite]++;
+      open_lines[key] = open_lines.exists(key) ? open_lines[key] + 1 : 1;
+    end
+    atomic.op = op;
+    atomic.wdata = '0;
+    atomic.old_half = '0;
+    atomic.r_seen = 1'b0;
+    atomic.b_seen = 1'b0;
+    atomic.error = 1'b0;
+    atomic_txns[atomic_serial] = atomic;
+    if (op.has_r) begin
+      read_keys[id].push_back(~key_t'(0));
+      atomic_reads[id].push_back(int'(atomic_serial));
+    end
+    atomic_serial++;
+    return int'(atomic_serial - 1);
+  endfunction
+
   // MONITOR
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -610,16 +787,34 @@ module cf_tb_cover
       // upstream requests
       if (awvalid_i === 1'b1 && awready_i === 1'b1) begin
         write_t write;
-        write.key   = key_of(awaddr_i);
-        write.legal = request_legal(awsize_i, awlen_i, awburst_i, awaddr_i);
-        write.full  = awlen_i == 8'd1;
+        atomic_decode_t op;
+        op = decode_atomic(awatop_i, awaddr_i, awlen_i, awsize_i, awburst_i, awlock_i);
+        write.key = key_of(awaddr_i);
+        write.full = awlen_i == 8'd1;
         write.beats = 0;
-        write.len   = int'(awlen_i);
-        on_request(write.key, write.legal, 1'b1, awlen_i, awburst_i);
-        write_keys[awid_i].push_back(write.legal ? write.key : ~key_t'(0));
+        write.len = int'(awlen_i);
+        write.serial = -1;
+        if (op.atomic) begin
+          write.legal  = 1'b0;
+          write.serial = on_atomic_request(op, write.key, int'(awid_i));
+          write_keys[awid_i].push_back(op.legal ? write.key : ~key_t'(0));
+          if (op.has_r && arvalid_i === 1'b1 && arready_i === 1'b1 && arid_i == awid_i) begin
+            sample_event = 1'b1;
+            atomic_with_read_cover.sample();
+          end
+        end else begin
+          write.legal = request_legal(awsize_i, awlen_i, awburst_i, awaddr_i);
+          on_request(write.key, write.legal, 1'b1, awlen_i, awburst_i);
+          write_keys[awid_i].push_back(write.legal ? write.key : ~key_t'(0));
+        end
+        atomic_writes[awid_i].push_back(write.serial);
         write_order.push_back(write);
       end
       if (wvalid_i === 1'b1 && wready_i === 1'b1 && write_order.size() != 0) begin
+        if (write_order[0].serial >= 0 && write_order[0].beats == 0 &&
+            atomic_txns.exists(write_order[0].serial)) begin
+          atomic_txns[write_order[0].serial].wdata = wdata_i;
+        end
         write_order[0].full &= wstrb_i == '1;
         write_order[0].beats++;
         if (write_order[0].beats > write_order[0].len) begin
@@ -636,7 +831,14 @@ module cf_tb_cover
         end
       end
       if (bvalid_i === 1'b1 && bready_i === 1'b1 && write_keys[bid_i].size() != 0) begin
+        int serial;
         close_request(write_keys[bid_i].pop_front());
+        serial = atomic_writes[bid_i].size() != 0 ? atomic_writes[bid_i].pop_front() : -1;
+        if (serial >= 0 && atomic_txns.exists(serial)) begin
+          atomic_txns[serial].b_seen = 1'b1;
+          atomic_txns[serial].error  = bresp_i != RespOkay;
+          close_atomic(serial);
+        end
       end
       if (arvalid_i === 1'b1 && arready_i === 1'b1) begin
         key_t key;
@@ -645,10 +847,39 @@ module cf_tb_cover
         legal = request_legal(arsize_i, arlen_i, arburst_i, araddr_i);
         on_request(key, legal, 1'b0, arlen_i, arburst_i);
         read_keys[arid_i].push_back(legal ? key : ~key_t'(0));
+        atomic_reads[arid_i].push_back(-1);
       end
       if (rvalid_i === 1'b1 && rready_i === 1'b1 && rlast_i === 1'b1 &&
           read_keys[rid_i].size() != 0) begin
+        int serial;
         close_request(read_keys[rid_i].pop_front());
+        serial = atomic_reads[rid_i].size() != 0 ? atomic_reads[rid_i].pop_front() : -1;
+        if (serial >= 0 && atomic_txns.exists(serial)) begin
+          atomic_txns[serial].r_seen = 1'b1;
+          atomic_txns[serial].old_half = rdata_i;
+          close_atomic(serial);
+        end
+      end
+
+      // atomics at T3 and in the walk
+      if (mshr_req_valid_i === 1'b1) begin
+        if (mshr_req_i.alloc === 1'b1) begin
+          entry_atomics[int'(mshr_req_i.idx)] = 0;
+        end
+        if (mshr_req_i.atomic === 1'b1) begin
+          sample_source = mshr_req_i.alloc === 1'b1 ? int'(mshr_req_i.src) : 3;
+          atomic_source_cover.sample();
+          wslot_entry[int'(mshr_req_i.wslot)] = int'(mshr_req_i.idx);
+        end
+      end
+      if (atomic_done_valid_i === 1'b1) begin
+        int unsigned entry;
+        entry = wslot_entry[int'(atomic_done_i.wslot)];
+        entry_atomics[entry] = entry_atomics.exists(entry) ? entry_atomics[entry] + 1 : 1;
+        if (entry_atomics[entry] == 2) begin
+          sample_event = 1'b1;
+          atomic_walk_cover.sample();
+        end
       end
 
       // data commands

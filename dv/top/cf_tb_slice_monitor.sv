@@ -1,3 +1,132 @@
+/* verilator lint_off DECLFILENAME */
+// Atomic decode, shared with the cover points
+package cf_tb_atomic_pkg;
+  import cf_pkg::*;
+  import cf_tb_pkg::*;
+
+  // Illegal atomics by the first rule they break, in this order.
+  typedef enum int {
+    IllegalNone,
+    IllegalReserved,  // reserved AWATOP
+    IllegalLength,  // AWLEN not 0
+    IllegalLock,
+    IllegalSize,
+    IllegalAlign,
+    IllegalBurst
+  } atomic_illegal_e;
+
+  typedef enum int {
+    OutcomeWritten,
+    OutcomeMismatch,
+    OutcomeFailed,  // SLVERR after dispatch
+    OutcomeIllegal
+  } atomic_outcome_e;
+
+  typedef struct {
+    bit atomic;  // AWATOP not zero
+    bit legal;
+    atomic_illegal_e reason;
+    atomic_kind_e kind;
+    atomic_op_e op;
+    bit big_endian;
+    int unsigned size_code;  // AWSIZE
+    int unsigned size;  // bytes, the outbound size of AtomicCompare
+    int unsigned length;  // bytes of the location
+    int unsigned offset;  // AWADDR[5:0]
+    int unsigned window;  // first byte of the outbound window
+    bit has_r;  // AWATOP[5]
+    int unsigned r_beats;
+  } atomic_decode_t;
+
+  function automatic atomic_decode_t decode_atomic(logic [AtopWidth-1:0] atop, addr_t address,
+                                                   logic [7:0] len, logic [2:0] size,
+                                                   logic [1:0] burst, logic lock);
+    atomic_decode_t op;
+    bit reserved;
+    bit compare;
+    op.atomic = atop != '0;
+    op.legal = 1'b0;
+    op.reason = IllegalNone;
+    op.kind = AtomicStore;
+    op.op = atomic_op_e'(atop[2:0]);
+    op.big_endian = atop[3];
+    op.size_code = int'(size);
+    op.size = 1 << size;
+    op.length = op.size;
+    op.offset = int'(address[LineOffsetWidth-1:0]);
+    op.window = op.offset;
+    op.has_r = atop[5];
+    op.r_beats = 0;
+    if (!op.atomic) begin
+      return op;
+    end
+
+    // type
+    reserved = 1'b0;
+    case (atop[5:4])
+      2'b01: op.kind = AtomicStore;
+      2'b10: op.kind = AtomicLoad;
+      2'b11: begin
+        if (atop[3:0] == 4'b0000) begin
+          op.kind = AtomicSwap;
+        end else if (atop[3:0] == 4'b0001) begin
+          op.kind = AtomicCompare;
+        end else begin
+          reserved = 1'b1;
+        end
+      end
+      default: reserved = 1'b1;
+    endcase
+    compare = !reserved && op.kind == AtomicCompare;
+    if (op.has_r) begin
+      op.r_beats = atop == 6'b110001 ? (int'(len) + 1) / 2 : int'(len) + 1;
+      op.r_beats = op.r_beats == 0 ? 1 : op.r_beats;
+    end
+
+    // legal forms
+    if (reserved) begin
+      op.reason = IllegalReserved;
+    end else if (len != 8'd0) begin
+      op.reason = IllegalLength;
+    end else if (lock !== 1'b0) begin
+      op.reason = IllegalLock;
+    end else if (compare ? (size < 3'd1 || size > 3'd5) : size > 3'd3) begin
+      op.reason = IllegalSize;
+    end else begin
+      if (compare) begin
+        op.length = op.size / 2;
+        op.window = op.offset - op.offset % op.size;
+      end
+      if (op.offset % op.length != 0) begin
+        op.reason = IllegalAlign;
+      end else if (burst != (op.offset != op.window ? BurstWrap : BurstIncr)) begin
+        op.reason = IllegalBurst;
+      end
+    end
+    op.legal = op.reason == IllegalNone;
+    return op;
+  endfunction
+
+  int unsigned atomics_performed[Slices];  // completions without error
+  int unsigned atomics_failed[Slices];  // completions with error
+
+  // Byte i of the line travels in byte i mod 32 of its beat.
+  function automatic logic [7:0] beat_byte(beat_t beat, int unsigned line_byte);
+    return beat[(line_byte%BeatBytes)*8+:8];
+  endfunction
+
+  // The compare of AtomicCompare is byte by byte, so endianness does not matter.
+  function automatic bit compare_matches(atomic_decode_t op, beat_t old_half, beat_t wdata);
+    for (int unsigned index = 0; index < op.length; index++) begin
+      if (beat_byte(old_half, op.offset + index) !== beat_byte(wdata, op.offset + index)) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+endpackage
+
 // Monitors update the reference model with blocking calls on the clock edge.
 /* verilator lint_off BLKSEQ */
 /* verilator lint_off MULTIDRIVENPROC */
@@ -6,6 +135,7 @@ module cf_tb_slice_monitor
   import cf_pkg::*;
   import cf_ref_comp_pkg::*;
   import cf_tb_pkg::*;
+  import cf_tb_atomic_pkg::*;
 #(
     parameter int unsigned Slice = 0,
     parameter type dcmd_t = logic,
@@ -19,6 +149,9 @@ module cf_tb_slice_monitor
     parameter type wb_part_t = logic,
     parameter type wb_req_t = logic,
     parameter type tp_req_t = logic,
+    parameter type wdata_t = logic,
+    parameter type fill_ret_t = logic,
+    parameter type atomic_done_t = logic,
     localparam int unsigned WbAllocPorts = 2 * SuperLines + 1,
     localparam int unsigned WbAllocBits = $bits(wb_alloc_t)
 ) (
@@ -32,6 +165,8 @@ module cf_tb_slice_monitor
     input logic [7:0] awlen_i,
     input logic [2:0] awsize_i,
     input logic [1:0] awburst_i,
+    input logic awlock_i,
+    input logic [AtopWidth-1:0] awatop_i,
     input logic awvalid_i,
     input logic awready_i,
     input logic [BeatBits-1:0] wdata_i,
@@ -123,6 +258,20 @@ module cf_tb_slice_monitor
     input logic maint_op_ready_i,
     input logic scrub_valid_i,
     input logic scrub_ready_i,
+    input logic wr_ack_valid_i,
+    input logic [index_width(TbCfg.WriteSlots)-1:0] wr_ack_wslot_i,
+    input logic wdb_rd_valid_i,
+    input logic wdb_rd_ready_i,
+    input logic [index_width(TbCfg.WriteSlots)-1:0] wdb_rd_wslot_i,
+    input logic wdb_rd_data_valid_i,
+    input wdata_t wdb_rd_data_i,
+    input logic fill_ret_valid_i,
+    input logic fill_ret_ready_i,
+    input fill_ret_t fill_ret_i,
+    input logic atomic_done_valid_i,
+    input atomic_done_t atomic_done_i,
+    input logic data_mshr_valid_i,
+    input mshr_data_t data_mshr_i,
 
     // registers and region power
     input logic psel_i,
@@ -251,6 +400,50 @@ module cf_tb_slice_monitor
   int unsigned quota_cycle;
   region_mask_t power_requested;
   int unsigned power_busy_cycle;  // last cycle with a region requested, powered or acknowledged
+
+  // ATOMIC STATE
+  // An atomic is tracked from its AW until its B and, with AWATOP[5] set, its R beat. Its
+  // write slot and return slot are learnt from its pass at T0, the oldest legal atomic of the
+  // line that has not yet been dispatched.
+  typedef struct {
+    int unsigned id;
+    key_t key;
+    atomic_decode_t op;
+    beat_t wdata;
+    bit w_seen;
+    bit dispatched;
+    int unsigned wslot;
+    int unsigned rslot;
+    bit at_t3;
+    int unsigned entry;
+    bit data_read;
+    int unsigned fill_rets;
+    line_t old_line;
+    bit ret_error;
+    bit done;
+    bit error;
+    bit b_seen;
+    bit r_seen;
+  } atomic_rec_t;
+
+  typedef struct {
+    int serial;  // -1 for a plain request
+    int unsigned beats;
+    int unsigned seen;
+  } port_txn_t;
+
+  atomic_rec_t atomics[int unsigned];
+  int unsigned atomic_serial;
+  port_txn_t w_txns[$];
+  int b_txns[UpIds][$];
+  port_txn_t r_txns[UpIds][$];
+  int unsigned wdb_reads[$];  // write slots read by the walker, data not yet returned
+  int unsigned install_wslot[TbCfg.CompEntries];
+  bit entry_atomic[TbCfg.Mshrs];  // an atomic allocated or joined the entry
+  bit entry_plain_write[TbCfg.Mshrs];
+  bit entry_performed[TbCfg.Mshrs];  // an atomic of the entry completed without error
+  bit entry_cached_atomic[TbCfg.Mshrs];  // atomic on an entry sourced from the cache
+  bit entry_bad_data[TbCfg.Mshrs];  // cache or forward data arrived with an error
 
   function automatic int unsigned popcount(region_mask_t mask);
     int unsigned count;
@@ -446,6 +639,7 @@ module cf_tb_slice_monitor
     mshr_line[index] = key;
     mshr_open[index] = 1'b1;
     mshr_failed[index] = 1'b0;
+    clear_entry(index);
     mshr_prefetch[index] = request.prefetch;
     mshr_part[index] = request.part;
     mshr_from_prefetch[index] = request.prefetch;
@@ -517,6 +711,7 @@ module cf_tb_slice_monitor
     bit   clean;
     key   = key_of_laddr(Slice, tb_laddr_t'(handoff.laddr));
     index = close_mshr(key, "hand-off");
+    check_atomic_handoff(index, handoff);
     clean = 1'b0;
     if (index >= 0) begin
       clean = mshr_src[index] == SrcMemory && !mshr_wrote[index] && !mshr_failed[index] &&
@@ -1411,6 +1606,7 @@ module cf_tb_slice_monitor
     entry.cycle   = cycle;
     wb_entries[key].push_back(entry);
     index = close_mshr(key, "partial line of a failed fill");
+    check_atomic_part(index, key);
     if (index >= 0 && mshr_prefetch[index]) begin
       fail($sformatf("slice %0d failed prefetch fill of %h sent a partial line", Slice, key));
       mshr_prefetch[index] = 1'b0;
@@ -1618,6 +1814,7 @@ module cf_tb_slice_monitor
     if (id < TbCfg.Mshrs) begin
       mshr_read_sent[id] = 1'b1;
     end
+    check_atomic_ar(key, id);
     for (int unsigned id = 0; id < DownIds; id++) begin
       if (down_write_busy[id] && down_write_line[id] == key) begin
         fail(
@@ -1720,6 +1917,541 @@ module cf_tb_slice_monitor
     buffer_checks.delete();
     trigger_parts.delete();
     forget_prefetch(Slice);
+    clear_atomics();
+  endfunction
+
+  // ATOMICS
+  function automatic void clear_atomics();
+    atomics.delete();
+    w_txns.delete();
+    wdb_reads.delete();
+    for (int unsigned id = 0; id < UpIds; id++) begin
+      b_txns[id].delete();
+      r_txns[id].delete();
+    end
+    for (int unsigned index = 0; index < TbCfg.Mshrs; index++) begin
+      clear_entry(index);
+    end
+  endfunction
+
+  function automatic void clear_entry(int unsigned index);
+    entry_atomic[index] = 1'b0;
+    entry_plain_write[index] = 1'b0;
+    entry_performed[index] = 1'b0;
+    entry_cached_atomic[index] = 1'b0;
+    entry_bad_data[index] = 1'b0;
+  endfunction
+
+  function automatic string atomic_name(int unsigned serial);
+    atomic_rec_t atomic;
+    atomic = atomics[serial];
+    return $sformatf(
+        "%s of %h (ID %0d, size %0d, offset %0d)",
+        atomic.op.kind.name(),
+        atomic.key,
+        atomic.id,
+        atomic.op.size,
+        atomic.op.offset
+    );
+  endfunction
+
+  function automatic void retire_atomic(int unsigned serial);
+    if (atomics[serial].b_seen && (atomics[serial].r_seen || !atomics[serial].op.has_r)) begin
+      atomics.delete(serial);
+    end
+  endfunction
+
+  function automatic int find_dispatched(int unsigned wslot);
+    foreach (atomics[serial]) begin
+      if (atomics[serial].dispatched && !atomics[serial].done && atomics[serial].wslot == wslot)
+      begin
+        return int'(serial);
+      end
+    end
+    return -1;
+  endfunction
+
+  // Every AW takes its place in the W order and in the B order of its ID, and an atomic with
+  // AWATOP[5] set also in the R order of its ID. The monitor takes AW before AR in a cycle, so
+  // an AR of the same ID queues behind the atomic.
+  function automatic void on_atomic_aw(int unsigned id, addr_t address, logic [7:0] len,
+                                       logic [2:0] size, logic [1:0] burst, logic lock,
+                                       logic [AtopWidth-1:0] atop);
+    atomic_decode_t op;
+    port_txn_t txn;
+    op = decode_atomic(atop, address, len, size, burst, lock);
+    txn.serial = -1;
+    txn.beats = int'(len) + 1;
+    txn.seen = 0;
+    if (op.atomic) begin
+      atomic_rec_t atomic;
+      atomic.id = id;
+      atomic.key = key_of(address);
+      atomic.op = op;
+      atomic.wdata = '0;
+      atomic.w_seen = 1'b0;
+      atomic.dispatched = 1'b0;
+      atomic.wslot = 0;
+      atomic.rslot = 0;
+      atomic.at_t3 = 1'b0;
+      atomic.entry = 0;
+      atomic.data_read = 1'b0;
+      atomic.fill_rets = 0;
+      atomic.old_line = '0;
+      atomic.ret_error = 1'b0;
+      atomic.done = 1'b0;
+      atomic.error = 1'b0;
+      atomic.b_seen = 1'b0;
+      atomic.r_seen = 1'b0;
+      atomics[atomic_serial] = atomic;
+      txn.serial = int'(atomic_serial);
+      if (op.has_r) begin
+        port_txn_t read;
+        read.serial = int'(atomic_serial);
+        read.beats = op.r_beats;
+        read.seen = 0;
+        r_txns[id].push_back(read);
+      end
+      atomic_serial++;
+    end
+    w_txns.push_back(txn);
+    b_txns[id].push_back(txn.serial);
+  endfunction
+
+  function automatic void on_atomic_w(beat_t data);
+    if (w_txns.size() == 0) begin
+      return;
+    end
+    if (w_txns[0].serial >= 0 && w_txns[0].seen == 0 && atomics.exists(w_txns[0].serial)) begin
+      atomics[w_txns[0].serial].wdata  = data;
+      atomics[w_txns[0].serial].w_seen = 1'b1;
+    end
+    w_txns[0].seen++;
+    if (w_txns[0].seen >= w_txns[0].beats) begin
+      void'(w_txns.pop_front());
+    end
+  endfunction
+
+  function automatic void on_atomic_ar(int unsigned id, logic [7:0] len);
+    port_txn_t read;
+    read.serial = -1;
+    read.beats = int'(len) + 1;
+    read.seen = 0;
+    r_txns[id].push_back(read);
+  endfunction
+
+  // The R beat of a legal atomic is the half of the old line at A[5], as written to its return
+  // slot. An illegal one answers SLVERR beats with zero data.
+  function automatic void on_atomic_r(int unsigned id, beat_t data, logic [1:0] resp, logic last);
+    int serial;
+    bit final_beat;
+    if (r_txns[id].size() == 0) begin
+      return;
+    end
+    r_txns[id][0].seen++;
+    serial = r_txns[id][0].serial;
+    final_beat = r_txns[id][0].seen >= r_txns[id][0].beats;
+    if (final_beat || (serial < 0 && last === 1'b1)) begin
+      void'(r_txns[id].pop_front());
+    end
+    if (serial < 0 || !atomics.exists(serial)) begin
+      return;
+    end
+    if (last !== final_beat) begin
+      fail($sformatf("slice %0d R beat of %s with RLAST %b, expected %0d", Slice, atomic_name(
+                     serial), last, final_beat));
+    end
+    if (!atomics[serial].op.legal) begin
+      if (resp !== RespSlvErr || data !== '0) begin
+        fail($sformatf(
+             "slice %0d R beat of illegal %s with RRESP %0d and data %h",
+             Slice,
+             atomic_name(
+                 serial
+             ),
+             resp,
+             data
+             ));
+      end
+    end else begin
+      logic [1:0] expected;
+      beat_t old_half;
+      if (atomics[serial].fill_rets != 1) begin
+        fail($sformatf(
+             "slice %0d R beat of %s after %0d writes to its return slot %0d",
+             Slice,
+             atomic_name(
+                 serial
+             ),
+             atomics[serial].fill_rets,
+             atomics[serial].rslot
+             ));
+      end
+      expected = atomics[serial].ret_error ? RespSlvErr : RespOkay;
+      old_half = atomics[serial].old_line[atomics[serial].op.offset[5]*BeatBits+:BeatBits];
+      if (resp !== expected) begin
+        fail($sformatf(
+             "slice %0d R beat of %s with RRESP %0d, its return slot has error %0d",
+             Slice,
+             atomic_name(
+                 serial
+             ),
+             resp,
+             atomics[serial].ret_error
+             ));
+      end else if (resp == RespOkay && data !== old_half) begin
+        fail($sformatf(
+             "slice %0d R beat of %s returns %h, its return slot holds %h",
+             Slice,
+             atomic_name(
+                 serial
+             ),
+             data,
+             old_half
+             ));
+      end
+    end
+    if (final_beat) begin
+      atomics[serial].r_seen = 1'b1;
+      retire_atomic(serial);
+    end
+  endfunction
+
+  // A legal atomic is acknowledged only after its completion, with the completion's error.
+  function automatic void on_atomic_b(int unsigned id, logic [1:0] resp);
+    int serial;
+    if (b_txns[id].size() == 0) begin
+      return;
+    end
+    serial = b_txns[id].pop_front();
+    if (serial < 0 || !atomics.exists(serial)) begin
+      return;
+    end
+    if (!atomics[serial].op.legal) begin
+      if (resp !== RespSlvErr) begin
+        fail($sformatf("slice %0d B of illegal %s with BRESP %0d", Slice, atomic_name(serial), resp
+             ));
+      end
+    end else if (!atomics[serial].done) begin
+      fail($sformatf("slice %0d B of %s before its completion", Slice, atomic_name(serial)));
+    end else if (resp !== (atomics[serial].error ? RespSlvErr : RespOkay)) begin
+      fail($sformatf(
+           "slice %0d B of %s with BRESP %0d, completed with error %0d",
+           Slice,
+           atomic_name(
+               serial
+           ),
+           resp,
+           atomics[serial].error
+           ));
+    end
+    atomics[serial].b_seen = 1'b1;
+    retire_atomic(serial);
+  endfunction
+
+  // An atomic pass is a partial write of the oldest legal atomic of its line not yet
+  // dispatched. Illegal atomics never reach the tag pipeline.
+  function automatic void on_atomic_pass(tp_req_t request);
+    key_t key;
+    int found;
+    key = key_of_laddr(Slice, tb_laddr_t'(request.laddr));
+    if (request.kind != TpWrite) begin
+      fail($sformatf("slice %0d atomic pass of %h with kind %s", Slice, key, request.kind.name()));
+    end
+    found = -1;
+    foreach (atomics[serial]) begin
+      if (found < 0 && atomics[serial].key == key && atomics[serial].op.legal &&
+          !atomics[serial].dispatched) begin
+        found = int'(serial);
+      end
+    end
+    if (found < 0) begin
+      fail($sformatf("slice %0d atomic pass of %h with no legal atomic of the line waiting", Slice,
+                     key));
+      return;
+    end
+    if (find_dispatched(int'(request.wslot)) >= 0) begin
+      fail($sformatf(
+           "slice %0d atomic pass of %h takes write slot %0d of %s",
+           Slice,
+           key,
+           request.wslot,
+           atomic_name(
+               find_dispatched(int'(request.wslot))
+           )
+           ));
+    end
+    atomics[found].dispatched = 1'b1;
+    atomics[found].wslot = int'(request.wslot);
+    atomics[found].rslot = int'(request.rslot);
+  endfunction
+
+  // At T3 an atomic joins or allocates an entry as a partial write with its own slots.
+  function automatic void on_atomic_t3(mshr_req_t request);
+    int serial;
+    int unsigned index;
+    index  = int'(request.idx);
+    serial = find_dispatched(int'(request.wslot));
+    if (serial < 0 || atomics[serial].at_t3) begin
+      fail($sformatf(
+           "slice %0d atomic MSHR request for write slot %0d, which holds no atomic pass",
+           Slice,
+           request.wslot
+           ));
+      return;
+    end
+    if (request.write !== 1'b1 || request.prefetch !== 1'b0 ||
+        key_of_laddr(Slice, tb_laddr_t'(request.laddr)) != atomics[serial].key) begin
+      fail($sformatf(
+           "slice %0d MSHR request of %s for %h with write %b prefetch %b",
+           Slice,
+           atomic_name(
+               serial
+           ),
+           key_of_laddr(
+               Slice, tb_laddr_t'(request.laddr)
+           ),
+           request.write,
+           request.prefetch
+           ));
+    end
+    if (atomics[serial].op.has_r && int'(request.rslot) != atomics[serial].rslot) begin
+      fail($sformatf(
+           "slice %0d MSHR request of %s names return slot %0d, its pass had %0d",
+           Slice,
+           atomic_name(
+               serial
+           ),
+           request.rslot,
+           atomics[serial].rslot
+           ));
+    end
+    atomics[serial].at_t3 = 1'b1;
+    atomics[serial].entry = index;
+    entry_atomic[index] = 1'b1;
+    if (mshr_src[index] == SrcCache) begin
+      entry_cached_atomic[index] = 1'b1;
+    end
+  endfunction
+
+  // A partial write is acknowledged when it leaves T3 with its MSHR request, and a full write
+  // when its install leaves T3. An atomic pass is never acknowledged there.
+  function automatic void check_write_ack(bit expected, int unsigned wslot);
+    int serial;
+    serial = wr_ack_valid_i === 1'b1 ? find_dispatched(int'(wr_ack_wslot_i)) : -1;
+    if (serial >= 0) begin
+      fail($sformatf(
+           "slice %0d T3 acknowledge of write slot %0d, which holds %s",
+           Slice,
+           wr_ack_wslot_i,
+           atomic_name(
+               serial
+           )
+           ));
+    end else if (expected && (wr_ack_valid_i !== 1'b1 || int'(wr_ack_wslot_i) != wslot)) begin
+      fail($sformatf(
+           "slice %0d write of slot %0d left T3 with acknowledge %b of slot %0d",
+           Slice,
+           wslot,
+           wr_ack_valid_i,
+           wr_ack_wslot_i
+           ));
+    end else if (!expected && wr_ack_valid_i === 1'b1) begin
+      fail($sformatf(
+           "slice %0d acknowledge of write slot %0d with no write leaving T3", Slice, wr_ack_wslot_i
+           ));
+    end
+  endfunction
+
+  // The walker reads the atomic's write slot, which holds its fields and its W beat in the
+  // half of the line at A[5].
+  function automatic void on_wdb_data(wdata_t data);
+    int serial;
+    atomic_decode_t op;
+    int unsigned first;
+    int unsigned count;
+    if (wdb_reads.size() == 0) begin
+      fail($sformatf("slice %0d write slot data with no read", Slice));
+      return;
+    end
+    serial = find_dispatched(wdb_reads.pop_front());
+    if (serial < 0) begin
+      return;
+    end
+    op = atomics[serial].op;
+    if (!atomics[serial].at_t3) begin
+      fail($sformatf("slice %0d write slot of %s read before its pass left T3", Slice, atomic_name(
+                     serial)));
+    end
+    if (data.atomic.kind != op.kind || int'(data.atomic.size) != op.size_code ||
+        int'(data.atomic.offset) != op.offset || ((op.kind == AtomicStore ||
+        op.kind == AtomicLoad) && (data.atomic.op != op.op ||
+        data.atomic.big_endian != op.big_endian))) begin
+      fail($sformatf(
+           "slice %0d write slot of %s holds %s op %0d endian %0d size %0d offset %0d",
+           Slice,
+           atomic_name(
+               serial
+           ),
+           data.atomic.kind.name(),
+           data.atomic.op,
+           data.atomic.big_endian,
+           data.atomic.size,
+           data.atomic.offset
+           ));
+    end
+    first = op.kind == AtomicCompare ? op.window : op.offset;
+    count = op.kind == AtomicCompare ? op.size : op.length;
+    for (int unsigned index = first; index < first + count && atomics[serial].w_seen; index++) begin
+      if (data.line[index*8+:8] !== beat_byte(atomics[serial].wdata, index)) begin
+        fail($sformatf(
+             "slice %0d write slot of %s holds %h in byte %0d, W carried %h",
+             Slice,
+             atomic_name(
+                 serial
+             ),
+             data.line[index*8+:8],
+             index,
+             beat_byte(
+                 atomics[serial].wdata, index
+             )
+             ));
+        break;
+      end
+    end
+    atomics[serial].data_read = 1'b1;
+  endfunction
+
+  // The return slot of an atomic with R is written once, before or with its completion.
+  function automatic void on_fill_ret(fill_ret_t data);
+    foreach (atomics[serial]) begin
+      if (atomics[serial].dispatched && atomics[serial].op.has_r && !atomics[serial].r_seen &&
+          atomics[serial].rslot == int'(data.rslot)) begin
+        if (atomics[serial].done) begin
+          fail($sformatf(
+               "slice %0d return slot %0d of %s written after its completion",
+               Slice,
+               data.rslot,
+               atomic_name(
+                   serial
+               )
+               ));
+        end
+        atomics[serial].fill_rets++;
+        atomics[serial].old_line  = data.line;
+        atomics[serial].ret_error = data.error;
+      end
+    end
+  endfunction
+
+  // One completion per dispatched atomic, after its write slot was read. A failed fill must
+  // fail the atomic, and an error needs a failed fill or bad data from the cache or a forward.
+  function automatic void on_atomic_done(atomic_done_t done, bit ret_now);
+    int serial;
+    int unsigned index;
+    atomic_rec_t atomic;
+    serial = find_dispatched(int'(done.wslot));
+    if (serial < 0) begin
+      fail($sformatf("slice %0d atomic completion of write slot %0d, which holds no atomic pass",
+                     Slice, done.wslot));
+      return;
+    end
+    atomic = atomics[serial];
+    index  = atomic.entry;
+    if (!atomic.at_t3 || !atomic.data_read) begin
+      fail($sformatf(
+           "slice %0d completion of %s with T3 %0d and write slot read %0d",
+           Slice,
+           atomic_name(
+               serial
+           ),
+           atomic.at_t3,
+           atomic.data_read
+           ));
+    end
+    if (atomic.op.has_r && atomic.fill_rets != 1) begin
+      fail($sformatf(
+           "slice %0d completion of %s after %0d writes to its return slot %0d",
+           Slice,
+           atomic_name(
+               serial
+           ),
+           atomic.fill_rets,
+           atomic.rslot
+           ));
+    end else if (atomic.op.has_r && atomic.ret_error !== done.error) begin
+      fail($sformatf(
+           "slice %0d completion of %s with error %0d, its return slot has %0d",
+           Slice,
+           atomic_name(
+               serial
+           ),
+           done.error,
+           atomic.ret_error
+           ));
+    end
+    if (!atomic.op.has_r && ret_now) begin
+      fail($sformatf("slice %0d completion of %s with a return slot write", Slice, atomic_name(
+                     serial)));
+    end
+    if (atomic.at_t3 && mshr_failed[index] && done.error !== 1'b1) begin
+      fail($sformatf("slice %0d %s performed on a failed fill", Slice, atomic_name(serial)));
+    end else if (atomic.at_t3 && done.error === 1'b1 && !mshr_failed[index] &&
+                 !entry_bad_data[index]) begin
+      fail($sformatf(
+           "slice %0d %s failed with no fill error and no bad line", Slice, atomic_name(serial)));
+    end
+    atomics[serial].done  = 1'b1;
+    atomics[serial].error = done.error === 1'b1;
+    if (done.error === 1'b1) begin
+      atomics_failed[Slice]++;
+    end else begin
+      atomics_performed[Slice]++;
+      entry_performed[index] = 1'b1;
+    end
+  endfunction
+
+  // A performed atomic hands its line over dirty, and a failed fill whose write targets are
+  // all atomics sends no partial line.
+  function automatic void check_atomic_handoff(int index, comp_in_t handoff);
+    if (index < 0) begin
+      return;
+    end
+    if (entry_performed[index] && handoff.dirty !== 1'b1) begin
+      fail($sformatf(
+           "slice %0d hand-off of %h from MSHR entry %0d is clean after an atomic",
+           Slice,
+           key_of_laddr(
+               Slice, tb_laddr_t'(handoff.laddr)
+           ),
+           index
+           ));
+    end
+    entry_cached_atomic[index] = 1'b0;
+  endfunction
+
+  function automatic void check_atomic_part(int index, key_t key);
+    if (index >= 0 && entry_atomic[index] && !entry_plain_write[index]) begin
+      fail($sformatf(
+           "slice %0d partial line of %h from MSHR entry %0d, whose writes were all atomics",
+           Slice,
+           key,
+           index
+           ));
+    end
+  endfunction
+
+  // A line that the cache held when the atomic's pass reached T3 is not read from memory,
+  // unless its cached copy came with an uncorrectable error.
+  function automatic void check_atomic_ar(key_t key, int unsigned id);
+    if (id < TbCfg.Mshrs && entry_cached_atomic[id] && !entry_bad_data[id]) begin
+      fail($sformatf(
+           "slice %0d AR of %h for MSHR entry %0d, which holds an atomic on a cached line",
+           Slice,
+           key,
+           id
+           ));
+    end
   endfunction
 
   // The damage before this edge, because the ECC prediction clears the words that a scrub
@@ -1776,22 +2508,27 @@ module cf_tb_slice_monitor
       // UPSTREAM
       if (awvalid_i === 1'b1 && awready_i === 1'b1) begin
         on_aw(Slice, int'(awid_i), awaddr_i, awlen_i, awsize_i, awburst_i);
+        on_atomic_aw(int'(awid_i), awaddr_i, awlen_i, awsize_i, awburst_i, awlock_i, awatop_i);
         last_progress = cycle;
       end
       if (wvalid_i === 1'b1 && wready_i === 1'b1) begin
         on_w(Slice, wdata_i, wstrb_i, wlast_i);
+        on_atomic_w(wdata_i);
         last_progress = cycle;
       end
       if (arvalid_i === 1'b1 && arready_i === 1'b1) begin
         on_ar(Slice, int'(arid_i), araddr_i, arlen_i, arsize_i, arburst_i);
+        on_atomic_ar(int'(arid_i), arlen_i);
         last_progress = cycle;
       end
       if (rvalid_i === 1'b1 && rready_i === 1'b1) begin
         on_r(Slice, int'(rid_i), rdata_i, rresp_i, rlast_i);
+        on_atomic_r(int'(rid_i), rdata_i, rresp_i, rlast_i);
         last_progress = cycle;
       end
       if (bvalid_i === 1'b1 && bready_i === 1'b1) begin
         on_b(Slice, int'(bid_i), bresp_i);
+        on_atomic_b(int'(bid_i), bresp_i);
         last_progress = cycle;
       end
 
@@ -1800,6 +2537,9 @@ module cf_tb_slice_monitor
       if (tp_req_valid_i === 1'b1 && tp_req_ready_i === 1'b1 && tp_req_i.kind == TpPrefetch) begin
         on_prefetch_pass(key_of_laddr(Slice, tb_laddr_t'(tp_req_i.laddr)), tp_req_i.part,
                          tp_req_i.credit);
+      end
+      if (tp_req_valid_i === 1'b1 && tp_req_ready_i === 1'b1 && tp_req_i.atomic === 1'b1) begin
+        on_atomic_pass(tp_req_i);
       end
       pass_kinds[Slice][1] += int'(install_valid_i === 1'b1 && install_ready_i === 1'b1);
       pass_kinds[Slice][2] += int'(maint_op_valid_i === 1'b1 && maint_op_ready_i === 1'b1);
@@ -1810,6 +2550,11 @@ module cf_tb_slice_monitor
       // MSHR AND WRITE-BACK BUFFER
       if (mshr_req_valid_i === 1'b1) begin
         on_mshr_request(mshr_req_i, fwd_req_valid_i === 1'b1, fwd_req_i);
+        if (mshr_req_i.atomic === 1'b1) begin
+          on_atomic_t3(mshr_req_i);
+        end else if (mshr_req_i.write === 1'b1) begin
+          entry_plain_write[int'(mshr_req_i.idx)] = 1'b1;
+        end
       end else if (fwd_req_valid_i === 1'b1) begin
         fail($sformatf(
              "slice %0d forward request for MSHR entry %0d with no MSHR request",
@@ -1819,6 +2564,10 @@ module cf_tb_slice_monitor
       end
       if (wbuf_fwd_valid_i === 1'b1 && wbuf_fwd_ready_i === 1'b1) begin
         on_forward_data(wbuf_fwd_i);
+        entry_bad_data[int'(wbuf_fwd_i.mshr)] |= wbuf_fwd_i.error === 1'b1;
+      end
+      if (data_mshr_valid_i === 1'b1) begin
+        entry_bad_data[int'(data_mshr_i.mshr)] |= data_mshr_i.error === 1'b1;
       end
       // issues and takes never name an entry allocated in the same cycle
       if (m_bvalid_i === 1'b1 && m_bready_i === 1'b1) begin
@@ -1880,10 +2629,41 @@ module cf_tb_slice_monitor
         install_full[int'(install_i.entry)] = install_i.ack;
         install_prefetch[int'(install_i.entry)] = install_i.prefetch === 1'b1;
         install_accept[int'(install_i.entry)] = cycle;
+        install_wslot[int'(install_i.entry)] = int'(install_i.wslot);
         on_install_header(install_line[int'(install_i.entry)], install_i);
       end
       if (install_done_valid_i === 1'b1) begin
         on_install_leave(int'(install_done_i.entry), install_done_i.data_needed);
+      end
+
+      // WRITE ACKNOWLEDGE AND ATOMIC WALKS
+      if (WiringVisible) begin
+        bit ack_expected;
+        int unsigned ack_wslot;
+        ack_expected = 1'b0;
+        ack_wslot = 0;
+        if (mshr_req_valid_i === 1'b1 && mshr_req_i.write === 1'b1 &&
+            mshr_req_i.atomic !== 1'b1) begin
+          ack_expected = 1'b1;
+          ack_wslot = int'(mshr_req_i.wslot);
+        end
+        if (install_done_valid_i === 1'b1 && install_full[int'(install_done_i.entry)]) begin
+          ack_expected = 1'b1;
+          ack_wslot = install_wslot[int'(install_done_i.entry)];
+        end
+        check_write_ack(ack_expected, ack_wslot);
+      end
+      if (wdb_rd_valid_i === 1'b1 && wdb_rd_ready_i === 1'b1) begin
+        wdb_reads.push_back(int'(wdb_rd_wslot_i));
+      end
+      if (wdb_rd_data_valid_i === 1'b1) begin
+        on_wdb_data(wdb_rd_data_i);
+      end
+      if (fill_ret_valid_i === 1'b1 && fill_ret_ready_i === 1'b1) begin
+        on_fill_ret(fill_ret_i);
+      end
+      if (atomic_done_valid_i === 1'b1) begin
+        on_atomic_done(atomic_done_i, fill_ret_valid_i === 1'b1 && fill_ret_ready_i === 1'b1);
       end
 
       // DATA COMMANDS
