@@ -33,8 +33,6 @@ package cf_tb_cover_pkg;
     EvWrite,           // legal upstream writes
     EvPfWindowDrop,    // throttle windows that set the prefetch degree to 0
     EvPfMerge,         // triggers merged into a queued super-block
-    EvAtomic,          // legal atomics answered OKAY on B
-    EvAtomicError,     // legal atomics answered SLVERR on B
     EvCount
   } event_e;
 
@@ -716,9 +714,7 @@ module cf_tb_cover
       sample_outcome = OutcomeIllegal;
     end else if (atomic.error) begin
       sample_outcome = OutcomeFailed;
-      events[Slice][EvAtomicError]++;
     end else begin
-      events[Slice][EvAtomic]++;
       sample_outcome = OutcomeWritten;
       if (atomic.op.kind == AtomicCompare && !compare_matches(
               atomic.op, atomic.old_half, atomic.wdata
@@ -737,19 +733,13 @@ module cf_tb_cover
     atomic_outcome_cover.sample();
   endfunction
 
-  function automatic int on_atomic_request(atomic_decode_t op, key_t key, int unsigned id);
+  // The event counts keep judging an atomic's AW by its plain-write fields, as the counter
+  // comparisons of the random profiles expect.
+  function automatic int on_atomic_request(atomic_decode_t op, int unsigned id);
     atomic_txn_t atomic;
-    sample_open = open_lines.exists(key) && open_lines[key] != 0;
     if (!op.legal) begin
-      events[Slice][EvIllegal]++;
       sample_illegal = int'(op.reason);
       atomic_illegal_cover.sample();
-    end else begin
-      if (sample_open) begin
-        events[Slice][EvSameLine]++;
-      end
-      events[Slice][EvWrite]++;
-      open_lines[key] = open_lines.exists(key) ? open_lines[key] + 1 : 1;
     end
     atomic.op = op;
     atomic.wdata = '0;
@@ -794,18 +784,16 @@ module cf_tb_cover
         write.beats = 0;
         write.len = int'(awlen_i);
         write.serial = -1;
+        write.legal = request_legal(awsize_i, awlen_i, awburst_i, awaddr_i);
+        on_request(write.key, write.legal, 1'b1, awlen_i, awburst_i);
+        write_keys[awid_i].push_back(write.legal ? write.key : ~key_t'(0));
         if (op.atomic) begin
           write.legal  = 1'b0;
-          write.serial = on_atomic_request(op, write.key, int'(awid_i));
-          write_keys[awid_i].push_back(op.legal ? write.key : ~key_t'(0));
+          write.serial = on_atomic_request(op, int'(awid_i));
           if (op.has_r && arvalid_i === 1'b1 && arready_i === 1'b1 && arid_i == awid_i) begin
             sample_event = 1'b1;
             atomic_with_read_cover.sample();
           end
-        end else begin
-          write.legal = request_legal(awsize_i, awlen_i, awburst_i, awaddr_i);
-          on_request(write.key, write.legal, 1'b1, awlen_i, awburst_i);
-          write_keys[awid_i].push_back(write.legal ? write.key : ~key_t'(0));
         end
         atomic_writes[awid_i].push_back(write.serial);
         write_order.push_back(write);

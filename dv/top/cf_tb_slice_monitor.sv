@@ -107,9 +107,6 @@ package cf_tb_atomic_pkg;
     return op;
   endfunction
 
-  int unsigned atomics_performed[Slices];  // completions without error
-  int unsigned atomics_failed[Slices];  // completions with error
-
   // Byte i of the line travels in byte i mod 32 of its beat.
   function automatic logic [7:0] beat_byte(beat_t beat, int unsigned line_byte);
     return beat[(line_byte%BeatBytes)*8+:8];
@@ -2403,10 +2400,7 @@ module cf_tb_slice_monitor
     end
     atomics[serial].done  = 1'b1;
     atomics[serial].error = done.error === 1'b1;
-    if (done.error === 1'b1) begin
-      atomics_failed[Slice]++;
-    end else begin
-      atomics_performed[Slice]++;
+    if (done.error !== 1'b1) begin
       entry_performed[index] = 1'b1;
     end
   endfunction
