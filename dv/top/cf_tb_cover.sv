@@ -788,7 +788,8 @@ module cf_tb_cover
         on_request(write.key, write.legal, 1'b1, awlen_i, awburst_i);
         write_keys[awid_i].push_back(write.legal ? write.key : ~key_t'(0));
         if (op.atomic) begin
-          write.legal  = 1'b0;
+          write.legal  = op.legal;
+          write.full   = 1'b0;
           write.serial = on_atomic_request(op, int'(awid_i));
           if (op.has_r && arvalid_i === 1'b1 && arready_i === 1'b1 && arid_i == awid_i) begin
             sample_event = 1'b1;
