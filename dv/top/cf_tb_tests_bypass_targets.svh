@@ -552,9 +552,118 @@ task automatic test_dr11_streaming_miss_utilization_dueling();
   test_dr11_streaming_miss_utilization();
 endtask
 
+// The aware sets bypass raw fills, and a bypassed fill leaves the dirty line in its set. So
+// every fill that installs must evict one line, and the bypasses make up the rest. A line
+// placed at low priority is the next victim of its set, so each such clean stream line can
+// take the place of one dirty victim and its write-back.
+task automatic measure_dirty_stream_dueling(input int unsigned size, input int unsigned first_tag,
+                                            input string what);
+  int unsigned blocks;  // super-blocks of dirty lines in each set
+  int unsigned stream_tag;
+  int unsigned count;
+  int unsigned start_beats;
+  int unsigned start_cycle;
+  int unsigned beats;
+  int unsigned cycles;
+  logic [31:0] evictions;
+  logic [31:0] writebacks;
+  logic [31:0] bypasses;
+  logic [31:0] low_priority;
+  logic [31:0] fills;
+
+  // DIRTY SETS
+  blocks = SetSlots / (SuperLines * size);
+  stream_tag = first_tag + 2 * SuperTags;
+  count = DirtyStreamSets * DirtyStreamBlocks * SuperLines;
+  for (int unsigned set = 0; set < DirtyStreamSets; set++) begin
+    if (blocks < SuperTags) begin
+      for (int unsigned block = 0; block < SuperTags / 2; block++) begin
+        write_line(line_at(set, first_tag + block), '0, 9);
+      end
+      wait_idle();
+    end
+    for (int unsigned index = 0; index < blocks * SuperLines; index++) begin
+      write_line(line_at(set, first_tag + SuperTags + index / SuperLines, index % SuperLines),
+                 make_line(size), 1 + index % 8);
+    end
+    wait_idle();
+    for (
+        int unsigned block = SuperTags / 2 + blocks;
+        block < SuperTags && blocks < SuperTags;
+        block++
+    ) begin
+      write_line(line_at(set, first_tag + SuperTags + block), '0, 9);
+    end
+    wait_idle();
+  end
+  if (blocks < SuperTags) begin
+    maint_start(0, MaintInvalidate, ScopeRange, line_at(0, first_tag), line_at(
+                DirtyStreamSets - 1, first_tag + SuperTags / 2 - 1, SuperLines - 1));
+    wait_maint_done(0);
+    for (int unsigned set = 0; set < DirtyStreamSets; set++) begin
+      for (int unsigned block = 0; block < SuperTags / 2; block++) begin
+        forget_line(key_of(line_at(set, first_tag + block)));
+      end
+    end
+  end
+  for (int unsigned index = 0; index < count; index++) begin
+    mem_store[key_of(dirty_stream_line(stream_tag, index))] = make_line(size);
+  end
+  reg_write(0, RegCntClear, 1);
+
+  // STREAM
+  for (int unsigned index = 0; index < count; index++) begin
+    read_line(dirty_stream_line(stream_tag, index), index % 16);
+  end
+  clocks(DirtyStreamWarmup);
+  start_beats = mem_r_beats[0];
+  start_cycle = cycle;
+  clocks(DirtyStreamWindow);
+  beats  = mem_r_beats[0] - start_beats;
+  cycles = cycle - start_cycle;
+  $display("%s: %0d downstream R beats in %0d cycles, %0d%% (target %0d%%)", what, beats, cycles,
+           beats * 100 / cycles, StreamingTargetPct);
+  if (beats * 100 < StreamingTargetPct * cycles) begin
+    fail($sformatf("%s reach %0d%% of downstream R beats", what, beats * 100 / cycles));
+  end
+
+  // EVERY INSTALLED FILL EVICTED DIRTY DATA
+  wait_idle();
+  reg_read(0, RegCntFill, fills);
+  reg_read(0, RegCntBypass, bypasses);
+  reg_read(0, RegCntLowPriority, low_priority);
+  reg_read(0, RegCntEviction, evictions);
+  reg_read(0, RegCntWriteBack, writebacks);
+  for (int unsigned waited = 0; writebacks < evictions && waited < DirtyStreamDrain; waited += 100
+       ) begin
+    clocks(100);
+    reg_read(0, RegCntWriteBack, writebacks);
+  end
+  $display("%s: %0d fills, %0d bypassed, %0d at low priority, %0d lines evicted, %0d written back",
+           what, fills, bypasses, low_priority, evictions, writebacks);
+  if (fills != count || bypasses > count || evictions != count - bypasses ||
+      writebacks > evictions || writebacks + low_priority < evictions) begin
+    fail($sformatf(
+         "%s: %0d fills, %0d bypasses, %0d at low priority, %0d evictions, %0d write-backs for %0d lines",
+         what,
+         fills,
+         bypasses,
+         low_priority,
+         evictions,
+         writebacks,
+         count
+         ));
+  end
+endtask
+
 task automatic test_dr11_streaming_dirty_utilization_dueling();
   target_bypass_setup(BypassDueling);
-  test_dr11_streaming_dirty_utilization();
+  set_memory(60, 1, 20);
+  measure_dirty_stream_dueling(1, 1, "streaming misses over dirty lines of size one");
+  maint_start(0, MaintCleanInvalidate, ScopeAll);
+  wait_maint_done(0);
+  measure_dirty_stream_dueling(RawSize, 40, "streaming misses over dirty raw lines");
+  flush_and_compare();
 endtask
 
 task automatic test_capacity_dense_super_blocks_dueling();
