@@ -627,5 +627,7 @@ module tb_cf_top;
   `include "cf_tb_tests_ar_fields.svh"
   `include "cf_tb_tests_bypass.svh"
   `include "cf_tb_tests_bypass_targets.svh"
+  `include "cf_tb_tests_atomic.svh"
+  `include "cf_tb_tests_atomic_targets.svh"
 
 endmodule
