@@ -41,7 +41,7 @@ int unsigned atomic_last_aw_cycle;
 beat_t atomic_read_beats[UpIds][$];  // R data of plain reads while kept
 bit atomic_keep_reads;
 
-function automatic bit atomic_legal(logic [5:0] atop, addr_t address, int unsigned len,
+function automatic bit atomic_rule_legal(logic [5:0] atop, addr_t address, int unsigned len,
                                     logic [2:0] size, logic [1:0] burst, bit lock);
   int unsigned offset;
   int unsigned bytes;
@@ -128,7 +128,7 @@ always @(posedge clk or negedge rst_n) begin
       txn.atop = f_awatop;
       txn.address = f_awaddr;
       txn.atomic = f_awatop != '0;
-      txn.legal = txn.atomic ? atomic_legal(
+      txn.legal = txn.atomic ? atomic_rule_legal(
           f_awatop, f_awaddr, int'(f_awlen), f_awsize, f_awburst, f_awlock
       ) : request_legal(
           f_awsize, f_awlen, f_awburst, f_awaddr
@@ -287,7 +287,7 @@ function automatic logic [1:0] compare_burst(int unsigned offset, int unsigned s
   return offset % (1 << size) == 0 ? BurstIncr : BurstWrap;
 endfunction
 
-function automatic beat_t random_beat();
+function automatic beat_t atomic_beat();
   beat_t beat;
   for (int unsigned word = 0; word < BeatBits / 32; word++) begin
     beat[word*32+:32] = $urandom;
@@ -342,7 +342,7 @@ task automatic compare_issue(input addr_t line_address, input int unsigned size,
   if (!match) begin
     compare[7:0] = ~compare[7:0];
   end
-  data = random_beat();
+  data = atomic_beat();
   data = put_lanes(data, offset, location, compare);
   data = put_lanes(data, offset % (1 << size) == 0 ? offset + location : offset - location,
                    location, swap);
@@ -351,7 +351,7 @@ endtask
 
 // A legal atomic of random type, operation, size, endianness and offset. Half of the
 // compares take the line's present bytes, which match unless another atomic moves first.
-task automatic random_atomic(input addr_t line_address, input int unsigned id,
+task automatic any_atomic(input addr_t line_address, input int unsigned id,
                              input int unsigned user = 0);
   atomic_kind_e kind;
   int unsigned size;
@@ -364,7 +364,7 @@ task automatic random_atomic(input addr_t line_address, input int unsigned id,
   end else begin
     size = $urandom_range(3);
     offset = (1 << size) * $urandom_range(LineBytes / (1 << size) - 1);
-    atomic_issue(line_address | addr_t'(offset), kind, size, random_beat(), id,
+    atomic_issue(line_address | addr_t'(offset), kind, size, atomic_beat(), id,
                  atomic_op_e'($urandom_range(7)), $urandom_range(1), user);
   end
 endtask
@@ -471,9 +471,9 @@ task automatic test_atomic_types(input int unsigned size, input bit miss);
   wait_idle();
   atomic_clear();
   reads_before = mem_reads[0];
-  atomic_issue(lines[0] | 40'h08, AtomicStore, 3, random_beat(), 4, AtomicAdd);
-  atomic_issue(lines[1] | 40'h24, AtomicLoad, 2, random_beat(), 5, AtomicEor, 1);
-  atomic_issue(lines[2] | 40'h3E, AtomicSwap, 1, random_beat(), 6);
+  atomic_issue(lines[0] | 40'h08, AtomicStore, 3, atomic_beat(), 4, AtomicAdd);
+  atomic_issue(lines[1] | 40'h24, AtomicLoad, 2, atomic_beat(), 5, AtomicEor, 1);
+  atomic_issue(lines[2] | 40'h3E, AtomicSwap, 1, atomic_beat(), 6);
   wait_idle();
   compare_issue(lines[3], 3, 16, 1, {8{$urandom}}, 7);
   wait_idle();
@@ -507,7 +507,7 @@ task automatic test_atomic_writeback_full_entry();
   end
   evict_by_filling(6, 2, 17);
   clocks(400);
-  atomic_issue(address | 40'h08, AtomicLoad, 3, random_beat(), 9, AtomicAdd);
+  atomic_issue(address | 40'h08, AtomicLoad, 3, atomic_beat(), 9, AtomicAdd);
   compare_issue(address, 4, 32, 1, {8{$urandom}}, 10);
   read_line(address, 11);
   clocks(400);
@@ -543,8 +543,8 @@ task automatic test_atomic_writeback_partial_entry();
   clocks(200);
   set_mode(key, ModeOkay);
   atomic_clear();
-  atomic_issue(address | 40'h10, AtomicLoad, 3, random_beat(), 3, AtomicUmax);
-  atomic_issue(address | 40'h30, AtomicStore, 2, random_beat(), 4, AtomicSet, 1);
+  atomic_issue(address | 40'h10, AtomicLoad, 3, atomic_beat(), 3, AtomicUmax);
+  atomic_issue(address | 40'h30, AtomicStore, 2, atomic_beat(), 4, AtomicSet, 1);
   read_line(address, 5);
   clocks(200);
   for (int unsigned slice = 0; slice < Slices; slice++) begin
@@ -579,7 +579,7 @@ task automatic test_atomic_joins_mshr_entry();
   atomic_clear();
   reads_before = mem_reads[0];
   read_line(address, 1);
-  atomic_issue(address | 40'h08, AtomicLoad, 3, random_beat(), 2, AtomicAdd);
+  atomic_issue(address | 40'h08, AtomicLoad, 3, atomic_beat(), 2, AtomicAdd);
   read_line(address, 3);
   poke_bytes(address, 4);
   read_line(address, 5);
@@ -642,7 +642,7 @@ task automatic test_atomic_size_moves();
     write_line(address, line);
     wait_idle();
     reads_before = mem_reads[0];
-    atomic_issue(address | addr_t'(offset), AtomicSwap, 3, put_lanes(random_beat(), offset, 8,
+    atomic_issue(address | addr_t'(offset), AtomicSwap, 3, put_lanes(atomic_beat(), offset, 8,
                                                                       256'(value)), 3);
     wait_idle();
     expected = line;
@@ -723,7 +723,7 @@ task automatic test_at3_atomic_growth_full_set();
   reads_before = mem_reads[0];
   atomic_clear();
   atomic_issue(line_at(10, 1, 0) | addr_t'(offset), AtomicSwap, 3, put_lanes(
-               random_beat(), offset, 8, 256'(value)), 4);
+               atomic_beat(), offset, 8, 256'(value)), 4);
   at3_drain(evictions[2], writebacks[2]);
   expect_atomic_responses("growth in a full set", RespOkay);
   expect_no_fill("atomic growth in a full set", reads_before);
@@ -762,18 +762,22 @@ task automatic test_atomic_fill_error();
   mem_read_errors[key_of(atomic_only)] = 1;
   set_mode(key_of(address), ModeSlvErr);
   set_mode(key_of(atomic_only), ModeSlvErr);
+  set_atomic_mode(key_of(address), ModeSlvErr);
+  set_atomic_mode(key_of(atomic_only), ModeSlvErr);
   atomic_clear();
   read_line(address, 1);
-  atomic_issue(address | 40'h08, AtomicLoad, 3, random_beat(), 2, AtomicAdd);
+  atomic_issue(address | 40'h08, AtomicLoad, 3, atomic_beat(), 2, AtomicAdd);
   poke_bytes(address, 3);
-  atomic_issue(address | 40'h28, AtomicStore, 2, random_beat(), 4, AtomicSet);
+  atomic_issue(address | 40'h28, AtomicStore, 2, atomic_beat(), 4, AtomicSet);
   compare_issue(address, 2, 4, 1, {8{$urandom}}, 5);
   read_line(address, 6);
   read_line(atomic_only, 7);
-  atomic_issue(atomic_only | 40'h20, AtomicSwap, 3, random_beat(), 8);
+  atomic_issue(atomic_only | 40'h20, AtomicSwap, 3, atomic_beat(), 8);
   wait_idle();
   set_mode(key_of(address), ModeOkay);
   set_mode(key_of(atomic_only), ModeOkay);
+  set_atomic_mode(key_of(address), ModeOkay);
+  set_atomic_mode(key_of(atomic_only), ModeOkay);
   expect_atomic_responses("failed fill", RespSlvErr);
   expect_reg(0, RegCntAtomic, 0, "CNT_ATOMIC");
   expect_reg(0, RegCntAtomicError, 4, "CNT_ATOMIC_ERROR");
@@ -808,7 +812,7 @@ task automatic test_atomic_double_error();
   flip_stored_bit(clean_address, 0, 9, flip_actor);
   atomic_clear();
   reads_before = mem_reads[0];
-  atomic_issue(clean_address | 40'h18, AtomicLoad, 3, random_beat(), 2, AtomicSmin, 1);
+  atomic_issue(clean_address | 40'h18, AtomicLoad, 3, atomic_beat(), 2, AtomicSmin, 1);
   wait_idle();
   expect_atomic_responses("clean line with a double error", RespOkay);
   if (mem_reads[0] - reads_before != 1) begin
@@ -823,9 +827,10 @@ task automatic test_atomic_double_error();
   flip_stored_bit(dirty_address, 0, 3);
   flip_stored_bit(dirty_address, 0, 4, flip_actor);
   set_mode(key_of(dirty_address), ModeSlvErr);
+  set_atomic_mode(key_of(dirty_address), ModeSlvErr);
   atomic_clear();
-  atomic_issue(dirty_address | 40'h08, AtomicLoad, 3, random_beat(), 4, AtomicAdd);
-  atomic_issue(dirty_address | 40'h30, AtomicStore, 0, random_beat(), 5, AtomicEor);
+  atomic_issue(dirty_address | 40'h08, AtomicLoad, 3, atomic_beat(), 4, AtomicAdd);
+  atomic_issue(dirty_address | 40'h30, AtomicStore, 0, atomic_beat(), 5, AtomicEor);
   compare_issue(dirty_address, 5, 16, 1, {8{$urandom}}, 6);
   wait_idle();
   expect_atomic_responses("poisoned line", RespSlvErr);
@@ -836,6 +841,7 @@ task automatic test_atomic_double_error();
   write_line(dirty_address, make_line(2), 8);
   wait_idle();
   set_mode(key_of(dirty_address), ModeOkay);
+  set_atomic_mode(key_of(dirty_address), ModeOkay);
   read_line(dirty_address, 9);
   wait_idle();
   flush_and_compare();
@@ -919,12 +925,12 @@ task automatic test_at2_illegal_atomics();
   foreach (cases[index]) begin
     int unsigned id;
     id = 1 + index % 6;
-    if (atomic_legal(cases[index].atop, address | addr_t'(cases[index].offset), cases[index].len,
+    if (atomic_rule_legal(cases[index].atop, address | addr_t'(cases[index].offset), cases[index].len,
                      3'(cases[index].size), cases[index].burst, cases[index].lock)) begin
       fail($sformatf("case %0d is legal by the interface rules", index));
     end
     u_master.atomic(id, address | addr_t'(cases[index].offset), cases[index].atop,
-                    3'(cases[index].size), random_beat(), cases[index].burst, cases[index].len, 0,
+                    3'(cases[index].size), atomic_beat(), cases[index].burst, cases[index].len, 0,
                     cases[index].lock);
     w_expected += cases[index].len + 1;
     r_expected += atomic_r_beats(cases[index].atop, 0, cases[index].len);
@@ -934,7 +940,7 @@ task automatic test_at2_illegal_atomics();
     case (index % 3)
       0: begin
         read_line(address, id);
-        atomic_issue(address | 40'h10, AtomicLoad, 3, random_beat(), id, AtomicAdd);
+        atomic_issue(address | 40'h10, AtomicLoad, 3, atomic_beat(), id, AtomicAdd);
         w_expected += 1;
         legal_atomics++;
       end
@@ -945,7 +951,7 @@ task automatic test_at2_illegal_atomics();
         legal_atomics++;
       end
       default: begin
-        atomic_issue(address | 40'h3C, AtomicStore, 2, random_beat(), id, AtomicUmin, 1);
+        atomic_issue(address | 40'h3C, AtomicStore, 2, atomic_beat(), id, AtomicUmin, 1);
         u_master.read(id, address | 40'h20, 0, BurstIncr);
         w_expected += 1;
         legal_atomics++;
@@ -1001,8 +1007,8 @@ task automatic test_at4_ar_atomic_same_cycle();
     #(ClockPeriod / 4);
     u_master.read(id, read_address, 1, BurstIncr);
     case (round % 3)
-      0: atomic_issue(atomic_line | 40'h08, AtomicLoad, 3, random_beat(), id, AtomicAdd);
-      1: atomic_issue(atomic_line | 40'h24, AtomicSwap, 2, random_beat(), id);
+      0: atomic_issue(atomic_line | 40'h08, AtomicLoad, 3, atomic_beat(), id, AtomicAdd);
+      1: atomic_issue(atomic_line | 40'h24, AtomicSwap, 2, atomic_beat(), id);
       default: compare_issue(atomic_line, 3, 44, 1, {8{$urandom}}, id);
     endcase
     rounds++;
@@ -1093,10 +1099,10 @@ task automatic test_atomic_partition_quota();
 
   // growth of a cached line, then misses that install at quota
   atomic_issue(line_at(set, 1, 0) | addr_t'(offset), AtomicSwap, 3, put_lanes(
-               random_beat(), offset, 8, 256'(value)), 5, AtomicAdd, 0, 1);
+               atomic_beat(), offset, 8, 256'(value)), 5, AtomicAdd, 0, 1);
   for (int unsigned index = 0; index < 6; index++) begin
-    random_atomic(line_at(set, 2 + index / SuperLines, index % SuperLines), 6 + index % 4, 1);
-    random_atomic(line_at(set, 1, index % SuperLines), 10 + index % 4, 1);
+    any_atomic(line_at(set, 2 + index / SuperLines, index % SuperLines), 6 + index % 4, 1);
+    any_atomic(line_at(set, 1, index % SuperLines), 10 + index % 4, 1);
   end
   wait_idle();
   read_occupancy(0, 1, occupancy);
@@ -1126,7 +1132,7 @@ task automatic atomic_traffic(input int unsigned count, input int unsigned sets,
       0: read_line(address, id);
       1: write_bytes(address, random_data(), random_strobes(), id);
       2: write_line(address, make_line($urandom_range(RawSize)), id);
-      default: random_atomic(address, id);
+      default: any_atomic(address, id);
     endcase
     if ($urandom_range(3) == 0) begin
       clocks($urandom_range(4));
@@ -1186,7 +1192,7 @@ task automatic test_atomic_first_cycle_after_init();
   resets++;
   clocks(3);
   atomic_clear();
-  atomic_issue(address | 40'h10, AtomicLoad, 3, random_beat(), 1, AtomicAdd);
+  atomic_issue(address | 40'h10, AtomicLoad, 3, atomic_beat(), 1, AtomicAdd);
   #(ClockPeriod / 3);
   rst_n = 1'b1;
   @(posedge clk);

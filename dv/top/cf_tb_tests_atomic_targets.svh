@@ -1,7 +1,7 @@
 // ATOMIC TARGETS
 localparam int unsigned AtomicRawLatency = 20;
 localparam int unsigned AtomicCompressedLatency = 24;
-localparam int unsigned AtomicIds = 16;
+localparam int unsigned TargetAtomicIds = 16;
 localparam int unsigned AtomicWindow = 4000;
 localparam int unsigned AtomicWarmup = 200;
 localparam int unsigned AtomicCyclesPerRandom = 4;
@@ -40,7 +40,7 @@ task automatic test_atomic_target_idle_latency();
       if (kinds[type_index] == AtomicCompare) begin
         compare_issue(address, 3, 8, 1, {8{$urandom}}, 5);
       end else begin
-        atomic_issue(address | 40'h08, kinds[type_index], 3, random_beat(), 5, AtomicAdd);
+        atomic_issue(address | 40'h08, kinds[type_index], 3, atomic_beat(), 5, AtomicAdd);
       end
       wait_idle();
       if (atomic_log.size() != 1) begin
@@ -79,7 +79,7 @@ endtask
 // AT1: RANDOM THROUGHPUT
 // Sixteen IDs keep one atomic each in flight on 64 cached lines, four in every set.
 task automatic test_atomic_target_random_throughput();
-  int unsigned issued[AtomicIds];
+  int unsigned issued[TargetAtomicIds];
   int unsigned reads_before;
   int unsigned start_cycle;
   int unsigned start_done;
@@ -91,7 +91,7 @@ task automatic test_atomic_target_random_throughput();
   wait_idle();
   atomic_clear();
   reads_before = mem_reads[0];
-  for (int unsigned id = 0; id < AtomicIds; id++) begin
+  for (int unsigned id = 0; id < TargetAtomicIds; id++) begin
     issued[id] = 0;
   end
   start_cycle = cycle + AtomicWarmup;
@@ -100,11 +100,11 @@ task automatic test_atomic_target_random_throughput();
     if (cycle == start_cycle) begin
       start_done = atomic_done_total;
     end
-    for (int unsigned id = 0; id < AtomicIds; id++) begin
+    for (int unsigned id = 0; id < TargetAtomicIds; id++) begin
       if (issued[id] == atomic_done[id]) begin
         int unsigned line;
         line = $urandom_range(63);
-        random_atomic(line_at(line % TbSets, 300 + line / TbSets), id);
+        any_atomic(line_at(line % TbSets, 300 + line / TbSets), id);
         issued[id]++;
       end
     end
@@ -129,7 +129,7 @@ endtask
 // must be every count from 0 once.
 task automatic test_atomic_target_contended_counter();
   addr_t address;
-  int unsigned issued[AtomicIds];
+  int unsigned issued[TargetAtomicIds];
   int unsigned total;
   int unsigned first_cycle;
   int unsigned last_cycle;
@@ -140,13 +140,13 @@ task automatic test_atomic_target_contended_counter();
   wait_idle();
   atomic_clear();
   reads_before = mem_reads[0];
-  total = AtomicIds * CounterPerId;
-  for (int unsigned id = 0; id < AtomicIds; id++) begin
+  total = TargetAtomicIds * CounterPerId;
+  for (int unsigned id = 0; id < TargetAtomicIds; id++) begin
     issued[id] = 0;
   end
   first_cycle = cycle;
   while (atomic_done_total < total && cycle < first_cycle + AtomicRunLimit) begin
-    for (int unsigned id = 0; id < AtomicIds; id++) begin
+    for (int unsigned id = 0; id < TargetAtomicIds; id++) begin
       if (issued[id] < CounterPerId && issued[id] == atomic_done[id]) begin
         atomic_issue(address | 40'h08, AtomicLoad, 3, put_lanes('0, 8, 8, 256'(1)), id,
                      AtomicAdd);
@@ -158,14 +158,14 @@ task automatic test_atomic_target_contended_counter();
   last_cycle = cycle;
   wait_idle();
   $display("contended counter: %0d atomics from %0d IDs in %0d cycles (target %0d)",
-           atomic_done_total, AtomicIds, last_cycle - first_cycle,
+           atomic_done_total, TargetAtomicIds, last_cycle - first_cycle,
            total * CyclesPerCounterAtomic);
   if (atomic_done_total != total || (last_cycle - first_cycle) > total * CyclesPerCounterAtomic)
   begin
     fail($sformatf("contended counter: %0d of %0d atomics in %0d cycles, target one per %0d",
                    atomic_done_total, total, last_cycle - first_cycle, CyclesPerCounterAtomic));
   end
-  for (int unsigned id = 0; id < AtomicIds; id++) begin
+  for (int unsigned id = 0; id < TargetAtomicIds; id++) begin
     if (atomic_done[id] != CounterPerId) begin
       fail($sformatf("ID %0d completed %0d of %0d counter atomics", id, atomic_done[id],
                      CounterPerId));
