@@ -495,30 +495,32 @@ task automatic test_atomic_types(input int unsigned size, input bit miss);
 endtask
 
 // WRITE-BACK BUFFER ENTRIES
-// The line is evicted while every AW is stalled, so its whole line waits in the buffer.
+// The line is evicted while the write path is occupied and AW stalled, so its whole line
+// stays queued in its entry, as in test_writeback_error_forwarded_line.
 task automatic test_atomic_writeback_full_entry();
   addr_t address;
   int unsigned forwards;
-  address = line_at(6, 1);
+  address = line_at(6, 1, 2);
   write_line(address, make_line(2));
   wait_idle();
-  for (int unsigned slice = 0; slice < Slices; slice++) begin
-    mem_aw_stall_pct[slice] = 100;
+  mem_aw_stall_pct[0] = 100;
+  occupy_write_path(6);
+  for (int unsigned tag = 2; tag <= SuperTags + 1; tag++) begin
+    write_line(line_at(6, tag, 0), make_line(0), 2 + tag % 6);
   end
-  evict_by_filling(6, 2, 17);
-  clocks(400);
+  wait_idle();
+  expect_line_writes(address, 0, "eviction with downstream writes held");
+  atomic_clear();
   atomic_issue(address | 40'h08, AtomicLoad, 3, atomic_beat(), 9, AtomicAdd);
   compare_issue(address, 4, 32, 1, {8{$urandom}}, 10);
   read_line(address, 11);
-  clocks(400);
-  for (int unsigned slice = 0; slice < Slices; slice++) begin
-    mem_aw_stall_pct[slice] = 0;
-  end
   wait_idle();
   read_counter(0, RegCntForward, forwards);
-  if (forwards == 0) begin
-    fail("no atomic was served from the queued write-back");
+  if (forwards != 1) begin
+    fail($sformatf("CNT_FORWARD reads %0d after atomics on a queued line, expected 1", forwards));
   end
+  mem_aw_stall_pct[0] = 0;
+  wait_idle();
   expect_atomic_responses("queued write-back", RespOkay);
   expect_reg(0, RegCntAtomic, 2, "CNT_ATOMIC");
   read_line(address, 12);
@@ -541,6 +543,7 @@ task automatic test_atomic_writeback_partial_entry();
   end
   poke_bytes(address, 2);
   clocks(200);
+  expect_line_writes(address, 0, "partial line with downstream writes stalled");
   set_mode(key, ModeOkay);
   atomic_clear();
   atomic_issue(address | 40'h10, AtomicLoad, 3, atomic_beat(), 3, AtomicUmax);
@@ -1141,6 +1144,7 @@ task automatic atomic_traffic(input int unsigned count, input int unsigned sets,
 endtask
 
 task automatic test_atomic_power_down_under_traffic();
+  reg_write(0, RegIrqEnable, 32'(IrqPowerDone));
   atomic_traffic(200, 8, 6);
   wait_idle();
   for (int unsigned step = 0; step < 3; step++) begin
