@@ -221,6 +221,84 @@ carry random strobes, which the slice must ignore.
        An atomic on a dirty line with a double bit flip (poisoned) must
        answer SLVERR, and the line keeps its data until a full write.
 
+Atomic checks on the wiring
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The slice monitor follows every atomic of its slice from its AW to its last
+response with its own decode of AWATOP, AWLOCK and the AW fields, and does not
+use the model's. An atomic pass at T0 is matched to the oldest legal atomic of
+its line that has not yet been dispatched, which gives the atomic its write slot
+and return slot. The monitor then checks:
+
+* An atomic pass is a ``TpWrite`` of a legal atomic, so an illegal atomic never
+  reaches the tag pipeline.
+* At T3 the atomic's MSHR request is a write of its line with the return slot of
+  its pass, and no write acknowledge comes for its write slot. Every other
+  write that leaves T3 with an MSHR request, and every full-write install that
+  leaves T3, is acknowledged in that cycle with its own slot.
+* The walker reads the write slot only after T3. The slot returns the type, size
+  and offset of the atomic, for AtomicStore and AtomicLoad also its operation
+  and endianness, and the W beat in the operand lanes (the whole outbound window
+  for AtomicCompare).
+* With AWATOP[5] set, the return slot is written exactly once, before or with
+  the completion, and the completion carries the error of that write. An
+  AtomicStore has no return slot write in its completion cycle.
+* Every dispatched atomic gets exactly one completion, after its write slot was
+  read. A completion that names a write slot with no atomic pass fails, which
+  covers every plain write.
+* A completion on an entry whose fill failed has the error bit. A completion
+  with the error bit needs a failed fill, or cache or forwarded data with an
+  error, in its entry.
+* The B of a legal atomic comes after its completion and carries SLVERR exactly
+  when the completion has the error bit. Its R beat has RLAST and the response
+  of the return slot write and, when OKAY, the half of that line at A[5].
+* An illegal atomic answers SLVERR on B and, with AWATOP[5] set, the number of
+  SLVERR beats with zero data that the interface note gives.
+* An entry sourced from the cache that holds an atomic sends no downstream AR
+  unless the cached copy came with an uncorrectable error, so an atomic on a
+  line that was cached when its pass reached T3 reads nothing from memory.
+* The hand-off of an entry with a performed atomic is dirty, and a failed fill
+  whose write targets were all atomics sends no partial line.
+
+The SRAM activity check is unchanged. It counts passes, data commands and
+installs where they show on the wiring, and there an atomic's pass is a
+partial-write hit or miss and its line an ordinary install.
+
+The values that an atomic writes and returns are judged by the model. The
+monitor does not know the return slot of an AtomicStore, so a stray write there
+is caught only in its completion cycle. Write slot reads are taken to return in
+request order. A legal atomic whose B comes without a completion fails, and one
+that never gets its B is left to the drain wait and the watchdog.
+
+The cover points of ``cf_tb_cover`` for atomics are listed below. Type, size,
+operation and endianness are sampled for performed atomics, that is legal ones
+answered OKAY, and the operation and endianness for AtomicStore and AtomicLoad
+alone. A compare that does not match is told at the port from the old value in
+the R beat and the compare value in the W beat.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - covergroup
+     - bins
+   * - ``atomic_kind_cg``
+     - Store, Load, Swap, Compare, and AWSIZE 0 to 5.
+   * - ``atomic_op_cg``
+     - The eight operations, little and big endian.
+   * - ``atomic_source_cg``
+     - Source of the entry at T3: memory, write-back buffer, cache, or joined
+       an existing entry.
+   * - ``atomic_outcome_cg``
+     - Performed and written, compare mismatch, error after dispatch, illegal.
+   * - ``atomic_illegal_cg``
+     - Reserved AWATOP, AWLEN not 0, AWLOCK set, size, alignment and burst,
+       each counted by the first rule broken in that order.
+   * - ``atomic_walk_cg``
+     - Two completions in one MSHR entry between its allocation and the next.
+   * - ``atomic_with_read_cg``
+     - An AR and an atomic with AWATOP[5] set of one ID accepted in one cycle.
+
 Prefetcher
 ----------
 
