@@ -431,6 +431,7 @@ module cf_tb_slice_monitor
 
   atomic_rec_t atomics[int unsigned];
   int unsigned atomic_serial;
+  int unsigned atomics_completed;
   port_txn_t w_txns[$];
   int b_txns[UpIds][$];
   port_txn_t r_txns[UpIds][$];
@@ -2400,6 +2401,7 @@ module cf_tb_slice_monitor
     end
     atomics[serial].done  = 1'b1;
     atomics[serial].error = done.error === 1'b1;
+    atomics_completed++;
     if (done.error !== 1'b1) begin
       entry_performed[index] = 1'b1;
     end
@@ -2817,6 +2819,13 @@ module cf_tb_slice_monitor
                ));
         end
       end
+    end
+  end
+
+  final begin
+    if (atomic_serial != 0) begin
+      $display("slice %0d monitor followed %0d atomics, %0d completions", Slice, atomic_serial,
+               atomics_completed);
     end
   end
 
