@@ -270,6 +270,12 @@ is caught only in its completion cycle. Write slot reads are taken to return in
 request order. A legal atomic whose B comes without a completion fails, and one
 that never gets its B is left to the drain wait and the watchdog.
 
+Two faults planted at the slice wiring of a copy of the tree were caught in the
+simulator: a T3 acknowledge delayed by one cycle, in
+``test_partial_write_hit``, and the completion error inverted on its way to the
+ingress, in ``test_atomic_types_raw``. At the end of a run each monitor prints
+how many atomics it followed and how many completions it saw.
+
 The cover points of ``cf_tb_cover`` for atomics are listed below. Type, size,
 operation and endianness are sampled for performed atomics, that is legal ones
 answered OKAY, and the operation and endianness for AtomicStore and AtomicLoad
