@@ -280,7 +280,10 @@ The cover points of ``cf_tb_cover`` for atomics are listed below. Type, size,
 operation and endianness are sampled for performed atomics, that is legal ones
 answered OKAY, and the operation and endianness for AtomicStore and AtomicLoad
 alone. A compare that does not match is told at the port from the old value in
-the R beat and the compare value in the W beat.
+the R beat and the compare value in the W beat. The event counts of the cover
+module still judge an atomic's AW by its plain-write fields, as the counter
+comparisons of the random profiles expect. Which of these bins the tests hit
+has not yet been measured in a Verilator run.
 
 .. list-table::
    :header-rows: 1
