@@ -387,7 +387,10 @@ module tb_cf_top;
         .wb_alloc_t    (wb_alloc_t),
         .wb_part_t     (wb_part_t),
         .wb_req_t      (wb_req_t),
-        .tp_req_t      (tp_req_t)
+        .tp_req_t      (tp_req_t),
+        .wdata_t       (wdata_t),
+        .fill_ret_t    (fill_ret_t),
+        .atomic_done_t (atomic_done_t)
     ) u_monitor (
         .clk_i               (clk),
         .rst_ni              (rst_n),
@@ -397,6 +400,8 @@ module tb_cf_top;
         .awlen_i             (f_awlen),
         .awsize_i            (f_awsize),
         .awburst_i           (f_awburst),
+        .awlock_i            (f_awlock),
+        .awatop_i            (f_awatop),
         .awvalid_i           (s_awvalid[slice]),
         .awready_i           (s_awready[slice]),
         .wdata_i             (f_wdata),
@@ -484,6 +489,37 @@ module tb_cf_top;
         .maint_op_ready_i    (u_slice.maint_op_ready),
         .scrub_valid_i       (u_slice.scrub_valid),
         .scrub_ready_i       (u_slice.scrub_ready),
+`ifndef CF_NETLIST
+        .wr_ack_valid_i      (u_slice.wr_ack_valid),
+        .wr_ack_wslot_i      (u_slice.wr_ack_wslot),
+        .wdb_rd_valid_i      (u_slice.wdb_rd_valid),
+        .wdb_rd_ready_i      (u_slice.wdb_rd_ready),
+        .wdb_rd_wslot_i      (u_slice.wdb_rd_wslot),
+        .wdb_rd_data_valid_i (u_slice.wdb_rd_data_valid),
+        .wdb_rd_data_i       (u_slice.wdb_rd_data),
+        .fill_ret_valid_i    (u_slice.fill_ret_valid),
+        .fill_ret_ready_i    (u_slice.fill_ret_ready),
+        .fill_ret_i          (u_slice.fill_ret),
+        .atomic_done_valid_i (u_slice.atomic_done_valid),
+        .atomic_done_i       (u_slice.atomic_done),
+        .data_mshr_valid_i   (u_slice.data_mshr_valid),
+        .data_mshr_i         (u_slice.data_mshr),
+`else
+        .wr_ack_valid_i      (1'b0),
+        .wr_ack_wslot_i      ('0),
+        .wdb_rd_valid_i      (1'b0),
+        .wdb_rd_ready_i      (1'b0),
+        .wdb_rd_wslot_i      ('0),
+        .wdb_rd_data_valid_i (1'b0),
+        .wdb_rd_data_i       ('0),
+        .fill_ret_valid_i    (1'b0),
+        .fill_ret_ready_i    (1'b0),
+        .fill_ret_i          ('0),
+        .atomic_done_valid_i (1'b0),
+        .atomic_done_i       ('0),
+        .data_mshr_valid_i   (1'b0),
+        .data_mshr_i         ('0),
+`endif
         .psel_i              (apb_psel[slice]),
         .penable_i           (apb_penable),
         .pwrite_i            (apb_pwrite),
@@ -496,8 +532,10 @@ module tb_cf_top;
     );
 
     cf_tb_cover #(
-        .Slice (slice),
-        .dcmd_t(dcmd_t)
+        .Slice        (slice),
+        .dcmd_t       (dcmd_t),
+        .mshr_req_t   (mshr_req_t),
+        .atomic_done_t(atomic_done_t)
     ) u_cover (
         .clk_i       (clk),
         .rst_ni      (rst_n),
@@ -506,12 +544,16 @@ module tb_cf_top;
         .awlen_i     (f_awlen),
         .awsize_i    (f_awsize),
         .awburst_i   (f_awburst),
+        .awlock_i    (f_awlock),
+        .awatop_i    (f_awatop),
         .awvalid_i   (s_awvalid[slice]),
         .awready_i   (s_awready[slice]),
+        .wdata_i     (f_wdata),
         .wstrb_i     (f_wstrb),
         .wvalid_i    (s_wvalid[slice]),
         .wready_i    (s_wready[slice]),
         .bid_i       (s_bid[slice]),
+        .bresp_i     (s_bresp[slice]),
         .bvalid_i    (s_bvalid[slice]),
         .bready_i    (s_bready[slice]),
         .arid_i      (f_arid),
@@ -522,12 +564,23 @@ module tb_cf_top;
         .arvalid_i   (s_arvalid[slice]),
         .arready_i   (s_arready[slice]),
         .rid_i       (s_rid[slice]),
+        .rdata_i     (s_rdata[slice]),
+        .rresp_i     (s_rresp[slice]),
         .rlast_i     (s_rlast[slice]),
         .rvalid_i    (s_rvalid[slice]),
         .rready_i    (s_rready[slice]),
         .dcmd_valid_i(u_slice.dcmd_valid),
         .dcmd_ready_i(u_slice.dcmd_ready),
         .dcmd_i      (u_slice.dcmd),
+        .mshr_req_valid_i(u_slice.mshr_req_valid),
+        .mshr_req_i      (u_slice.mshr_req),
+`ifndef CF_NETLIST
+        .atomic_done_valid_i(u_slice.atomic_done_valid),
+        .atomic_done_i      (u_slice.atomic_done),
+`else
+        .atomic_done_valid_i(1'b0),
+        .atomic_done_i      ('0),
+`endif
         .m_araddr_i  (m_araddr),
         .m_arvalid_i (m_arvalid),
         .m_arready_i (m_arready),
@@ -627,5 +680,7 @@ module tb_cf_top;
   `include "cf_tb_tests_ar_fields.svh"
   `include "cf_tb_tests_bypass.svh"
   `include "cf_tb_tests_bypass_targets.svh"
+  `include "cf_tb_tests_atomic.svh"
+  `include "cf_tb_tests_atomic_targets.svh"
 
 endmodule
