@@ -629,6 +629,7 @@ endtask
 task automatic test_atomic_size_moves();
   int unsigned moves[6][2] = '{'{0, 1}, '{1, 0}, '{1, 2}, '{2, 1}, '{3, 4}, '{4, 3}};
   int unsigned reads_before;
+  int unsigned issue_cycle;
   foreach (moves[index]) begin
     addr_t address;
     line_t line;
@@ -645,6 +646,7 @@ task automatic test_atomic_size_moves();
     write_line(address, line);
     wait_idle();
     reads_before = mem_reads[0];
+    issue_cycle = cycle;
     atomic_issue(address | addr_t'(offset), AtomicSwap, 3, put_lanes(atomic_beat(), offset, 8,
                                                                       256'(value)), 3);
     wait_idle();
@@ -655,8 +657,14 @@ task automatic test_atomic_size_moves();
       fail($sformatf("size %0d to %0d: line reads %h, expected %h", moves[index][0],
                      moves[index][1], seen, expected));
     end
-    if (!placements[0].exists(key_of(address)) ||
-        placements[0][key_of(address)].size != moves[index][1]) begin
+    // A zero line has no data command, so its install shows in zero_installed alone.
+    if (moves[index][1] == 0) begin
+      if (!zero_installed[0].exists(key_of(address)) ||
+          zero_installed[0][key_of(address)] < issue_cycle) begin
+        fail($sformatf("size %0d to 0: no install of a zero line", moves[index][0]));
+      end
+    end else if (!placements[0].exists(key_of(address)) ||
+                 placements[0][key_of(address)].size != moves[index][1]) begin
       fail($sformatf("size %0d to %0d: line placed with size %0d", moves[index][0],
                      moves[index][1], placements[0].exists(key_of(address)) ?
                          placements[0][key_of(address)].size : 99));
