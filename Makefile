@@ -34,7 +34,8 @@ EQCHECK_DIR     = $(BUILD_DIR)/eqcheck
 # Gate-level runs: top-level tests on the routed netlist as TEST:SEED, and the reset check
 # from unknown state on the synthesized and the routed one.
 GATE_TESTS     ?= test_read_hit_raw:1 test_read_miss_fill:1 test_full_write_hit:1 \
-                  test_partial_write_miss:1 test_size_grow:1 test_random:1
+                  test_partial_write_miss:1 test_size_grow:1 test_random:1 \
+                  test_atomic_types_raw:1
 GATE_DIR        = $(BUILD_DIR)/gate
 
 # File lists name their files from CF_ROOT. A mutant run sets it to its own copy.
