@@ -1320,9 +1320,13 @@ T3 allocates without a lookup. The buffer offers T3 a count of free entries and
 the lowest eight free entries in index order, both held in registers. A leaving
 pass takes the lowest k of them for its k write-backs, and k is no more than
 the count offered. The new entries are written in the next cycle and are busy
-from the cycle after. The buffer registers the allocations with a mask of
-entries for each port and one mask of every entry taken, so no index decode
-lies in front of the next offer. Nothing can look up their lines in that cycle.
+from the cycle after. The buffer registers only which ports allocate and how
+many, together with the entries inside the limit and their offered ranks,
+which come from registers. In the next cycle an entry counts as taken when its
+rank is below that number, and it belongs to the port whose count of lower
+allocating ports equals its rank. The entry indices on the ports are not read,
+so neither the rank sums of T3 nor an index decode lies between the decision
+and the buffer's registers. Nothing can look up their lines in that cycle.
 Every pass that can take write-back entries writes rows of its set, so the
 interlock holds the next pass of the same set, which reaches T3 two cycles after
 such a leave at the earliest. A pass that releases the pass behind it at once
@@ -1360,9 +1364,15 @@ only selects between these two cases.
      - the indices of the lowest eight offered entries, given to T3
    * - ``offer_count_q``
      - the count given to T3, the number of offered entries
-   * - ``alloc_new_q``
-     - the entries that T3 took in the last cycle, which count as taken until
-       their state is written
+   * - ``alloc_valid_q``
+     - the ports that allocated in the last cycle
+   * - ``alloc_count_q``
+     - the number of those ports
+   * - ``claimed_q``
+     - the entries inside the last cycle's limit, of which the ranks below
+       ``alloc_count_q`` count as taken until their state is written
+   * - ``claimed_rank_q``
+     - the offered rank of every entry in the last cycle
    * - ``part_resv_q``
      - the entry reserved for the partial line that ``cf_mshr`` presents, with
        its valid bit

@@ -230,42 +230,64 @@ module cf_wbuf
   // ALLOCATION REGISTER
   // The tagpipe's allocations take effect one cycle after its leave, which keeps its
   // decision off the entry updates. Meanwhile their entries count as taken. No victim data,
-  // response or lookup of their lines can arrive in that cycle. The entry of each allocation
-  // is registered as a mask, so that no index decode sits in front of the next offer.
+  // response or lookup of their lines can arrive in that cycle.
+  //
+  // Only the ports that allocate and their number are registered from the leave, together
+  // with the claimed entries and their offered ranks, which come from registers. The pass
+  // takes the lowest offered entries in port order, so an entry is taken when its rank is
+  // below the number, by the port whose count of lower ports equals its rank. The entry
+  // indices on the ports are not read, because their decode ended too late in the cycle.
   logic [AllocPorts-1:0] alloc_valid_q;
   wb_alloc_t [AllocPorts-1:0] alloc_q;
-  entry_mask_t [AllocPorts-1:0] port_new_q;
-  entry_mask_t alloc_new_q;
-  entry_mask_t [AllocPorts-1:0] port_entry;
-  entry_mask_t alloc_entries;
+  logic [FreeWidth-1:0] alloc_count_q;
+  entry_mask_t claimed_q;
+  logic [Entries-1:0][FreeWidth-1:0] claimed_rank_q;
+  entry_mask_t claimed;
+  logic [Entries-1:0][FreeWidth-1:0] offer_rank;
+  logic [AllocPorts-1:0][FreeWidth-1:0] port_rank;
+  entry_mask_t [AllocPorts-1:0] port_new;
+  entry_mask_t alloc_new;
+  idx_t [AllocPorts-1:0] port_idx;
   entry_mask_t taken;
-
-  always_comb begin
-    alloc_entries = '0;
-    for (int unsigned port = 0; port < AllocPorts; port++) begin
-      port_entry[port] = '0;
-      if (alloc_valid_i[port]) port_entry[port][alloc_i[port].idx] = 1'b1;
-      alloc_entries |= port_entry[port];
-    end
-  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       alloc_valid_q <= '0;
-      port_new_q    <= '0;
-      alloc_new_q   <= '0;
+      alloc_count_q <= '0;
+      claimed_q     <= '0;
     end else begin
       alloc_valid_q <= alloc_valid_i;
-      port_new_q    <= port_entry;
-      alloc_new_q   <= alloc_entries;
+      alloc_count_q <= FreeWidth'($countones(alloc_valid_i));
+      claimed_q     <= claimed;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    alloc_q <= alloc_i;
+    alloc_q        <= alloc_i;
+    claimed_rank_q <= offer_rank;
   end
 
-  assign taken = valid | alloc_new_q;
+  always_comb begin
+    logic [FreeWidth-1:0] lower;
+    lower = '0;
+    for (int unsigned port = 0; port < AllocPorts; port++) begin
+      port_rank[port] = lower;
+      lower += FreeWidth'(alloc_valid_q[port]);
+    end
+    for (int unsigned entry = 0; entry < Entries; entry++) begin
+      alloc_new[entry] = claimed_q[entry] && claimed_rank_q[entry] < alloc_count_q;
+    end
+    for (int unsigned port = 0; port < AllocPorts; port++) begin
+      port_idx[port] = '0;
+      for (int unsigned entry = 0; entry < Entries; entry++) begin
+        port_new[port][entry] = alloc_valid_q[port] && claimed_q[entry] &&
+            claimed_rank_q[entry] == port_rank[port];
+        if (port_new[port][entry]) port_idx[port] |= idx_t'(entry);
+      end
+    end
+  end
+
+  assign taken = valid | alloc_new;
 
   // WRITE TRACKERS
   laddr_t issue_laddr;
@@ -471,22 +493,17 @@ module cf_wbuf
   // picked for issue in the same cycle is kept. A new entry waits for the B of its line's
   // busy tracker, or of the tracker that the entry issued now takes.
   idx_t [Entries-1:0] drop_by;  // port entry that replaces each dropped entry
-  entry_mask_t [AllocPorts-1:0] port_new;
   entry_mask_t [AllocPorts-1:0] port_line;
-  entry_mask_t alloc_new;
   entry_mask_t alloc_drop;
   entry_mask_t [Entries-1:0] alloc_younger;  // taken in the same cycle by a later port
   logic [Entries-1:0] alloc_dep;
   tracker_t [Entries-1:0] alloc_dep_tracker;
   entry_mask_t later;
 
-  assign alloc_new = alloc_new_q;
-
   always_comb begin
     alloc_drop = '0;
     drop_by    = '0;
     for (int unsigned port = 0; port < AllocPorts; port++) begin
-      port_new[port] = port_new_q[port];
       for (int unsigned entry = 0; entry < Entries; entry++) begin
         port_line[port][entry] = valid[entry] && laddr_q[entry] == alloc_q[port].laddr;
       end
@@ -494,7 +511,7 @@ module cf_wbuf
         alloc_drop |= port_line[port] & unissued & ~issue_pick;
         for (int unsigned entry = 0; entry < Entries; entry++) begin
           if (port_line[port][entry] && unissued[entry]) begin
-            drop_by[entry] = alloc_q[port].idx;
+            drop_by[entry] = port_idx[port];
           end
         end
       end
@@ -560,7 +577,7 @@ module cf_wbuf
     for (int unsigned port = 0; port < AllocPorts; port++) begin
       if (alloc_valid_q[port] && alloc_q[port].laddr == part_i.laddr) begin
         part_dropped = 1'b1;
-        part_drop_by = alloc_q[port].idx;
+        part_drop_by = port_idx[port];
       end
     end
   end
@@ -578,7 +595,6 @@ module cf_wbuf
   // NEXT OFFER
   entry_mask_t open_next;  // free in the next state
   entry_mask_t free_q;
-  entry_mask_t claimed;
   logic [CountWidth-1:0] free_count;
 
   // The reserved entry is held while the walker holds its line, so a take never reaches
@@ -595,6 +611,7 @@ module cf_wbuf
       .alloc_limit_i  (alloc_limit_i),
       .reserve_i      (part_reserve),
       .free_o         (free_q),
+      .rank_o         (offer_rank),
       .count_o        (free_count_o),
       .list_o         (free_list_o),
       .claimed_o      (claimed),
@@ -624,7 +641,7 @@ module cf_wbuf
     end
     for (int unsigned port = 0; port < AllocPorts; port++) begin
       if (alloc_valid_q[port] && alloc_q[port].laddr == part_next_laddr_i) begin
-        part_blocker_next |= port_new_q[port];
+        part_blocker_next |= port_new[port];
       end
     end
     if (part_i.laddr == part_next_laddr_i) begin
@@ -907,6 +924,11 @@ module cf_wbuf
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       alloc_valid_i[port] |-> claimed[alloc_i[port].idx]);
 
+    // The entry found from the rank is the one the port named.
+    alloc_entry_by_rank :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      port_new[port] == (alloc_valid_q[port] ? entry_mask_t'(1) << alloc_q[port].idx : '0));
+
     for (genvar other = port + 1; other < AllocPorts; other++) begin : g_other
       alloc_distinct :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -926,6 +948,18 @@ module cf_wbuf
   assert property (@(posedge clk_i) disable iff (!rst_ni) part_resv_valid_q |-> $onehot(
       part_resv_q
   ) && part_resv_q[part_resv_idx_q]);
+
+  entry_mask_t port_union;
+
+  always_comb begin
+    port_union = '0;
+    for (int unsigned port = 0; port < AllocPorts; port++) begin
+      port_union |= port_new[port];
+    end
+  end
+
+  alloc_by_rank_union :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_new == port_union);
 
   partial_apart_from_tagpipe :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (part_new & alloc_new) == '0);

@@ -15,6 +15,7 @@ module cf_wbuf_offer
     input logic                  reserve_i,
 
     output logic [   Entries-1:0]               free_o,
+    output logic [   Entries-1:0][CountWidth-1:0] rank_o,           // offered entries below each
     output logic [CountWidth-1:0]               count_o,
     output logic [Writebacks-1:0][IdxWidth-1:0] list_o,
     output logic [   Entries-1:0]               claimed_o,        // offered and inside the limit
@@ -163,6 +164,7 @@ module cf_wbuf_offer
   end
 
   assign free_o = free_q;
+  assign rank_o = free_rank_q;
   assign count_o = offer_count_q;
   assign list_o = free_list_q;
   assign claimed_o = claimed;
