@@ -428,12 +428,16 @@ which it leaves.
   per line, and an install's own dirty line. The bound of a pass that cannot
   write back is zero, so such a pass never waits for the buffer. Every pass
   also registers its exact k in its first cycle in T3.
-* The group way and the quota check end late in T2. The dirty lines of every
-  super-tag are therefore counted from the tag row alone, and the dirty victim
-  lines of the regions are counted for both outcomes of the quota check. The
-  victim lines are known last, so the other terms are summed with every
-  victim count from zero to four ahead, and the count only selects. The bound
-  is formed for both outcomes, and the quota check selects last. The
+* The cold group, the group way and the quota check end late in T2. The
+  dirty lines of every super-tag are therefore counted from the tag row alone
+  and summed with every victim count from zero to four and with the install's
+  own line ahead. The super-block choice and the victim count only select
+  among these sums. The dirty victim lines of the regions are found for every
+  cold group and both outcomes of the quota check, and the cold group selects
+  among them. The back-pointer victims take the cold group from their own copy
+  of the top three LRU nodes, behind a forward select of its own, so their
+  loads do not slow the cold group of the lookup. The bound is formed for
+  both outcomes of the quota check, which selects last. The
   bound equals the one that the T3 registers of the pass would give, because
   T2 recomputes from the forwarded rows before the pass moves (see
   `Same-set forwarding and the interlock`_) and a pass that waits in T3 keeps

@@ -58,6 +58,7 @@ module cf_bptr
 
   // ARRAY AND FORWARDING
   bptr_row_t row;
+  logic unused_copy;
 
   cf_tagpipe_array #(
       .Sets (Cfg.Sets),
@@ -74,7 +75,8 @@ module cf_bptr
       .write_i     (write_i),
       .commit_set_i(commit_set_i),
       .commit_row_i(new_row_o),
-      .row_o       (row)
+      .row_o       (row),
+      .copy_o      (unused_copy)
   );
 
   // T2 MATCH
@@ -144,8 +146,12 @@ module cf_bptr
     end
   end
 
-  // The dirty-victim count takes the lowest cold candidate and the lowest candidate apart
-  // and selects between them only at the end (index 1 from the cold group).
+  // The cold group comes late through the LRU forward and reaches many bits, so every
+  // group's lowest candidate is found ahead and the cold group selects last. Choice 0 is the
+  // lowest candidate and choice 1 + g the lowest of group g.
+  localparam int unsigned Groups = 1 << ColdGroupWidth;
+  localparam int unsigned Choices = Groups + 1;
+
   typedef struct packed {
     logic      dirty;
     way_t      way;
@@ -153,91 +159,105 @@ module cf_bptr
   } pick_line_t;
 
   logic [Regions-1:0][1:0] found;  // a candidate, per quota outcome
-  logic [Regions-1:0][1:0] cold_found;
-  pick_line_t [Regions-1:0][1:0][1:0] pick_line;  // region, quota outcome, from the cold group
+  logic [Regions-1:0][1:0][Groups-1:0] group_found;
+  pick_line_t [Regions-1:0][1:0][Choices-1:0] pick_line;  // region, quota outcome, choice
 
   for (genvar region = 0; region < Regions; region++) begin : g_victim
     victim_t [1:0] choice_of;  // without and with the quota check
     logic [1:0] found_of;
-    logic [1:0] cold_found_of;
-    pick_line_t [1:0][1:0] pick_line_of;
+    logic [1:0][Groups-1:0] group_found_of;
+    pick_line_t [1:0][Choices-1:0] pick_line_of;
 
     always_comb begin
       for (int unsigned quota = 0; quota < 2; quota++) begin
         logic [RegionSlots-1:0] candidate;
-        logic [RegionSlots-1:0] cold;
-        logic [RegionSlots-1:0] pick;
+        logic [Choices-1:0][RegionSlots-1:0] among;
         for (int unsigned slot = 0; slot < RegionSlots; slot++) begin
           candidate[slot] = row[region*RegionSlots+slot].valid &&
               !own_mask[region*RegionSlots+slot] &&
               owner_valid[region*RegionSlots+slot] &&
               (quota == 0 || owner_part[region*RegionSlots+slot] == charge_part_i);
-          cold[slot] = candidate[slot] &&
-              row[region*RegionSlots+slot].way[WayWidth-1-:ColdGroupWidth] == cold_group_i;
         end
-        pick = lowest_set((|cold) ? cold : candidate);
+        among[0] = candidate;
+        for (int unsigned group = 0; group < Groups; group++) begin
+          for (int unsigned slot = 0; slot < RegionSlots; slot++) begin
+            among[1+group][slot] = candidate[slot] &&
+                row[region*RegionSlots+slot].way[WayWidth-1-:ColdGroupWidth] ==
+                cold_group_t'(group);
+          end
+          group_found_of[quota][group] = |among[1+group];
+        end
         found_of[quota] = |candidate;
-        cold_found_of[quota] = |cold;
-        for (int unsigned from_cold = 0; from_cold < 2; from_cold++) begin
+        for (int unsigned choice = 0; choice < Choices; choice++) begin
           logic [RegionSlots-1:0] lowest;
-          lowest = lowest_set(from_cold == 1 ? cold : candidate);
-          pick_line_of[quota][from_cold] = '0;
+          lowest = lowest_set(among[choice]);
+          pick_line_of[quota][choice] = '0;
           for (int unsigned slot = 0; slot < RegionSlots; slot++) begin
             if (lowest[slot]) begin
-              pick_line_of[quota][from_cold].dirty |= owner_dirty[region*RegionSlots+slot];
-              pick_line_of[quota][from_cold].way |= row[region*RegionSlots+slot].way;
-              pick_line_of[quota][from_cold].line |= row[region*RegionSlots+slot].line;
+              pick_line_of[quota][choice].dirty |= owner_dirty[region*RegionSlots+slot];
+              pick_line_of[quota][choice].way |= row[region*RegionSlots+slot].way;
+              pick_line_of[quota][choice].line |= row[region*RegionSlots+slot].line;
             end
           end
         end
         choice_of[quota] = '0;
-        choice_of[quota].valid = |candidate;
-        for (int unsigned slot = 0; slot < RegionSlots; slot++) begin
-          if (pick[slot]) begin
-            choice_of[quota].way |= row[region*RegionSlots+slot].way;
-            choice_of[quota].line |= row[region*RegionSlots+slot].line;
-          end
+        choice_of[quota].valid = found_of[quota];
+        if (group_found_of[quota][cold_group_i]) begin
+          choice_of[quota].way  = pick_line_of[quota][1+32'(cold_group_i)].way;
+          choice_of[quota].line = pick_line_of[quota][1+32'(cold_group_i)].line;
+        end else begin
+          choice_of[quota].way  = pick_line_of[quota][0].way;
+          choice_of[quota].line = pick_line_of[quota][0].line;
         end
       end
     end
 
     assign found[region] = found_of;
-    assign cold_found[region] = cold_found_of;
+    assign group_found[region] = group_found_of;
     assign pick_line[region] = pick_line_of;
     assign victim[region] = choice_of[at_quota_i];
   end
 
   // T2 DIRTY VICTIMS
   // Regions whose victim line is dirty and is not the victim of a lower region, for both
-  // outcomes of the quota check. The lines of a region pair are compared for each of the
-  // four ways the two regions can choose, beside the choice, which then only selects.
+  // outcomes of the quota check and for every cold group, which selects last. The lines of
+  // a region pair are compared for each of the four ways the two regions can choose, beside
+  // the choice, which then only selects.
+  region_mask_t [Groups-1:0][1:0] group_dirty_victims;
+
   always_comb begin
-    for (int unsigned quota = 0; quota < 2; quota++) begin
-      for (int unsigned region = 0; region < Regions; region++) begin
-        logic repeated;
-        logic dirty;
-        dirty = pick_line[region][quota][cold_found[region][quota]].dirty;
-        repeated = 1'b0;
-        for (int unsigned lower = 0; lower < region; lower++) begin
-          logic [1:0][1:0] same;  // lower from the cold group, region from the cold group
-          for (int unsigned lower_cold = 0; lower_cold < 2; lower_cold++) begin
-            for (int unsigned region_cold = 0; region_cold < 2; region_cold++) begin
-              same[lower_cold][region_cold] =
-                  pick_line[lower][quota][lower_cold].way ==
-                  pick_line[region][quota][region_cold].way &&
-                  pick_line[lower][quota][lower_cold].line ==
-                  pick_line[region][quota][region_cold].line;
+    for (int unsigned group = 0; group < Groups; group++) begin
+      for (int unsigned quota = 0; quota < 2; quota++) begin
+        for (int unsigned region = 0; region < Regions; region++) begin
+          logic repeated;
+          logic dirty;
+          logic region_cold;
+          region_cold = group_found[region][quota][group];
+          dirty = pick_line[region][quota][region_cold ? 1 + group : 0].dirty;
+          repeated = 1'b0;
+          for (int unsigned lower = 0; lower < region; lower++) begin
+            logic [1:0][1:0] same;  // lower from the group, region from the group
+            for (int unsigned lower_cold = 0; lower_cold < 2; lower_cold++) begin
+              for (int unsigned this_cold = 0; this_cold < 2; this_cold++) begin
+                same[lower_cold][this_cold] =
+                    pick_line[lower][quota][lower_cold == 1 ? 1 + group : 0].way ==
+                    pick_line[region][quota][this_cold == 1 ? 1 + group : 0].way &&
+                    pick_line[lower][quota][lower_cold == 1 ? 1 + group : 0].line ==
+                    pick_line[region][quota][this_cold == 1 ? 1 + group : 0].line;
+              end
+            end
+            if (found[lower][quota] &&
+                same[group_found[lower][quota][group]][region_cold]) begin
+              repeated = 1'b1;
             end
           end
-          if (found[lower][quota] &&
-              same[cold_found[lower][quota]][cold_found[region][quota]]) begin
-            repeated = 1'b1;
-          end
+          group_dirty_victims[group][quota][region] = found[region][quota] && dirty && !repeated;
         end
-        dirty_victims_o[quota][region] = found[region][quota] && dirty && !repeated;
       end
     end
   end
+
+  assign dirty_victims_o = group_dirty_victims[cold_group_i];
 
   // T3 REGISTERS
   bptr_row_t t3_row_q;

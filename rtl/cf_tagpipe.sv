@@ -330,6 +330,8 @@ module cf_tagpipe
     $error("one read copy per array is needed");
   end
 
+  logic [TagHalves-1:0] tags_copy;
+
   for (genvar half = 0; half < TagHalves; half++) begin : g_tags
     cf_tagpipe_array #(
         .Sets (Cfg.Sets),
@@ -346,13 +348,24 @@ module cf_tagpipe
         .write_i     (tags_write),
         .commit_set_i(t3_set),
         .commit_row_i(new_tags[half*HalfTags+:HalfTags]),
-        .row_o       (t2_tags[half*HalfTags+:HalfTags])
+        .row_o       (t2_tags[half*HalfTags+:HalfTags]),
+        .copy_o      (tags_copy[half])
     );
   end
 
+  // The back-pointer victims take the cold group from their own copy of the top LRU nodes,
+  // which keeps their many loads off the cold group of the lookup and the write-back bound.
+  localparam int unsigned ColdNodes = 3;
+
+  logic [ColdNodes-1:0] lru_cold_nodes;
+  cold_group_t victim_cold_group;
+
+  assign victim_cold_group = lru_cold_group(lru_t'(lru_cold_nodes));
+
   cf_tagpipe_array #(
-      .Sets (Cfg.Sets),
-      .Width(LruBits)
+      .Sets     (Cfg.Sets),
+      .Width    (LruBits),
+      .CopyWidth(ColdNodes)
   ) u_lru (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
@@ -365,7 +378,8 @@ module cf_tagpipe
       .write_i     (lru_write),
       .commit_set_i(t3_set),
       .commit_row_i(new_lru),
-      .row_o       (t2_lru)
+      .row_o       (t2_lru),
+      .copy_o      (lru_cold_nodes)
   );
 
   // T2 TAG COMPARE AND SET STATE
@@ -387,7 +401,7 @@ module cf_tagpipe
 
   // The rest of the pass is read from T3.
   logic unused_t2_op;
-  assign unused_t2_op = ^t2_op;
+  assign unused_t2_op = ^{t2_op, tags_copy, cold_group};
   assign mshr_lookup_laddr_o = t2_op.laddr;
 
   cf_tagpipe_lookup #(
@@ -470,7 +484,7 @@ module cf_tagpipe
       .line_part_i    (line_part),
       .at_quota_i     (t2_look.at_quota),
       .charge_part_i  (charge_part),
-      .cold_group_i   (cold_group),
+      .cold_group_i   (victim_cold_group),
       .scrub_slot_i   (t2_op.scrub_slot),
       .dirty_victims_o(dirty_victims),
       .free_regions_o (free_regions),

@@ -4,6 +4,8 @@ module cf_tagpipe_array
 #(
     parameter int unsigned Sets = 16,
     parameter int unsigned Width = 8,
+    parameter int unsigned CopyWidth = 0,  // low row bits also given through their own select
+    localparam int unsigned CopyPorts = CopyWidth > 0 ? CopyWidth : 1,
     localparam int unsigned SetWidth = cf_pkg::index_width(Sets)
 ) (
     input logic clk_i,
@@ -21,7 +23,8 @@ module cf_tagpipe_array
     input logic [SetWidth-1:0] commit_set_i,
     input logic [   Width-1:0] commit_row_i,
 
-    output logic [Width-1:0] row_o  // T2 view of the set
+    output logic [          Width-1:0] row_o,  // T2 view of the set
+    output logic [      CopyPorts-1:0] copy_o
 );
 
   typedef logic [SetWidth-1:0] set_t;
@@ -139,6 +142,26 @@ module cf_tagpipe_array
 
   assign row_o = t2_row;
 
+  // ROW COPY
+  // A few row bits reach many loads at T2. They are given a second time through a select of
+  // their own, whose register must not be merged with t2_forward_q, so that the forward of
+  // the whole row does not lie in front of their loads.
+  if (CopyWidth > 0) begin : g_copy
+    (* keep *) logic t2_copy_forward_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        t2_copy_forward_q <= 1'b0;
+      end else begin
+        t2_copy_forward_q <= commit_i && write_i && commit_set_i == t2_set;
+      end
+    end
+
+    assign copy_o = t2_copy_forward_q ? write_row_q[CopyWidth-1:0] : t2_row_q[CopyWidth-1:0];
+  end else begin : g_no_copy
+    assign copy_o = 1'b0;
+  end
+
   logic unused_move;
   assign unused_move = stage_i.t2_move;
 
@@ -151,6 +174,11 @@ module cf_tagpipe_array
   t2_forward_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       t2_forward_q == (write_valid_q && write_set_q == t2_set_q));
+
+  if (CopyWidth > 0) begin : g_copy_check
+    copy_follows_row_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) copy_o === t2_row[CopyPorts-1:0]);
+  end
 
   one_source_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(stage_i.hold_load));
