@@ -267,12 +267,25 @@ module cf_wbuf
     claimed_rank_q <= offer_rank;
   end
 
+  // Each port counts the ports below it in a tree of its own, because a running count
+  // through all ports ends too late for the entry updates.
+  function automatic logic [FreeWidth-1:0] ports_below(logic [AllocPorts-1:0] ports,
+                                                       int unsigned port);
+    logic [AllocPorts-1:0][FreeWidth-1:0] sum;
+    for (int unsigned index = 0; index < AllocPorts; index++) begin
+      sum[index] = FreeWidth'(ports[index] && index < port);
+    end
+    for (int unsigned step = 1; step < AllocPorts; step = 2 * step) begin
+      for (int unsigned index = 0; index + step < AllocPorts; index += 2 * step) begin
+        sum[index] = sum[index] + sum[index+step];
+      end
+    end
+    return sum[0];
+  endfunction
+
   always_comb begin
-    logic [FreeWidth-1:0] lower;
-    lower = '0;
     for (int unsigned port = 0; port < AllocPorts; port++) begin
-      port_rank[port] = lower;
-      lower += FreeWidth'(alloc_valid_q[port]);
+      port_rank[port] = ports_below(alloc_valid_q, port);
     end
     for (int unsigned entry = 0; entry < Entries; entry++) begin
       alloc_new[entry] = claimed_q[entry] && claimed_rank_q[entry] < alloc_count_q;
@@ -498,7 +511,6 @@ module cf_wbuf
   entry_mask_t [Entries-1:0] alloc_younger;  // taken in the same cycle by a later port
   logic [Entries-1:0] alloc_dep;
   tracker_t [Entries-1:0] alloc_dep_tracker;
-  entry_mask_t later;
 
   always_comb begin
     alloc_drop = '0;
@@ -517,19 +529,22 @@ module cf_wbuf
       end
     end
 
-    alloc_younger = '0;
+    // Later ports take higher ranks, so the rank alone orders the new entries.
     alloc_dep = '0;
     alloc_dep_tracker = '0;
-    later = '0;
-    for (int port = AllocPorts - 1; port >= 0; port--) begin
+    for (int unsigned entry = 0; entry < Entries; entry++) begin
+      for (int unsigned other = 0; other < Entries; other++) begin
+        alloc_younger[entry][other] = alloc_new[other] &&
+            claimed_rank_q[other] > claimed_rank_q[entry];
+      end
+    end
+    for (int unsigned port = 0; port < AllocPorts; port++) begin
       for (int unsigned entry = 0; entry < Entries; entry++) begin
         if (port_new[port][entry]) begin
-          alloc_younger[entry] = later;
           alloc_dep[entry] = lookup_hit[port] || (port_line[port] & issue_pick) != '0;
           alloc_dep_tracker[entry] = lookup_hit[port] ? lookup_tracker[port] : tracker_pick;
         end
       end
-      later |= port_new[port];
     end
   end
 
