@@ -219,39 +219,19 @@ module cf_bptr
   end
 
   // T2 DIRTY VICTIMS
-  // Regions whose victim line is dirty and is not the victim of a lower region, for both
-  // outcomes of the quota check and for every cold group, which selects last. The lines of
-  // a region pair are compared for each of the four ways the two regions can choose, beside
-  // the choice, which then only selects.
+  // Regions whose victim line is dirty, for both outcomes of the quota check and for every
+  // cold group, which selects last. A line that is the victim of two regions is counted in
+  // both. The bound only needs to cover the write-backs, and the compare of the region pairs
+  // behind the victim picks did not fit in T2.
   region_mask_t [Groups-1:0][1:0] group_dirty_victims;
 
   always_comb begin
     for (int unsigned group = 0; group < Groups; group++) begin
       for (int unsigned quota = 0; quota < 2; quota++) begin
         for (int unsigned region = 0; region < Regions; region++) begin
-          logic repeated;
-          logic dirty;
-          logic region_cold;
-          region_cold = group_found[region][quota][group];
-          dirty = pick_line[region][quota][region_cold ? 1 + group : 0].dirty;
-          repeated = 1'b0;
-          for (int unsigned lower = 0; lower < region; lower++) begin
-            logic [1:0][1:0] same;  // lower from the group, region from the group
-            for (int unsigned lower_cold = 0; lower_cold < 2; lower_cold++) begin
-              for (int unsigned this_cold = 0; this_cold < 2; this_cold++) begin
-                same[lower_cold][this_cold] =
-                    pick_line[lower][quota][lower_cold == 1 ? 1 + group : 0].way ==
-                    pick_line[region][quota][this_cold == 1 ? 1 + group : 0].way &&
-                    pick_line[lower][quota][lower_cold == 1 ? 1 + group : 0].line ==
-                    pick_line[region][quota][this_cold == 1 ? 1 + group : 0].line;
-              end
-            end
-            if (found[lower][quota] &&
-                same[group_found[lower][quota][group]][region_cold]) begin
-              repeated = 1'b1;
-            end
-          end
-          group_dirty_victims[group][quota][region] = found[region][quota] && dirty && !repeated;
+          group_dirty_victims[group][quota][region] = found[region][quota] &&
+              (group_found[region][quota][group] ? pick_line[region][quota][1+group].dirty :
+              pick_line[region][quota][0].dirty);
         end
       end
     end

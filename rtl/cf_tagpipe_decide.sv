@@ -652,7 +652,8 @@ module cf_tagpipe_decide
         item_need_o[item] |-> t3_tags_q[item_way].lines[item_cmd_o[item].laddr[LineIndexWidth-1:0]].dirty);
   end
 
-  // The registered bound is the one that the T3 registers give.
+  // The registered bound is the one that the T3 registers give, a victim line of two
+  // regions counted twice, and it covers the distinct lines written back.
   logic [BoundWidth-1:0] bound_t3;
 
   always_comb begin
@@ -663,15 +664,7 @@ module cf_tagpipe_decide
       end
     end
     for (int unsigned region = 0; region < Regions; region++) begin
-      logic repeated;
-      repeated = 1'b0;
-      for (int unsigned lower = 0; lower < region; lower++) begin
-        if (victim_i[lower].valid && victim_i[lower].way == victim_i[region].way &&
-            victim_i[lower].line == victim_i[region].line) begin
-          repeated = 1'b1;
-        end
-      end
-      if (fills && victim_i[region].valid && victim_state[region].dirty && !repeated) begin
+      if (fills && victim_i[region].valid && victim_state[region].dirty) begin
         bound_t3 = bound_t3 + 1'b1;
       end
     end

@@ -248,22 +248,16 @@ module tb_cf_bptr;
     return chosen;
   endfunction
 
-  // Regions whose victim line is dirty and not the victim of a lower region, for one outcome of
-  // the quota check.
+  // Regions whose victim line is dirty, for one outcome of the quota check. A line that is the
+  // victim of two regions counts in both.
   function automatic region_mask_t dirty_victim_regions(bptr_row_t row, pass_t pass, logic quota);
-    line_mask_t   counted;
     region_mask_t regions;
     pass.at_quota = quota;
-    counted = '0;
     regions = '0;
     for (int unsigned region = 0; region < Regions; region++) begin
       victim_t chosen;
       chosen = region_victim(row, pass, region);
-      if (chosen.valid && pass.line_dirty[chosen.way][chosen.line] &&
-          !counted[chosen.way][chosen.line]) begin
-        counted[chosen.way][chosen.line] = 1'b1;
-        regions[region] = 1'b1;
-      end
+      regions[region] = chosen.valid && pass.line_dirty[chosen.way][chosen.line];
     end
     return regions;
   endfunction
