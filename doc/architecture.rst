@@ -424,15 +424,21 @@ which it leaves.
 * Every pass carries a bound on k into T3 in a register. The bound is computed
   at T2 from the set state that the pass leaves T2 with: the dirty lines of
   each group that the pass may write back, counted per group and selected by
-  the cold-group choice, the dirty victim candidates of the regions counted once
-  per line, and an install's own dirty line. The bound of a pass that cannot
+  the cold-group choice, the regions whose victim candidate is dirty, and an
+  install's own dirty line. The bound of a pass that cannot
   write back is zero, so such a pass never waits for the buffer. Every pass
   also registers its exact k in its first cycle in T3.
+* A dirty line that is the victim candidate of several regions counts once
+  per region, although it is written back once, because comparing the
+  candidates of the region pairs did not fit in T2. Such an install can wait
+  in its first cycle in T3 for up to three more entries than it takes, and
+  only while the buffer offers fewer entries than its bound. From its second
+  cycle its registered k decides.
 * The cold group, the group way and the quota check end late in T2. The
   dirty lines of every super-tag are therefore counted from the tag row alone
   and summed with every victim count from zero to four and with the install's
   own line ahead. The super-block choice and the victim count only select
-  among these sums. The dirty victim lines of the regions are found for every
+  among these sums. The dirty victim candidates of the regions are found for every
   cold group and both outcomes of the quota check, and the cold group selects
   among them. The back-pointer victims take the cold group from their own copy
   of the top three LRU nodes, behind a forward select of its own, so their
