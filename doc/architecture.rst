@@ -1330,13 +1330,15 @@ T3 allocates without a lookup. The buffer offers T3 a count of free entries and
 the lowest eight free entries in index order, both held in registers. A leaving
 pass takes the lowest k of them for its k write-backs, and k is no more than
 the count offered. The new entries are written in the next cycle and are busy
-from the cycle after. The buffer registers only which ports allocate and how
-many, together with the entries inside the limit and their offered ranks,
-which come from registers. In the next cycle an entry counts as taken when its
-rank is below that number, and it belongs to the port whose count of lower
-allocating ports equals its rank. The entry indices on the ports are not read,
-so neither the rank sums of T3 nor an index decode lies between the decision
-and the buffer's registers. Nothing can look up their lines in that cycle.
+from the cycle after. The pass takes the lowest offered entries in port order,
+so an entry is taken when its offered rank is below the number of allocating
+ports. The buffer registers the taken entries from that number and the ranks
+of the offer, which come from registers, and it registers which ports
+allocate. In the next cycle each new entry belongs to the port whose count of
+lower allocating ports equals its rank. The entry indices on the ports are not
+read, so neither the rank sums of T3 nor an index decode lies between the
+decision and the buffer's registers. Nothing can look up their lines in that
+cycle.
 Every pass that can take write-back entries writes rows of its set, so the
 interlock holds the next pass of the same set, which reaches T3 two cycles after
 such a leave at the earliest. A pass that releases the pass behind it at once
@@ -1374,15 +1376,16 @@ only selects between these two cases.
      - the indices of the lowest eight offered entries, given to T3
    * - ``offer_count_q``
      - the count given to T3, the number of offered entries
+   * - ``alloc_new_q``
+     - the entries that T3 took in the last cycle, which count as taken until
+       their state is written
    * - ``alloc_valid_q``
      - the ports that allocated in the last cycle
-   * - ``alloc_count_q``
-     - the number of those ports
    * - ``claimed_q``
-     - the entries inside the last cycle's limit, of which the ranks below
-       ``alloc_count_q`` count as taken until their state is written
+     - the entries inside the last cycle's limit
    * - ``claimed_rank_q``
-     - the offered rank of every entry in the last cycle
+     - the offered rank of every entry in the last cycle, which gives the port
+       of each new entry
    * - ``part_resv_q``
      - the entry reserved for the partial line that ``cf_mshr`` presents, with
        its valid bit

@@ -228,47 +228,8 @@ module cf_wbuf
   assign issue_pick = issue_go ? oldest : '0;
 
   // ALLOCATION REGISTER
-  // The tagpipe's allocations take effect one cycle after its leave, which keeps its
-  // decision off the entry updates. Meanwhile their entries count as taken. No victim data,
-  // response or lookup of their lines can arrive in that cycle.
-  //
-  // Only the ports that allocate and their number are registered from the leave, together
-  // with the claimed entries and their offered ranks, which come from registers. The pass
-  // takes the lowest offered entries in port order, so an entry is taken when its rank is
-  // below the number, by the port whose count of lower ports equals its rank. The entry
-  // indices on the ports are not read, because their decode ended too late in the cycle.
-  logic [AllocPorts-1:0] alloc_valid_q;
-  wb_alloc_t [AllocPorts-1:0] alloc_q;
-  logic [FreeWidth-1:0] alloc_count_q;
-  entry_mask_t claimed_q;
-  logic [Entries-1:0][FreeWidth-1:0] claimed_rank_q;
-  entry_mask_t claimed;
-  logic [Entries-1:0][FreeWidth-1:0] offer_rank;
-  logic [AllocPorts-1:0][FreeWidth-1:0] port_rank;
-  entry_mask_t [AllocPorts-1:0] port_new;
-  entry_mask_t alloc_new;
-  idx_t [AllocPorts-1:0] port_idx;
-  entry_mask_t taken;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      alloc_valid_q <= '0;
-      alloc_count_q <= '0;
-      claimed_q     <= '0;
-    end else begin
-      alloc_valid_q <= alloc_valid_i;
-      alloc_count_q <= FreeWidth'($countones(alloc_valid_i));
-      claimed_q     <= claimed;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    alloc_q        <= alloc_i;
-    claimed_rank_q <= offer_rank;
-  end
-
   // Each port counts the ports below it in a tree of its own, because a running count
-  // through all ports ends too late for the entry updates.
+  // through all ports ends too late.
   function automatic logic [FreeWidth-1:0] ports_below(logic [AllocPorts-1:0] ports,
                                                        int unsigned port);
     logic [AllocPorts-1:0][FreeWidth-1:0] sum;
@@ -283,12 +244,68 @@ module cf_wbuf
     return sum[0];
   endfunction
 
+  // The tagpipe's allocations take effect one cycle after its leave, which keeps its
+  // decision off the entry updates. Meanwhile their entries count as taken. No victim data,
+  // response or lookup of their lines can arrive in that cycle.
+  //
+  // The pass takes the lowest offered entries in port order, so an entry is taken when its
+  // offered rank is below the number of allocating ports, by the port whose count of lower
+  // ports equals its rank. The entry indices on the ports are not read, because their
+  // decode ended too late in the cycle. The taken entries are registered from that number
+  // and the ranks, which come from registers. The claimed entries and their ranks are
+  // registered too, and the port of each new entry is found from them in the next cycle.
+  logic [AllocPorts-1:0] alloc_valid_q;
+  wb_alloc_t [AllocPorts-1:0] alloc_q;
+  logic [FreeWidth-1:0] alloc_count;
+  logic [AllocPorts-1:0] alloc_more;  // more than each number of ports allocate
+  entry_mask_t alloc_taken;
+  entry_mask_t alloc_new_q;
+  entry_mask_t claimed_q;
+  logic [Entries-1:0][FreeWidth-1:0] claimed_rank_q;
+  entry_mask_t claimed;
+  logic [Entries-1:0][FreeWidth-1:0] offer_rank;
+  logic [AllocPorts-1:0][FreeWidth-1:0] port_rank;
+  entry_mask_t [AllocPorts-1:0] port_new;
+  entry_mask_t alloc_new;
+  idx_t [AllocPorts-1:0] port_idx;
+  entry_mask_t taken;
+
+  always_comb begin
+    alloc_count = ports_below(alloc_valid_i, AllocPorts);
+    for (int unsigned count = 0; count < AllocPorts; count++) begin
+      alloc_more[count] = 32'(alloc_count) > count;
+    end
+    for (int unsigned entry = 0; entry < Entries; entry++) begin
+      alloc_taken[entry] = 1'b0;
+      for (int unsigned count = 0; count < AllocPorts; count++) begin
+        if (32'(offer_rank[entry]) == count && alloc_more[count]) alloc_taken[entry] = 1'b1;
+      end
+      alloc_taken[entry] = alloc_taken[entry] && claimed[entry];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alloc_valid_q <= '0;
+      alloc_new_q   <= '0;
+      claimed_q     <= '0;
+    end else begin
+      alloc_valid_q <= alloc_valid_i;
+      alloc_new_q   <= alloc_taken;
+      claimed_q     <= claimed;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    alloc_q        <= alloc_i;
+    claimed_rank_q <= offer_rank;
+  end
+
+  assign alloc_new = alloc_new_q;
+
   always_comb begin
     for (int unsigned port = 0; port < AllocPorts; port++) begin
       port_rank[port] = ports_below(alloc_valid_q, port);
-    end
-    for (int unsigned entry = 0; entry < Entries; entry++) begin
-      alloc_new[entry] = claimed_q[entry] && claimed_rank_q[entry] < alloc_count_q;
     end
     for (int unsigned port = 0; port < AllocPorts; port++) begin
       port_idx[port] = '0;
