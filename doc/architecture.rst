@@ -424,16 +424,26 @@ which it leaves.
 * Every pass carries a bound on k into T3 in a register. The bound is computed
   at T2 from the set state that the pass leaves T2 with: the dirty lines of
   each group that the pass may write back, counted per group and selected by
-  the cold-group choice, the dirty victim candidates of the regions counted once
-  per line, and an install's own dirty line. The bound of a pass that cannot
+  the cold-group choice, the regions whose victim candidate is dirty, and an
+  install's own dirty line. The bound of a pass that cannot
   write back is zero, so such a pass never waits for the buffer. Every pass
   also registers its exact k in its first cycle in T3.
-* The group way and the quota check end late in T2. The dirty lines of every
-  super-tag are therefore counted from the tag row alone, and the dirty victim
-  lines of the regions are counted for both outcomes of the quota check. The
-  victim lines are known last, so the other terms are summed with every
-  victim count from zero to four ahead, and the count only selects. The bound
-  is formed for both outcomes, and the quota check selects last. The
+* A dirty line that is the victim candidate of several regions counts once
+  per region, although it is written back once, because comparing the
+  candidates of the region pairs did not fit in T2. Such an install can wait
+  in its first cycle in T3 for up to three more entries than it takes, and
+  only while the buffer offers fewer entries than its bound. From its second
+  cycle its registered k decides.
+* The cold group, the group way and the quota check end late in T2. The
+  dirty lines of every super-tag are therefore counted from the tag row alone
+  and summed with every victim count from zero to four and with the install's
+  own line ahead. The super-block choice and the victim count only select
+  among these sums. The dirty victim candidates of the regions are found for every
+  cold group and both outcomes of the quota check, and the cold group selects
+  among them. The back-pointer victims take the cold group from their own copy
+  of the top three LRU nodes, behind a forward select of its own, so their
+  loads do not slow the cold group of the lookup. The bound is formed for
+  both outcomes of the quota check, which selects last. The
   bound equals the one that the T3 registers of the pass would give, because
   T2 recomputes from the forwarded rows before the pass moves (see
   `Same-set forwarding and the interlock`_) and a pass that waits in T3 keeps
@@ -1326,9 +1336,15 @@ T3 allocates without a lookup. The buffer offers T3 a count of free entries and
 the lowest eight free entries in index order, both held in registers. A leaving
 pass takes the lowest k of them for its k write-backs, and k is no more than
 the count offered. The new entries are written in the next cycle and are busy
-from the cycle after. The buffer registers the allocations with a mask of
-entries for each port and one mask of every entry taken, so no index decode
-lies in front of the next offer. Nothing can look up their lines in that cycle.
+from the cycle after. The pass takes the lowest offered entries in port order,
+so an entry is taken when its offered rank is below the number of allocating
+ports. The buffer registers the taken entries from that number and the ranks
+of the offer, which come from registers, and it registers which ports
+allocate. In the next cycle each new entry belongs to the port whose count of
+lower allocating ports equals its rank. The entry indices on the ports are not
+read, so neither the rank sums of T3 nor an index decode lies between the
+decision and the buffer's registers. Nothing can look up their lines in that
+cycle.
 Every pass that can take write-back entries writes rows of its set, so the
 interlock holds the next pass of the same set, which reaches T3 two cycles after
 such a leave at the earliest. A pass that releases the pass behind it at once
@@ -1369,6 +1385,13 @@ only selects between these two cases.
    * - ``alloc_new_q``
      - the entries that T3 took in the last cycle, which count as taken until
        their state is written
+   * - ``alloc_valid_q``
+     - the ports that allocated in the last cycle
+   * - ``claimed_q``
+     - the entries inside the last cycle's limit
+   * - ``claimed_rank_q``
+     - the offered rank of every entry in the last cycle, which gives the port
+       of each new entry
    * - ``part_resv_q``
      - the entry reserved for the partial line that ``cf_mshr`` presents, with
        its valid bit
