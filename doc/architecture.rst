@@ -1334,8 +1334,8 @@ from the cycle after. The pass takes the lowest offered entries in port order,
 so an entry is taken when its offered rank is below the number of allocating
 ports. The buffer registers the taken entries from that number and the ranks
 of the offer, which come from registers, and it registers which ports
-allocate. In the next cycle each new entry belongs to the port whose count of
-lower allocating ports equals its rank. The entry indices on the ports are not
+allocate and each port's count of lower allocating ports. In the next cycle
+each new entry belongs to the port whose count equals its rank. The entry indices on the ports are not
 read, so neither the rank sums of T3 nor an index decode lies between the
 decision and the buffer's registers. Nothing can look up their lines in that
 cycle.
@@ -1384,8 +1384,10 @@ only selects between these two cases.
    * - ``claimed_q``
      - the entries inside the last cycle's limit
    * - ``claimed_rank_q``
-     - the offered rank of every entry in the last cycle, which gives the port
-       of each new entry
+     - the offered rank of every entry in the last cycle
+   * - ``port_rank_q``
+     - per port, the allocating ports below it in the last cycle, which is
+       matched with ``claimed_rank_q`` to give the port of each new entry
    * - ``part_resv_q``
      - the entry reserved for the partial line that ``cf_mshr`` presents, with
        its valid bit

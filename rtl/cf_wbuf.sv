@@ -252,8 +252,9 @@ module cf_wbuf
   // offered rank is below the number of allocating ports, by the port whose count of lower
   // ports equals its rank. The entry indices on the ports are not read, because their
   // decode ended too late in the cycle. The taken entries are registered from that number
-  // and the ranks, which come from registers. The claimed entries and their ranks are
-  // registered too, and the port of each new entry is found from them in the next cycle.
+  // and the ranks, which come from registers. The claimed entries, their ranks and the
+  // count of lower allocating ports of every port are registered too, and the port of each
+  // new entry is matched from them in the next cycle.
   logic [AllocPorts-1:0] alloc_valid_q;
   wb_alloc_t [AllocPorts-1:0] alloc_q;
   logic [FreeWidth-1:0] alloc_count;
@@ -265,12 +266,16 @@ module cf_wbuf
   entry_mask_t claimed;
   logic [Entries-1:0][FreeWidth-1:0] offer_rank;
   logic [AllocPorts-1:0][FreeWidth-1:0] port_rank;
+  logic [AllocPorts-1:0][FreeWidth-1:0] port_rank_q;
   entry_mask_t [AllocPorts-1:0] port_new;
   entry_mask_t alloc_new;
   idx_t [AllocPorts-1:0] port_idx;
   entry_mask_t taken;
 
   always_comb begin
+    for (int unsigned port = 0; port < AllocPorts; port++) begin
+      port_rank[port] = ports_below(alloc_valid_i, port);
+    end
     alloc_count = ports_below(alloc_valid_i, AllocPorts);
     for (int unsigned count = 0; count < AllocPorts; count++) begin
       alloc_more[count] = 32'(alloc_count) > count;
@@ -299,19 +304,17 @@ module cf_wbuf
   always_ff @(posedge clk_i) begin
     alloc_q        <= alloc_i;
     claimed_rank_q <= offer_rank;
+    port_rank_q    <= port_rank;
   end
 
   assign alloc_new = alloc_new_q;
 
   always_comb begin
     for (int unsigned port = 0; port < AllocPorts; port++) begin
-      port_rank[port] = ports_below(alloc_valid_q, port);
-    end
-    for (int unsigned port = 0; port < AllocPorts; port++) begin
       port_idx[port] = '0;
       for (int unsigned entry = 0; entry < Entries; entry++) begin
         port_new[port][entry] = alloc_valid_q[port] && claimed_q[entry] &&
-            claimed_rank_q[entry] == port_rank[port];
+            claimed_rank_q[entry] == port_rank_q[port];
         if (port_new[port][entry]) port_idx[port] |= idx_t'(entry);
       end
     end
