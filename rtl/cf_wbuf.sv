@@ -309,6 +309,16 @@ module cf_wbuf
 
   assign alloc_new = alloc_new_q;
 
+  // The entries named on the ports, decoded for the checks only.
+  entry_mask_t alloc_entries;
+
+  always_comb begin
+    alloc_entries = '0;
+    for (int unsigned port = 0; port < AllocPorts; port++) begin
+      if (alloc_valid_i[port]) alloc_entries[alloc_i[port].idx] = 1'b1;
+    end
+  end
+
   always_comb begin
     for (int unsigned port = 0; port < AllocPorts; port++) begin
       port_idx[port] = '0;
@@ -992,6 +1002,9 @@ module cf_wbuf
       port_union |= port_new[port];
     end
   end
+
+  alloc_taken_by_rank :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_taken == alloc_entries);
 
   alloc_by_rank_union :
   assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_new == port_union);
