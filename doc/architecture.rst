@@ -2053,26 +2053,24 @@ ends in the walker as before, so a failed fill is never installed and a poisoned
 line keeps its poison.
 
 Two entries can be freed in one cycle, one by the walker and one by the
-hand-off register, so ``cf_mshr`` returns up to two credits a cycle. The second
-input of ``cf_comp`` is granted a line at a time. A fast fill that has sent its
-first beat keeps the input for its second, the hand-off register wins over the
-walker and over a fast fill that has not started, and the walker does not hand
-an entry over while the register still holds one.
+hand-off register, so ``cf_mshr`` returns up to two credits a cycle. A fast
+fill reaches ``cf_comp`` through the walker as one line, so the second input of
+``cf_comp`` is taken a line at a time, and the hand-off register wins over the
+walker there.
 
-The RTL departs from this in three points. If the return port is busy in the
-cycle the data arrives, the walker keeps the old line on the port and copies the
-half of the write data that holds the outbound window, and it starts the
-arithmetic and reports the completion in the cycle the port takes the line. The
-hand-off register is the output register of the arithmetic, which keeps a
-handed-over line until ``cf_comp`` takes it. While it holds one, the walker
-feeds no atomic and keeps the data as when the return port is busy, so the
-return and the completion wait too. The walker decides this from registers
-alone, which keeps the ready of ``cf_comp`` off the end of the walk. For
-AtomicCompare the first stage registers the byte-by-byte equality of the line
-and the write data, with the half of the write data that holds the swap value,
-and the second stage reduces the equality over the location and writes the swap
-value on a match. The arithmetic and the hand-off register are placed in
-``cf_mshr_handoff``.
+If the return port is busy in the cycle the data arrives, the walker keeps the
+old line on the port and copies the half of the write data that holds the
+outbound window, and it starts the arithmetic and reports the completion in the
+cycle the port takes the line. The hand-off register is the output register of
+the arithmetic, which keeps a handed-over line until ``cf_comp`` takes it. While
+it holds one, the walker feeds no atomic and keeps the data as when the return
+port is busy, so the return and the completion wait too. The walker decides
+this from registers alone, which keeps the ready of ``cf_comp`` off the end of
+the walk. For AtomicCompare the first stage registers the byte-by-byte equality
+of the line and the write data, with the half of the write data that holds the
+swap value, and the second stage reduces the equality over the location and
+writes the swap value on a match. The arithmetic and the hand-off register are
+placed in ``cf_mshr_handoff``.
 
 An entry with an atomic target has a write target, so it never takes the fast
 path, its fill is never a clean fill and so never a bypass candidate, and it is
