@@ -3,14 +3,16 @@
 Crawfish-SLC is one slice of a compressed system-level cache. It holds 2 MiB of data in
 64-byte lines that are stored as one to four 16-byte sub-blocks, under super-block tags that
 each cover four lines, so that the same storage can hold up to four times as many lines. It
-sits between a coherent fabric and an LPDDR5X controller with an AXI4 256-bit port on each
-side, keeps 32 misses in flight and runs on one 320 MHz clock in ASAP7. Eight slices are
+sits between a coherent fabric and an LPDDR5X controller with a 256-bit port on each side,
+AXI4 with the AXI5 atomic extension upstream and AXI4 downstream, keeps 32 misses in flight
+and runs on one 320 MHz clock in ASAP7. Eight slices are
 placed side by side, interleaved by address on 256-byte super-blocks (address bits
 [10:8]).
 
-This is version 1.2 of the slice: release 1.0 with the super-block prefetcher and the
-compressibility-aware bypass and insertion, the first two of the later features. Every feature of the specification is in the RTL. The targets it misses
-are listed under Known issues with their best figures.
+This is version 1.3 of the slice: release 1.0 with the super-block prefetcher, the
+compressibility-aware bypass and insertion, and AXI5 atomics executed at the slice, the
+first three of the later features. Every feature of the specification is in the RTL. The
+targets it misses are listed under Known issues with their best figures.
 
 ## Block diagram
 
@@ -39,8 +41,8 @@ are listed under Known issues with their best figures.
         +--v-----+ |  +-----------+    +---v------+  at the leave of T3)
         | cf_data| +->|  cf_mshr  |<---| cf_wbuf  |
         | 4 region    | 32 entries|    | 16 lines |
-        | SRAMs,      +-----+-----+    +----+-----+
-        | SECDED |          | fills         | write-backs
+        | SRAMs,      | atomics   |    +----+-----+
+        | SECDED |    +-----+-----+         | write-backs
         +--+-----+    +-----v---------------v-----+
            |          |          cf_axim          |
      +-----v-----+    +-------------+-------------+
@@ -83,8 +85,18 @@ are listed under Known issues with their best figures.
   sets) or 32 (full size) leader sets per policy chooses the policy of the other sets from a
   saturating selector trained by the downstream reads. Its control, status and two counters
   are APB registers (`BYPASS_CTRL`, `BYPASS_STATUS`, `CNT_BYPASS`, `CNT_LOW_PRIORITY`).
-- Per-ID ordering of R and B, same-line ordering of every request, and SLVERR for illegal
-  requests, uncorrectable errors and failed fills.
+- AXI5 atomics executed at the slice (`s_axi_awatop_i`): AtomicStore and AtomicLoad with
+  ADD, CLR, EOR, SET, SMAX, SMIN, UMAX and UMIN on 1 to 8 bytes in either endianness,
+  AtomicSwap, and AtomicCompare on 2 to 32 bytes outbound. An atomic is dispatched like a
+  partial write, joins or opens an MSHR entry, and is performed in its place in the entry's
+  walk by a two-stage arithmetic unit (`cf_mshr_atomic`) on the line as the earlier targets
+  left it. The walk returns the old 32-byte half on R and sends the completion that lets B
+  go. A walk whose only target is an atomic holds the walker for three cycles, and its result
+  is installed from a hand-off register while the next walk runs. Atomics never go
+  downstream as atomics. Illegal forms and reserved codes answer SLVERR with the beats the
+  manager expects. Two counters (`CNT_ATOMIC`, `CNT_ATOMIC_ERROR`) count them.
+- Per-ID ordering of R and B, same-line ordering of every request, atomics included, and
+  SLVERR for illegal requests, uncorrectable errors and failed fills.
 - Clean, invalidate and clean-and-invalidate by address, range, partition and whole slice.
   A range larger than a whole-slice walk is walked set by set with the range as a filter, so
   every operation ends within one walk. Background scrub that names the owners of a bad
@@ -275,7 +287,7 @@ target is measured with the prefetcher off and again, by the test of the same na
 | Downstream R beats on streaming misses whose every fill evicts dirty data, compressed lines of one sub-block | 85% | 87%, and 88% with the prefetcher | `make test` | `test_dr11_streaming_dirty_utilization`, `test_dr11_streaming_dirty_utilization_pf` |
 | The same with raw lines | 85% | 88%, and 88% with the prefetcher | `make test` | `test_dr11_streaming_dirty_utilization`, `test_dr11_streaming_dirty_utilization_pf` |
 | Effective capacity at steady state, 16 sets, sizes of one and two sub-blocks | 2.2x | 2.84x (45.5 valid lines per set), and 2.86x with the prefetcher | `make test` | `test_capacity_dense_super_blocks`, `test_capacity_dense_super_blocks_pf` |
-| SRAM activity: tag and back-pointer arrays read once per pass, region reads and writes as the line sizes of the reference model and the data commands name them, prefetch installs, and one tag-row write for the first demand hit on a prefetched line | exact | no difference | `make test` | the end-of-test check of every `tb_cf_top` test of `dv/tests/tests.list` (`doc/testbench.rst`), among them the random profiles with the prefetcher on |
+| SRAM activity: tag and back-pointer arrays read once per pass, region reads and writes as the line sizes of the reference model and the data commands name them, prefetch installs, and one tag-row write for the first demand hit on a prefetched line; an atomic's pass counted as a partial-write hit and its install as any install | exact | no difference | `make test` | the end-of-test check of every `tb_cf_top` test of `dv/tests/tests.list` (`doc/testbench.rst`), among them the random profiles with the prefetcher on and the atomic tests |
 | Compressor rate, two engines at 4 words per cycle | one line per two cycles | one line per two cycles | `make test` | `comp_roundtrip` |
 | Decompressor rate | 8 words per cycle | 8 words per cycle in each of two stages, so one line per cycle | `make test` | `comp_roundtrip` |
 | Round trip through the compressor and decompressor | 100,000 generated lines | 100,000 lines, no mismatch, seeds 1 and 2 | `make test` | `comp_roundtrip`, `comp_roundtrip_s2` |
@@ -287,12 +299,17 @@ target is measured with the prefetcher off and again, by the test of the same na
 | Bypass, mixed traffic at 64 sets per slice with 4 leader sets per policy: 16 IDs, 16 reused one-sub-block lines per set and 2 raw lines per set per round, rounds 2 to 10 on slice 0, downstream reads against mode off | 35% fewer in dueling mode, 40% fewer in aware mode | 42% fewer in dueling mode (1,501 against 2,594), 44% fewer in aware mode (1,436) | `make test` | `test_bypass_target_mixed_64sets` |
 | Bypass, the same traffic, region row writes against mode off | 50% fewer in dueling mode | 86% fewer in dueling mode (829 against 6,050), 92% fewer in aware mode | `make test` | `test_bypass_target_mixed_64sets` |
 | Bypass, phase change at 64 sets: mixed traffic until the selector saturates, then raw lines of half the cache read in rounds; follower policy back to normal, and follower hits from round 8 on | within 4 rounds, 95% | normal from round 2, 100% (leader sets: normal 100%, aware 21.9%) | `make test` | `test_bypass_target_phase_64sets` |
-| Release targets and the sequential-stream target with dueling mode | as with mode off | idle hits 7, 10 and 11 cycles; 90% upstream (simulator), 93% (Verilator); 87% downstream on streaming misses; 2.84x capacity; stream as above. The streaming test whose fills evict dirty lines reaches 88% but fails its own premise (see Known issues) | `make test` | the tests ending in `_dueling` |
+| Atomics: idle atomic on a cached line, W beat offered in the cycle after the AW handshake, AW handshake to B and to the R beat of AtomicLoad, AtomicSwap and AtomicCompare, raw and zero lines | 20 cycles or less | B at 17, R at 19, for raw and zero lines | `make test` | `test_atomic_target_idle_latency` |
+| Atomics: the same on a compressed line | 24 cycles or less | B at 21, R at 23 | `make test` | `test_atomic_target_idle_latency` |
+| Atomics: random atomics from 16 IDs, one in flight per ID, every type, operation, size and endianness, cached lines spread over all sets, over 4,000 cycles | one per 4 cycles | one per 2.9 cycles (1,360 completed) | `make test` | `test_atomic_target_random_throughput` |
+| Atomics: contended counter, 16 IDs each with one 8-byte AtomicLoad ADD of 1 in flight to one location, 128 atomics | one per 16 cycles, every ID completes, old values 0 to N-1 once each | one per 12.7 cycles (1,621 cycles), every ID completed, old values 0 to 127 once each | `make test` | `test_atomic_target_contended_counter` |
+| Atomics on cached lines: downstream reads and atomics, and the victim write-backs of a result that grows its line in a full set against a size-changing partial write in the same set | none, the same | none; one eviction and one write-back for each | `make test` | `test_atomic_target_idle_latency`, `test_atomic_target_contended_counter`, `test_at3_atomic_growth_full_set`, the monitor's check in every atomic test |
+| Release targets and the sequential-stream target with dueling mode | as with mode off | idle hits 7, 10 and 11 cycles; 90% upstream (simulator), 93% (Verilator); 87% downstream on streaming misses; 2.84x capacity; stream as above; 88% on the streaming misses whose fills evict dirty lines, whose premise now counts the bypassed fills apart (see Known issues) | `make test` | the tests ending in `_dueling` |
 | Line and branch coverage of the RTL of `cf_slice` | 90% and 90% | 97.7% line, 99.3% branch, 124 of 124 covergroup bins, among them each prefetch degree, the window drop and the queue merge, and each bypass mode, follower policy, victim reason, both ends of the selector and the 32nd install | `make coverage` | the Verilator runs of `make test` |
 | Mutants caught | 30 rows, at most 2 waived | 50 of 57 rows caught, 5 proved equivalent, 2 waived, none undecided | `make mutants` | `dv/mutants/table.tsv` |
 | Formal proofs of ownership and tracker uniqueness, depth stated | decided | every property of 25 jobs proved: the 9 ownership properties by one-step induction (2 cycles from a free state, `line_size_a` split in three jobs by pass kind, and `bypass_silent_a`, that a bypassed install writes no tag, back-pointer or LRU row), MSHR uniqueness with the prefetch flag and its late event by induction (abc pdr), R and B order by induction, the 22 counters by k-induction, and the write-back buffer's 8 properties over 4 entries and 2 write trackers bounded at 12 cycles, 2 of them also by induction (abc pdr); the ownership proofs take prefetch passes and installs that the bypass unit, with a free mode, minimum size and clean-fill bit, marks bypassed or low priority; 130 s with 8 jobs side by side in a clean-clone `.ci/run` | `make formal` | `dv/formal/jobs.tsv` |
-| Worst setup slack, full size, slow corner, 3,125 ps | 0 ps or more | +71.3 ps (no failing endpoint), from the MSHR line addresses into the ingress offer register; worst in `cf_tagpipe` +220.5 ps (version 1.1: +137.0 ps), in `cf_mshr` +95.5 ps, in `cf_ingress` +71.3 ps, in `cf_prefetch` +726.4 ps; from the input ports at least +101.8 ps (`s_axi_rready_i` into the return buffer's pick, `inputs.rpt`), and +505.1 ps from the AR inputs by a timing report of the same netlist | `make synth` | |
-| Cells and area of `cf_slice`, full size | | 357,545 cells (50,531 registers), 1,008,755 um2 | `make synth` | |
+| Worst setup slack, full size, slow corner, 3,125 ps | 0 ps or more | +20.3 ps (no failing endpoint), from T3 into the tag pipeline's data command queue; worst in `cf_tagpipe` +20.3 ps (version 1.2: +220.5 ps), in `cf_mshr` +172.3 ps (1.2: +95.5 ps, the arithmetic's line register), in `cf_ingress` +215.2 ps (1.2: +71.3 ps), in `cf_wbuf` +109.2 ps (1.2: +105.3 ps), in `cf_prefetch` +470.8 ps; from the input ports at least +521.8 ps (`s_axi_awatop_i` into the request queue, `inputs.rpt`) | `make synth` | |
+| Cells and area of `cf_slice`, full size | | 379,899 cells (53,347 registers), 1,011,590 um2 | `make synth` | |
 | Layout at 64 sets, setup WNS and TNS at WC | 0 ps or more | +6.1 ps, 0 ps | `make pnr` | |
 | Layout at 64 sets, hold WNS and TNS at BC | 0 ps or more | +4.6 ps, 0 ps; at the ports +84.6 ps on the inputs (earliest port clock 180 ps) and +4.6 ps on the outputs (latest 390 ps) | `make pnr` | |
 | Layout at 64 sets, setup at BC, hold at WC, recovery and removal of the reset | 0 ps or more | +564.3 ps, +50.6 ps, +162.1 ps | `make pnr` | |
@@ -311,17 +328,16 @@ cycles. This is reported, not held to the target. Seeds 1 to 4 of the two-beat s
 
 ## Known issues
 
-- `make synth` at full size meets the clock with little margin in places: the worst setup
-  slack is +71.3 ps, from the MSHR line addresses into the ingress offer register, and the
-  paths from the upstream input ports reach +101.8 ps (`s_axi_rready_i` into the return
-  buffer's pick), under the 150 ps that we aimed at on them. Synthesis results move by tens
-  of picoseconds, and in places by over 200 ps, between small RTL changes elsewhere. In this
-  version the AR field checks left the ingress queue's write enables (AR paths now
-  +505.1 ps), one run of that change put the data path's return slot into the return
-  buffer's order lists at -113.5 ps, and the bypass's zeroing of the write-back bound at
-  the end of T2 at -149 ps. Both were fixed in the RTL (the bound is now zeroed from the T3
-  register, and the return buffer forms its per-slot starts and retires from registers).
-  The R-ready path gave +288.6 ps and +750.6 ps in runs of nearly the same RTL.
+- `make synth` at full size meets the clock with little margin: the worst setup slack is
+  +20.3 ps, from T3 into the tag pipeline's data command queue. Synthesis is repeatable for
+  one RTL (the RTL of version 1.2 gave +71.3 ps again) but moves by tens of picoseconds, and
+  in places by over 200 ps, between small RTL changes elsewhere. Adding one bit to the pass
+  and request structs for the atomics took the write-back bound at T2 from +220.5 ps to
+  -39.3 ps with no change of its logic. Runs during this version also put T3's leave into
+  the write-back buffer at -203.9 ps and the MSHR walker's start at -144.5 ps. All three were
+  fixed in the RTL: the bound's victim choices select last among sums formed ahead, the
+  buffer registers the entries taken at the leave from the offered ranks, and the walk
+  start selects between candidates whose state comes from registers.
 - The layout at 64 sets meets every check with little margin: setup +6.1 ps at WC, hold
   +4.6 ps at BC, and output hold +4.6 ps (`make pnr`). Its clock tree reached the first
   flop at 181.5 ps at BC, only 1.5 ps after the 180 ps sending clock that the input hold
@@ -367,9 +383,12 @@ cycles. This is reported, not held to the target. Seeds 1 to 4 of the two-beat s
     sets are normal leaders, so dueling cuts the downstream reads by 28% against 35%, and
     aware mode by 39% (Verilator) to 43% (simulator) against 40%. The targets are stated at
     64 sets with 4 leaders per policy, where `test_bypass_target_mixed_64sets` meets them.
-  - `test_dr11_streaming_dirty_utilization_dueling` is a known failure of the test's own
-    premise, not of the target: it reaches 88% of the R beats, but the aware sets bypass raw
-    fills, so only 148 of 256 fills evict the dirty line that the test expects.
+  - `test_dr11_streaming_dirty_utilization_dueling` now judges its premise by what dueling
+    does: every fill that is installed must evict a line, the bypassed fills are counted
+    apart through `CNT_BYPASS`, and up to `CNT_LOW_PRIORITY` of the evicted lines may be
+    clean stream lines placed at low priority. The 85% target is unchanged on the same
+    traffic (88%, with 108 of 256 raw fills bypassed and 146 write-backs for 148 evictions).
+    It failed in version 1.2, because its premise expected every fill to evict the dirty line.
   - The every-32nd install of the aware policy can evict a reused line and start a chain of
     misses, so the aware target has little margin at 16 sets.
   - The monitor checks the victim reasons only when the power handshake has been quiet, the
@@ -381,6 +400,44 @@ cycles. This is reported, not held to the target. Seeds 1 to 4 of the two-beat s
     `cf_tagpipe` that it does not prove (see Running the checks). The simulation copy of the
     ownership property that a bypassed install writes no row fires only in tests that turn
     the bypass on.
+- AXI5 atomics:
+  - The idle latency target is met with one cycle to spare (R at 19 of 20 cycles, 23 of 24
+    for compressed lines, `test_atomic_target_idle_latency`).
+  - AW is accepted only with a return slot free and AR only with two, whatever AWATOP, so
+    that neither ready looks at AWATOP. While atomics hold every return slot, AW waits for R
+    beats to be taken, plain writes included (`doc/interface.rst`). An AR no longer takes the
+    queue bypass when an AW to its line, legal or not, arrives in the same cycle, which
+    costs such a read one cycle.
+  - The atomic completion proof (`atomic` in `dv/formal/jobs.tsv`) covers 2 entries of 2
+    targets, 2 write and 2 return slots and 2 lines, is bounded at 17 cycles (abc pdr left it
+    undecided after 7 minutes), and drives zero line data, so it checks counts and slots but
+    not the arithmetic, which `tb_cf_mshr_atomic` checks against its own reference. The MSHR
+    uniqueness proof over the atomic walker takes 469 s to 535 s (144 s before the
+    atomics), so the default time-out of `make formal` is now 1,200 s.
+  - The message model's atomic runs (`msg_atomic`, `msg_atomic_full`) have no poisoned
+    lines, ECC errors, maintenance, prefetch, bypass or fast path, and do not tell the atomic
+    kinds apart (`doc/protocol_models.rst`).
+  - The reference model learns AWATOP from the testbench's manager, so a test that drives AW
+    without it is modelled as a plain write. R order per ID across slices is not checked,
+    since the interface orders R within one slice. The directed atomic tests watch slice 0,
+    the quota test checks only that occupancy stays within the quota, the double-error test
+    does not check `CNT_ECC_UNCORR`, and the AT3 write-backs are compared with those of a
+    plain size-changing partial write in a set built the same way, not predicted on their
+    own.
+  - The `cf_mshr_atomic` testbench takes the latency of two cycles from the architecture
+    note, and its stimulus and reference share one byte-order mapping, which 23 hand-worked
+    cases guard. The `cf_ingress` unit testbench stands in for `cf_mshr` with a result that
+    is not the real arithmetic.
+  - The slice monitor assumes that write-slot reads answer in request order, catches a
+    return-slot write for an AtomicStore only in its completion cycle, and leaves an atomic
+    that never gets its B to the drain wait and the watchdog.
+  - The walker's timing rests on the atomic fields and the return port's ready coming from
+    registers of `cf_ingress`. A fill whose line was in the pipeline one cycle before its
+    last beat now closes normally instead of taking the fast path.
+  - The write-back bound is looser after its timing fix: a dirty victim line that is the
+    candidate of several regions counts once per region, so an install can wait in T3 for up
+    to three buffer entries that it does not take. Four top-level tests gave the same cycle
+    counts as before, and the case is not measured further.
 - In the gate-level build the SRAM activity checks are skipped and the data command checks
   of the monitor see no traffic, because a netlist has none of the signals they watch.
 - The layout skips the A-to-Y timing groups of `XOR2x1`, `XOR2x2`, `XNOR2x1` and `XNOR2x2`
