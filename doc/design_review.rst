@@ -973,14 +973,15 @@ known issues of the README. Checks marked "not run" have not been done.
      - Only an entry whose last atomic was performed on a good line goes to
        the register, and the register carries the poison flag. Others end in
        the walker as before.
-     - test_atomic_fill_error_mixed, test_atomic_poisoned_line
+     - test_atomic_fill_error, test_atomic_double_error
    * - AT8
      - The register frees an entry in the cycle that the walker frees another
        (a failed read-only fill). A credit return of one a cycle loses a
        credit each time, and 32 losses stop every read and partial write.
      - medium
      - ``cf_mshr`` returns up to two credits a cycle.
-     - credit assertions of ``cf_ingress``, test_random_atomics
+     - test_random_atomics, test_atomic_target_random_throughput, and the
+       ``cf_mshr`` unit test's credit count
    * - AT9
      - The register and a fast fill both feed the second input of
        ``cf_comp``. The register could enter between a fast fill's two beats,
@@ -1033,7 +1034,8 @@ known issues of the README. Checks marked "not run" have not been done.
      - low
      - The error table gives both: performed with OKAY on the full write's
        data, and SLVERR with no effect after a failed fill.
-     - test_atomic_fill_error_mixed, test_atomic_poisoned_line
+     - not run: no directed test puts a full write ahead of an atomic in one
+       entry, which the README lists among the known issues
    * - AT16
      - RID of an atomic's R, the order of its R and B, and the data that an
        atomic behind writes of its entry returns were not stated.
