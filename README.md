@@ -425,7 +425,8 @@ cycles. This is reported, not held to the target. Seeds 1 to 4 of the two-beat s
     plain size-changing partial write in a set built the same way, not predicted on their
     own.
   - No directed test puts a full write ahead of an atomic in one entry on a poisoned line or
-    a failed fill (design review AT15), so those two outcomes rest on the random profiles.
+    a failed fill (design review AT15), so those two outcomes are checked only where the
+    random profiles happen to build them.
   - The `cf_mshr_atomic` testbench takes the latency of two cycles from the architecture
     note, and its stimulus and reference share one byte-order mapping, which 23 hand-worked
     cases guard. The `cf_ingress` unit testbench stands in for `cf_mshr` with a result that
