@@ -190,9 +190,10 @@ The tools, their versions and the step that each one runs are listed in
 ## Layout
 
 The layout, gate-level and equivalence figures under Measured results were measured by one
-`make pnr` (synthesis and layout in 18 minutes), then `make eqcheck` and `make gate`, on the
-present RTL of version 1.2, with the constraints described below and the earliest port
-clock at 180 ps. Its tree reached the flops from 181.5 ps to 351.0 ps at BC.
+`make pnr` (synthesis and layout in 32 minutes on six cores beside other jobs), then `make
+eqcheck` and `make gate`, on the present RTL of version 1.3, with the constraints described
+below and the earliest port clock at 170 ps. Its tree reached the flops from 205.3 ps to
+378.0 ps at BC.
 
 The layout takes `cf_slice_layout` (`syn/cf_slice_layout.sv`), which is the slice at 64 sets
 with every other size the product's and the two slice-select bits of the four-slice
@@ -310,11 +311,11 @@ target is measured with the prefetcher off and again, by the test of the same na
 | Formal proofs of ownership and tracker uniqueness, depth stated | decided | every property of 25 jobs proved: the 9 ownership properties by one-step induction (2 cycles from a free state, `line_size_a` split in three jobs by pass kind, and `bypass_silent_a`, that a bypassed install writes no tag, back-pointer or LRU row), MSHR uniqueness with the prefetch flag and its late event by induction (abc pdr), R and B order by induction, the 22 counters by k-induction, and the write-back buffer's 8 properties over 4 entries and 2 write trackers bounded at 12 cycles, 2 of them also by induction (abc pdr); the ownership proofs take prefetch passes and installs that the bypass unit, with a free mode, minimum size and clean-fill bit, marks bypassed or low priority; 130 s with 8 jobs side by side in a clean-clone `.ci/run` | `make formal` | `dv/formal/jobs.tsv` |
 | Worst setup slack, full size, slow corner, 3,125 ps | 0 ps or more | +20.3 ps (no failing endpoint), from T3 into the tag pipeline's data command queue; worst in `cf_tagpipe` +20.3 ps (version 1.2: +220.5 ps), in `cf_mshr` +172.3 ps (1.2: +95.5 ps, the arithmetic's line register), in `cf_ingress` +215.2 ps (1.2: +71.3 ps), in `cf_wbuf` +109.2 ps (1.2: +105.3 ps), in `cf_prefetch` +470.8 ps; from the input ports at least +521.8 ps (`s_axi_awatop_i` into the request queue, `inputs.rpt`) | `make synth` | |
 | Cells and area of `cf_slice`, full size | | 379,899 cells (53,347 registers), 1,011,590 um2 | `make synth` | |
-| Layout at 64 sets, setup WNS and TNS at WC | 0 ps or more | +6.1 ps, 0 ps | `make pnr` | |
-| Layout at 64 sets, hold WNS and TNS at BC | 0 ps or more | +4.6 ps, 0 ps; at the ports +84.6 ps on the inputs (earliest port clock 180 ps) and +4.6 ps on the outputs (latest 390 ps) | `make pnr` | |
-| Layout at 64 sets, setup at BC, hold at WC, recovery and removal of the reset | 0 ps or more | +564.3 ps, +50.6 ps, +162.1 ps | `make pnr` | |
+| Layout at 64 sets, setup WNS and TNS at WC | 0 ps or more | +181.1 ps, 0 ps | `make pnr` | |
+| Layout at 64 sets, hold WNS and TNS at BC | 0 ps or more | +29.3 ps, 0 ps; at the ports +87.3 ps on the inputs (earliest port clock 170 ps, 35.3 ps before the tree) and +35.8 ps on the outputs (latest 390 ps, 12.0 ps after the tree) | `make pnr` | |
+| Layout at 64 sets, setup at BC, hold at WC, recovery and removal of the reset | 0 ps or more | +634.3 ps, +48.4 ps, +64.0 ps | `make pnr` | |
 | Layout at 64 sets, router DRC and antenna violations | 0 | 0 and 0 | `make pnr` | |
-| Layout at 64 sets, core area, utilization, macros, cells | | 172,732 um2, 56.0%, 148, 1,003,586 instances (474,354 without tap and fill cells) | `make pnr` | |
+| Layout at 64 sets, core area, utilization, macros, cells | | 177,751 um2, 57.0%, 148, 1,068,429 instances (512,456 without tap and fill cells) | `make pnr` | |
 | Equivalence of the full-size synthesized netlist with the RTL, unit by unit | proved | every unit, the top wiring and the flat netlist proved, longest `cf_tagpipe` 249 s (table under Layout) | `make eqcheck` | |
 | Equivalence of the routed 64-set netlist with its synthesized netlist, register by register | proved | proved in 48 s | `make eqcheck` | |
 | Equivalence of the routed 64-set netlist with the RTL through the units | proved | every unit, the top wiring and the flat netlist of its synthesized netlist proved, longest `cf_data` 1,037 s | `make eqcheck` | |
@@ -338,13 +339,13 @@ cycles. This is reported, not held to the target. Seeds 1 to 4 of the two-beat s
   fixed in the RTL: the bound's victim choices select last among sums formed ahead, the
   buffer registers the entries taken at the leave from the offered ranks, and the walk
   start selects between candidates whose state comes from registers.
-- The layout at 64 sets meets every check with little margin: setup +6.1 ps at WC, hold
-  +4.6 ps at BC, and output hold +4.6 ps (`make pnr`). Its clock tree reached the first
-  flop at 181.5 ps at BC, only 1.5 ps after the 180 ps sending clock that the input hold
-  constraints assume, where the rule for that figure asks for 10 ps, so a later layout can
-  fail the report's tree check. The unit jobs of `make eqcheck` run
-  with the control rule off, and the references are written by the synthesis tool from the
-  linked RTL.
+- The layout at 64 sets meets every check (`make pnr`). The input hold sending clock is
+  now 170 ps, 10 ps before the earliest flop of the four trees measured up to version 1.2
+  (181.5 ps), and this layout's tree started at 205.3 ps. The latest flop came at 378.0 ps,
+  12.0 ps inside the 390 ps receiving clock of the output hold constraints, so the margin
+  of that figure is close to the 10 ps that its rule asks for. The unit jobs of `make
+  eqcheck` run with the control rule off, and the references are written by the synthesis
+  tool from the linked RTL.
 - The protocol models cut sizes to stay under five minutes, and some runs free a write-back
   entry only at its B (`doc/protocol_models.rst` lists what each run leaves out). On a
   machine with a load near 50, `pipe_fill` and `pipe_victims` ran past the five-minute
