@@ -323,9 +323,9 @@ task automatic test_stall_victim_reads();
   stall_watch_clear();
 
   for (int unsigned round = 0; round < 4; round++) begin
-    installed = line_at(6, 20 + round * 3, round % SuperLines);
-    for (int unsigned pass = 0; pass < 3; pass++) begin
-      write_line(line_at(6, 20 + round * 3 + pass, round % SuperLines), make_line(RawSize),
+    installed = line_at(6, 20 + round * 4, round % SuperLines);
+    for (int unsigned pass = 0; pass < 4; pass++) begin
+      write_line(line_at(6, 20 + round * 4 + pass, round % SuperLines), make_line(RawSize),
                  9 + pass);
     end
     for (int unsigned index = 0; index < 14; index++) begin
