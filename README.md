@@ -401,6 +401,10 @@ cycles. This is reported, not held to the target. Seeds 1 to 4 of the two-beat s
     `cf_tagpipe` that it does not prove (see Running the checks). The simulation copy of the
     ownership property that a bypassed install writes no row fires only in tests that turn
     the bypass on.
+- `test_stall_victim_reads` reached a full command queue in one refused cycle before the
+  timing changes of the write-back bound and leave, and in none after them, so it failed
+  its own check. It now writes four raw lines a round instead of three and reaches ten such
+  cycles. Its checks are unchanged.
 - AXI5 atomics:
   - The idle latency target is met with one cycle to spare (R at 19 of 20 cycles, 23 of 24
     for compressed lines, `test_atomic_target_idle_latency`).
