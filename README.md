@@ -161,16 +161,18 @@ formal property proved. The two builds of the top-level testbench in Verilator (
 sets) run one after the other, because side by side, in a run beside other jobs, they
 exhausted the memory. Runs take a lower priority than builds, and a build has an hour.
 
-The mutant table holds 57 rows across the units: 28 from the earlier draws, 8 drawn over
+The mutant table holds 66 rows across the units: 28 from the earlier draws, 8 drawn over
 the write-back buffer with its write trackers, the T3 leave sequencer and maintenance, 4
 drawn over `cf_prefetch` (rows 45 to 48, against its unit testbench), 8 drawn over the
 prefetcher's lines of the ingress queue, the T3 decision, the MSHRs and the registers (rows
-49 to 56, `dv/mutants/draw.py --since` the release RTL with write trackers), and 9 over the
-lines that the bypass added or changed (rows 57 to 65). `make mutants` kills 50 of them,
-proves rows 42, 47, 55, 59 and 63 equivalent, and waives 2 with their reasons in
-`dv/mutants/waivers.tsv`. Rows 5, 20, 22, 23, 26, 28, 29 and 31 left the table when the
-lines they named were removed from the RTL, rows 26 and 28 with the write trackers and row
-5 with the per-slot retire of the return buffer. A row that survives its test but cannot
+49 to 56, `dv/mutants/draw.py --since` the release RTL with write trackers), 9 over the
+lines that the bypass added or changed (rows 57 to 65), and 11 over the lines that the
+atomics added or changed since version 1.2 (rows 66 to 76: 4 in the ingress, 5 in the MSHRs
+and 2 in the tag pipeline, whose new lines include its timing changes; `cf_csr` offered no
+line that the script takes). MUTANT_RESULT Rows 5, 9, 10, 20, 22, 23, 26, 28, 29 and 31
+left the table when the lines they named were removed from the RTL, rows 26 and 28 with the
+write trackers, row 5 with the per-slot retire of the return buffer, and rows 9 and 10 with
+the order list's double link and the MSHR's plain-write count of the atomics. A row that survives its test but cannot
 reach any output is listed in `dv/mutants/equivalent.tsv` with an equivalence proof, which
 runs in place of the test and must pass. Row 42, which changes only the reset value of a
 register that T3 masks, is cleared this way by k-induction at depth 4 in about 3 s, and row
