@@ -169,7 +169,8 @@ prefetcher's lines of the ingress queue, the T3 decision, the MSHRs and the regi
 lines that the bypass added or changed (rows 57 to 65), and 11 over the lines that the
 atomics added or changed since version 1.2 (rows 66 to 76: 4 in the ingress, 5 in the MSHRs
 and 2 in the tag pipeline, whose new lines include its timing changes; `cf_csr` offered no
-line that the script takes). MUTANT_RESULT Rows 5, 9, 10, 20, 22, 23, 26, 28, 29 and 31
+line that the script takes). `make mutants` kills 58 of them, proves rows 42, 47, 55, 59, 63
+and 76 equivalent, and waives 2 with their reasons in `dv/mutants/waivers.tsv`. Rows 5, 9, 10, 20, 22, 23, 26, 28, 29 and 31
 left the table when the lines they named were removed from the RTL, rows 26 and 28 with the
 write trackers, row 5 with the per-slot retire of the return buffer, and rows 9 and 10 with
 the order list's double link and the MSHR's plain-write count of the atomics. A row that survives its test but cannot
@@ -184,7 +185,10 @@ sum overrides, and a clamp of `MIN_SIZE` whose two branches store the same 4) ar
 one eqy job over `cf_csr` in 15 s and 41 s. The same job fails on row 54. The row 59 proof
 takes `cf_tagpipe_bypass` alone and rests on two facts of `cf_tagpipe` that it does not
 prove: T3 loads exactly when a pass moves out of T2, and the low-priority bit is read only
-while T3 holds a pass.
+while T3 holds a pass. Row 76 ties the row copy output of the tag pipeline's array wrapper
+high in the instances built without a copy, whose output drives nothing. An eqy job over one
+such array proves it equal in about 11 s, and the same job fails once that output is read.
+That the three instances leave it unread was checked by reading the RTL, not proved.
 
 The tools, their versions and the step that each one runs are listed in
 [tools/README.rst](tools/README.rst).
@@ -309,7 +313,7 @@ target is measured with the prefetcher off and again, by the test of the same na
 | Atomics on cached lines: downstream reads and atomics, and the victim write-backs of a result that grows its line in a full set against a size-changing partial write in the same set | none, the same | none; one eviction and one write-back for each | `make test` | `test_atomic_target_idle_latency`, `test_atomic_target_contended_counter`, `test_at3_atomic_growth_full_set`, the monitor's check in every atomic test |
 | Release targets and the sequential-stream target with dueling mode | as with mode off | idle hits 7, 10 and 11 cycles; 90% upstream (simulator), 93% (Verilator); 87% downstream on streaming misses; 2.84x capacity; stream as above; 88% on the streaming misses whose fills evict dirty lines, whose premise now counts the bypassed fills apart (see Known issues) | `make test` | the tests ending in `_dueling` |
 | Line and branch coverage of the RTL of `cf_slice` | 90% and 90% | 97.7% line, 99.3% branch, 124 of 124 covergroup bins, among them each prefetch degree, the window drop and the queue merge, and each bypass mode, follower policy, victim reason, both ends of the selector and the 32nd install | `make coverage` | the Verilator runs of `make test` |
-| Mutants caught | 30 rows, at most 2 waived | 50 of 57 rows caught, 5 proved equivalent, 2 waived, none undecided | `make mutants` | `dv/mutants/table.tsv` |
+| Mutants caught | 30 rows, at most 2 waived | 58 of 66 rows caught, 6 proved equivalent, 2 waived, none undecided (24 minutes beside other jobs) | `make mutants` | `dv/mutants/table.tsv` |
 | Formal proofs of ownership and tracker uniqueness, depth stated | decided | every property of 25 jobs proved: the 9 ownership properties by one-step induction (2 cycles from a free state, `line_size_a` split in three jobs by pass kind, and `bypass_silent_a`, that a bypassed install writes no tag, back-pointer or LRU row), MSHR uniqueness with the prefetch flag and its late event by induction (abc pdr), R and B order by induction, the 22 counters by k-induction, and the write-back buffer's 8 properties over 4 entries and 2 write trackers bounded at 12 cycles, 2 of them also by induction (abc pdr); the ownership proofs take prefetch passes and installs that the bypass unit, with a free mode, minimum size and clean-fill bit, marks bypassed or low priority; 130 s with 8 jobs side by side in a clean-clone `.ci/run` | `make formal` | `dv/formal/jobs.tsv` |
 | Worst setup slack, full size, slow corner, 3,125 ps | 0 ps or more | +20.3 ps (no failing endpoint), from T3 into the tag pipeline's data command queue; worst in `cf_tagpipe` +20.3 ps (version 1.2: +220.5 ps), in `cf_mshr` +172.3 ps (1.2: +95.5 ps, the arithmetic's line register), in `cf_ingress` +215.2 ps (1.2: +71.3 ps), in `cf_wbuf` +109.2 ps (1.2: +105.3 ps), in `cf_prefetch` +470.8 ps; from the input ports at least +521.8 ps (`s_axi_awatop_i` into the request queue, `inputs.rpt`) | `make synth` | |
 | Cells and area of `cf_slice`, full size | | 379,899 cells (53,347 registers), 1,011,590 um2 | `make synth` | |
