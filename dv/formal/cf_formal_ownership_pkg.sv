@@ -49,6 +49,7 @@ package cf_formal_ownership_pkg;
     rslot_t        rslot;
     wslot_t        wslot;
     logic          credit;
+    logic          atomic;
     size_t         size;
     logic          dirty;
     logic          poison;
