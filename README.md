@@ -248,24 +248,25 @@ it against the RTL. Every job has a wall-clock and a memory budget, and a job th
 without a verdict fails the target (5,400 s and 6 GB for each job, two jobs of two threads
 side by side). The method and its limits are in [tools/README.rst](tools/README.rst).
 
-The jobs of the last `make eqcheck` took the following wall times, with the machine shared
-with simulations and, for the full-size jobs, the layout run. Every job ended `EQUIVALENT`.
+The jobs of the last `make eqcheck`, on the RTL of the layout, took the following wall times,
+with the machine shared with the layout, the gate-level runs, simulations and a test run.
+Every job ended `EQUIVALENT`.
 
 | Job | Full size, synthesized netlist | 64 sets, synthesized and routed netlists |
 | --- | --- | --- |
-| top as the wiring of the units | 7.2 s, 0.5 GB | 9.0 s, 0.4 GB |
-| `cf_ingress` | 142.2 s, 1.0 GB | 199.9 s, 1.0 GB |
-| `cf_tagpipe` | 249.4 s, 1.3 GB | 286.7 s, 1.5 GB |
-| `cf_data` | 44.0 s, 0.8 GB | 1,037.0 s, 2.1 GB |
-| `cf_comp` | 83.1 s, 0.8 GB | 188.5 s, 0.9 GB |
-| `cf_decomp` | 18.6 s, 0.6 GB | 49.0 s, 0.6 GB |
-| `cf_mshr` | 64.5 s, 0.8 GB | 172.2 s, 0.9 GB |
-| `cf_wbuf` | 38.3 s, 0.7 GB | 65.9 s, 0.8 GB |
-| `cf_axim` | 8.5 s, 0.6 GB | 13.6 s, 0.5 GB |
-| `cf_maint` | 12.9 s, 0.7 GB | 16.5 s, 0.5 GB |
-| `cf_csr` | 26.7 s, 0.6 GB | 49.8 s, 0.5 GB |
-| flat netlist against the netlist with units | 20.4 s, 1.3 GB | 33.6 s, 1.2 GB |
-| routed netlist against the flat synthesized netlist | | 48.1 s, 1.6 GB |
+| top as the wiring of the units | 3.8 s, 0.4 GB | 5.8 s, 0.4 GB |
+| `cf_ingress` | 197.9 s, 1.0 GB | 224.9 s, 0.9 GB |
+| `cf_tagpipe` | 363.0 s, 1.3 GB | 427.7 s, 1.4 GB |
+| `cf_data` | 2,202.6 s, 2.3 GB | 2,169.9 s, 2.4 GB |
+| `cf_comp` | 104.6 s, 0.8 GB | 238.8 s, 0.8 GB |
+| `cf_decomp` | 27.1 s, 0.6 GB | 67.4 s, 0.7 GB |
+| `cf_mshr` | 158.4 s, 0.7 GB | 436.9 s, 0.8 GB |
+| `cf_wbuf` | 52.0 s, 0.7 GB | 176.3 s, 0.7 GB |
+| `cf_axim` | 17.3 s, 0.5 GB | 42.7 s, 0.5 GB |
+| `cf_maint` | 15.9 s, 0.4 GB | 53.5 s, 0.4 GB |
+| `cf_csr` | 34.6 s, 0.5 GB | 88.2 s, 0.5 GB |
+| flat netlist against the netlist with units | 27.4 s, 1.4 GB | 46.0 s, 1.2 GB |
+| routed netlist against the flat synthesized netlist |  | 82.7 s, 1.7 GB |
 
 `make gate` runs top-level tests in the simulator on the routed netlist, with the PDK's cell
 models and our own macro models (`dv/gate/cf_gate_macros.sv`). The build defines
@@ -273,7 +274,10 @@ models and our own macro models (`dv/gate/cf_gate_macros.sv`). The build defines
 place of `cf_slice`. A netlist has none of the internal signals that the testbench watches,
 so the SRAM activity checks are skipped and the monitor's data-command checks see no
 traffic in this build. The port checks against the reference model run as usual.
-`make gate` also starts the synthesized and the routed netlist from unknown values and
+In the first `make gate` on this netlist `test_atomic_types_raw` failed, because the
+monitor's atomic checks of completions and return-slot writes read the slice wiring, which a
+netlist lacks. Those checks are now left out of the gate-level build, and the test then
+passed on the same netlist. `make gate` also starts the synthesized and the routed netlist from unknown values and
 checks that every control output (valid, ready, `pd_req_o`, `irq_o`, `pready` and
 `pslverr`) is known from the second cycle of reset onward.
 
@@ -322,10 +326,10 @@ target is measured with the prefetcher off and again, by the test of the same na
 | Layout at 64 sets, setup at BC, hold at WC, recovery and removal of the reset | 0 ps or more | +634.3 ps, +48.4 ps, +64.0 ps | `make pnr` | |
 | Layout at 64 sets, router DRC and antenna violations | 0 | 0 and 0 | `make pnr` | |
 | Layout at 64 sets, core area, utilization, macros, cells | | 177,751 um2, 57.0%, 148, 1,068,429 instances (512,456 without tap and fill cells) | `make pnr` | |
-| Equivalence of the full-size synthesized netlist with the RTL, unit by unit | proved | every unit, the top wiring and the flat netlist proved, longest `cf_tagpipe` 249 s (table under Layout) | `make eqcheck` | |
-| Equivalence of the routed 64-set netlist with its synthesized netlist, register by register | proved | proved in 48 s | `make eqcheck` | |
-| Equivalence of the routed 64-set netlist with the RTL through the units | proved | every unit, the top wiring and the flat netlist of its synthesized netlist proved, longest `cf_data` 1,037 s | `make eqcheck` | |
-| Top-level tests on the routed 64-set netlist | pass | pass | `make gate` | `test_read_hit_raw`, `test_read_miss_fill`, `test_full_write_hit`, `test_partial_write_miss`, `test_size_grow`, `test_random` (seed 1) |
+| Equivalence of the full-size synthesized netlist with the RTL, unit by unit | proved | every unit, the top wiring and the flat netlist proved, longest `cf_data` 2,203 s beside other jobs (table under Layout) | `make eqcheck` | |
+| Equivalence of the routed 64-set netlist with its synthesized netlist, register by register | proved | proved in 83 s | `make eqcheck` | |
+| Equivalence of the routed 64-set netlist with the RTL through the units | proved | every unit, the top wiring and the flat netlist of its synthesized netlist proved, longest `cf_data` 2,170 s | `make eqcheck` | |
+| Top-level tests on the routed 64-set netlist | pass | pass | `make gate` | `test_read_hit_raw`, `test_read_miss_fill`, `test_full_write_hit`, `test_partial_write_miss`, `test_size_grow`, `test_random`, `test_atomic_types_raw` (seed 1) |
 | Synthesized and routed 64-set netlists from unknown values, control outputs known from reset on | known | known | `make gate` | `tb_cf_gate_reset` |
 
 One-beat hit reads of compressed lines reach 45% of the R beats
