@@ -188,6 +188,7 @@ module cf_formal_mshr
   laddr_t [Passes-1:0] pass_laddr_q;
   logic [Passes-1:0] pass_hit_q;
   mshr_idx_t [Passes-1:0] pass_idx_q;
+  logic [Passes-1:0] pass_new_q;  // first cycle after the grant, the pass is in T1
   logic dispatch_held;
   logic line_in_pipe;
   logic do_dispatch;
@@ -217,14 +218,17 @@ module cf_formal_mshr
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pass_state_q <= '{default: PassIdle};
+      pass_new_q   <= '0;
       pass_laddr_q <= '0;
       pass_hit_q   <= '0;
       pass_idx_q   <= '0;
     end else begin
+      pass_new_q <= '0;
       for (int unsigned pass = 0; pass < Passes; pass++) begin
         if (pass_state_q[pass] == PassLeft) pass_state_q[pass] <= PassIdle;
       end
       if (do_dispatch) begin
+        pass_new_q[pass_i] <= 1'b1;
         pass_state_q[pass_i] <= PassFront;
         pass_laddr_q[pass_i] <= dispatch_laddr_i;
       end
@@ -239,12 +243,18 @@ module cf_formal_mshr
     end
   end
 
+  // Stage 0 is T1, which holds the pass granted in the cycle before, as in the tag pipeline.
+  // The later stages hold every pass until it has left, one stage a pass.
   always_comb begin
     busy_valid = '0;
     busy_laddr = '0;
     for (int unsigned pass = 0; pass < Passes; pass++) begin
-      busy_valid[pass] = pass_state_q[pass] != PassIdle;
-      busy_laddr[pass] = pass_laddr_q[pass];
+      if (pass_new_q[pass]) begin
+        busy_valid[0] = 1'b1;
+        busy_laddr[0] = pass_laddr_q[pass];
+      end
+      busy_valid[pass+1] = pass_state_q[pass] != PassIdle;
+      busy_laddr[pass+1] = pass_laddr_q[pass];
     end
   end
 
@@ -253,7 +263,7 @@ module cf_formal_mshr
   // One pass on a line at a time, and none while its entry is closing or its list is full.
   always_comb begin
     if (dispatch_i) assume (!dispatch_held && !line_in_pipe && pass_state_q[pass_i] == PassIdle);
-    if (lookup_i) assume (!dispatch_i && pass_state_q[pass_i] == PassFront);
+    if (lookup_i) assume (!dispatch_i && pass_state_q[pass_i] == PassFront && !pass_new_q[pass_i]);
     if (leave_i) begin
       assume (!dispatch_i && !lookup_i && pass_state_q[pass_i] == PassLooked);
       if (needs_mshr_i && !pass_hit_q[pass_i]) assume (free_valid);
