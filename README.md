@@ -152,13 +152,16 @@ the mutants and the formal proofs. `make help` lists every target. Build product
 | `make eqcheck` | equivalence of the full-size synthesized netlist with the RTL, and of the routed 64-set netlist with its synthesized netlist and through it with the RTL (not part of CI) |
 | `make gate` | top-level tests on the routed 64-set netlist and a reset from unknown state of its synthesized and routed netlists (not part of CI) |
 
-On the present RTL `.ci/run` took 36 minutes on a clean clone here, on eight cores with
-nothing else running, against the half hour that CI aims at. It passed: lint clean, 662
-test runs passed and none failed or was skipped, 6 runs of the two known failures failed
-as listed (every test in the simulator, from a random two-state start and in Verilator),
-coverage as under Measured results, elaboration clean, the mutants as below, and every
-formal property proved. The two builds of the top-level testbench in Verilator (16 and 64
-sets) run one after the other, because side by side, in a run beside other jobs, they
+On the RTL of version 1.2 a clean-clone `.ci/run` took 34 to 36 minutes here, on eight cores
+with nothing else running, against the half hour that CI aims at. Version 1.3 adds 25 top-level
+tests (21 directed and target tests of the atomics and 4 random profiles with atomics) and two
+unit tests, each run three times, 11 mutant rows and one formal job, and the MSHR uniqueness
+proof takes longer (469 s to 535 s at a load near 10 to 40, against 144 s). A clean-clone
+`.ci/run` of this version was started here beside the layout's equivalence check and other
+runs, at a load average of 30 to 50, and had passed lint and 240 test runs with no failure
+after 45 minutes. It did not finish before this version was submitted, so its time on a quiet
+machine is not measured here. The two builds of the top-level testbench in Verilator (16 and
+64 sets) run one after the other, because side by side, in a run beside other jobs, they
 exhausted the memory. Runs take a lower priority than builds, and a build has an hour.
 
 The mutant table holds 66 rows across the units: 28 from the earlier draws, 8 drawn over
@@ -366,9 +369,16 @@ cycles. This is reported, not held to the target. Seeds 1 to 4 of the two-beat s
   within the limit. They found one fault of the architecture note's interlock paragraph (a
   partial-write hit that clears a prefetched bit writes a row, so it must not release the
   pass behind it), which the RTL already handled and the note now states.
-- A clean-clone `.ci/run` takes 36 minutes on eight cores, just over the half hour that CI
-  aims at. Every test runs three times (simulator, random two-state start, Verilator), and
-  the top-level testbench is built twice in Verilator, at 16 and at 64 sets.
+- A clean-clone `.ci/run` took 34 to 36 minutes on eight cores for version 1.2, just over
+  the half hour that CI aims at, and version 1.3 adds runs to every stage (see Running the
+  checks). Its time for this version was not measured on a quiet machine. Every test runs
+  three times (simulator, random two-state start, Verilator), and the top-level testbench
+  is built twice in Verilator, at 16 and at 64 sets.
+- The formal harnesses of the MSHRs and of the atomic completions now show a newly
+  dispatched pass in the first busy stage (T1) and let it look its line up only a cycle
+  later, as the tag pipeline does. Before, a pass could reach T3 unseen by the walker's
+  registered busy compares, and both jobs gave counterexamples on the present RTL that the
+  pipeline cannot produce.
 - The write-back buffer proofs cover 4 entries and 2 trackers, and six of their eight
   properties are bounded at 12 cycles. The deliberate bug of the WT1 case is caught only at
   step 11.
