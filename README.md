@@ -321,7 +321,7 @@ target is measured with the prefetcher off and again, by the test of the same na
 | Release targets and the sequential-stream target with dueling mode | as with mode off | idle hits 7, 10 and 11 cycles; 90% upstream (simulator), 93% (Verilator); 87% downstream on streaming misses; 2.84x capacity; stream as above; 88% on the streaming misses whose fills evict dirty lines, whose premise now counts the bypassed fills apart (see Known issues) | `make test` | the tests ending in `_dueling` |
 | Line and branch coverage of the RTL of `cf_slice` | 90% and 90% | 97.7% line, 99.3% branch, 124 of 124 covergroup bins, among them each prefetch degree, the window drop and the queue merge, and each bypass mode, follower policy, victim reason, both ends of the selector and the 32nd install | `make coverage` | the Verilator runs of `make test` |
 | Mutants caught | 30 rows, at most 2 waived | 58 of 66 rows caught, 6 proved equivalent, 2 waived, none undecided (24 minutes beside other jobs) | `make mutants` | `dv/mutants/table.tsv` |
-| Formal proofs of ownership and tracker uniqueness, depth stated | decided | every property of 26 jobs proved: the 9 ownership properties by one-step induction (2 cycles from a free state, `line_size_a` split in three jobs by pass kind, and `bypass_silent_a`, that a bypassed install writes no tag, back-pointer or LRU row), MSHR uniqueness with the prefetch flag and its late event by induction (abc pdr, 469 s with the atomic walker), each atomic target's one completion and, for the kinds with R, one return-slot write bounded at 17 cycles over 2 entries of 2 targets (abc bmc3, 164 s), R and B order by induction, the 24 counters by k-induction, and the write-back buffer's 8 properties over 4 entries and 2 write trackers bounded at 12 cycles, 2 of them also by induction (abc pdr); the ownership proofs take prefetch passes and installs that the bypass unit, with a free mode, minimum size and clean-fill bit, marks bypassed or low priority; 130 s with 8 jobs side by side in a clean-clone `.ci/run` | `make formal` | `dv/formal/jobs.tsv` |
+| Formal proofs of ownership and tracker uniqueness, depth stated | decided | every property of 26 jobs proved: the 9 ownership properties by one-step induction (2 cycles from a free state, `line_size_a` split in three jobs by pass kind, and `bypass_silent_a`, that a bypassed install writes no tag, back-pointer or LRU row), MSHR uniqueness with the prefetch flag and its late event by induction (abc pdr, 469 s with the atomic walker), each atomic target's one completion and, for the kinds with R, one return-slot write bounded at 17 cycles over 2 entries of 2 targets (abc bmc3, 164 s), R and B order by induction, the 24 counters by k-induction, and the write-back buffer's 8 properties over 4 entries and 2 write trackers bounded at 12 cycles, 2 of them also by induction (abc pdr); the ownership proofs take prefetch passes and installs that the bypass unit, with a free mode, minimum size and clean-fill bit, marks bypassed or low priority; the longest job, `mshr`, took 519 s at a load near 30 | `make formal` | `dv/formal/jobs.tsv` |
 | Worst setup slack, full size, slow corner, 3,125 ps | 0 ps or more | +20.3 ps (no failing endpoint), from T3 into the tag pipeline's data command queue; worst in `cf_tagpipe` +20.3 ps (version 1.2: +220.5 ps), in `cf_mshr` +172.3 ps (1.2: +95.5 ps, the arithmetic's line register), in `cf_ingress` +215.2 ps (1.2: +71.3 ps), in `cf_wbuf` +109.2 ps (1.2: +105.3 ps), in `cf_prefetch` +470.8 ps; from the input ports at least +521.8 ps (`s_axi_awatop_i` into the request queue, `inputs.rpt`) | `make synth` | |
 | Cells and area of `cf_slice`, full size | | 379,899 cells (53,347 registers), 1,011,590 um2 | `make synth` | |
 | Layout at 64 sets, setup WNS and TNS at WC | 0 ps or more | +181.1 ps, 0 ps | `make pnr` | |
