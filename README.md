@@ -156,7 +156,7 @@ On the RTL of version 1.2 a clean-clone `.ci/run` took 34 to 36 minutes here, on
 with nothing else running, against the half hour that CI aims at. Version 1.3 adds 25 top-level
 tests (21 directed and target tests of the atomics and 4 random profiles with atomics) and two
 unit tests, each run three times, 11 mutant rows and one formal job, and the MSHR uniqueness
-proof takes longer (469 s to 535 s at a load near 10 to 40, against 144 s). A clean-clone
+proof takes longer (519 s at a load near 30, against 144 s). A clean-clone
 `.ci/run` of this version was started here beside the layout's equivalence check and other
 runs, at a load average of 30 to 50, and had passed lint and 240 test runs with no failure
 after 45 minutes. It did not finish before this version was submitted, so its time on a quiet
@@ -321,7 +321,7 @@ target is measured with the prefetcher off and again, by the test of the same na
 | Release targets and the sequential-stream target with dueling mode | as with mode off | idle hits 7, 10 and 11 cycles; 90% upstream (simulator), 93% (Verilator); 87% downstream on streaming misses; 2.84x capacity; stream as above; 88% on the streaming misses whose fills evict dirty lines, whose premise now counts the bypassed fills apart (see Known issues) | `make test` | the tests ending in `_dueling` |
 | Line and branch coverage of the RTL of `cf_slice` | 90% and 90% | 97.7% line, 99.3% branch, 124 of 124 covergroup bins, among them each prefetch degree, the window drop and the queue merge, and each bypass mode, follower policy, victim reason, both ends of the selector and the 32nd install | `make coverage` | the Verilator runs of `make test` |
 | Mutants caught | 30 rows, at most 2 waived | 58 of 66 rows caught, 6 proved equivalent, 2 waived, none undecided (24 minutes beside other jobs) | `make mutants` | `dv/mutants/table.tsv` |
-| Formal proofs of ownership and tracker uniqueness, depth stated | decided | every property of 26 jobs proved: the 9 ownership properties by one-step induction (2 cycles from a free state, `line_size_a` split in three jobs by pass kind, and `bypass_silent_a`, that a bypassed install writes no tag, back-pointer or LRU row), MSHR uniqueness with the prefetch flag and its late event by induction (abc pdr, 469 s with the atomic walker), each atomic target's one completion and, for the kinds with R, one return-slot write bounded at 17 cycles over 2 entries of 2 targets (abc bmc3, 164 s), R and B order by induction, the 24 counters by k-induction, and the write-back buffer's 8 properties over 4 entries and 2 write trackers bounded at 12 cycles, 2 of them also by induction (abc pdr); the ownership proofs take prefetch passes and installs that the bypass unit, with a free mode, minimum size and clean-fill bit, marks bypassed or low priority; the longest job, `mshr`, took 519 s at a load near 30 | `make formal` | `dv/formal/jobs.tsv` |
+| Formal proofs of ownership and tracker uniqueness, depth stated | decided | every property of 26 jobs proved: the 9 ownership properties by one-step induction (2 cycles from a free state, `line_size_a` split in three jobs by pass kind, and `bypass_silent_a`, that a bypassed install writes no tag, back-pointer or LRU row), MSHR uniqueness with the prefetch flag and its late event by induction (abc pdr, 519 s with the atomic walker), each atomic target's one completion and, for the kinds with R, one return-slot write bounded at 17 cycles over 2 entries of 2 targets (abc bmc3, 164 s), R and B order by induction, the 24 counters by k-induction, and the write-back buffer's 8 properties over 4 entries and 2 write trackers bounded at 12 cycles, 2 of them also by induction (abc pdr); the ownership proofs take prefetch passes and installs that the bypass unit, with a free mode, minimum size and clean-fill bit, marks bypassed or low priority; the longest job, `mshr`, took 519 s at a load near 30 | `make formal` | `dv/formal/jobs.tsv` |
 | Worst setup slack, full size, slow corner, 3,125 ps | 0 ps or more | +20.3 ps (no failing endpoint), from T3 into the tag pipeline's data command queue; worst in `cf_tagpipe` +20.3 ps (version 1.2: +220.5 ps), in `cf_mshr` +172.3 ps (1.2: +95.5 ps, the arithmetic's line register), in `cf_ingress` +215.2 ps (1.2: +71.3 ps), in `cf_wbuf` +109.2 ps (1.2: +105.3 ps), in `cf_prefetch` +470.8 ps; from the input ports at least +521.8 ps (`s_axi_awatop_i` into the request queue, `inputs.rpt`) | `make synth` | |
 | Cells and area of `cf_slice`, full size | | 379,899 cells (53,347 registers), 1,011,590 um2 | `make synth` | |
 | Layout at 64 sets, setup WNS and TNS at WC | 0 ps or more | +181.1 ps, 0 ps | `make pnr` | |
@@ -437,8 +437,8 @@ cycles. This is reported, not held to the target. Seeds 1 to 4 of the two-beat s
     targets, 2 write and 2 return slots and 2 lines, is bounded at 17 cycles (abc pdr left it
     undecided after 7 minutes), and drives zero line data, so it checks counts and slots but
     not the arithmetic, which `tb_cf_mshr_atomic` checks against its own reference. The MSHR
-    uniqueness proof over the atomic walker takes 469 s to 535 s (144 s before the
-    atomics), so the default time-out of `make formal` is now 1,200 s.
+    uniqueness proof over the atomic walker took 519 s on the present RTL at a load near 30
+    (144 s before the atomics), so the default time-out of `make formal` is now 1,200 s.
   - The message model's atomic runs (`msg_atomic`, `msg_atomic_full`) have no poisoned
     lines, ECC errors, maintenance, prefetch, bypass or fast path, and do not tell the atomic
     kinds apart (`doc/protocol_models.rst`).
