@@ -159,7 +159,7 @@ unit tests, each run three times, 11 mutant rows and one formal job, and the MSH
 proof takes longer (519 s at a load near 30, against 144 s). A clean-clone
 `.ci/run` of this version was started here beside the layout's equivalence check and other
 runs, at a load average of 30 to 50, and had passed lint and its first 265 test runs with no
-failure after an hour, when it was stopped. Twelve of the atomic tests and the two tests changed
+failure after an hour, when it was stopped. Ten of the atomic tests and the two tests changed
 in this version then passed in Verilator from its build. The formal jobs were run apart on the
 final harnesses, every property passing, and the mutant table by `make mutants` on the final
 RTL. The time of a whole run on a quiet machine is not measured here. The two builds of the top-level testbench in Verilator (16 and
