@@ -288,8 +288,12 @@ checks that every control output (valid, ready, `pd_req_o`, `irq_o`, `pready` an
 
 ## Measured results
 
-Each figure below comes from the make target and test named in its row, run on the present
-RTL. The targets are those of the specification. Each release
+Each figure below comes from the make target and test named in its row. The atomic rows,
+the synthesis, layout, equivalence, gate-level and mutant rows, and the idle-hit, upstream
+and streaming rows without the prefetcher were measured on the present RTL of version 1.3.
+The other rows (capacity, the runs with the prefetcher or in dueling mode, the prefetcher and
+bypass targets, coverage) keep the figures of version 1.2, because their tests did not run to
+the end here on the present RTL. The targets are those of the specification. Each release
 target is measured with the prefetcher off and again, by the test of the same name ending in
 `_pf`, with it enabled at degree 2.
 
@@ -298,7 +302,7 @@ target is measured with the prefetcher off and again, by the test of the same na
 | Idle read hit, raw or zero line, AR handshake to first R beat | 8 cycles or less | 7, and 7 with the prefetcher | `make test` | `test_dr9_idle_hit_latency`, `test_dr9_idle_hit_latency_pf` |
 | Idle read hit, compressed line, lower half first | 11 cycles or less | 10, and 10 with the prefetcher | `make test` | `test_dr9_idle_hit_latency`, `test_dr9_idle_hit_latency_pf` |
 | Idle read hit, compressed line, upper half first | 11 cycles or less | 11, and 11 with the prefetcher | `make test` | `test_dr9_idle_hit_latency`, `test_dr9_idle_hit_latency_pf` |
-| Upstream R beats on random two-beat hits from 16 IDs, over 4,000 cycles | 90% | 92%, and 91% with the prefetcher | `make test` | `test_dr12_line_read_utilization`, `test_dr12_line_read_utilization_pf` |
+| Upstream R beats on random two-beat hits from 16 IDs, over 4,000 cycles | 90% | 93% (version 1.3), and 91% with the prefetcher | `make test` | `test_dr12_line_read_utilization`, `test_dr12_line_read_utilization_pf` |
 | Downstream R beats on streaming misses, 60-cycle memory with backpressure | 85% | 87%, and 87% with the prefetcher | `make test` | `test_dr11_streaming_miss_utilization`, `test_dr11_streaming_miss_utilization_pf` |
 | Downstream R beats on streaming misses whose every fill evicts dirty data, compressed lines of one sub-block | 85% | 87%, and 88% with the prefetcher | `make test` | `test_dr11_streaming_dirty_utilization`, `test_dr11_streaming_dirty_utilization_pf` |
 | The same with raw lines | 85% | 88%, and 88% with the prefetcher | `make test` | `test_dr11_streaming_dirty_utilization`, `test_dr11_streaming_dirty_utilization_pf` |
