@@ -243,13 +243,21 @@ Tag pipeline
 The stages of ``cf_tagpipe`` are:
 
 T0
-   Arbitration and array read addresses. The order is installs, then
-   maintenance and ECC invalidation, then ingress, then scrub. A scrub pass
-   that has waited ``Cfg.ScrubStarveLimit`` cycles (64) wins over ingress.
-   While ``cf_maint`` offers an operation, T0 grants no ingress or scrub pass,
-   even when the offer itself must wait (an ECC invalidation whose line is
-   still in the pipeline or on its way to an install). This bounds the ECC
+   Arbitration and array read addresses. The order is installs, then ECC
+   invalidations, then walk passes and ingress requests, which take turns,
+   then scrub. A scrub pass that has waited ``Cfg.ScrubStarveLimit`` cycles
+   (64) wins over ingress, and waits while ``cf_maint`` offers any operation.
+   While ``cf_maint`` offers an ECC invalidation, T0 grants no ingress or
+   scrub pass, even when the invalidation itself must wait because its line is
+   still in the pipeline or on its way to an install. This bounds the ECC
    request queue (see SECDED).
+
+   A walk pass and an ingress request share T0 so that traffic continues
+   during a walk. Ingress goes first unless the walk pass offered in the cycle
+   before was not granted, in which case the walk pass goes first. A register
+   holds that fact. Under full traffic the two therefore alternate, and on a
+   slice with no request offered a walk pass is granted in every cycle, so a
+   walk on an idle slice takes no longer than before.
 T1
    Array read of super-tags, back pointers and LRU bits.
 T2
@@ -322,10 +330,11 @@ the array macros, which have a long address setup.
   pass reads super-tags, back pointers and LRU bits exactly once.
 * The grant and the read set and enable of every array are a few gates after
   registers: the grant count, the install register, the maintenance and scrub
-  requests, and the ingress offer register with its withdrawal. No line
-  comparison and no pick among queue entries lies on this path. The ready of
-  the ingress request port depends on the count and on the other sources only,
-  never on the ingress valid.
+  requests, the walk's turn, and the ingress offer register with its
+  withdrawal. No line comparison and no pick among queue entries lies on this
+  path. The ready of the ingress request port depends on the count and on the
+  other sources only, never on the ingress valid. The ready of a walk pass and
+  of a scrub pass do depend on it.
 * Each of the four arrays (the two super-tag halves, LRU and back pointers)
   has its own copy of the offer's set, of the install register's set and of
   the read select. The copies are kept apart in synthesis, so one select drives
@@ -799,12 +808,14 @@ data like any dirty line that is not installed.
 The ECC request queue is sized to the requests that can be outstanding at
 once. A request is registered in the queue's request stage before it is written
 to an entry, to keep the region reads and the check off the entry write. The
-head of the queue is therefore offered to T0 two cycles after the first request
-is made, and from then until the queue is empty T0 grants only installs and
-maintenance passes, neither of which reads a clean line. This holds however
-long the head waits for its line (see `Tracker and hold rules`_), so only
-commands already in flight and the one pass that T0 grants in the cycle between
-can add requests:
+head of the queue is therefore ready two cycles after the first request is
+made, and from then until the queue is empty T0 grants only installs and
+maintenance passes, neither of which reads a clean line. A walk pass that T0
+did not take in the cycle before the head is ready stays offered ahead of it,
+but that pass has the turn over ingress, so no ingress pass is granted before
+it. This holds however long the head waits for its line (see `Tracker and hold
+rules`_), so only commands already in flight and the one pass that T0 grants in
+the cycle between can add requests:
 
 * up to 4 passes granted and not yet out of T3 (``MaxPasses``)
 * up to 4 entries in the data command queue (``CommandDepth``), one per pass
