@@ -151,6 +151,9 @@ module cf_tagpipe_arb
   logic ingress_ok;
   logic scrub_ok;
   logic scrub_starved;
+  logic ecc_offered;
+  logic walk_ok;
+  logic walk_turn_q;  // the walk pass offered in the cycle before was not granted
   starve_t scrub_wait_q;
 
   // ECC LINE CHECK
@@ -220,31 +223,44 @@ module cf_tagpipe_arb
   end
 
   assign install_ok = install_held_q;
-  assign maint_ok = maint_valid_i && (!maint_op.has_line || ecc_clear_q);
+  assign ecc_offered = maint_valid_i && maint_op.has_line;
+  assign walk_ok = maint_valid_i && !maint_op.has_line;
+  assign maint_ok = walk_ok || (ecc_offered && ecc_clear_q);
 
-  // Ingress and scrub also wait behind an ECC invalidation that waits for its line. Passes
-  // granted meanwhile could add ECC requests, and the request queue is sized without them.
-  assign ingress_ok = req_valid_i && !maint_valid_i;
+  // Ingress waits behind an ECC invalidation that waits for its line. Passes granted
+  // meanwhile could add ECC requests, and the request queue is sized without them. Scrub
+  // waits behind any maintenance offer.
+  assign ingress_ok = req_valid_i && !ecc_offered;
   assign scrub_ok = scrub_valid_i && !maint_valid_i;
   assign scrub_starved = scrub_wait_q >= starve_t'(Cfg.ScrubStarveLimit);
 
   // The ingress offer arrives last in the cycle, so it only steers the final choice, and
-  // its ready does not look at it.
+  // its ready does not look at it. A walk pass takes its turn only after waiting a cycle,
+  // so walks and traffic alternate under load.
   logic other_take;
   op_t  other_op;
   logic req_take;
 
-  assign other_take = install_ok || maint_ok || (scrub_ok && scrub_starved);
+  assign other_take = install_ok || (ecc_offered && ecc_clear_q) || (walk_ok && walk_turn_q) ||
+      (scrub_ok && scrub_starved);
   assign other_op = install_ok ? install_op : (maint_ok ? maint_op : scrub_op);
 
   assign install_take = can_accept_i && install_ok;
-  assign maint_ready_o = can_accept_i && !install_ok && maint_ok;
-  assign req_ready_o = can_accept_i && !other_take && !maint_valid_i;
+  assign req_ready_o = can_accept_i && !other_take && !ecc_offered;
   assign req_take = req_ready_o && ingress_ok;
+  assign maint_ready_o = can_accept_i && !install_ok && maint_ok && !req_take;
   assign scrub_ready_o = can_accept_i && scrub_ok && !install_ok && !maint_ok &&
       (scrub_starved || !ingress_ok);
   assign accept_op_o = req_take ? ingress_op : other_op;
-  assign accept_o = can_accept_i && (other_take || ingress_ok || scrub_ok);
+  assign accept_o = can_accept_i && (install_ok || maint_ok || ingress_ok || scrub_ok);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walk_turn_q <= 1'b0;
+    end else begin
+      walk_turn_q <= walk_ok && !maint_ready_o;
+    end
+  end
 
   // Ingress holds the line of a waiting ECC invalidation from its second offered cycle, so
   // that no full write of the line leaves for the compressor after the check window opens.
@@ -265,7 +281,8 @@ module cf_tagpipe_arb
   always_comb begin
     for (int unsigned copy = 0; copy < ReadCopies; copy++) begin
       logic other_copy;
-      other_copy = install_copy_held_q[copy] || maint_ok || (scrub_ok && scrub_starved);
+      other_copy = install_copy_held_q[copy] || (ecc_offered && ecc_clear_q) ||
+          (walk_ok && walk_turn_q) || (scrub_ok && scrub_starved);
       read_o[copy] = can_accept_i && (install_copy_held_q[copy] || maint_ok || ingress_ok
           || scrub_ok);
       if (!other_copy && ingress_ok) begin
@@ -313,6 +330,19 @@ module cf_tagpipe_arb
         && (!install_held_q || install_copy_set_q[copy]
             == install_q.laddr[LineIndexWidth+:SetWidth]));
   end
+
+  // No ingress request is granted while an ECC invalidation is offered, and a walk pass
+  // that waited a cycle goes next.
+  ecc_holds_ingress_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ecc_offered |-> !req_take);
+
+  walk_turn_taken_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      walk_turn_q && walk_ok && can_accept_i && !install_ok |-> maint_ready_o);
+
+  walk_idle_taken_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      walk_ok && can_accept_i && !install_ok && !req_valid_i |-> maint_ready_o);
 
   ecc_line_free_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
