@@ -429,9 +429,11 @@ module cf_maint
   region_mask_t target;
   region_mask_t going_down;
   region_mask_t going_up;
+  region_mask_t ack;
 
-  // Region 0 always stays on.
+  // Region 0 always stays on, whatever its acknowledge does.
   assign target = ctrl_i.power_down & ~region_mask_t'(1);
+  assign ack = pd_ack_i & ~region_mask_t'(1);
   assign going_down = target & ~off_q;
   assign going_up = ~target & off_q;
   assign evict_request = power_state_q == PowerEvict;
@@ -463,7 +465,7 @@ module cf_maint
           end
         end
         PowerWake: begin
-          if ((pd_ack_i & up_q) == '0) begin
+          if ((ack & up_q) == '0) begin
             off_q   <= off_q & ~up_q;
             alloc_q <= alloc_q | up_q;
             if (down_q != '0) begin
@@ -486,8 +488,8 @@ module cf_maint
           end
         end
         PowerRequest: begin
-          pd_req_q <= pd_req_q | (down_q & ~pd_ack_i);
-          if ((pd_req_q & pd_ack_i & down_q) == down_q) begin
+          pd_req_q <= pd_req_q | (down_q & ~ack);
+          if ((pd_req_q & ack & down_q) == down_q) begin
             off_q <= off_q | down_q;
             power_done_o <= 1'b1;
             power_state_q <= PowerIdle;
@@ -501,11 +503,11 @@ module cf_maint
   // A reset of the slice alone lowers the requests while the switches may still be off, so
   // a region is neither allocated nor clocked until its acknowledge has fallen. For the same
   // reason a request is raised only once the acknowledge of the region is low.
-  assign region_alloc_o = alloc_q & ~pd_ack_i;
-  assign region_off_o = off_q | pd_ack_i;
+  assign region_alloc_o = alloc_q & ~ack;
+  assign region_off_o = off_q | ack;
   assign pd_req_o = pd_req_q;
-  assign power_busy_o = power_state_q != PowerIdle;
-  assign regions_off_o = pd_req_q & pd_ack_i;
+  assign power_busy_o = !power_idle || target != off_q;
+  assign regions_off_o = pd_req_q & ack;
 
   // SCRUBBER
   logic [ScrubIntervalWidth-1:0] scrub_timer_q;
@@ -597,7 +599,7 @@ module cf_maint
   assert property (@(posedge clk_i) disable iff (!rst_ni) (pd_req_q & ~$past(
       pd_req_q
   ) & $past(
-      pd_ack_i
+      ack
   )) == '0);
 `endif
 
