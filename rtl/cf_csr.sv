@@ -457,6 +457,10 @@ module cf_csr
 
   assign counter_word = read_word_q - RegCounter;
 
+  // Busy also while a GO is held
+  logic maint_busy;
+  assign maint_busy = status_i.maint_busy || maint_go_q;
+
   // The range check above the index uses the full word.
   logic unused_counter_word;
   assign unused_counter_word = ^counter_word[WordAddrWidth-1:CounterIndexWidth];
@@ -476,7 +480,7 @@ module cf_csr
       RegId: read_data = IdValue;
       RegVersion: read_data = VersionValue;
       RegCtrl: read_data[0] = scrub_enable_q;
-      RegStatus: read_data[2:0] = {status_i.power_busy, status_i.maint_busy, status_i.init_done};
+      RegStatus: read_data[2:0] = {status_i.power_busy, maint_busy, status_i.init_done};
       RegWbHigh: read_data[WbufMarkWidth-1:0] = wbuf_high_q;
       RegWbLow: read_data[WbufMarkWidth-1:0] = wbuf_low_q;
       RegWbAge: read_data[AgeWidth-1:0] = wbuf_age_q;
@@ -485,13 +489,13 @@ module cf_csr
         read_data[1:0] = maint_op_q;
         read_data[5:4] = maint_scope_q;
         read_data[9:8] = maint_part_q;
-        read_data[31]  = status_i.maint_busy || maint_go_q;
+        read_data[31]  = maint_busy;
       end
       RegMaintStartLo: read_data = maint_start_q[31:0];
       RegMaintStartHi: read_data = maint_start_q[63:32];
       RegMaintEndLo: read_data = maint_end_q[31:0];
       RegMaintEndHi: read_data = maint_end_q[63:32];
-      RegMaintStatus: read_data[1:0] = {maint_done_q, status_i.maint_busy || maint_go_q};
+      RegMaintStatus: read_data[1:0] = {maint_done_q, maint_busy};
       RegPowerCtrl: read_data[3:0] = power_down_q;
       RegPowerStatus: read_data[4:0] = {status_i.power_busy, status_i.regions_off};
       RegIrqStatus: read_data[IrqBits-1:0] = irq_status_q;
