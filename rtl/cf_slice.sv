@@ -459,6 +459,7 @@ module cf_slice
       .maint_valid_i          (maint_op_valid),
       .maint_ready_o          (maint_op_ready),
       .maint_i                (maint_op),
+      .ecc_pending_i          (ecc_inv_valid),
       .scrub_valid_i          (scrub_valid),
       .scrub_ready_o          (scrub_ready),
       .scrub_i                (scrub_op),

@@ -43,6 +43,7 @@ module cf_tagpipe
     input  logic      maint_valid_i,
     output logic      maint_ready_o,
     input  maint_op_t maint_i,
+    input  logic      ecc_pending_i,  // the ECC request queue holds a request
 
     input  logic      scrub_valid_i,
     output logic      scrub_ready_o,
@@ -262,6 +263,7 @@ module cf_tagpipe
       .maint_valid_i    (maint_valid_i),
       .maint_ready_o    (maint_ready_o),
       .maint_i          (maint_i),
+      .ecc_pending_i    (ecc_pending_i),
       .scrub_valid_i    (scrub_valid_i),
       .scrub_ready_o    (scrub_ready_o),
       .scrub_i          (scrub_i),

@@ -38,6 +38,7 @@ module cf_tagpipe_arb
     input  logic      maint_valid_i,
     output logic      maint_ready_o,
     input  maint_op_t maint_i,
+    input  logic      ecc_pending_i,  // the ECC request queue holds a request
 
     input  logic      scrub_valid_i,
     output logic      scrub_ready_o,
@@ -153,7 +154,8 @@ module cf_tagpipe_arb
   logic scrub_starved;
   logic ecc_offered;
   logic walk_ok;
-  logic walk_turn_q;  // the walk pass offered in the cycle before was not granted
+  logic ingress_held;
+  logic walk_turn_q;  // a walk pass waits behind a granted ingress request
   starve_t scrub_wait_q;
 
   // ECC LINE CHECK
@@ -227,16 +229,17 @@ module cf_tagpipe_arb
   assign walk_ok = maint_valid_i && !maint_op.has_line;
   assign maint_ok = walk_ok || (ecc_offered && ecc_clear_q);
 
-  // Ingress waits behind an ECC invalidation that waits for its line. Passes granted
-  // meanwhile could add ECC requests, and the request queue is sized without them. Scrub
-  // waits behind any maintenance offer.
-  assign ingress_ok = req_valid_i && !ecc_offered;
+  // Ingress waits while ECC requests are queued, also behind a walk pass that was offered
+  // before them and still waits. Passes granted meanwhile could add ECC requests, and the
+  // request queue is sized without them. Scrub waits behind any maintenance offer.
+  assign ingress_held = ecc_offered || ecc_pending_i;
+  assign ingress_ok = req_valid_i && !ingress_held;
   assign scrub_ok = scrub_valid_i && !maint_valid_i;
   assign scrub_starved = scrub_wait_q >= starve_t'(Cfg.ScrubStarveLimit);
 
   // The ingress offer arrives last in the cycle, so it only steers the final choice, and
-  // its ready does not look at it. A walk pass takes its turn only after waiting a cycle,
-  // so walks and traffic alternate under load.
+  // its ready does not look at it. The turn moves only on a grant of either side, so
+  // walks and traffic alternate also while the pipeline is full.
   logic other_take;
   op_t  other_op;
   logic req_take;
@@ -246,7 +249,7 @@ module cf_tagpipe_arb
   assign other_op = install_ok ? install_op : (maint_ok ? maint_op : scrub_op);
 
   assign install_take = can_accept_i && install_ok;
-  assign req_ready_o = can_accept_i && !other_take && !ecc_offered;
+  assign req_ready_o = can_accept_i && !other_take && !ingress_held;
   assign req_take = req_ready_o && ingress_ok;
   assign maint_ready_o = can_accept_i && !install_ok && maint_ok && !req_take;
   assign scrub_ready_o = can_accept_i && scrub_ok && !install_ok && !maint_ok &&
@@ -257,8 +260,10 @@ module cf_tagpipe_arb
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       walk_turn_q <= 1'b0;
-    end else begin
-      walk_turn_q <= walk_ok && !maint_ready_o;
+    end else if (walk_ok && maint_ready_o) begin
+      walk_turn_q <= 1'b0;
+    end else if (walk_ok && req_take) begin
+      walk_turn_q <= 1'b1;
     end
   end
 
@@ -331,10 +336,14 @@ module cf_tagpipe_arb
             == install_q.laddr[LineIndexWidth+:SetWidth]));
   end
 
-  // No ingress request is granted while an ECC invalidation is offered, and a walk pass
-  // that waited a cycle goes next.
+  // No ingress request is granted while ECC requests wait, and a walk pass that waited
+  // behind an ingress grant goes next.
   ecc_holds_ingress_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ecc_offered |-> !req_take);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ingress_held |-> !req_take);
+
+  walk_after_ingress_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      walk_ok && req_take |=> walk_turn_q || !walk_ok);
 
   walk_turn_taken_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -94,6 +94,7 @@ module tb_cf_tagpipe_pf;
       .maint_valid_i          (1'b0),
       .maint_ready_o          (maint_ready),
       .maint_i                ('0),
+      .ecc_pending_i          (1'b0),
       .scrub_valid_i          (1'b0),
       .scrub_ready_o          (scrub_ready),
       .scrub_i                ('0),
