@@ -121,6 +121,23 @@ module cf_ingress
   localparam int unsigned EntryWidth = index_width(QueueDepth);
   localparam int unsigned RslotWidth = index_width(Cfg.ReturnSlots);
   localparam int unsigned IllegalCountWidth = 8;
+  localparam int unsigned CountedWidth = QueueDepth > Cfg.ReturnSlots ? QueueDepth : Cfg.ReturnSlots;
+
+  // At least two bits set, reduced as a tree of pairs. The form x & (x - 1) was once built
+  // as a borrow chain across the 64 return slots, which made the readies miss the clock.
+  function automatic logic two_set(input logic [CountedWidth-1:0] bits);
+    logic [CountedWidth-1:0] any;
+    logic [CountedWidth-1:0] two;
+    any = bits;
+    two = '0;
+    for (int unsigned span = 1; span < CountedWidth; span = span * 2) begin
+      for (int unsigned low = 0; low + span < CountedWidth; low = low + 2 * span) begin
+        two[low] = two[low] | two[low+span] | (any[low] & any[low+span]);
+        any[low] = any[low] | any[low+span];
+      end
+    end
+    return two[0];
+  endfunction
 
   typedef logic [LineAddrWidth-1:0] laddr_t;
 
@@ -240,9 +257,9 @@ module cf_ingress
   // in one cycle when two entries are free. Return slots are shared the same way, the
   // lowest to an atomic and the highest to a read.
   assign queue_one_free = |queue_free;
-  assign queue_two_free = (queue_free & (queue_free - 1'b1)) != '0;
+  assign queue_two_free = two_set(CountedWidth'(queue_free));
   assign rslot_one_free = |rslot_free;
-  assign rslot_two_free = (rslot_free & (rslot_free - 1'b1)) != '0;
+  assign rslot_two_free = two_set(CountedWidth'(rslot_free));
 
   always_comb begin
     write_entry = '0;
