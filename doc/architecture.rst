@@ -247,17 +247,19 @@ T0
    invalidations, then walk passes and ingress requests, which take turns,
    then scrub. A scrub pass that has waited ``Cfg.ScrubStarveLimit`` cycles
    (64) wins over ingress, and waits while ``cf_maint`` offers any operation.
-   While ``cf_maint`` offers an ECC invalidation, T0 grants no ingress or
-   scrub pass, even when the invalidation itself must wait because its line is
-   still in the pipeline or on its way to an install. This bounds the ECC
-   request queue (see SECDED).
+   While the ECC request queue holds a request, T0 grants no ingress pass,
+   even when the invalidation must wait because its line is still in the
+   pipeline or on its way to an install, or because a walk pass offered before
+   it has not yet been granted. This bounds the ECC request queue (see SECDED).
 
    A walk pass and an ingress request share T0 so that traffic continues
-   during a walk. Ingress goes first unless the walk pass offered in the cycle
-   before was not granted, in which case the walk pass goes first. A register
-   holds that fact. Under full traffic the two therefore alternate, and on a
-   slice with no request offered a walk pass is granted in every cycle, so a
-   walk on an idle slice takes no longer than before.
+   during a walk. A turn register decides between them. It passes to the walk
+   when an ingress request is granted while a walk pass waits, and back to
+   ingress when a walk pass is granted. Cycles with no grant, an install or an
+   ECC invalidation leave it as it is, so a full pipeline or a run of installs
+   does not hand every grant to one side. Under traffic the two alternate, and
+   on a slice with no request offered a walk pass is granted in every cycle, so
+   a walk on an idle slice takes no longer than before.
 T1
    Array read of super-tags, back pointers and LRU bits.
 T2
@@ -810,12 +812,12 @@ once. A request is registered in the queue's request stage before it is written
 to an entry, to keep the region reads and the check off the entry write. The
 head of the queue is therefore ready two cycles after the first request is
 made, and from then until the queue is empty T0 grants only installs and
-maintenance passes, neither of which reads a clean line. A walk pass that T0
-did not take in the cycle before the head is ready stays offered ahead of it,
-but that pass has the turn over ingress, so no ingress pass is granted before
-it. This holds however long the head waits for its line (see `Tracker and hold
-rules`_), so only commands already in flight and the one pass that T0 grants in
-the cycle between can add requests:
+maintenance passes, neither of which reads a clean line. A walk pass offered
+before the head became ready stays offered ahead of it until it is granted,
+and ingress is held from the queue's valid, not from the offer. This holds
+however long the head waits for its line (see `Tracker and hold rules`_), so
+only commands already in flight and the one pass that T0 grants in the cycle
+between can add requests:
 
 * up to 4 passes granted and not yet out of T3 (``MaxPasses``)
 * up to 4 entries in the data command queue (``CommandDepth``), one per pass
