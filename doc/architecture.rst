@@ -1668,11 +1668,11 @@ quota when occupancy(p) - s + n > quota(p). At quota:
 
 * free slots other than the line's own old slots are not used
 * per-region victims are chosen only among lines of partition p
-* a super-block victim is allowed only when every valid line in it belongs to
-  partition p.
+* the super-block victim is the cold group's member that frees the most
+  sub-blocks among those whose valid lines all belong to partition p. If the
+  cold group has none, the line is not installed.
 
-If no such victim exists the line is not installed. Occupancy never grows at
-quota, because each victim frees at least one slot in each region it stands
+Occupancy never grows at quota, because each victim frees at least one slot in each region it stands
 for. A quota written below the current occupancy evicts nothing, and the
 partition only stops growing. A pass uses the quota and occupancy that it sees in its last cycle in T2.
 

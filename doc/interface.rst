@@ -710,13 +710,17 @@ Requests to the same line take effect in the order the slice accepts them.
        reads return OKAY data.
    * - single-bit ECC error
      - Corrected. The response is OKAY and the error is counted.
-   * - maintenance by address or range against traffic on its line
+   * - maintenance by address, or by a range that goes by line, against
+       traffic on its line
      - The operation is ordered with the line's requests at ingress. It covers
        every write whose B was received before the write that set GO.
        Requests accepted while the operation runs may fall on either side,
        and the order is free.
-   * - partition or whole-slice maintenance against traffic
-     - The same coverage as above. Traffic continues during the walk.
+   * - partition, whole-slice or walked range maintenance against traffic
+     - The same coverage as above. Traffic continues during the walk, whose
+       passes take turns with requests at the tag pipeline. A read accepted
+       before the GO of an invalidate that goes by walk may return the line
+       with or without the dirty data that the invalidate discards.
    * - region power-down under traffic
      - Every request completes with correct data and its usual response. Only
        latency and hit rate change. While a region is off, lines that need
@@ -826,7 +830,8 @@ synchronized acknowledge has fallen, and its RAM contents are lost.
 relative to ``clk_i``, because each bit passes a two-flop synchronizer, and the
 slice sees a change two or three cycles later. The acknowledge must change only
 in answer to its request and hold until the next change of the request. There
-is no time-out. ``pd_req_o[0]`` is always 0 and ``pd_ack_i[0]`` is ignored.
+is no time-out. ``pd_req_o[0]`` is always 0, and ``pd_ack_i[0]`` is ignored and
+may hold or change to any value.
 
 A reset of the slice alone lowers every request while a switch may still be
 off. A region whose synchronized acknowledge is still high after the reset
@@ -1057,9 +1062,13 @@ Control, status and the write-back buffer
 ``STATUS.INIT_DONE`` rises when the reset initialization ends. The busy bits
 repeat ``MAINT_STATUS.BUSY`` and ``POWER_STATUS.BUSY``.
 
-The write-back buffer starts draining when its count of unissued entries
-reaches ``WB_HIGH`` and stops at or below ``WB_LOW``. A ``WB_HIGH`` above 16 is
-never reached. ``WB_AGE`` bounds how long an entry waits after its allocation.
+The write-back buffer issues its entries oldest first while it drains. It
+drains while the downstream read queue is empty, while fewer than eight entries
+are free, while a pass waits for entries or maintenance or a power-down waits on
+it, and from the cycle in which its count of unissued entries reaches
+``WB_HIGH`` until the count is at or below ``WB_LOW``. An entry that a miss
+waits on, or one ``WB_AGE`` cycles old, is issued at once. A ``WB_HIGH`` above
+16 is never reached.
 
 Scrubbing runs when ``CTRL.SCRUB_ENABLE`` is 1 and ``SCRUB_INTERVAL`` is not 0.
 One slot row (one slot of every powered region of one set) is checked per
@@ -1154,7 +1163,9 @@ Region power
 ``POWER_CTRL.DOWN`` is the requested state. A change starts a sequence that
 powers up the released regions and then powers down the new ones, and
 ``POWER_STATUS.BUSY`` is 1 until it ends. A write while BUSY is 1 is taken when
-the sequence ends. Each ended sequence sets ``IRQ_STATUS.POWER_DONE``.
+the sequence ends. ``POWER_STATUS.BUSY`` is 1 from a ``POWER_CTRL`` write that
+changes DOWN until the state it asks for is reached, also while the write waits
+for initialization or for the running sequence to end. Each ended sequence sets ``IRQ_STATUS.POWER_DONE``.
 ``POWER_STATUS.OFF[r]`` is 1 while ``pd_req_o[r]`` and the synchronized
 ``pd_ack_i[r]`` are both high.
 
@@ -1392,7 +1403,10 @@ Every counter is 32 bits, wraps and is read-only. A write of 1 to
 cycle. Illegal requests count only in ``CNT_ILLEGAL``.
 
 An event reaches its counter one cycle after its pulse, so a read returns the
-events of every cycle up to two cycles before the read. The clear also drops
+events of every cycle up to two cycles before the read. The pulse of
+``CNT_DOWN_WRITE_ERROR`` is the cycle after the B handshake, that of
+``CNT_DOWN_READ_ERROR`` the cycle after the last R beat, and that of
+``CNT_FILL`` the second cycle after it. The clear also drops
 the events of the cycle before the clearing write: they are not in the value
 read before the clear, and the counters read 0 in the cycle after it. Counting
 starts again with the events of that cycle.
@@ -1420,7 +1434,7 @@ starts again with the events of that cycle.
      - writes that find their line absent and no MSHR entry at T3
    * - 0x110
      - ``CNT_FILL``
-     - downstream reads issued (AR handshakes)
+     - downstream reads, counted at their last R beat
    * - 0x114
      - ``CNT_EVICTION``
      - valid lines removed to make room (victim lines and the lines of victim
@@ -1428,7 +1442,8 @@ starts again with the events of that cycle.
        invalidation
    * - 0x118
      - ``CNT_WRITE_BACK``
-     - downstream writes issued (AW handshakes)
+     - downstream writes, counted when the buffer hands the line to the
+       downstream master
    * - 0x11C
      - ``CNT_FORWARD``
      - MSHR entries sourced from the write-back buffer
