@@ -718,9 +718,12 @@ Requests to the same line take effect in the order the slice accepts them.
        and the order is free.
    * - partition, whole-slice or walked range maintenance against traffic
      - The same coverage as above. Traffic continues during the walk, whose
-       passes take turns with requests at the tag pipeline. A read accepted
-       before the GO of an invalidate that goes by walk may return the line
-       with or without the dirty data that the invalidate discards.
+       passes take turns with requests at the tag pipeline. During an
+       invalidate that goes by walk, partial writes and atomics wait in
+       ingress until the walk's last pass, so they take effect after it, and
+       once they fill the request queue further requests wait as well. A read
+       accepted before the GO of an invalidate that goes by walk may return
+       the line with or without the dirty data that the invalidate discards.
    * - region power-down under traffic
      - Every request completes with correct data and its usual response. Only
        latency and hit rate change. While a region is off, lines that need
