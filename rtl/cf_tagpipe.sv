@@ -51,6 +51,7 @@ module cf_tagpipe
 
     output logic maint_done_o,
 
+    output logic                                        write_busy_o,   // a write pass in T1 to T3
     output logic [     TpStages-1:0]                    busy_valid_o,
     output logic [     TpStages-1:0][LineAddrWidth-1:0] busy_laddr_o,
     output logic                                        grant_valid_o,  // T0 may grant this line
@@ -301,7 +302,8 @@ module cf_tagpipe
       .t3_valid_o  (t3_valid),
       .t3_op_o     (t3_op),
       .busy_valid_o(busy_valid),
-      .busy_laddr_o(busy_laddr)
+      .busy_laddr_o(busy_laddr),
+      .write_busy_o(write_busy_o)
   );
 
   assign busy_valid_o = busy_valid;

@@ -24,7 +24,8 @@ module cf_tagpipe_flow
     output op_t         t3_op_o,
 
     output logic [TpStages-1:0]                    busy_valid_o,
-    output logic [TpStages-1:0][LineAddrWidth-1:0] busy_laddr_o
+    output logic [TpStages-1:0][LineAddrWidth-1:0] busy_laddr_o,
+    output logic                                   write_busy_o   // a write pass in T1 to T3
 );
 
   localparam int unsigned PassWidth = $clog2(MaxPasses + 1);
@@ -207,6 +208,16 @@ module cf_tagpipe_flow
     for (int unsigned entry = 0; entry < HoldDepth; entry++) begin
       busy_valid_o[4+entry] = held_q > hold_count_t'(entry) && hold_op_q[entry].has_line;
       busy_laddr_o[4+entry] = hold_busy_laddr_q[entry];
+    end
+  end
+
+  always_comb begin
+    write_busy_o = (t1_valid_q && t1_op_q.kind == TpWrite) ||
+        (t2_valid_q && t2_op_q.kind == TpWrite) || (t3_valid_q && t3_op_q.kind == TpWrite);
+    for (int unsigned entry = 0; entry < HoldDepth; entry++) begin
+      if (held_q > hold_count_t'(entry) && hold_op_q[entry].kind == TpWrite) begin
+        write_busy_o = 1'b1;
+      end
     end
   end
 
