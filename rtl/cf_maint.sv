@@ -31,6 +31,8 @@ module cf_maint
     input  logic      scrub_done_i,
 
     input logic tp_done_i,
+    input logic tp_write_busy_i,  // a write pass in T1 to T3 or holding
+    output logic merge_hold_o,  // ingress offers no partial write or atomic
 
     input  logic      ecc_inv_valid_i,
     output logic      ecc_inv_ready_o,
@@ -73,6 +75,7 @@ module cf_maint
 
   typedef enum logic [2:0] {
     WalkIdle,
+    WalkSettle,     // write passes granted before the hold leave T3
     WalkMshrDrain,  // MSHRs present at the start install
     WalkCompDrain,  // then the compressor entries present then
     WalkIssue,
@@ -173,6 +176,9 @@ module cf_maint
   logic [Cfg.WbufEntries-1:0] wbuf_wait_q;
   logic [Cfg.WbufTrackers-1:0] tracker_wait_q;
   logic [PendingWidth-1:0] pending_q;
+  logic merge_hold_q;
+  logic [1:0] settle_q;
+  logic write_busy_q;
   logic maint_start;
   logic evict_start;
   logic by_address;
@@ -212,7 +218,42 @@ module cf_maint
   end
 
   assign walk_issue = walk_state_q == WalkIssue;
-  assign walk_last = by_line ? line_q == last_q : &walk_q;
+  assign walk_last  = by_line ? line_q == last_q : &walk_q;
+
+  // INVALIDATE HOLD
+  // An invalidate walk drops dirty lines unwritten, so no partial write or atomic may read a
+  // line into an MSHR entry before its pass and install it after. Ingress holds them from
+  // the cycle after the GO until the last pass has left T3. One that was granted before may
+  // still be in the pipeline, so the MSHR snapshot waits until no write pass is left there,
+  // seen two cycles after the hold began.
+  localparam logic [1:0] SettleCycles = 2'd2;
+
+  logic walk_scope;
+
+  assign walk_scope = ctrl_i.maint_scope == ScopePartition || ctrl_i.maint_scope == ScopeAll ||
+      (ctrl_i.maint_scope == ScopeRange && range_large);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      merge_hold_q <= 1'b0;
+      settle_q <= '0;
+      write_busy_q <= 1'b0;
+    end else begin
+      write_busy_q <= tp_write_busy_i;
+      if (walk_state_q != WalkSettle) begin
+        settle_q <= '0;
+      end else if (settle_q != SettleCycles) begin
+        settle_q <= settle_q + 1'b1;
+      end
+      if (maint_start) begin
+        merge_hold_q <= walk_scope && ctrl_i.maint_op == MaintInvalidate;
+      end else if (walk_state_q == WalkPasses && pending_q == '0) begin
+        merge_hold_q <= 1'b0;
+      end
+    end
+  end
+
+  assign merge_hold_o = merge_hold_q;
 
   // by-line operations go through the ingress hold
   assign req_valid_o = walk_issue && by_line;
@@ -353,9 +394,10 @@ module cf_maint
             range_walk_q <= ctrl_i.maint_scope == ScopeRange && range_large;
             walk_q <= '0;
             mshr_wait_q <= mshr_busy_i;
-            if (ctrl_i.maint_scope == ScopeAddress ||
-                (ctrl_i.maint_scope == ScopeRange && !range_large)) begin
+            if (!walk_scope) begin
               walk_state_q <= range_empty ? WalkPasses : WalkIssue;
+            end else if (ctrl_i.maint_op == MaintInvalidate) begin
+              walk_state_q <= WalkSettle;
             end else begin
               walk_state_q <= WalkMshrDrain;
             end
@@ -368,6 +410,10 @@ module cf_maint
             mshr_wait_q <= mshr_busy_i;
             walk_state_q <= WalkMshrDrain;
           end
+        end
+        WalkSettle: begin
+          mshr_wait_q <= mshr_busy_i;
+          if (settle_q == SettleCycles && !write_busy_q) walk_state_q <= WalkMshrDrain;
         end
         WalkMshrDrain: begin
           mshr_wait_q <= mshr_wait_q & mshr_busy_i;
@@ -585,6 +631,13 @@ module cf_maint
 
   scrub_done_once_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) scrub_done_i |-> scrub_busy_q);
+
+  settle_under_hold_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) walk_state_q == WalkSettle |-> merge_hold_q);
+
+  hold_in_walk_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      merge_hold_q |-> walk_state_q != WalkIdle && job_q == JobMaint && op_q == MaintInvalidate);
 
   pending_range_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) tp_done_q |-> pending_q != '0);
