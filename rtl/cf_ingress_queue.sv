@@ -49,6 +49,8 @@ module cf_ingress_queue
     input logic [Cfg.CompEntries-1:0]                    comp_busy_valid_i,
     input logic [Cfg.CompEntries-1:0][LineAddrWidth-1:0] comp_busy_laddr_i,
 
+    input logic merge_hold_i,  // no partial write or atomic
+
     input logic [MshrViews-1:0]                    mshr_valid_i,
     input logic [MshrViews-1:0][LineAddrWidth-1:0] mshr_laddr_i,
     input logic [MshrViews-1:0]                    mshr_closing_i,
@@ -236,7 +238,8 @@ module cf_ingress_queue
       logic maint;
       maint = kind_q[entry] == EntryMaint;
       route_comp[entry] = kind_q[entry] == EntryWrite && full_q[entry] && !mshr_hit[entry];
-      held = maint ? mshr_hit[entry] : mshr_closing[entry] || mshr_full[entry];
+      held = maint ? mshr_hit[entry] : mshr_closing[entry] || mshr_full[entry] ||
+          (merge_hold_i && kind_q[entry] == EntryWrite && !route_comp[entry]);
       ready[entry] = valid_q[entry] && !sent_q[entry] && done_q[entry] && older_q[entry] == '0
           && (line_prefetch_q[entry] & offer_select_valid) == '0 && !line_busy[entry] && !held;
       eligible[entry] = ready[entry] && !(offer_valid_q && offer_select_q[entry])

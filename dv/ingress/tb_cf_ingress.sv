@@ -407,6 +407,7 @@ module tb_cf_ingress;
       .maint_req_valid_i    (maint_valid),
       .maint_req_ready_o    (maint_ready),
       .maint_req_i          (maint_req),
+      .merge_hold_i         (1'b0),
       .pf_valid_i           (pf_valid),
       .pf_ready_o           (pf_ready),
       .pf_i                 (pf_req),
