@@ -219,6 +219,8 @@ module cf_slice
   logic scrub_ready;
   scrub_op_t scrub_op;
   logic tp_maint_done;
+  logic tp_write_busy;  // a write pass in T1 to T3 or holding
+  logic merge_hold;  // ingress offers no partial write or atomic
   logic ecc_inv_valid;
   logic scrub_done;
   logic ecc_inv_ready;
@@ -420,6 +422,7 @@ module cf_slice
       .maint_req_valid_i    (maint_req_valid),
       .maint_req_ready_o    (maint_req_ready),
       .maint_req_i          (maint_req),
+      .merge_hold_i         (merge_hold),
       .pf_valid_i           (pf_req_valid),
       .pf_ready_o           (pf_req_ready),
       .pf_i                 (pf_req),
@@ -464,6 +467,7 @@ module cf_slice
       .scrub_ready_o          (scrub_ready),
       .scrub_i                (scrub_op),
       .maint_done_o           (tp_maint_done),
+      .write_busy_o           (tp_write_busy),
       .busy_valid_o           (tp_busy_valid),
       .busy_laddr_o           (tp_busy_laddr),
       .grant_valid_o          (tp_grant_valid),
@@ -838,6 +842,8 @@ module cf_slice
       .scrub_o             (scrub_op),
       .scrub_done_i        (scrub_done),
       .tp_done_i           (tp_maint_done),
+      .tp_write_busy_i     (tp_write_busy),
+      .merge_hold_o        (merge_hold),
       .ecc_inv_valid_i     (ecc_inv_valid),
       .ecc_inv_ready_o     (ecc_inv_ready),
       .ecc_inv_i           (ecc_inv),
