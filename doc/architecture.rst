@@ -1569,16 +1569,20 @@ partition.
 Walk passes take turns with requests at T0, so traffic goes on during a walk.
 An invalidate discards dirty data, so no line may be installed after its walk
 pass from an old copy that an MSHR entry read from the cache before the pass.
-Such copies come only from partial writes and atomics that hit their line. While
-an invalidate goes by walk, from the cycle after its GO until the walk's last
-pass has left T3, ingress therefore offers no partial write and no atomic. Full
-writes that go to the compressor carry no old bytes and go on as usual. A
-partial-write pass granted before the hold began may still be in the pipeline,
-so such a walk first waits until no write pass is left in T1 to T3 or the
-holding queue, and takes its snapshot of the MSHR entries only then. Clean,
-clean-and-invalidate and region eviction walks write a dirty line back before
-they drop it, so an install from an older copy after the pass leaves a correct
-result, and they hold nothing.
+Such copies come only from partial writes and atomics that hit their line.
+While an invalidate goes by walk, ``cf_maint`` therefore holds every write that
+would go through an MSHR entry (partial writes, atomics and full writes that
+join an entry) in ingress, from the cycle after the walk starts until its last
+pass has left T3. The hold is a register, and ingress leaves held entries out
+of the pick for the offer register and lets no held offer stay. The offer
+register of the first hold cycle was picked without it, so T0 can still grant
+one such write in that cycle. The walk therefore samples, from the second cycle
+of the hold on, whether a write pass (kind write, which the hold stops) is in
+T1 to T3 or the holding queue, waits until none is, and takes its snapshot of
+the MSHR entries only then. Full writes that go to the compressor carry no old
+bytes and go on as usual. Clean, clean-and-invalidate and region eviction walks
+write a dirty line back before they act on it, so an install from an older copy
+after the pass leaves a correct result, and they hold nothing.
 
 Completion is reported only when every write-back buffer entry within the
 operation's scope that existed when its last pass left T3 has received its B.

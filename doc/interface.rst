@@ -718,10 +718,12 @@ Requests to the same line take effect in the order the slice accepts them.
        and the order is free.
    * - partition, whole-slice or walked range maintenance against traffic
      - The same coverage as above. Traffic continues during the walk, whose
-       passes take turns with requests at the tag pipeline. During an
-       invalidate that goes by walk, partial writes and atomics wait in
-       ingress until the walk's last pass, so they take effect after it, and
-       once they fill the request queue further requests wait as well. A read
+       passes take turns with requests at the tag pipeline. While an
+       invalidate that goes by walk runs, partial writes, atomics and full
+       writes to a line with an MSHR entry wait in ingress until the walk's
+       last pass, so they take effect after it. Requests behind them wait as
+       well: those of the same line, the responses of the same ID, and every
+       AW once the 32 write data slots or the request queue are full. A read
        accepted before the GO of an invalidate that goes by walk may return
        the line with or without the dirty data that the invalidate discards.
    * - region power-down under traffic
@@ -763,7 +765,9 @@ following for the lines in its scope:
   later write changed the line or a write-back got an error response. DONE is
   reported after such an error as well, and ``WB_ERROR`` tells it apart.
 * After an invalidate, every line that was cached before GO has been dropped
-  unless a later request brought it back, and its dirty data was discarded.
+  unless a later request brought it back, and its dirty data was discarded. A
+  dirty line that traffic evicted before the operation reached it was written
+  back as usual.
 * After a clean-and-invalidate, both hold, and dirty data was written back
   first.
 
