@@ -211,18 +211,43 @@ module cf_tagpipe_flow
     end
   end
 
+  // WRITE PASSES
+  // One bit per pass in flight, oldest first, set for a write pass. The bits are kept apart
+  // from the pass registers so that the T3 kind, which starts the leave into the write-back
+  // buffer, gains no load.
+  logic [MaxPasses-1:0] write_flags_q;
+  logic [MaxPasses-1:0] write_flags;
+  logic [$clog2(MaxPasses)-1:0] write_slot;  // a grant finds fewer than MaxPasses in flight
+
   always_comb begin
-    write_busy_o = (t1_valid_q && t1_op_q.kind == TpWrite) ||
-        (t2_valid_q && t2_op_q.kind == TpWrite) || (t3_valid_q && t3_op_q.kind == TpWrite);
-    for (int unsigned entry = 0; entry < HoldDepth; entry++) begin
-      if (held_q > hold_count_t'(entry) && hold_op_q[entry].kind == TpWrite) begin
-        write_busy_o = 1'b1;
-      end
+    write_flags = leave_i ? write_flags_q >> 1 : write_flags_q;
+    write_slot  = $bits(write_slot)'(leave_i ? passes_q - 1'b1 : passes_q);
+    if (grant_i) begin
+      write_flags[write_slot] = grant_op_i.kind == TpWrite;
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_flags_q <= '0;
+    end else begin
+      write_flags_q <= write_flags;
+    end
+  end
+
+  assign write_busy_o = write_flags_q != '0;
+
   // ASSERTIONS
 `ifndef SYNTHESIS
+  write_flags_in_flight_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (write_flags_q >> passes_q) == '0);
+
+  logic t3_write_seen;
+  assign t3_write_seen = t3_valid_q && t3_op_q.kind == TpWrite;
+
+  write_busy_covers_t3_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) t3_write_seen |-> write_busy_o);
+
   logic   [HoldDepth+2:0] line_valid;
   laddr_t [HoldDepth+2:0] line_addr;
 
