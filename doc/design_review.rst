@@ -92,6 +92,14 @@ another reviewer who had no part in it, got the requirements and the changed
 notes, worked cases by reading only and ran nothing. The notes were fixed as
 the rows say before the RTL was merged.
 
+WK1 to WK4 come from a review of walk passes and requests taking turns at T0,
+and WH1 to WH5 from a review of the hold of partial writes and atomics during
+an invalidate that goes by walk, which WK2 led to. Each was done by one
+reviewer who had no part in the change, got the requirements and the changed
+architecture and interface notes, worked cases by reading only and ran
+nothing. WK2 was then built by a directed test, which failed on 409 of 1,024
+lines before the hold and passes with it.
+
 Every test named below is a top-level test of ``dv/tests/tests.list``. ``make test`` runs
 it in the simulator from unknown values and from a random two-state start, and in
 Verilator. A test that does not pass yet carries its reason in the list and stands in the
@@ -1042,3 +1050,78 @@ known issues of the README. Checks marked "not run" have not been done.
      - low
      - The interface note states them.
      - the reference model's checks in every atomic test
+   * - WK1
+     - The turn passed to the walk after every cycle in which its pass waited.
+       With the grant count at 4 behind walk passes that wait for write-back
+       entries or command queue room, and with installs granted in between,
+       every grant went to the walk, and requests waited for most of the walk.
+     - high
+     - The turn moves only on a grant: to the walk when an ingress request is
+       granted while a walk pass waits, and back when a walk pass is granted.
+       Because a walk pass offered before the head of the ECC request queue
+       can now wait without the turn, ingress is held from the queue's valid.
+     - test_walk_slice_clean_saturating_hits (and at 64 sets),
+       test_rand_walks_under_traffic_s1, test_rand_walks_under_traffic_s2,
+       the simulation assertions of ``cf_tagpipe_arb``
+   * - WK2
+     - A partial write or atomic hits dirty line L just before the pass of an
+       invalidate walk over L, and opens an MSHR entry that reads the dirty
+       copy. The pass drops L, and the entry installs the discarded data with
+       the write merged, which neither order of the two allows.
+     - medium
+     - While an invalidate goes by walk, writes that would go through an MSHR
+       entry wait in ingress, and the walk takes its MSHR snapshot once no
+       write pass granted before the hold is left in the pipeline.
+     - test_maint_walk_race_invalidate, test_maint_walk_race_clean_invalidate,
+       test_maint_walk_race_clean
+   * - WK3
+     - Under a steady stream of read hits the data path is never idle, so the
+       power-down sequence never leaves the wait for the commands queued
+       before its walk's last pass, and ``pd_req_o`` stays low until the
+       stream stops.
+     - medium
+     - None yet. The wait must count the commands queued at the walk's end
+       instead of waiting for an idle data path. Listed among the known issues.
+     - test_walk_power_down_saturating_hits (known failure)
+   * - WK4
+     - A read accepted before the GO of an invalidate walk, and still waiting
+       in ingress for a credit, can be passed by the walk and return memory's
+       data, which the ordering table did not allow.
+     - low
+     - The interface note allows either outcome for such a read.
+     - not a change of behaviour, no test
+   * - WH1
+     - The hold reaches the ingress pick one cycle after it starts, so a
+       partial write picked in the cycle before can be granted in the first
+       cycle of the hold and reach T3 after a snapshot taken then.
+     - high
+     - The walk samples the write passes in flight from the second cycle of
+       the hold, when such a grant is in flight, and waits until none is left.
+     - test_maint_walk_race_invalidate (its early leads); no directed test
+       aims a write at the first cycle of the hold
+   * - WH2
+     - "Write pass" could be read to include installs, which a stream of full
+       writes keeps in the pipeline, so the wait would not end.
+     - medium
+     - The wait counts passes of kind write only, which the hold stops,
+       including full writes that join an MSHR entry.
+     - test_maint_walk_race_invalidate
+   * - WH3
+     - A hold from the GO write would hold partial writes for a whole power
+       sequence when the GO waits behind one.
+     - low
+     - The hold starts when the walk starts.
+     - no directed test
+   * - WH4
+     - The interface row did not say what else waits behind held writes:
+       requests of the same line, responses of the same ID, and every AW once
+       the write data slots are taken.
+     - low
+     - The interface row says so.
+     - not a change of behaviour, no test
+   * - WH5
+     - A dirty line that traffic evicts before the walk reaches it is written
+       back, which the completion rule of an invalidate did not allow.
+     - low
+     - The completion rule says so.
+     - not a change of behaviour, no test
