@@ -23,10 +23,15 @@ module cf_tb_apb_master
     pwdata_o = '0;
   end
 
+  // A chained transfer starts its setup phase in the cycle right after the access phase of
+  // the one before, which the caller must have ended at this same edge.
   task automatic transfer(input int unsigned slice, input bit write, input logic [11:0] address,
-                          input logic [31:0] wdata, output logic [31:0] rdata, output bit slverr);
+                          input logic [31:0] wdata, output logic [31:0] rdata, output bit slverr,
+                          input bit chained = 1'b0);
     int unsigned waited;
-    @(posedge clk_i);
+    if (!chained) begin
+      @(posedge clk_i);
+    end
     psel_o <= Slices'(1) << slice;
     penable_o <= 1'b0;
     pwrite_o <= write;
@@ -60,9 +65,9 @@ module cf_tb_apb_master
   endtask
 
   task automatic read(input int unsigned slice, input logic [11:0] address,
-                      output logic [31:0] data);
+                      output logic [31:0] data, input bit chained = 1'b0);
     bit slverr;
-    transfer(slice, 1'b0, address, '0, data, slverr);
+    transfer(slice, 1'b0, address, '0, data, slverr, chained);
     if (slverr) begin
       fail($sformatf("APB read of slice %0d offset %h answered PSLVERR", slice, address));
     end

@@ -155,6 +155,7 @@ package cf_tb_pkg;
   bit mem_error_kept[key_t];  // the line stays cached across its failed write-back
   int unsigned mem_line_writes[key_t];  // downstream writes per line, failed ones included
   int unsigned power_ack_extra_ns = 0;  // added to every acknowledge delay
+  bit power_ack_region0 = 1'b0;  // pd_ack_i[0] of every slice, which has no switch behind it
 
   // Downstream activity
   int unsigned mem_writes[Slices];

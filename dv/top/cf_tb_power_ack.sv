@@ -9,8 +9,10 @@ module cf_tb_power_ack
     output region_mask_t pd_ack_o
 );
 
+  region_mask_t ack;
+
   initial begin
-    pd_ack_o = '0;
+    ack = '0;
   end
 
   // The delay is not a whole number of clock periods, so the acknowledge lands at
@@ -18,13 +20,16 @@ module cf_tb_power_ack
   for (genvar region = 1; region < Regions; region++) begin : g_region
     initial begin
       forever begin
-        wait (pd_req_i[region] === !pd_ack_o[region]);
+        wait (pd_req_i[region] === !ack[region]);
         #($urandom_range(5000, 200000) * 1ps + power_ack_extra_ns * 1ns);
-        if (pd_req_i[region] === !pd_ack_o[region]) begin
-          pd_ack_o[region] = pd_req_i[region];
+        if (pd_req_i[region] === !ack[region]) begin
+          ack[region] = pd_req_i[region];
         end
       end
     end
   end
+
+  // Region 0 has no request, so its acknowledge follows the test alone.
+  assign pd_ack_o = {ack[Regions-1:1], power_ack_region0};
 
 endmodule

@@ -1113,9 +1113,10 @@ module cf_tb_slice_monitor
 
   // A region takes allocations only while its request and acknowledge are low. The converse is
   // not checked, because a POWER_CTRL write made while a sequence runs waits for its end, and a
-  // walk that powers a region down shows nothing on the handshake.
+  // walk that powers a region down shows nothing on the handshake. The acknowledge of region 0
+  // is ignored by the slice, so it may be high while region 0 allocates.
   function automatic void check_allocatable();
-    if ((region_alloc_i & (pd_req_i | pd_ack_i)) !== '0) begin
+    if ((region_alloc_i & (pd_req_i | (pd_ack_i & ~region_mask_t'(1)))) !== '0) begin
       fail($sformatf(
            "slice %0d regions %b allocatable with power request %b and acknowledge %b",
            Slice,
@@ -2479,7 +2480,7 @@ module cf_tb_slice_monitor
       if (psel_i === 1'b1 && penable_i === 1'b1 && pwrite_i === 1'b1 && pready_i === 1'b1) begin
         on_register_write(paddr_i, pwdata_i);
       end
-      if (pd_req_i !== '0 || pd_ack_i !== '0 || power_requested != '0) begin
+      if (pd_req_i !== '0 || pd_ack_i[Regions-1:1] !== '0 || power_requested != '0) begin
         power_busy_cycle = cycle;
       end
       if (init_done_i === 1'b1 && WiringVisible) begin
