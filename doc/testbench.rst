@@ -799,6 +799,65 @@ whole-slice clean and a comparison of memory with the model.
   is below ``WB_HIGH`` and more than eight entries are free. None may be
   written before the read leaves, and all four must be written after it.
 
+Region power and busy bits
+--------------------------
+
+The tests of the busy bits keep the expected state from their own writes. A
+``POWER_CTRL`` write that changes DOWN makes the power busy bits 1 until the
+handshake of slice 0 has reached DOWN, and a GO makes the maintenance busy bits
+1 until DONE. Every read of ``STATUS``, ``POWER_STATUS``, ``MAINT_STATUS`` or
+``MAINT_CMD`` is checked against this state:
+
+* A power busy bit read as 0 needs ``pd_req_o`` and ``pd_ack_i`` of regions 1
+  to 3 equal to DOWN, and ``POWER_STATUS.OFF`` equal to DOWN.
+* A maintenance busy bit read as 1 needs a GO whose DONE has not yet been read.
+* Once a busy bit has read 0, no busy bit of the same kind may read 1 before the
+  next change of DOWN or the next GO.
+
+The APB master can chain reads with no idle cycle between them. A register
+polled alone is then read every second cycle, so a busy bit that is low for two
+cycles is always seen.
+
+The acknowledge of region 0 is set by the test (``power_ack_region0``), and
+the acknowledge model drives bits 1 to 3 as before. The slice monitor ignores
+bit 0 when it checks which regions are allocatable, as the slice does.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - test
+     - what it checks
+   * - ``test_power_ack_region0_high``
+     - ``pd_ack_i`` is ``4'b0001`` from before the release of reset and DOWN
+       stays 0. A line of every size hits after its write, region 0 takes
+       installs, traffic over eight sets answers no SLVERR and matches the
+       model, and ``POWER_STATUS`` and ``STATUS`` read 0 and 1 throughout.
+   * - ``test_power_ack_region0_changes``
+     - ``pd_ack_i[0]`` rises during traffic and falls again during later
+       traffic, at no fixed phase of the clock. The checks are those above.
+   * - ``test_status_maint_busy_before_init``
+     - A whole-slice clean written at edge 4 after the release of reset.
+       ``STATUS``, ``MAINT_STATUS`` and ``MAINT_CMD`` are read in turn until
+       DONE, and some of the reads must fall before ``STATUS.INIT_DONE``.
+   * - ``test_status_maint_busy_behind_power``
+     - A whole-slice clean written 20 cycles into a power-down of regions 1 to
+       3. Both kinds of busy bit are read in turn, and DONE must come after the
+       power sequence has ended.
+   * - ``test_power_busy_between_sequences``
+     - DOWN ``4'b1110`` and, 100 cycles later, ``4'b1000``, in four rounds, the
+       last two under traffic. ``POWER_STATUS`` is polled alone in the first
+       and third round and together with ``STATUS`` in the others. Regions 1
+       and 2 must go down and come back once in every round.
+   * - ``test_power_busy_random_pairs``
+     - Thirty pairs of DOWN values 0 to 400 cycles apart, drawn from a seed of
+       the test's own so that every simulator runs the same pairs. Half of them
+       run under traffic.
+   * - ``test_power_busy_during_init``
+     - DOWN ``4'b1110`` written at edge 4 after the release of reset. Both
+       power busy bits must read 1 before ``STATUS.INIT_DONE`` and until the
+       regions are off.
+
 Deliberate test bugs
 --------------------
 
