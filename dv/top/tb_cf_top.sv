@@ -682,5 +682,6 @@ module tb_cf_top;
   `include "cf_tb_tests_bypass_targets.svh"
   `include "cf_tb_tests_atomic.svh"
   `include "cf_tb_tests_atomic_targets.svh"
+  `include "cf_tb_tests_walk_traffic.svh"
 
 endmodule
