@@ -321,3 +321,270 @@ endtask
 `CF_TB_TEST("test_walk_read_miss_power_down", test_walk_read_miss(WalkPowerDown))
 `CF_TB_TEST("test_walk_write_slice_clean", test_walk_write(WalkSliceClean))
 `CF_TB_TEST("test_walk_write_power_down", test_walk_write(WalkPowerDown))
+
+// RANDOM WALKS UNDER TRAFFIC
+// Walks of every active slice follow each other while random traffic runs. A window opens
+// when the first walk pass of a slice is granted and closes with its last pass. Reads
+// accepted inside a window must be answered inside it too, which fails when the walk holds
+// ingress. Where a maintenance operation waits behind a power-down, only the first walk is
+// measured.
+localparam int unsigned RandWalkRequests = 4000;
+localparam int unsigned RandWalkMinReads = 8;  // reads in a window that make it count
+localparam int unsigned RandWalkMinEpisodes = 8;
+
+typedef enum int {
+  RandPartitionClean,
+  RandPartitionCleanInvalidate,
+  RandSliceClean,
+  RandSliceCleanInvalidate,
+  RandRangeClean,
+  RandPowerDown,
+  RandMaintBehindPower,
+  RandWalkKinds
+} rand_walk_e;
+
+bit rand_walk_armed[Slices];  // GO written, no walk pass granted yet
+bit rand_walk_window[Slices];
+int unsigned rand_walk_window_start[Slices];
+int unsigned rand_walk_window_end[Slices];
+bit rand_walk_walks[Slices];  // the write starts a walk
+int unsigned rand_walk_pass_base[Slices];
+int unsigned rand_walk_accepted[Slices];  // reads accepted inside the window
+int unsigned rand_walk_served[Slices];  // of those, answered inside it
+int unsigned rand_walk_ar_cycles[int][$];
+bit rand_walk_in_burst[Slices];
+bit rand_walk_traffic_on;
+int unsigned rand_walk_kinds_done[RandWalkKinds];
+int unsigned rand_walk_windows;
+int unsigned rand_walk_windows_counted;
+longint unsigned rand_walk_accepted_total;
+longint unsigned rand_walk_served_total;
+int unsigned rand_walk_longest;
+
+always @(posedge clk) begin
+  for (int unsigned slice = 0; slice < Slices; slice++) begin
+    if (rst_n !== 1'b1) begin
+      rand_walk_in_burst[slice] = 1'b0;
+      continue;
+    end
+    if (s_arvalid[slice] === 1'b1 && s_arready[slice] === 1'b1) begin
+      rand_walk_ar_cycles[txn_tag(slice, int'(f_arid))].push_back(cycle);
+      rand_walk_accepted[slice] += int'(rand_walk_window[slice]);
+    end
+    if (s_rvalid[slice] === 1'b1 && s_rready[slice] === 1'b1) begin
+      int tag;
+      tag = txn_tag(slice, int'(s_rid[slice]));
+      if (rand_walk_ar_cycles.exists(tag) && rand_walk_ar_cycles[tag].size() != 0) begin
+        if (!rand_walk_in_burst[slice] && rand_walk_window[slice] &&
+            rand_walk_ar_cycles[tag][0] >= rand_walk_window_start[slice]) begin
+          rand_walk_served[slice]++;
+        end
+        if (s_rlast[slice] === 1'b1) begin
+          void'(rand_walk_ar_cycles[tag].pop_front());
+        end
+      end
+      rand_walk_in_burst[slice] = s_rlast[slice] !== 1'b1;
+    end
+    if (rand_walk_armed[slice] && pass_kinds[slice][2] != rand_walk_pass_base[slice]) begin
+      rand_walk_armed[slice] = 1'b0;
+      rand_walk_window[slice] = 1'b1;
+      rand_walk_window_start[slice] = cycle;
+    end
+    if (rand_walk_window[slice] &&
+        pass_kinds[slice][2] - rand_walk_pass_base[slice] >= WalkPasses) begin
+      rand_walk_window[slice] = 1'b0;
+      rand_walk_window_end[slice] = cycle;
+    end
+  end
+end
+
+task automatic rand_walk_go(input int unsigned slice, input logic [11:0] offset,
+                            input logic [31:0] data, input bit walks);
+  rand_walk_accepted[slice] = 0;
+  rand_walk_served[slice] = 0;
+  rand_walk_window_end[slice] = 0;
+  rand_walk_walks[slice] = walks;
+  rand_walk_pass_base[slice] = pass_kinds[slice][2];
+  rand_walk_armed[slice] = walks;
+  reg_write(slice, offset, data);
+endtask
+
+// Waits for BUSY to fall in MAINT_STATUS and POWER_STATUS, then judges the window.
+task automatic rand_walk_wait(input int unsigned slice, input string what);
+  logic [31:0] maint;
+  logic [31:0] power;
+  int unsigned start;
+  start = cycle;
+  do begin
+    reg_read(slice, RegMaintStatus, maint);
+    reg_read(slice, RegPowerStatus, power);
+  end while ((maint[0] !== 1'b0 || power[4] !== 1'b0) && cycle - start < WalkTimeout);
+  if (maint[0] !== 1'b0 || power[4] !== 1'b0) begin
+    fail($sformatf("slice %0d %s did not end in %0d cycles: MAINT_STATUS %h POWER_STATUS %h",
+                   slice, what, WalkTimeout, maint, power));
+    report_open();
+    summary();
+  end
+  reg_write(slice, RegMaintStatus, 32'h2);
+  reg_write(slice, RegIrqStatus, 32'h1F);
+  if (!rand_walk_walks[slice]) begin
+    return;
+  end
+  if (rand_walk_armed[slice] || rand_walk_window[slice]) begin
+    fail($sformatf("slice %0d %s ended after %0d of %0d walk passes", slice, what,
+                   pass_kinds[slice][2] - rand_walk_pass_base[slice], WalkPasses));
+    rand_walk_armed[slice]  = 1'b0;
+    rand_walk_window[slice] = 1'b0;
+    return;
+  end
+  rand_walk_windows++;
+  rand_walk_accepted_total += rand_walk_accepted[slice];
+  rand_walk_served_total += rand_walk_served[slice];
+  if (rand_walk_window_end[slice] - rand_walk_window_start[slice] > rand_walk_longest) begin
+    rand_walk_longest = rand_walk_window_end[slice] - rand_walk_window_start[slice];
+  end
+  $display("[%0d] slice %0d %s: walk passes from %0d to %0d, %0d reads accepted and %0d of them answered meanwhile",
+           cycle, slice, what, rand_walk_window_start[slice], rand_walk_window_end[slice],
+           rand_walk_accepted[slice], rand_walk_served[slice]);
+  if (rand_walk_accepted[slice] >= RandWalkMinReads) begin
+    rand_walk_windows_counted++;
+    if (rand_walk_served[slice] == 0) begin
+      fail($sformatf("slice %0d %s: none of %0d reads accepted between %0d and %0d was answered before the last walk pass",
+                     slice, what, rand_walk_accepted[slice], rand_walk_window_start[slice],
+                     rand_walk_window_end[slice]));
+    end
+  end
+endtask
+
+// A power-down walks only when a region goes newly down.
+function automatic int unsigned rand_power_mask(input int unsigned current);
+  int unsigned mask;
+  do begin
+    mask = $urandom_range(7) << 1;
+  end while (mask == current);
+  return mask;
+endfunction
+
+task automatic rand_walk_episode(input rand_walk_e kind);
+  int unsigned mask;
+  bit power_walks;
+  maint_op_e op;
+  maint_scope_e scope;
+  int unsigned part;
+  mask = power_mask;
+  power_walks = 1'b0;
+  if (kind == RandPowerDown || kind == RandMaintBehindPower) begin
+    mask = rand_power_mask(power_mask);
+    power_walks = (mask & ~power_mask) != 0;
+  end
+  op = kind == RandPartitionCleanInvalidate || kind == RandSliceCleanInvalidate ?
+      MaintCleanInvalidate : MaintClean;
+  scope = kind == RandPartitionClean || kind == RandPartitionCleanInvalidate ? ScopePartition :
+      kind == RandRangeClean ? ScopeRange : ScopeAll;
+  part = $urandom_range(Partitions - 1);
+  $display("[%0d] walk episode %s, regions %b off, partition %0d", cycle, kind.name(), 4'(mask),
+           part);
+  for (int unsigned slice = 0; slice < Slices; slice++) begin
+    if (!active[slice]) begin
+      continue;
+    end
+    if (kind == RandPowerDown) begin
+      rand_walk_go(slice, RegPowerCtrl, 32'(mask), power_walks);
+      continue;
+    end
+    reg_write(slice, RegMaintStartLo, 32'h0);
+    reg_write(slice, RegMaintStartHi, 32'h0);
+    reg_write(slice, RegMaintEndLo, 32'h000F_FFFF);
+    reg_write(slice, RegMaintEndHi, 32'h0);
+    if (kind == RandMaintBehindPower) begin
+      rand_walk_go(slice, RegPowerCtrl, 32'(mask), 1'b1);
+      reg_write(slice, RegMaintCmd,
+                MaintGo | (32'(part) << MaintPartShift) | (32'(scope) << MaintScopeShift) |
+                    32'(op));
+    end else begin
+      rand_walk_go(slice, RegMaintCmd,
+                   MaintGo | (32'(part) << MaintPartShift) | (32'(scope) << MaintScopeShift) |
+                       32'(op), 1'b1);
+    end
+  end
+  power_mask = mask;
+  for (int unsigned slice = 0; slice < Slices; slice++) begin
+    if (active[slice]) begin
+      rand_walk_wait(slice, kind.name());
+    end
+  end
+  rand_walk_kinds_done[kind]++;
+endtask
+
+task automatic rand_walk_traffic();
+  int unsigned issued;
+  issued = 0;
+  while (issued < RandWalkRequests) begin
+    case ($urandom_range(2))
+      0: hot_traffic(200, 1'b1);
+      1: capacity_traffic(200, $urandom_range(TbSets - 1), 1'b1);
+      default: random_traffic(200, TbSets, 8);
+    endcase
+    issued += 200;
+    while (u_master.ar_queue.size() + u_master.aw_queue.size() > 64) begin
+      @(posedge clk);
+    end
+  end
+  rand_walk_traffic_on = 1'b0;
+endtask
+
+task automatic test_rand_walks_under_traffic();
+  int unsigned episodes;
+  profile_start();
+  rand_walk_kinds_done = '{default: 0};
+  rand_walk_windows = 0;
+  rand_walk_windows_counted = 0;
+  rand_walk_accepted_total = 0;
+  rand_walk_served_total = 0;
+  rand_walk_longest = 0;
+  for (int unsigned slice = 0; slice < Slices; slice++) begin
+    reg_write(slice, RegIrqEnable, 32'h0);
+  end
+  hot_traffic(300, 1'b1);
+  rand_walk_traffic_on = 1'b1;
+  episodes = 0;
+  fork
+    rand_walk_traffic();
+    while (rand_walk_traffic_on || episodes < RandWalkMinEpisodes) begin
+      rand_walk_e kind;
+      kind = episodes < RandWalkKinds ? rand_walk_e'(episodes) :
+          rand_walk_e'($urandom_range(RandWalkKinds - 1));
+      rand_walk_episode(kind);
+      episodes++;
+    end
+  join
+  for (int unsigned slice = 0; slice < Slices; slice++) begin
+    reg_write(slice, RegPowerCtrl, 32'h0);
+  end
+  power_mask = 0;
+  profile_drain();
+  profile_wait_power();
+  $display("%0d walk episodes, %0d windows (%0d with enough reads), %0d reads accepted in them and %0d answered inside, longest window %0d cycles",
+           episodes, rand_walk_windows, rand_walk_windows_counted, rand_walk_accepted_total,
+           rand_walk_served_total, rand_walk_longest);
+  for (int unsigned index = 0; index < RandWalkKinds; index++) begin
+    rand_walk_e kind;
+    kind = rand_walk_e'(index);
+    if (rand_walk_kinds_done[index] == 0) begin
+      fail($sformatf("walk episode %s never ran", kind.name()));
+    end
+  end
+  if (2 * rand_walk_served_total < rand_walk_accepted_total) begin
+    fail($sformatf("only %0d of %0d reads accepted during walks were answered before the walk ended",
+                   rand_walk_served_total, rand_walk_accepted_total));
+  end
+  if (rand_walk_windows_counted < RandWalkMinEpisodes) begin
+    fail($sformatf("only %0d walk windows saw %0d reads or more", rand_walk_windows_counted,
+                   RandWalkMinReads));
+  end
+  flush_and_compare();
+  gather_counters(1'b1);
+  report_events();
+endtask
+
+`CF_TB_TEST_SEEDS("test_rand_walks_under_traffic", test_rand_walks_under_traffic())
