@@ -588,3 +588,164 @@ task automatic test_rand_walks_under_traffic();
 endtask
 
 `CF_TB_TEST_SEEDS("test_rand_walks_under_traffic", test_rand_walks_under_traffic())
+
+// SATURATING READ HITS
+// Sixteen IDs keep one-beat reads of cached lines queued at the master, so that T0 takes a
+// request in about two cycles of three. The lines own no slot in the region that is powered
+// down, so every read hits. Walk passes then take every second grant at T0, which
+// doubles the pass term of the idle completion bound: 2 x (2P + W) + 64 cycles. A power-down
+// also waits for the acknowledge of the switch model, at most 200 ns (64 cycles), and the
+// two or three cycles of its synchronizer.
+localparam int unsigned HitStreamIds = 16;
+localparam int unsigned HitStreamDepth = 8;  // reads kept queued at the master
+localparam int unsigned HitStreamWarmUp = 200;
+localparam int unsigned HitStreamAckCycles = 64 + 3;
+localparam int unsigned HitStreamSlack = 1000;  // cycles past the bound before the stream stops
+
+addr_t hit_stream_lines[$];
+bit hit_stream_on;
+int unsigned hit_stream_issued;
+
+task automatic hit_stream_run();
+  int unsigned id;
+  id = 0;
+  while (hit_stream_on) begin
+    while (u_master.ar_queue.size() < HitStreamDepth) begin
+      addr_t line;
+      line = hit_stream_lines[$urandom_range(hit_stream_lines.size() - 1)];
+      u_master.read(id, line | addr_t'($urandom_range(1) * 32), 0, BurstIncr);
+      id = (id + 1) % HitStreamIds;
+      hit_stream_issued++;
+    end
+    @(posedge clk);
+  end
+endtask
+
+// Zero lines, whose one-beat reads take the return port for one cycle, and lines of one
+// sub-block, all cleaned, with dirty raw lines beside them that the walk writes back.
+task automatic hit_stream_setup();
+  set_memory(WalkMemLatency);
+  for (int unsigned set = 0; set < TbSets; set++) begin
+    for (int unsigned index = 0; index < 8; index++) begin
+      write_line(line_at(set, 50 + index / SuperLines, index % SuperLines),
+                 make_line(index % 4 == 3 ? 1 : 0), 1 + index);
+    end
+  end
+  wait_idle();
+  run_maint(0, MaintClean, ScopeAll, '0, '0);
+  hit_stream_lines.delete();
+  for (int unsigned set = 0; set < TbSets; set++) begin
+    for (int unsigned index = 0; index < 8; index++) begin
+      key_t key;
+      key = key_of(line_at(set, 50 + index / SuperLines, index % SuperLines));
+      if (line_cached(0, key) && (ref_size(current_line(key)) == 0 ||
+                                  (placements[0].exists(key) &&
+                                   (placements[0][key].mask & WalkDownRegion) == '0))) begin
+        hit_stream_lines.push_back(line_at(set, 50 + index / SuperLines, index % SuperLines));
+      end
+    end
+  end
+  $display("%0d lines stay outside regions %b", hit_stream_lines.size(), WalkDownRegion);
+  if (hit_stream_lines.size() < TbSets) begin
+    fail($sformatf("only %0d lines to stream from", hit_stream_lines.size()));
+    summary();
+  end
+  for (int unsigned set = 0; set < TbSets; set += 2) begin
+    write_line(line_at(set, 60), make_line(RawSize), 9);
+  end
+  wait_idle(100);
+  mem_b_delay[0] = 4;
+endtask
+
+task automatic hit_stream_probe(input walk_kind_e kind);
+  string what;
+  int unsigned start_requests;
+  int unsigned start_reads;
+  int unsigned start_writes;
+  int unsigned go_cycle;
+  int unsigned go_requests;
+  int unsigned write_backs;
+  int unsigned misses;
+  int unsigned taken;
+  int unsigned bound;
+  what = $sformatf("%s under saturating read hits", kind.name());
+  hit_stream_setup();
+  walk_arm(kind);
+  start_reads = cf_tb_cover_pkg::events[0][cf_tb_cover_pkg::EvDownRead];
+  hit_stream_issued = 0;
+  hit_stream_on = 1'b1;
+  fork
+    hit_stream_run();
+  join_none
+  clocks(HitStreamWarmUp);
+  start_requests = pass_kinds[0][0];
+  clocks(HitStreamWarmUp);
+  $display("[%0d] %0d requests granted at T0 in %0d cycles before the walk", cycle,
+           pass_kinds[0][0] - start_requests, HitStreamWarmUp);
+
+  // walk
+  start_writes = cf_tb_cover_pkg::events[0][cf_tb_cover_pkg::EvDownWrite];
+  if (walk_is_power(kind)) begin
+    rand_walk_go(0, RegPowerCtrl, 32'(WalkDownRegion), 1'b1);
+  end else begin
+    rand_walk_go(0, RegMaintCmd, MaintGo | (32'(ScopeAll) << MaintScopeShift) | 32'(MaintClean),
+                 1'b1);
+  end
+  go_cycle = cycle;
+  go_requests = pass_kinds[0][0];
+  do begin
+    @(posedge clk);
+    write_backs = cf_tb_cover_pkg::events[0][cf_tb_cover_pkg::EvDownWrite] - start_writes;
+    bound = BoundCyclesPerStep * (2 * WalkPasses + write_backs) + BoundFixedCycles;
+    if (walk_is_power(kind)) begin
+      bound += HitStreamAckCycles;
+    end
+  end while (!walk_done_seen && cycle - go_cycle < bound + HitStreamSlack);
+
+  // An operation still running past its bound is reported, and then the stream stops.
+  if (!walk_done_seen) begin
+    logic [31:0] maint;
+    logic [31:0] power;
+    int unsigned stop_cycle;
+    reg_read(0, RegMaintStatus, maint);
+    reg_read(0, RegPowerStatus, power);
+    fail($sformatf("%s: not ended %0d cycles after the write (bound %0d), walk passes from %0d to %0d, %0d write-backs, pd_req %b, MAINT_STATUS %h, POWER_STATUS %h",
+                   what, cycle - go_cycle, bound, rand_walk_window_start[0],
+                   rand_walk_window_end[0], write_backs, pd_req[0], maint, power));
+    hit_stream_on = 1'b0;
+    stop_cycle = cycle;
+    walk_wait_done(what, go_cycle);
+    $display("[%0d] %s: ended %0d cycles after the stream stopped", cycle, what,
+             walk_done_cycle - stop_cycle);
+  end
+  taken = walk_done_cycle - go_cycle;
+  clocks(HitStreamWarmUp);
+  hit_stream_on = 1'b0;
+  wait_idle();
+  misses = cf_tb_cover_pkg::events[0][cf_tb_cover_pkg::EvDownRead] - start_reads;
+
+  $display("[%0d] %s: ended %0d cycles after the write (bound %0d), walk passes from %0d to %0d, %0d write-backs, %0d requests granted at T0 meanwhile, %0d reads accepted during the walk and %0d answered in it, %0d reads issued, %0d downstream reads",
+           cycle, what, taken, bound, rand_walk_window_start[0], rand_walk_window_end[0],
+           write_backs, walk_done_requests - go_requests, rand_walk_accepted[0],
+           rand_walk_served[0], hit_stream_issued, misses);
+  if (taken > bound) begin
+    fail($sformatf("%s: ended %0d cycles after the write, bound %0d", what, taken, bound));
+  end
+  if (misses != 0) begin
+    fail($sformatf("%s: %0d downstream reads, every streamed read must hit", what, misses));
+  end
+  if (rand_walk_served[0] == 0) begin
+    fail($sformatf("%s: no read accepted during the walk was answered before its last pass",
+                   what));
+  end
+  walk_close(what, kind);
+  flush_and_compare();
+endtask
+
+`CF_TB_TEST("test_walk_power_down_saturating_hits", hit_stream_probe(WalkPowerDown))
+`CF_TB_TEST("test_walk_slice_clean_saturating_hits", hit_stream_probe(WalkSliceClean))
+
+// run with dv/top/tb_cf_top_64.f
+`CF_TB_TEST("test_walk_read_hit_partition_clean_64sets", test_walk_read_hit(WalkPartitionClean))
+`CF_TB_TEST("test_walk_read_miss_power_down_64sets", test_walk_read_miss(WalkPowerDown))
+`CF_TB_TEST("test_walk_slice_clean_saturating_hits_64sets", hit_stream_probe(WalkSliceClean))
