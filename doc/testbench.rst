@@ -799,6 +799,96 @@ whole-slice clean and a comparison of memory with the model.
   is below ``WB_HIGH`` and more than eight entries are free. None may be
   written before the read leaves, and all four must be written after it.
 
+Requests beside walks
+---------------------
+
+Partition, whole-slice and power-down walks share T0 with ingress, so a request
+accepted during a walk must be answered long before the walk ends. The directed
+tests run on slice 0. Each one fills every set with clean and dirty lines of
+partitions 0 and 1, writes the GO or ``POWER_CTRL`` (region 1 off) and sends one
+request with ID 96 twenty cycles after the access phase of that write. The end
+of the operation is taken from ``irq_o``, and the walk passes are the
+maintenance handshakes at T0. The model checks the data, and a test fails when:
+
+* the first R beat or the B comes later than the bound below
+* the answer comes after the walk's last pass was granted or after the
+  operation ended
+* a read hit fetches its line from memory
+* the operation does not end, or ends with the wrong status.
+
+A read hit waits at T0 for at most one walk pass, for one interlock bubble
+behind a walk pass of its set, and in the command queue for the victim reads of
+the four passes that can be ahead of it. With the 11-cycle target of a
+compressed line this gives 29 cycles, and we use 32. A partial write is
+acknowledged at T3 and a full write once its install passes T3, which is about
+20 cycles with the compressor, so writes are held to 32 cycles as well. A miss
+adds the memory latency (20 cycles), the downstream AR and the fill, for a bound
+of 68. A walk at 16 sets has 256 passes, so a slice that held ingress for the
+whole walk would answer these requests 245 cycles or more after them. After the walk
+under test, each maintenance test runs the same operation again on the idle
+slice with new dirty lines, which must meet 2 x (P + W) + 64 cycles.
+
+The two probes stream one-beat reads from 16 IDs, kept eight deep at the
+manager, to zero lines and lines of one sub-block outside region 1, so every
+read hits and T0 takes a request in about two cycles of three. Walk passes then
+take every second grant, which doubles the pass term of the idle bound. A
+whole-slice clean must end within 2 x (2P + W) + 64 cycles. A power-down must
+also wait for the switch model, which acknowledges within 200 ns (64 cycles),
+and for the synchronizer, so its bound is 67 cycles longer. Both probes also
+require that some read accepted during the walk is answered before its last
+pass and that no read goes downstream.
+
+``test_rand_walks_under_traffic`` runs four slices with mixed hot, capacity and
+random traffic from 16 IDs in all four partitions, 4,000 requests in all, while
+one process starts walks on every slice back to back: partition and whole-slice
+clean and clean-and-invalidate, a range clean over 1 MiB (a walk), a power
+change, and a maintenance GO written while a power-down runs. Plain invalidate
+is left out, because the model cannot follow dirty data that an invalidate
+discards while writes run. A window opens at the first walk pass of a slice and
+closes with its last. A window in which at least 8 reads were accepted must
+answer at least one of them inside it, at least half of all such reads must be
+answered inside their window, and at least 8 windows must count. The profile
+ends with the counter comparison of the other profiles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 42 58
+
+   * - test
+     - walk and request
+   * - ``test_walk_read_hit_partition_clean``
+     - Clean of partition 1, two-beat read of a clean line of set 1.
+   * - ``test_walk_read_hit_slice_clean``
+     - Whole-slice clean, the same read.
+   * - ``test_walk_read_hit_slice_invalidate``
+     - Whole-slice invalidate after a clean, read of a line of set 12, which
+       the walk reaches after the read.
+   * - ``test_walk_read_hit_slice_clean_invalidate``
+     - Whole-slice clean-and-invalidate, read of a line of set 12.
+   * - ``test_walk_read_hit_power_down``
+     - Region 1 powered down, read of a line outside region 1.
+   * - ``test_walk_read_miss_partition_clean``, ``test_walk_read_miss_power_down``
+     - Read of an absent line of set 1.
+   * - ``test_walk_write_slice_clean``, ``test_walk_write_power_down``
+     - A partial write of a cached line, then under a second walk a full write
+       of an absent line.
+   * - ``test_walk_slice_clean_saturating_hits``
+     - Whole-slice clean under the read stream.
+   * - ``test_walk_power_down_saturating_hits``
+     - Region 1 powered down under the read stream.
+   * - ``*_64sets``
+     - The partition clean read hit, the power-down read miss and the
+       saturating clean at 64 sets (1,024 passes), built from
+       ``dv/top/tb_cf_top_64.f``.
+   * - ``test_rand_walks_under_traffic_s1``, ``_s2``
+     - The random profile, with the prefetcher on at seed 2.
+
+``test_walk_power_down_saturating_hits`` is listed as a known failure. The walk
+ends within about 2P cycles, but ``pd_req_o`` stays low while the stream runs,
+and the sequence ends about 90 cycles after the stream stops. The interface
+note lets the slice wait only for the write-backs present at the end of the walk
+and for reads of the region, and no read of region 1 is made.
+
 Deliberate test bugs
 --------------------
 
