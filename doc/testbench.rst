@@ -824,9 +824,9 @@ acknowledged at T3 and a full write once its install passes T3, which is about
 20 cycles with the compressor, so writes are held to 32 cycles as well. A miss
 adds the memory latency (20 cycles), the downstream AR and the fill, for a bound
 of 68. A walk at 16 sets has 256 passes, so a slice that held ingress for the
-whole walk would answer these requests 245 cycles or more after them. After the walk
-under test, each maintenance test runs the same operation again on the idle
-slice with new dirty lines, which must meet 2 x (P + W) + 64 cycles.
+whole walk would answer these requests 245 cycles or more after them. After the
+walk under test, each maintenance test runs the same operation again on the
+idle slice with new dirty lines, which must meet 2 x (P + W) + 64 cycles.
 
 The two probes stream one-beat reads from 16 IDs, kept eight deep at the
 manager, to zero lines and lines of one sub-block outside region 1, so every
