@@ -32,8 +32,8 @@ export MACRO_PLACE_HALO = 2 2
 # (up to 47 ps at the outputs in an earlier run). The margin keeps that in hand on every
 # path. The hook after global routing repairs the paths to the outputs once more with a
 # larger margin.
-# Inputs are repaired with less in hand (input_hold.tcl), from the hook before the clock
-# tree to the hook after it, and again around the repair after global routing.
+# Every hold repair, that of the hook included, sees the inputs 60 ps later than the
+# constraints give (input_hold.tcl), which keeps the padding off the long input paths.
 export HOLD_SLACK_MARGIN     = 40
 export POST_CTS_TCL          = $(dir $(DESIGN_CONFIG))cts_done.tcl
 export PRE_GLOBAL_ROUTE_TCL  = $(dir $(DESIGN_CONFIG))grt_start.tcl

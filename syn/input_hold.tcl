@@ -4,9 +4,12 @@
 # for the worst in one run, and 94.7 ps left over a margin of 40 ps in another). The padding
 # that these repairs give them also delays the long paths behind the same ports, which then
 # missed setup at WC by up to 79.9 ps (s_axi_arlen_i and s_axi_araddr_i into the ingress).
-# The two repairs therefore see every input 60 ps later for hold than the constraints give.
-# The final report times hold with the constraints as written, whose minimum input delay is
-# 40 ps (cf_slice_layout.sdc).
+# Every hold repair therefore sees every input 60 ps later than the constraints give. The
+# relief is on from the hook before the clock tree (cts_reset.tcl) to the hook after it
+# (cts_done.tcl), and from the hook before global routing (grt_start.tcl) to the end of the
+# output repair in the hook after it (port_hold.tcl). The SDC of each stage and the final
+# report have the constraints as written, whose minimum input delay is 40 ps
+# (cf_slice_layout.sdc).
 proc input_hold_relief {on} {
   set input_min_delay 40
   set relief 60
