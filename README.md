@@ -234,11 +234,11 @@ following:
   by at least 10 ps because the tree moves between runs, and the report fails when the
   tree leaves them.
 - Hold is repaired with a margin of 40 ps (`HOLD_SLACK_MARGIN`), and the output paths are
-  repaired once more after global routing (`syn/port_hold.tcl`), because the flow does no
-  hold repair after detailed routing. The repairs after the clock tree and after global
-  routing see the inputs 60 ps later than the constraints (`syn/input_hold.tcl`), because
-  input paths gain that much hold slack once routed, and their padding delays the long
-  paths behind the same ports. The final report times them as constrained.
+  repaired once more after global routing with 60 ps more (`syn/port_hold.tcl`), because
+  the flow does no hold repair after detailed routing. Every hold repair, that one
+  included, sees the inputs 60 ps later than the constraints (`syn/input_hold.tcl`),
+  because input paths gain that much hold slack once routed, and their padding delays the
+  long paths behind the same ports. The final report times them as constrained.
 - The reset port, the power acknowledge and the slice number are false paths. Recovery and
   removal of the synchronized reset are timed from the clock tree on (`syn/cts_reset.tcl`).
 
