@@ -200,11 +200,11 @@ The tools, their versions and the step that each one runs are listed in
 
 ## Layout
 
-The layout, gate-level and equivalence figures under Measured results were measured by one
-`make pnr` (synthesis and layout in 32 minutes on six cores beside other jobs), then `make
-eqcheck` and `make gate`, on the present RTL of version 1.3, with the constraints described
-below and the earliest port clock at 170 ps. Its tree reached the flops from 205.3 ps to
-378.0 ps at BC.
+The layout, gate-level and equivalence figures under Measured results were measured on the
+present RTL of version 1.3 by one `make pnr` (synthesis and layout in 22 minutes, the layout
+on four cores beside other jobs at a load of 25 to 45), with `make eqcheck-full` beside it,
+and then by `make eqcheck-layout` and `make gate`, with the constraints described below. Its
+tree reached the flops from 193.4 ps to 358.5 ps at BC.
 
 The layout takes `cf_slice_layout` (`syn/cf_slice_layout.sv`), which is the slice at 64 sets
 with every other size the product's and the two slice-select bits of the four-slice
@@ -218,9 +218,10 @@ MSHRs and write-back buffer are 1R1W `fakeregfile` macros, 148 macros in all. Th
 and fails on a negative setup or hold slack at WC or BC, a negative recovery or removal
 slack, negative hold at a port, a clock tree at BC outside the figures that the constraints
 assume, a router DRC or antenna violation left, or a report or section that it cannot
-read. It is not part of CI. It took 18 minutes on the present RTL on four cores beside
-other jobs, and needs about 7 GB of free memory (6.3 GB peak). The constraints are the
-following:
+read. It is not part of CI. It has taken 18 to 32 minutes on four to six cores beside other
+jobs, and needs about 7 GB of free memory (6.7 GB peak). When other jobs take the rest of
+the memory, the kernel can end a step of the flow, so the layout should start with 8 GB or
+more free. The constraints are the following:
 
 - One 3,125 ps clock, with 60 ps of setup and 20 ps of hold uncertainty.
 - Every input has a maximum delay of 30% of the period and a minimum of 40 ps, and every
@@ -228,11 +229,11 @@ following:
   clocks with 400 ps (inputs) and 250 ps (outputs) of latency, which stand for the clock
   trees of the neighbouring blocks.
 - Hold at the ports is timed against our own clock tree at BC: the inputs against a
-  sending clock as early as our earliest flop (180 ps) and the outputs against a receiving
+  sending clock as early as our earliest flop (170 ps) and the outputs against a receiving
   clock as late as our latest flop (390 ps). The figures come from the clock tree reports
-  of three layouts (the earliest flop at 189.9 ps, the latest at 374.1 ps, at BC), widened
-  by at least 10 ps because the tree moves between runs, and the report fails when the
-  tree leaves them.
+  of four layouts up to version 1.2 (the earliest flop at 181.5 ps, the latest at 374.1 ps,
+  at BC), widened by at least 10 ps because the tree moves between runs, and the report
+  fails when the tree leaves them.
 - Hold is repaired with a margin of 40 ps (`HOLD_SLACK_MARGIN`), and the output paths are
   repaired once more after global routing with 60 ps more (`syn/port_hold.tcl`), because
   the flow does no hold repair after detailed routing. Every hold repair, that one
@@ -253,25 +254,25 @@ it against the RTL. Every job has a wall-clock and a memory budget, and a job th
 without a verdict fails the target (5,400 s and 6 GB for each job, two jobs of two threads
 side by side). The method and its limits are in [tools/README.rst](tools/README.rst).
 
-The jobs of the last `make eqcheck`, on the RTL of the layout, took the following wall times,
-with the machine shared with the layout, the gate-level runs, simulations and a test run.
-Every job ended `EQUIVALENT`.
+The jobs of `make eqcheck-full`, run beside the layout, and of `make eqcheck-layout`, run
+beside the gate-level runs, took the following wall times and peak memory on the RTL of the
+layout, on a machine shared with simulations and builds. Every job ended `EQUIVALENT`.
 
 | Job | Full size, synthesized netlist | 64 sets, synthesized and routed netlists |
 | --- | --- | --- |
-| top as the wiring of the units | 3.8 s, 0.4 GB | 5.8 s, 0.4 GB |
-| `cf_ingress` | 197.9 s, 1.0 GB | 224.9 s, 0.9 GB |
-| `cf_tagpipe` | 363.0 s, 1.3 GB | 427.7 s, 1.4 GB |
-| `cf_data` | 2,202.6 s, 2.3 GB | 2,169.9 s, 2.4 GB |
-| `cf_comp` | 104.6 s, 0.8 GB | 238.8 s, 0.8 GB |
-| `cf_decomp` | 27.1 s, 0.6 GB | 67.4 s, 0.7 GB |
-| `cf_mshr` | 158.4 s, 0.7 GB | 436.9 s, 0.8 GB |
-| `cf_wbuf` | 52.0 s, 0.7 GB | 176.3 s, 0.7 GB |
-| `cf_axim` | 17.3 s, 0.5 GB | 42.7 s, 0.5 GB |
-| `cf_maint` | 15.9 s, 0.4 GB | 53.5 s, 0.4 GB |
-| `cf_csr` | 34.6 s, 0.5 GB | 88.2 s, 0.5 GB |
-| flat netlist against the netlist with units | 27.4 s, 1.4 GB | 46.0 s, 1.2 GB |
-| routed netlist against the flat synthesized netlist |  | 82.7 s, 1.7 GB |
+| top as the wiring of the units | 7.4 s, 0.4 GB | 7.7 s, 0.4 GB |
+| `cf_ingress` | 192.6 s, 1.0 GB | 220.2 s, 1.1 GB |
+| `cf_tagpipe` | 385.1 s, 1.3 GB | 317.9 s, 1.6 GB |
+| `cf_data` | 1,132.6 s, 2.4 GB | 34.2 s, 0.6 GB |
+| `cf_comp` | 78.9 s, 0.8 GB | 109.9 s, 1.0 GB |
+| `cf_decomp` | 28.0 s, 0.5 GB | 21.5 s, 0.5 GB |
+| `cf_mshr` | 105.6 s, 0.8 GB | 45.9 s, 0.7 GB |
+| `cf_wbuf` | 36.4 s, 0.6 GB | 28.6 s, 0.7 GB |
+| `cf_axim` | 7.8 s, 0.5 GB | 8.3 s, 0.5 GB |
+| `cf_maint` | 8.9 s, 0.4 GB | 7.1 s, 0.5 GB |
+| `cf_csr` | 22.5 s, 0.5 GB | 34.6 s, 0.5 GB |
+| flat netlist against the netlist with units | 26.1 s, 1.3 GB | 17.2 s, 1.3 GB |
+| routed netlist against the flat synthesized netlist |  | 33.5 s, 1.4 GB |
 
 `make gate` runs top-level tests in the simulator on the routed netlist, with the PDK's cell
 models and our own macro models (`dv/gate/cf_gate_macros.sv`). The build defines
@@ -330,14 +331,14 @@ target is measured with the prefetcher off and again, by the test of the same na
 | Formal proofs of ownership and tracker uniqueness, depth stated | decided | every property of 26 jobs proved: the 9 ownership properties by one-step induction (2 cycles from a free state, `line_size_a` split in three jobs by pass kind, and `bypass_silent_a`, that a bypassed install writes no tag, back-pointer or LRU row), MSHR uniqueness with the prefetch flag and its late event by induction (abc pdr, 519 s with the atomic walker), each atomic target's one completion and, for the kinds with R, one return-slot write bounded at 17 cycles over 2 entries of 2 targets (abc bmc3, 164 s), R and B order by induction, the 24 counters by k-induction, and the write-back buffer's 8 properties over 4 entries and 2 write trackers bounded at 12 cycles, 2 of them also by induction (abc pdr); the ownership proofs take prefetch passes and installs that the bypass unit, with a free mode, minimum size and clean-fill bit, marks bypassed or low priority; the longest job, `mshr`, took 519 s at a load near 30 | `make formal` | `dv/formal/jobs.tsv` |
 | Worst setup slack, full size, slow corner, 3,125 ps | 0 ps or more | +20.3 ps (no failing endpoint), from T3 into the tag pipeline's data command queue; worst in `cf_tagpipe` +20.3 ps (version 1.2: +220.5 ps), in `cf_mshr` +172.3 ps (1.2: +95.5 ps, the arithmetic's line register), in `cf_ingress` +215.2 ps (1.2: +71.3 ps), in `cf_wbuf` +109.2 ps (1.2: +105.3 ps), in `cf_prefetch` +470.8 ps; from the input ports at least +521.8 ps (`s_axi_awatop_i` into the request queue, `inputs.rpt`) | `make synth` | |
 | Cells and area of `cf_slice`, full size | | 379,899 cells (53,347 registers), 1,011,590 um2 | `make synth` | |
-| Layout at 64 sets, setup WNS and TNS at WC | 0 ps or more | +181.1 ps, 0 ps | `make pnr` | |
-| Layout at 64 sets, hold WNS and TNS at BC | 0 ps or more | +29.3 ps, 0 ps; at the ports +87.3 ps on the inputs (earliest port clock 170 ps, 35.3 ps before the tree) and +35.8 ps on the outputs (latest 390 ps, 12.0 ps after the tree) | `make pnr` | |
-| Layout at 64 sets, setup at BC, hold at WC, recovery and removal of the reset | 0 ps or more | +634.3 ps, +48.4 ps, +64.0 ps | `make pnr` | |
+| Layout at 64 sets, setup WNS and TNS at WC | 0 ps or more | +278.0 ps, 0 ps | `make pnr` | |
+| Layout at 64 sets, hold WNS and TNS at BC | 0 ps or more | +28.3 ps, 0 ps; at the ports +35.2 ps on the inputs and on the outputs, both on the path from `apb_pwrite_i` to `apb_prdata_o[20]`, and +39.6 ps from an input to a register or macro (earliest port clock 170 ps, 23.4 ps before the tree, latest 390 ps, 31.5 ps after it) | `make pnr` | |
+| Layout at 64 sets, setup at BC, hold at WC, recovery and removal of the reset | 0 ps or more | +675.0 ps, +13.2 ps, +85.5 ps | `make pnr` | |
 | Layout at 64 sets, router DRC and antenna violations | 0 | 0 and 0 | `make pnr` | |
-| Layout at 64 sets, core area, utilization, macros, cells | | 177,751 um2, 57.0%, 148, 1,068,429 instances (512,456 without tap and fill cells) | `make pnr` | |
-| Equivalence of the full-size synthesized netlist with the RTL, unit by unit | proved | every unit, the top wiring and the flat netlist proved, longest `cf_data` 2,203 s beside other jobs (table under Layout) | `make eqcheck` | |
-| Equivalence of the routed 64-set netlist with its synthesized netlist, register by register | proved | proved in 83 s | `make eqcheck` | |
-| Equivalence of the routed 64-set netlist with the RTL through the units | proved | every unit, the top wiring and the flat netlist of its synthesized netlist proved, longest `cf_data` 2,170 s | `make eqcheck` | |
+| Layout at 64 sets, core area, utilization, macros, cells | | 177,933 um2, 57.0%, 148, 1,046,732 instances (505,535 without tap and fill cells) | `make pnr` | |
+| Equivalence of the full-size synthesized netlist with the RTL, unit by unit | proved | every unit, the top wiring and the flat netlist proved, longest `cf_data` 1,133 s beside the layout (table under Layout) | `make eqcheck-full` | |
+| Equivalence of the routed 64-set netlist with its synthesized netlist, register by register | proved | proved in 34 s | `make eqcheck-layout` | |
+| Equivalence of the routed 64-set netlist with the RTL through the units | proved | every unit, the top wiring and the flat netlist of its synthesized netlist proved, longest `cf_tagpipe` 318 s | `make eqcheck-layout` | |
 | Top-level tests on the routed 64-set netlist | pass | pass | `make gate` | `test_read_hit_raw`, `test_read_miss_fill`, `test_full_write_hit`, `test_partial_write_miss`, `test_size_grow`, `test_random`, `test_atomic_types_raw` (seed 1) |
 | Synthesized and routed 64-set netlists from unknown values, control outputs known from reset on | known | known | `make gate` | `tb_cf_gate_reset` |
 
@@ -358,13 +359,13 @@ cycles. This is reported, not held to the target. Seeds 1 to 4 of the two-beat s
   fixed in the RTL: the bound's victim choices select last among sums formed ahead, the
   buffer registers the entries taken at the leave from the offered ranks, and the walk
   start selects between candidates whose state comes from registers.
-- The layout at 64 sets meets every check (`make pnr`). The input hold sending clock is
-  now 170 ps, 10 ps before the earliest flop of the four trees measured up to version 1.2
-  (181.5 ps), and this layout's tree started at 205.3 ps. The latest flop came at 378.0 ps,
-  12.0 ps inside the 390 ps receiving clock of the output hold constraints, so the margin
-  of that figure is close to the 10 ps that its rule asks for. The unit jobs of `make
-  eqcheck` run with the control rule off, and the references are written by the synthesis
-  tool from the linked RTL.
+- The layout at 64 sets meets every check (`make pnr`). Its tree reached the flops from
+  193.4 ps to 358.5 ps at BC, 23.4 ps after the 170 ps sending clock of the input hold
+  constraints and 31.5 ps before the 390 ps receiving clock of the output hold constraints.
+  The smallest slack is hold at WC, +13.2 ps from `s_axi_awaddr_i[18]` into the request
+  queue, on an input path that every hold repair sees with the 60 ps relief of
+  `syn/input_hold.tcl`. The unit jobs of `make eqcheck` run with the control rule off, and
+  the references are written by the synthesis tool from the linked RTL.
 - The protocol models cut sizes to stay under five minutes, and some runs free a write-back
   entry only at its B (`doc/protocol_models.rst` lists what each run leaves out). On a
   machine with a load near 50, `pipe_fill` and `pipe_victims` ran past the five-minute
