@@ -99,7 +99,9 @@ targets it misses are listed under Known issues with their best figures.
   SLVERR for illegal requests, uncorrectable errors and failed fills.
 - Clean, invalidate and clean-and-invalidate by address, range, partition and whole slice.
   A range larger than a whole-slice walk is walked set by set with the range as a filter, so
-  every operation ends within one walk. Background scrub that names the owners of a bad
+  every operation ends within one walk. Walk passes take turns with requests at the tag
+  pipeline, so traffic goes on during walks and power-down. While an invalidate goes by
+  walk, partial writes and atomics wait in ingress until its last pass. Background scrub that names the owners of a bad
   slot and invalidates clean ones, an ECC invalidation queue that never drops a request,
   region power-down under traffic, partition quotas, event counters and an interrupt sit
   behind APB registers (`include/cf_slice_regs.h`).
@@ -329,8 +331,8 @@ target is measured with the prefetcher off and again, by the test of the same na
 | Line and branch coverage of the RTL of `cf_slice` | 90% and 90% | 97.7% line, 99.3% branch, 124 of 124 covergroup bins, among them each prefetch degree, the window drop and the queue merge, and each bypass mode, follower policy, victim reason, both ends of the selector and the 32nd install | `make coverage` | the Verilator runs of `make test` |
 | Mutants caught | 30 rows, at most 2 waived | 58 of 66 rows caught, 6 proved equivalent, 2 waived, none undecided (24 minutes beside other jobs) | `make mutants` | `dv/mutants/table.tsv` |
 | Formal proofs of ownership and tracker uniqueness, depth stated | decided | every property of 26 jobs proved: the 9 ownership properties by one-step induction (2 cycles from a free state, `line_size_a` split in three jobs by pass kind, and `bypass_silent_a`, that a bypassed install writes no tag, back-pointer or LRU row), MSHR uniqueness with the prefetch flag and its late event by induction (abc pdr, 519 s with the atomic walker), each atomic target's one completion and, for the kinds with R, one return-slot write bounded at 17 cycles over 2 entries of 2 targets (abc bmc3, 164 s), R and B order by induction, the 24 counters by k-induction, and the write-back buffer's 8 properties over 4 entries and 2 write trackers bounded at 12 cycles, 2 of them also by induction (abc pdr); the ownership proofs take prefetch passes and installs that the bypass unit, with a free mode, minimum size and clean-fill bit, marks bypassed or low priority; the longest job, `mshr`, took 519 s at a load near 30 | `make formal` | `dv/formal/jobs.tsv` |
-| Worst setup slack, full size, slow corner, 3,125 ps | 0 ps or more | +20.3 ps (no failing endpoint), from T3 into the tag pipeline's data command queue; worst in `cf_tagpipe` +20.3 ps (version 1.2: +220.5 ps), in `cf_mshr` +172.3 ps (1.2: +95.5 ps, the arithmetic's line register), in `cf_ingress` +215.2 ps (1.2: +71.3 ps), in `cf_wbuf` +109.2 ps (1.2: +105.3 ps), in `cf_prefetch` +470.8 ps; from the input ports at least +521.8 ps (`s_axi_awatop_i` into the request queue, `inputs.rpt`) | `make synth` | |
-| Cells and area of `cf_slice`, full size | | 379,899 cells (53,347 registers), 1,011,590 um2 | `make synth` | |
+| Worst setup slack, full size, slow corner, 3,125 ps | 0 ps or more | +61.6 ps (no failing endpoint), inside a compressor engine (`shift_size_q`); worst in `cf_tagpipe` +148.6 ps (T3 into the data command queue), in `cf_ingress` +171.0 ps, in `cf_wbuf` +186.0 ps, in `cf_maint` +205.9 ps, in `cf_csr` +360.5 ps, in `cf_mshr` +365.4 ps; from the input ports at least +476.9 ps (`s_axi_arvalid_i` into the request queue, `inputs.rpt`) | `make synth` | |
+| Cells and area of `cf_slice`, full size | | 382,203 cells (53,358 registers), 1,011,713 um2 | `make synth` | |
 | Layout at 64 sets, setup WNS and TNS at WC | 0 ps or more | +278.0 ps, 0 ps | `make pnr` | |
 | Layout at 64 sets, hold WNS and TNS at BC | 0 ps or more | +28.3 ps, 0 ps; at the ports +35.2 ps on the inputs and on the outputs, both on the path from `apb_pwrite_i` to `apb_prdata_o[20]`, and +39.6 ps from an input to a register or macro (earliest port clock 170 ps, 23.4 ps before the tree, latest 390 ps, 31.5 ps after it) | `make pnr` | |
 | Layout at 64 sets, setup at BC, hold at WC, recovery and removal of the reset | 0 ps or more | +675.0 ps, +13.2 ps, +85.5 ps | `make pnr` | |
@@ -350,15 +352,17 @@ cycles. This is reported, not held to the target. Seeds 1 to 4 of the two-beat s
 ## Known issues
 
 - `make synth` at full size meets the clock with little margin: the worst setup slack is
-  +20.3 ps, from T3 into the tag pipeline's data command queue. Synthesis is repeatable for
-  one RTL (the RTL of version 1.2 gave +71.3 ps again) but moves by tens of picoseconds, and
-  in places by over 200 ps, between small RTL changes elsewhere. Adding one bit to the pass
-  and request structs for the atomics took the write-back bound at T2 from +220.5 ps to
-  -39.3 ps with no change of its logic. Runs during this version also put T3's leave into
-  the write-back buffer at -203.9 ps and the MSHR walker's start at -144.5 ps. All three were
-  fixed in the RTL: the bound's victim choices select last among sums formed ahead, the
-  buffer registers the entries taken at the leave from the offered ranks, and the walk
-  start selects between candidates whose state comes from registers.
+  +61.6 ps, inside a compressor engine. Synthesis is repeatable for one RTL but moves by
+  tens of picoseconds, and in places by over 500 ps, between small RTL changes elsewhere.
+  Adding one bit to the pass and request structs for the atomics took the write-back bound
+  at T2 from +220.5 ps to -39.3 ps with no change of its logic. With the turn between walks
+  and requests at T0, the AR ready path missed by 96.4 ps through a borrow chain that
+  synthesis built for "two return slots free", and with the walker's wait for write passes
+  T3's leave into the write-back buffer missed by 230.3 ps (+352.2 ps in the run before).
+  Both were fixed in the RTL: the count of free slots and queue entries is a tree of pairs,
+  and the write passes in flight are tracked by a flag per pass instead of the kind of the
+  pass in T3. Earlier misses of this kind (T3's leave at -203.9 ps, the MSHR walker's start
+  at -144.5 ps) were fixed the same way.
 - The layout at 64 sets meets every check (`make pnr`). Its tree reached the flops from
   193.4 ps to 358.5 ps at BC, 23.4 ps after the 170 ps sending clock of the input hold
   constraints and 31.5 ps before the 390 ps receiving clock of the output hold constraints.
