@@ -828,10 +828,11 @@ whole walk would answer these requests 245 cycles or more after them. After the
 walk under test, each maintenance test runs the same operation again on the
 idle slice with new dirty lines, which must meet 2 x (P + W) + 64 cycles.
 
-The two probes stream one-beat reads from 16 IDs, kept eight deep at the
-manager, to zero lines and lines of one sub-block outside region 1, so every
-read hits and T0 takes a request in about two cycles of three. Walk passes then
-take every second grant, which doubles the pass term of the idle bound. A
+The probes stream one-beat reads from 16 IDs, kept eight deep at the manager,
+to zero lines and lines of one sub-block outside region 1, so every read hits
+and T0 takes a request in about two cycles of three. A third probe streams
+two-beat reads, which fill the R channel. Walk passes then take every second
+grant, which doubles the pass term of the idle bound. A
 whole-slice clean must end within 2 x (2P + W) + 64 cycles. A power-down must
 also wait for the switch model, which acknowledges within 200 ns (64 cycles),
 and for the synchronizer, so its bound is 67 cycles longer. Both probes also
@@ -876,6 +877,8 @@ ends with the counter comparison of the other profiles.
      - Whole-slice clean under the read stream.
    * - ``test_walk_power_down_saturating_hits``
      - Region 1 powered down under the read stream.
+   * - ``test_walk_power_down_saturating_line_reads``
+     - Region 1 powered down under a stream of two-beat reads.
    * - ``*_64sets``
      - The partition clean read hit, the power-down read miss and the
        saturating clean at 64 sets (1,024 passes), built from
@@ -887,7 +890,9 @@ ends with the counter comparison of the other profiles.
 ends within about 2P cycles, but ``pd_req_o`` stays low while the stream runs,
 and the sequence ends about 90 cycles after the stream stops. The interface
 note lets the slice wait only for the write-backs present at the end of the walk
-and for reads of the region, and no read of region 1 is made.
+and for reads of the region, and no read of region 1 is made. Under two-beat
+reads, and under one-beat reads at one in two cycles, the sequence ends within
+its bound.
 
 Deliberate test bugs
 --------------------

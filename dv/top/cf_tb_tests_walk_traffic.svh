@@ -591,7 +591,7 @@ endtask
 
 // SATURATING READ HITS
 // Sixteen IDs keep one-beat reads of cached lines queued at the master, so that T0 takes a
-// request in about two cycles of three. The lines own no slot in the region that is powered
+// request in about two cycles of three. Two-beat reads fill the R channel at half that rate. The lines own no slot in the region that is powered
 // down, so every read hits. Walk passes then take every second grant at T0, which
 // doubles the pass term of the idle completion bound: 2 x (2P + W) + 64 cycles. A power-down
 // also waits for the acknowledge of the switch model, at most 200 ns (64 cycles), and the
@@ -605,6 +605,7 @@ localparam int unsigned HitStreamSlack = 1000;  // cycles past the bound before 
 addr_t hit_stream_lines[$];
 bit hit_stream_on;
 int unsigned hit_stream_issued;
+int unsigned hit_stream_len;  // ARLEN of the streamed reads
 
 task automatic hit_stream_run();
   int unsigned id;
@@ -613,7 +614,10 @@ task automatic hit_stream_run();
     while (u_master.ar_queue.size() < HitStreamDepth) begin
       addr_t line;
       line = hit_stream_lines[$urandom_range(hit_stream_lines.size() - 1)];
-      u_master.read(id, line | addr_t'($urandom_range(1) * 32), 0, BurstIncr);
+      if (hit_stream_len == 0) begin
+        line |= addr_t'($urandom_range(1) * 32);
+      end
+      u_master.read(id, line, hit_stream_len, BurstIncr);
       id = (id + 1) % HitStreamIds;
       hit_stream_issued++;
     end
@@ -657,7 +661,7 @@ task automatic hit_stream_setup();
   mem_b_delay[0] = 4;
 endtask
 
-task automatic hit_stream_probe(input walk_kind_e kind);
+task automatic hit_stream_probe(input walk_kind_e kind, input int unsigned len = 0);
   string what;
   int unsigned start_requests;
   int unsigned start_reads;
@@ -668,7 +672,9 @@ task automatic hit_stream_probe(input walk_kind_e kind);
   int unsigned misses;
   int unsigned taken;
   int unsigned bound;
-  what = $sformatf("%s under saturating read hits", kind.name());
+  what = $sformatf("%s under saturating %s read hits", kind.name(),
+                   len == 0 ? "one-beat" : "two-beat");
+  hit_stream_len = len;
   hit_stream_setup();
   walk_arm(kind);
   start_reads = cf_tb_cover_pkg::events[0][cf_tb_cover_pkg::EvDownRead];
@@ -743,6 +749,7 @@ task automatic hit_stream_probe(input walk_kind_e kind);
 endtask
 
 `CF_TB_TEST("test_walk_power_down_saturating_hits", hit_stream_probe(WalkPowerDown))
+`CF_TB_TEST("test_walk_power_down_saturating_line_reads", hit_stream_probe(WalkPowerDown, 1))
 `CF_TB_TEST("test_walk_slice_clean_saturating_hits", hit_stream_probe(WalkSliceClean))
 
 // run with dv/top/tb_cf_top_64.f
