@@ -362,6 +362,9 @@ longint unsigned rand_walk_served_total;
 int unsigned rand_walk_longest;
 
 always @(posedge clk) begin
+  if (rst_n !== 1'b1) begin
+    rand_walk_ar_cycles.delete();
+  end
   for (int unsigned slice = 0; slice < Slices; slice++) begin
     if (rst_n !== 1'b1) begin
       rand_walk_in_burst[slice] = 1'b0;
