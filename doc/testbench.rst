@@ -816,7 +816,7 @@ handshake of slice 0 has reached DOWN, and a GO makes the maintenance busy bits
 
 The APB master can chain reads with no idle cycle between them. A register
 polled alone is then read every second cycle, so a busy bit that is low for two
-cycles is always seen.
+cycles is always seen and one low for a single cycle about every second time.
 
 The acknowledge of region 0 is set by the test (``power_ack_region0``), and
 the acknowledge model drives bits 1 to 3 as before. The slice monitor ignores
@@ -845,9 +845,9 @@ bit 0 when it checks which regions are allocatable, as the slice does.
        3. Both kinds of busy bit are read in turn, and DONE must come after the
        power sequence has ended.
    * - ``test_power_busy_between_sequences``
-     - DOWN ``4'b1110`` and, 100 cycles later, ``4'b1000``, in four rounds, the
-       last two under traffic. ``POWER_STATUS`` is polled alone in the first
-       and third round and together with ``STATUS`` in the others. Regions 1
+     - DOWN ``4'b1110`` and, 100 cycles later, ``4'b1000``, in twenty rounds,
+       the last four under traffic. ``POWER_STATUS`` is polled alone, and
+       together with ``STATUS`` in two of the rounds under traffic. Regions 1
        and 2 must go down and come back once in every round.
    * - ``test_power_busy_random_pairs``
      - Thirty pairs of DOWN values 0 to 400 cycles apart, drawn from a seed of

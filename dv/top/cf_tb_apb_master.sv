@@ -24,9 +24,9 @@ module cf_tb_apb_master
   end
 
   // A chained transfer starts its setup phase in the cycle right after the access phase of
-  // the one before, which the caller must have ended at this same edge. It steps off that
-  // edge first, because Verilator lets an event control in the time step of an edge take
-  // that edge again, which cut the transfer short by one cycle there.
+  // the one before, which the caller must have ended at this same edge. Its first assignments
+  // wait a picosecond past that edge, because Verilator commits the nonblocking assignments of
+  // one time step in source order, and the ones that ended the transfer before would win.
   task automatic transfer(input int unsigned slice, input bit write, input logic [11:0] address,
                           input logic [31:0] wdata, output logic [31:0] rdata, output bit slverr,
                           input bit chained = 1'b0);

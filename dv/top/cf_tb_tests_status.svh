@@ -417,11 +417,13 @@ endtask
 
 // POWER BUSY TESTS
 // A second request written about 100 cycles into a power-down of regions 1 to 3 keeps BUSY
-// high across the end of the first sequence until region 3 alone is off.
+// high across the end of the first sequence until region 3 alone is off. Polls two cycles
+// apart can miss a single low cycle, so the pair is repeated at the random phases that the
+// acknowledge delays give.
 task automatic test_power_busy_between_sequences();
   status_clear_rules();
   status_init_seen = 1'b1;
-  for (int unsigned round = 0; round < 4; round++) begin
+  for (int unsigned round = 0; round < 20; round++) begin
     int unsigned rises[Regions];
     int unsigned falls[Regions];
     for (int unsigned region = 1; region < Regions; region++) begin
@@ -430,7 +432,7 @@ task automatic test_power_busy_between_sequences();
     end
     fork
       begin
-        if (round >= 2) random_traffic(300, 8, 6);
+        if (round >= 16) random_traffic(300, 8, 6);
       end
       begin
         status_power_write(4'b1110);
@@ -439,7 +441,7 @@ task automatic test_power_busy_between_sequences();
           fail($sformatf("POWER_STATUS reads %h 100 cycles after the request", status_last_power));
         end
         status_power_write(4'b1000);
-        status_poll_power(0, 1'b1, round % 2 == 1);
+        status_poll_power(0, 1'b1, round >= 16 && round % 2 == 1);
       end
     join
     for (int unsigned region = 1; region < Regions; region++) begin
