@@ -370,6 +370,28 @@ cycles. This is reported, not held to the target. Seeds 1 to 4 of the two-beat s
   queue, on an input path that every hold repair sees with the 60 ps relief of
   `syn/input_hold.tcl`. The unit jobs of `make eqcheck` run with the control rule off, and
   the references are written by the synthesis tool from the linked RTL.
+- Walks under traffic:
+  - `test_walk_power_down_saturating_hits` is a known failure. Under a steady stream of read
+    hits the data path is never idle, so the power-down sequence does not leave its wait for
+    the commands queued before the walk's last pass, and `pd_req_o` stays low until the
+    stream pauses. The walk itself ends within its bound. The wait needs a count of the
+    commands queued at the walk's end instead of an idle data path (design review WK3).
+  - While an invalidate goes by walk, partial writes, atomics and full writes to a line with
+    an MSHR entry wait in ingress until the walk's last pass (design review WK2). Reads and
+    other full writes go on, but requests behind a held write on its line or ID wait as
+    well, and once the 32 write data slots are taken every AW waits.
+  - No directed test aims a partial write at the first cycle of that hold (design review
+    WH1), whose wait the sweep of `test_maint_walk_race_invalidate` reaches only as far as
+    its leads do, and none holds a GO behind a power sequence with the hold (WH3).
+  - The walk race tests and the saturating-traffic probes read handshakes inside the slice
+    to aim their requests, so they cannot run on a netlist.
+  - Under full traffic a walk takes up to about twice its idle time. The interface gives no
+    bound then, and the tests check completion only.
+- At seeds other than those listed, `test_rand_everything` can pick for its single-bit ECC
+  episode a line that a range walk under traffic has just invalidated, and can arm its
+  downstream write error after the write-back that it aims at. Its closing checks then fail
+  with no fault of the design, whose behaviour the reference model matches in every such
+  run seen.
 - The protocol models cut sizes to stay under five minutes, and some runs free a write-back
   entry only at its B (`doc/protocol_models.rst` lists what each run leaves out). On a
   machine with a load near 50, `pipe_fill` and `pipe_victims` ran past the five-minute
