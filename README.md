@@ -154,17 +154,11 @@ the mutants and the formal proofs. `make help` lists every target. Build product
 | `make eqcheck` | equivalence of the full-size synthesized netlist with the RTL, and of the routed 64-set netlist with its synthesized netlist and through it with the RTL (not part of CI) |
 | `make gate` | top-level tests on the routed 64-set netlist and a reset from unknown state of its synthesized and routed netlists (not part of CI) |
 
-On the RTL of version 1.2 a clean-clone `.ci/run` took 34 to 36 minutes here, on eight cores
-with nothing else running, against the half hour that CI aims at. Version 1.3 adds 25 top-level
-tests (21 directed and target tests of the atomics and 4 random profiles with atomics) and two
-unit tests, each run three times, 11 mutant rows and one formal job, and the MSHR uniqueness
-proof takes longer (519 s at a load near 30, against 144 s). A clean-clone
-`.ci/run` of this version was started here beside the layout's equivalence check and other
-runs, at a load average of 30 to 50, and had passed lint and its first 265 test runs with no
-failure after an hour, when it was stopped. Ten of the atomic tests and the two tests changed
-in this version then passed in Verilator from its build. The formal jobs were run apart on the
-final harnesses, every property passing, and the mutant table by `make mutants` on the final
-RTL. The time of a whole run on a quiet machine is not measured here. The two builds of the top-level testbench in Verilator (16 and
+A clean-clone `.ci/run` of the present tree took 44 minutes here on eight cores with nothing
+else running, against the half hour that CI aims at: lint clean, 822 test runs passed, none
+failed and 6 known failures (the two tests listed with reasons, in each of the three runs),
+98.0% line and 99.3% branch coverage with 160 of 160 bins, elab clean, 58 mutant rows killed,
+6 proved equivalent and 2 waived, and every formal property proved in 390 s. The two builds of the top-level testbench in Verilator (16 and
 64 sets) run one after the other, because side by side, in a run beside other jobs, they
 exhausted the memory. Runs take a lower priority than builds, and a build has an hour.
 
@@ -291,12 +285,10 @@ checks that every control output (valid, ready, `pd_req_o`, `irq_o`, `pready` an
 
 ## Measured results
 
-Each figure below comes from the make target and test named in its row. The atomic rows,
-the synthesis, layout, equivalence, gate-level and mutant rows, and the idle-hit, upstream
-and streaming rows without the prefetcher were measured on the present RTL of version 1.3.
-The other rows (capacity, the runs with the prefetcher or in dueling mode, the prefetcher and
-bypass targets, coverage) keep the figures of version 1.2, because their tests did not run to
-the end here on the present RTL. The targets are those of the specification. Each release
+Each figure below comes from the make target and test named in its row, and every row was
+measured on the present RTL: the test, coverage, mutant and formal rows by one clean-clone
+`.ci/run`, the others by the make target named. Where the simulator and Verilator differ,
+the simulator's figure is given first. The targets are those of the specification. Each release
 target is measured with the prefetcher off and again, by the test of the same name ending in
 `_pf`, with it enabled at degree 2.
 
@@ -305,32 +297,32 @@ target is measured with the prefetcher off and again, by the test of the same na
 | Idle read hit, raw or zero line, AR handshake to first R beat | 8 cycles or less | 7, and 7 with the prefetcher | `make test` | `test_dr9_idle_hit_latency`, `test_dr9_idle_hit_latency_pf` |
 | Idle read hit, compressed line, lower half first | 11 cycles or less | 10, and 10 with the prefetcher | `make test` | `test_dr9_idle_hit_latency`, `test_dr9_idle_hit_latency_pf` |
 | Idle read hit, compressed line, upper half first | 11 cycles or less | 11, and 11 with the prefetcher | `make test` | `test_dr9_idle_hit_latency`, `test_dr9_idle_hit_latency_pf` |
-| Upstream R beats on random two-beat hits from 16 IDs, over 4,000 cycles | 90% | 93% (version 1.3), and 91% with the prefetcher | `make test` | `test_dr12_line_read_utilization`, `test_dr12_line_read_utilization_pf` |
+| Upstream R beats on random two-beat hits from 16 IDs, over 4,000 cycles | 90% | 93%, and 92% with the prefetcher | `make test` | `test_dr12_line_read_utilization`, `test_dr12_line_read_utilization_pf` |
 | Downstream R beats on streaming misses, 60-cycle memory with backpressure | 85% | 87%, and 87% with the prefetcher | `make test` | `test_dr11_streaming_miss_utilization`, `test_dr11_streaming_miss_utilization_pf` |
-| Downstream R beats on streaming misses whose every fill evicts dirty data, compressed lines of one sub-block | 85% | 87%, and 88% with the prefetcher | `make test` | `test_dr11_streaming_dirty_utilization`, `test_dr11_streaming_dirty_utilization_pf` |
+| Downstream R beats on streaming misses whose every fill evicts dirty data, compressed lines of one sub-block | 85% | 87% (Verilator 88%), and 88% with the prefetcher | `make test` | `test_dr11_streaming_dirty_utilization`, `test_dr11_streaming_dirty_utilization_pf` |
 | The same with raw lines | 85% | 88%, and 88% with the prefetcher | `make test` | `test_dr11_streaming_dirty_utilization`, `test_dr11_streaming_dirty_utilization_pf` |
-| Effective capacity at steady state, 16 sets, sizes of one and two sub-blocks | 2.2x | 2.84x (45.5 valid lines per set), and 2.86x with the prefetcher | `make test` | `test_capacity_dense_super_blocks`, `test_capacity_dense_super_blocks_pf` |
+| Effective capacity at steady state, 16 sets, sizes of one and two sub-blocks | 2.2x | 2.87x (45.9 valid lines per set; Verilator 2.86x), and 2.84x with the prefetcher | `make test` | `test_capacity_dense_super_blocks`, `test_capacity_dense_super_blocks_pf` |
 | SRAM activity: tag and back-pointer arrays read once per pass, region reads and writes as the line sizes of the reference model and the data commands name them, prefetch installs, and one tag-row write for the first demand hit on a prefetched line; an atomic's pass counted as a partial-write hit and its install as any install | exact | no difference | `make test` | the end-of-test check of every `tb_cf_top` test of `dv/tests/tests.list` (`doc/testbench.rst`), among them the random profiles with the prefetcher on and the atomic tests |
 | Compressor rate, two engines at 4 words per cycle | one line per two cycles | one line per two cycles | `make test` | `comp_roundtrip` |
 | Decompressor rate | 8 words per cycle | 8 words per cycle in each of two stages, so one line per cycle | `make test` | `comp_roundtrip` |
 | Round trip through the compressor and decompressor | 100,000 generated lines | 100,000 lines, no mismatch, seeds 1 and 2 | `make test` | `comp_roundtrip`, `comp_roundtrip_s2` |
 | Prefetcher: cold sequential stream of one-line reads from one ID, one at a time, 60-cycle memory, degree 2, demand reads finding their line valid or in a prefetch MSHR entry | 70% | 75% (192 of 256) on slice 0 and on slice 3, 75% in dueling mode | `make test` | `test_pf_sequential_stream`, `test_pf_sequential_stream_slice3`, `test_pf_sequential_stream_dueling` |
 | Prefetcher: the same stream, mean AR-to-first-R latency against the prefetcher off | 40% lower | 62.6% lower (29.1 against 77.7 cycles) on slice 0, 62.5% on slice 3, 62.6% in dueling mode | `make test` | `test_pf_sequential_stream`, `test_pf_sequential_stream_slice3`, `test_pf_sequential_stream_dueling` |
-| Prefetcher: random one-line reads from 16 IDs with 4 in flight each, one line per super-block, footprint 16 times the capacity, degree 2, prefetch reads downstream after cycle 2,000 against demand misses | under 10% | 0.6% (24 against 4,073) | `make test` | `test_pf_random_sparse_traffic` |
+| Prefetcher: random one-line reads from 16 IDs with 4 in flight each, one line per super-block, footprint 16 times the capacity, degree 2, prefetch reads downstream after cycle 2,000 against demand misses | under 10% | 0.6% (24 against 4,062) | `make test` | `test_pf_random_sparse_traffic` |
 | Prefetcher throttle: one window of 64 issued prefetches with fewer useful ones than `LOW` sets the degree from 2 to 0 | one window | one window | `make test` | `test_pf_throttle_window_drop` |
-| Prefetcher throttle under sparse traffic: four IDs with one read in flight each, so that prefetches find their credits, degree 2; prefetch reads downstream after the first window of 64 issued prefetches against demand misses, and `PF_STATUS.DEGREE` from then on | under 10%, and 0 | 7.0% and 6.9% (seeds 1 and 2), the degree read 0 at every poll; the first window ended at cycle 463 | `make test` | `test_pf_sparse_throttle_s1`, `test_pf_sparse_throttle_s2` |
-| Bypass, mixed traffic at 64 sets per slice with 4 leader sets per policy: 16 IDs, 16 reused one-sub-block lines per set and 2 raw lines per set per round, rounds 2 to 10 on slice 0, downstream reads against mode off | 35% fewer in dueling mode, 40% fewer in aware mode | 42% fewer in dueling mode (1,501 against 2,594), 44% fewer in aware mode (1,436) | `make test` | `test_bypass_target_mixed_64sets` |
-| Bypass, the same traffic, region row writes against mode off | 50% fewer in dueling mode | 86% fewer in dueling mode (829 against 6,050), 92% fewer in aware mode | `make test` | `test_bypass_target_mixed_64sets` |
+| Prefetcher throttle under sparse traffic: four IDs with one read in flight each, so that prefetches find their credits, degree 2; prefetch reads downstream after the first window of 64 issued prefetches against demand misses, and `PF_STATUS.DEGREE` from then on | under 10%, and 0 | 6.8% and 6.9% (seeds 1 and 2), the degree read 0 at every poll; the first window ended at cycle 463 | `make test` | `test_pf_sparse_throttle_s1`, `test_pf_sparse_throttle_s2` |
+| Bypass, mixed traffic at 64 sets per slice with 4 leader sets per policy: 16 IDs, 16 reused one-sub-block lines per set and 2 raw lines per set per round, rounds 2 to 10 on slice 0, downstream reads against mode off | 35% fewer in dueling mode, 40% fewer in aware mode | 38% fewer in dueling mode (1,580 against 2,565; Verilator 37%), 44% fewer in aware mode (1,416) | `make test` | `test_bypass_target_mixed_64sets` |
+| Bypass, the same traffic, region row writes against mode off | 50% fewer in dueling mode | 82% fewer in dueling mode (1,040 against 6,021; Verilator 81%), 93% fewer in aware mode | `make test` | `test_bypass_target_mixed_64sets` |
 | Bypass, phase change at 64 sets: mixed traffic until the selector saturates, then raw lines of half the cache read in rounds; follower policy back to normal, and follower hits from round 8 on | within 4 rounds, 95% | normal from round 2, 100% (leader sets: normal 100%, aware 21.9%) | `make test` | `test_bypass_target_phase_64sets` |
 | Atomics: idle atomic on a cached line, W beat offered in the cycle after the AW handshake, AW handshake to B and to the R beat of AtomicLoad, AtomicSwap and AtomicCompare, raw and zero lines | 20 cycles or less | B at 17, R at 19, for raw and zero lines | `make test` | `test_atomic_target_idle_latency` |
 | Atomics: the same on a compressed line | 24 cycles or less | B at 21, R at 23 | `make test` | `test_atomic_target_idle_latency` |
 | Atomics: random atomics from 16 IDs, one in flight per ID, every type, operation, size and endianness, cached lines spread over all sets, over 4,000 cycles | one per 4 cycles | one per 2.9 cycles (1,360 completed) | `make test` | `test_atomic_target_random_throughput` |
 | Atomics: contended counter, 16 IDs each with one 8-byte AtomicLoad ADD of 1 in flight to one location, 128 atomics | one per 16 cycles, every ID completes, old values 0 to N-1 once each | one per 12.7 cycles (1,621 cycles), every ID completed, old values 0 to 127 once each | `make test` | `test_atomic_target_contended_counter` |
 | Atomics on cached lines: downstream reads and atomics, and the victim write-backs of a result that grows its line in a full set against a size-changing partial write in the same set | none, the same | none; one eviction and one write-back for each | `make test` | `test_atomic_target_idle_latency`, `test_atomic_target_contended_counter`, `test_at3_atomic_growth_full_set`, the monitor's check in every atomic test |
-| Release targets and the sequential-stream target with dueling mode | as with mode off | idle hits 7, 10 and 11 cycles; 90% upstream (simulator), 93% (Verilator); 87% downstream on streaming misses; 2.84x capacity; stream as above; 88% on the streaming misses whose fills evict dirty lines, whose premise now counts the bypassed fills apart (see Known issues) | `make test` | the tests ending in `_dueling` |
-| Line and branch coverage of the RTL of `cf_slice` | 90% and 90% | 97.7% line, 99.3% branch, 124 of 124 covergroup bins, among them each prefetch degree, the window drop and the queue merge, and each bypass mode, follower policy, victim reason, both ends of the selector and the 32nd install | `make coverage` | the Verilator runs of `make test` |
-| Mutants caught | 30 rows, at most 2 waived | 58 of 66 rows caught, 6 proved equivalent, 2 waived, none undecided (24 minutes beside other jobs) | `make mutants` | `dv/mutants/table.tsv` |
-| Formal proofs of ownership and tracker uniqueness, depth stated | decided | every property of 26 jobs proved: the 9 ownership properties by one-step induction (2 cycles from a free state, `line_size_a` split in three jobs by pass kind, and `bypass_silent_a`, that a bypassed install writes no tag, back-pointer or LRU row), MSHR uniqueness with the prefetch flag and its late event by induction (abc pdr, 519 s with the atomic walker), each atomic target's one completion and, for the kinds with R, one return-slot write bounded at 17 cycles over 2 entries of 2 targets (abc bmc3, 164 s), R and B order by induction, the 24 counters by k-induction, and the write-back buffer's 8 properties over 4 entries and 2 write trackers bounded at 12 cycles, 2 of them also by induction (abc pdr); the ownership proofs take prefetch passes and installs that the bypass unit, with a free mode, minimum size and clean-fill bit, marks bypassed or low priority; the longest job, `mshr`, took 519 s at a load near 30 | `make formal` | `dv/formal/jobs.tsv` |
+| Release targets and the sequential-stream target with dueling mode | as with mode off | idle hits 7, 10 and 11 cycles; 92% upstream (simulator), 93% (Verilator); 87% downstream on streaming misses; 2.83x capacity (Verilator 2.86x); stream as above; 88% on the streaming misses whose fills evict dirty lines, whose premise now counts the bypassed fills apart (see Known issues) | `make test` | the tests ending in `_dueling` |
+| Line and branch coverage of the RTL of `cf_slice` | 90% and 90% | 98.0% line, 99.3% branch, 160 of 160 covergroup bins, among them each prefetch degree, the window drop and the queue merge, and each bypass mode, follower policy, victim reason, both ends of the selector and the 32nd install | `make coverage` | the Verilator runs of `make test` |
+| Mutants caught | 30 rows, at most 2 waived | 58 of 66 rows caught, 6 proved equivalent, 2 waived, none undecided | `make mutants` | `dv/mutants/table.tsv` |
+| Formal proofs of ownership and tracker uniqueness, depth stated | decided | every property of 26 jobs proved: the 9 ownership properties by one-step induction (2 cycles from a free state, `line_size_a` split in three jobs by pass kind, and `bypass_silent_a`, that a bypassed install writes no tag, back-pointer or LRU row), MSHR uniqueness with the prefetch flag and its late event by induction (abc pdr, 292 s with the atomic walker), each atomic target's one completion and, for the kinds with R, one return-slot write bounded at 17 cycles over 2 entries of 2 targets (abc bmc3, 164 s), R and B order by induction, the 24 counters by k-induction, and the write-back buffer's 8 properties over 4 entries and 2 write trackers bounded at 12 cycles, 2 of them also by induction (abc pdr); the ownership proofs take prefetch passes and installs that the bypass unit, with a free mode, minimum size and clean-fill bit, marks bypassed or low priority; the longest job, `mshr`, took 292 s, all 26 jobs 390 s (`.ci/run`) | `make formal` | `dv/formal/jobs.tsv` |
 | Worst setup slack, full size, slow corner, 3,125 ps | 0 ps or more | +61.6 ps (no failing endpoint), inside a compressor engine (`shift_size_q`); worst in `cf_tagpipe` +148.6 ps (T3 into the data command queue), in `cf_ingress` +171.0 ps, in `cf_wbuf` +186.0 ps, in `cf_maint` +205.9 ps, in `cf_csr` +360.5 ps, in `cf_mshr` +365.4 ps; from the input ports at least +476.9 ps (`s_axi_arvalid_i` into the request queue, `inputs.rpt`) | `make synth` | |
 | Cells and area of `cf_slice`, full size | | 382,203 cells (53,358 registers), 1,011,713 um2 | `make synth` | |
 | Layout at 64 sets, setup WNS and TNS at WC | 0 ps or more | +278.0 ps, 0 ps | `make pnr` | |
@@ -402,9 +394,8 @@ cycles. This is reported, not held to the target. Seeds 1 to 4 of the two-beat s
   within the limit. They found one fault of the architecture note's interlock paragraph (a
   partial-write hit that clears a prefetched bit writes a row, so it must not release the
   pass behind it), which the RTL already handled and the note now states.
-- A clean-clone `.ci/run` took 34 to 36 minutes on eight cores for version 1.2, just over
-  the half hour that CI aims at, and version 1.3 adds runs to every stage (see Running the
-  checks). Its time for this version was not measured on a quiet machine. Every test runs
+- A clean-clone `.ci/run` took 44 minutes on eight cores with nothing else running, over
+  the half hour that CI aims at (see Running the checks). Every test runs
   three times (simulator, random two-state start, Verilator), and the top-level testbench
   is built twice in Verilator, at 16 and at 64 sets.
 - The formal harnesses of the MSHRs and of the atomic completions now show a newly
@@ -470,8 +461,8 @@ cycles. This is reported, not held to the target. Seeds 1 to 4 of the two-beat s
     targets, 2 write and 2 return slots and 2 lines, is bounded at 17 cycles (abc pdr left it
     undecided after 7 minutes), and drives zero line data, so it checks counts and slots but
     not the arithmetic, which `tb_cf_mshr_atomic` checks against its own reference. The MSHR
-    uniqueness proof over the atomic walker took 519 s on the present RTL at a load near 30
-    (144 s before the atomics), so the default time-out of `make formal` is now 1,200 s.
+    uniqueness proof over the atomic walker took 292 s on the present RTL in `.ci/run`
+    (144 s before the atomics, 519 s at a load near 30), so the default time-out of `make formal` is now 1,200 s.
   - The message model's atomic runs (`msg_atomic`, `msg_atomic_full`) have no poisoned
     lines, ECC errors, maintenance, prefetch, bypass or fast path, and do not tell the atomic
     kinds apart (`doc/protocol_models.rst`).
