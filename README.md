@@ -536,6 +536,14 @@ cycles. This is reported, not held to the target. Seeds 1 to 4 of the two-beat s
     invalidation of its line through the gaps that the invalidation's settle count closes.
     Those gaps are checked by the count of early grants in the ECC tests.
   - The ECC request queue's depth rests on an argument and a simulation assertion.
+  - `test_capacity_dense_super_blocks_pf` depends on its seed: at seed 2 it counts one
+    eviction (`CNT_EVICTION`) where it expects none while it counts by hits with `QUOTA3`
+    at 0. Seed 1, the listed one, passes, and the seed 2 case has not been looked into.
+  - `test_power_random_sequences` counts reads of `POWER_STATUS.BUSY` low while a request
+    is still pending but only prints the count, so it passes on RTL whose busy bit falls
+    between two sequences. The busy-bit tests (`test_power_busy_*`) check it, and since a
+    register polled alone is read every second cycle, they see a one-cycle gap only about
+    every second time, which is why `test_power_busy_between_sequences` runs twenty rounds.
   - The coverage holes left under 100% are listed by `make coverage`. Verilator 5.052 does
     not count case arms that hold only a `return`.
   - The simulator's two-state start is marked as a trial by the simulator.
