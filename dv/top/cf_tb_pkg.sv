@@ -8,8 +8,9 @@ package cf_tb_pkg;
   import cf_ref_comp_pkg::*;
 
   // GEOMETRY
-  // The gate-level build (CF_NETLIST) runs the 64-set layout netlist in every slice, and the
-  // build of tb_cf_top_64.f the RTL at the same size.
+  // The gate-level build (CF_NETLIST) runs the 64-set layout netlist in every slice, the
+  // build of tb_cf_top_64.f the RTL at the same size, and that of tb_cf_top_full.f the RTL
+  // with the product's 2,048 sets.
 `ifdef CF_NETLIST
 `define CF_TB_SETS_64
 `endif
@@ -33,6 +34,26 @@ package cf_tb_pkg;
       LeaderSets: CfTestCfg.LeaderSets
   };
   localparam int unsigned TbSetWidth = 6;
+`elsif CF_TB_SETS_FULL
+  localparam cf_cfg_t TbCfg = '{
+      Sets: CfDefaultCfg.Sets,
+      AddrWidth: CfTestCfg.AddrWidth,
+      UpIdWidth: CfTestCfg.UpIdWidth,
+      DnIdWidth: CfTestCfg.DnIdWidth,
+      SliceLsb: CfTestCfg.SliceLsb,
+      SliceWidth: CfTestCfg.SliceWidth,
+      ReturnSlots: CfTestCfg.ReturnSlots,
+      WriteSlots: CfTestCfg.WriteSlots,
+      Mshrs: CfTestCfg.Mshrs,
+      MshrTargets: CfTestCfg.MshrTargets,
+      WbufEntries: CfTestCfg.WbufEntries,
+      WbufTrackers: CfTestCfg.WbufTrackers,
+      ReadQueue: CfTestCfg.ReadQueue,
+      CompEntries: CfTestCfg.CompEntries,
+      ScrubStarveLimit: CfTestCfg.ScrubStarveLimit,
+      LeaderSets: CfDefaultCfg.LeaderSets
+  };
+  localparam int unsigned TbSetWidth = 11;
 `else
   localparam cf_cfg_t TbCfg = CfTestCfg;
   localparam int unsigned TbSetWidth = 4;
