@@ -35,7 +35,8 @@ module cf_comp
     input logic [EntryWidth-1:0] release_entry_i,
 
     output logic [Cfg.CompEntries-1:0]                    busy_valid_o,
-    output logic [Cfg.CompEntries-1:0][LineAddrWidth-1:0] busy_laddr_o
+    output logic [Cfg.CompEntries-1:0][LineAddrWidth-1:0] busy_laddr_o,
+    output logic [Cfg.CompEntries-1:0]                    busy_dirty_copy_o  // line made from a dirty cached copy
 );
 
   localparam int unsigned Entries = Cfg.CompEntries;
@@ -259,6 +260,7 @@ module cf_comp
       busy_valid_o[e] = (state_q[e] == EntryEncode) || (state_q[e] == EntryReady) ||
                         (state_q[e] == EntryInstall);
       busy_laddr_o[e] = request_q[e].laddr;
+      busy_dirty_copy_o[e] = busy_valid_o[e] && request_q[e].dirty_copy;
     end
   end
 

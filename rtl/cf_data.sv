@@ -52,7 +52,6 @@ module cf_data
     output logic      scrub_done_o,     // the row of a scrub command has been checked
 
     input  region_mask_t region_off_i,
-    output logic         idle_o,        // no command between acceptance and the region RAMs
 
     output logic       err_valid_o,
     output err_log_t   err_o,
@@ -216,7 +215,6 @@ module cf_data
 
   assign scrub_hold = (acc_valid_q && acc_cmd_q.kind == DcScrub) ||
       (chk_valid_q && chk_cmd_q.kind == DcScrub);
-  assign idle_o = !acc_valid_q && !chk_valid_q && !scrub_write_q;
 
   logic [Regions-1:0] ram_en;
   logic [Regions-1:0] ram_we;

@@ -109,7 +109,9 @@ module cf_ingress
     input  logic       maint_req_valid_i,
     output logic       maint_req_ready_o,
     input  maint_req_t maint_req_i,
-    input  logic       merge_hold_i,  // offer no partial write or atomic
+
+    input logic                                  hold_valid_i,  // no write through an MSHR entry
+    input logic [WalkHoldSets-1:0][SetWidth-1:0] hold_sets_i,   // to a line of these sets
 
     input  logic    pf_valid_i,
     output logic    pf_ready_o,
@@ -392,7 +394,8 @@ module cf_ingress
       .tp_busy_laddr_i        (tp_busy_laddr_i),
       .tp_grant_valid_i       (tp_grant_valid_i),
       .tp_grant_laddr_i       (tp_grant_laddr_i),
-      .merge_hold_i           (merge_hold_i),
+      .hold_valid_i           (hold_valid_i),
+      .hold_sets_i            (hold_sets_i),
       .comp_busy_valid_i      (comp_busy_valid_i),
       .comp_busy_laddr_i      (comp_busy_laddr_i),
       .mshr_valid_i           (mshr_valid_i),

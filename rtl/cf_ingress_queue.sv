@@ -49,7 +49,8 @@ module cf_ingress_queue
     input logic [Cfg.CompEntries-1:0]                    comp_busy_valid_i,
     input logic [Cfg.CompEntries-1:0][LineAddrWidth-1:0] comp_busy_laddr_i,
 
-    input logic merge_hold_i,  // no partial write or atomic
+    input logic                                   hold_valid_i,  // no write through an MSHR entry
+    input logic [WalkHoldSets-1:0][SetWidth-1:0] hold_sets_i,   // to a line of these sets
 
     input logic [MshrViews-1:0]                    mshr_valid_i,
     input logic [MshrViews-1:0][LineAddrWidth-1:0] mshr_laddr_i,
@@ -232,6 +233,19 @@ module cf_ingress_queue
   assign stay_comp_left = comp_stage_free;
   assign comp_left = comp_stage_free && !(offer_valid_q && offer_comp_q);
 
+  // Sets held ahead of an invalidate walk.
+  logic [Depth-1:0] set_held;
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < Depth; entry++) begin
+      set_held[entry] = 1'b0;
+      for (int unsigned held_set = 0; held_set < WalkHoldSets; held_set++) begin
+        set_held[entry] |= laddr_q[entry][LineIndexWidth+:SetWidth] == hold_sets_i[held_set];
+      end
+      set_held[entry] &= hold_valid_i;
+    end
+  end
+
   always_comb begin
     for (int unsigned entry = 0; entry < Depth; entry++) begin
       logic held;
@@ -239,7 +253,7 @@ module cf_ingress_queue
       maint = kind_q[entry] == EntryMaint;
       route_comp[entry] = kind_q[entry] == EntryWrite && full_q[entry] && !mshr_hit[entry];
       held = maint ? mshr_hit[entry] : mshr_closing[entry] || mshr_full[entry] ||
-          (merge_hold_i && kind_q[entry] == EntryWrite && !route_comp[entry]);
+          (set_held[entry] && kind_q[entry] == EntryWrite && !route_comp[entry]);
       ready[entry] = valid_q[entry] && !sent_q[entry] && done_q[entry] && older_q[entry] == '0
           && (line_prefetch_q[entry] & offer_select_valid) == '0 && !line_busy[entry] && !held;
       eligible[entry] = ready[entry] && !(offer_valid_q && offer_select_q[entry])

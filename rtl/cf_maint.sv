@@ -8,6 +8,7 @@ module cf_maint
     parameter type scrub_op_t = logic,
     localparam int unsigned LineAddrWidth = line_addr_width(Cfg),
     localparam int unsigned SliceIdWidth = slice_width_min1(Cfg),
+    localparam int unsigned SetWidth = set_width(Cfg),
     localparam int unsigned WbufWidth = index_width(Cfg.WbufEntries),
     localparam int unsigned TrackerWidth = index_width(Cfg.WbufTrackers)
 ) (
@@ -30,16 +31,22 @@ module cf_maint
     output scrub_op_t scrub_o,
     input  logic      scrub_done_i,
 
-    input logic tp_done_i,
-    input logic tp_write_busy_i,  // a write pass in T1 to T3 or holding
-    output logic merge_hold_o,  // ingress offers no partial write or atomic
+    input logic                               tp_done_i,
+    input logic [TpPasses-1:0]                tp_write_valid_i,  // write passes in T1 to T3
+    input logic [TpPasses-1:0][SetWidth-1:0]  tp_write_set_i,
+    output logic                              hold_valid_o,  // ingress holds writes through an
+    output logic [WalkHoldSets-1:0][SetWidth-1:0] hold_sets_o,  // MSHR entry to these sets
 
     input  logic      ecc_inv_valid_i,
     output logic      ecc_inv_ready_o,
     input  maint_op_t ecc_inv_i,
 
     input  logic [       Cfg.Mshrs-1:0]                    mshr_busy_i,
+    input  logic [       Cfg.Mshrs-1:0]                    mshr_dirty_copy_i,
+    input  logic [       Cfg.Mshrs-1:0][     SetWidth-1:0] mshr_set_i,
     input  logic [ Cfg.CompEntries-1:0]                    comp_busy_i,
+    input  logic [ Cfg.CompEntries-1:0]                    comp_dirty_copy_i,
+    input  logic [ Cfg.CompEntries-1:0][     SetWidth-1:0] comp_set_i,
     input  logic [ Cfg.WbufEntries-1:0]                    wbuf_busy_i,
     input  logic [ Cfg.WbufEntries-1:0][LineAddrWidth-1:0] wbuf_busy_laddr_i,
     input  logic [ Cfg.WbufEntries-1:0][    PartWidth-1:0] wbuf_busy_part_i,
@@ -50,7 +57,8 @@ module cf_maint
     input  logic [       WbufWidth-1:0]                    wbuf_issue_entry_i,
     input  logic [    TrackerWidth-1:0]                    wbuf_issue_tracker_i,
     output logic                                           wbuf_drain_o,
-    input  logic                                           data_idle_i,
+    input  logic                  [DcmdCountWidth-1:0]     dcmd_count_i,
+    input  logic                                           dcmd_pop_i,
 
     output region_mask_t region_alloc_o,
     output region_mask_t region_off_o,
@@ -67,7 +75,6 @@ module cf_maint
   `include "cf_typedef.svh"
   `CF_TYPEDEF_INDEX(Cfg)
 
-  localparam int unsigned SetWidth = set_width(Cfg);
   localparam int unsigned WalkWidth = SetWidth + WayWidth;
   localparam int unsigned LowWidth = Cfg.SliceLsb - LineOffsetWidth;  // line bits below the select
   localparam int unsigned HighWidth = LineAddrWidth - LowWidth;  // bits above the select
@@ -75,7 +82,6 @@ module cf_maint
 
   typedef enum logic [2:0] {
     WalkIdle,
-    WalkSettle,     // write passes granted before the hold leave T3
     WalkMshrDrain,  // MSHRs present at the start install
     WalkCompDrain,  // then the compressor entries present then
     WalkIssue,
@@ -176,9 +182,6 @@ module cf_maint
   logic [Cfg.WbufEntries-1:0] wbuf_wait_q;
   logic [Cfg.WbufTrackers-1:0] tracker_wait_q;
   logic [PendingWidth-1:0] pending_q;
-  logic merge_hold_q;
-  logic [1:0] settle_q;
-  logic write_busy_q;
   logic maint_start;
   logic evict_start;
   logic by_address;
@@ -221,39 +224,67 @@ module cf_maint
   assign walk_last  = by_line ? line_q == last_q : &walk_q;
 
   // INVALIDATE HOLD
-  // An invalidate walk drops dirty lines unwritten, so no partial write or atomic may read a
-  // line into an MSHR entry before its pass and install it after. Ingress holds them from
-  // the cycle after the GO until the last pass has left T3. One that was granted before may
-  // still be in the pipeline, so the MSHR snapshot waits until no write pass is left there,
-  // seen two cycles after the hold began.
-  localparam logic [1:0] SettleCycles = 2'd2;
+  // An invalidate walk drops dirty lines unwritten, so no line may be installed after its
+  // pass from a dirty copy read before it. Ingress holds the writes that go through an MSHR
+  // entry to the set of the next pass and the two after it, and a pass is offered only once
+  // its set had, in the cycle before, no such write in the pipeline and no MSHR or
+  // compressor entry built from a dirty copy. A set enters the window at least a cycle
+  // before its check, so a write granted from an offer picked before the hold is in T1 by
+  // then. From the check on no write of the set is granted, and the check stays true.
 
   logic walk_scope;
+  logic hold_valid_q;
+  logic hold_settled_q;  // the window was also valid in the cycle before
+  set_t [WalkHoldSets-1:0] hold_sets_q;
+  logic pass_clear_q;
+  logic [1:0] set_clear;  // the set of the next pass and the one after
 
   assign walk_scope = ctrl_i.maint_scope == ScopePartition || ctrl_i.maint_scope == ScopeAll ||
       (ctrl_i.maint_scope == ScopeRange && range_large);
 
+  always_comb begin
+    for (int unsigned side = 0; side < 2; side++) begin
+      logic busy;
+      busy = 1'b0;
+      for (int unsigned pass = 0; pass < TpPasses; pass++) begin
+        busy |= tp_write_valid_i[pass] && tp_write_set_i[pass] == hold_sets_q[side];
+      end
+      for (int unsigned entry = 0; entry < Cfg.Mshrs; entry++) begin
+        busy |= mshr_dirty_copy_i[entry] && mshr_set_i[entry] == hold_sets_q[side];
+      end
+      for (int unsigned entry = 0; entry < Cfg.CompEntries; entry++) begin
+        busy |= comp_dirty_copy_i[entry] && comp_set_i[entry] == hold_sets_q[side];
+      end
+      set_clear[side] = !busy;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      merge_hold_q <= 1'b0;
-      settle_q <= '0;
-      write_busy_q <= 1'b0;
+      hold_valid_q   <= 1'b0;
+      hold_settled_q <= 1'b0;
+      hold_sets_q    <= '0;
+      pass_clear_q   <= 1'b0;
     end else begin
-      write_busy_q <= tp_write_busy_i;
-      if (walk_state_q != WalkSettle) begin
-        settle_q <= '0;
-      end else if (settle_q != SettleCycles) begin
-        settle_q <= settle_q + 1'b1;
-      end
+      hold_settled_q <= hold_valid_q;
+      pass_clear_q   <= hold_settled_q && set_clear[walk_op_fire];
       if (maint_start) begin
-        merge_hold_q <= walk_scope && ctrl_i.maint_op == MaintInvalidate;
-      end else if (walk_state_q == WalkPasses && pending_q == '0) begin
-        merge_hold_q <= 1'b0;
+        hold_valid_q <= walk_scope && ctrl_i.maint_op == MaintInvalidate;
+        for (int unsigned index = 0; index < WalkHoldSets; index++) begin
+          hold_sets_q[index] <= set_t'(index);
+        end
+      end else if (walk_op_fire) begin
+        if (walk_last) hold_valid_q <= 1'b0;
+        for (int unsigned index = 0; index + 1 < WalkHoldSets; index++) begin
+          hold_sets_q[index] <= hold_sets_q[index+1];
+        end
+        hold_sets_q[WalkHoldSets-1] <= hold_sets_q[WalkHoldSets-1] + 1'b1;
       end
     end
   end
 
-  assign merge_hold_o = merge_hold_q;
+  assign hold_valid_o = hold_valid_q;
+  assign hold_sets_o  = hold_sets_q;
 
   // by-line operations go through the ingress hold
   assign req_valid_o = walk_issue && by_line;
@@ -268,7 +299,7 @@ module cf_maint
   logic lock_q;
   logic lock_inv_q;
 
-  assign walk_op_valid = walk_issue && !by_line;
+  assign walk_op_valid = walk_issue && !by_line && (!hold_valid_q || pass_clear_q);
   assign pick_inv = lock_q ? lock_inv_q : ecc_inv_valid_i;
 
   // A walk takes the sets in turn for each super-tag index. The pipeline holds a pass while
@@ -396,8 +427,6 @@ module cf_maint
             mshr_wait_q <= mshr_busy_i;
             if (!walk_scope) begin
               walk_state_q <= range_empty ? WalkPasses : WalkIssue;
-            end else if (ctrl_i.maint_op == MaintInvalidate) begin
-              walk_state_q <= WalkSettle;
             end else begin
               walk_state_q <= WalkMshrDrain;
             end
@@ -410,10 +439,6 @@ module cf_maint
             mshr_wait_q <= mshr_busy_i;
             walk_state_q <= WalkMshrDrain;
           end
-        end
-        WalkSettle: begin
-          mshr_wait_q <= mshr_busy_i;
-          if (settle_q == SettleCycles && !write_busy_q) walk_state_q <= WalkMshrDrain;
         end
         WalkMshrDrain: begin
           mshr_wait_q <= mshr_wait_q & mshr_busy_i;
@@ -477,6 +502,14 @@ module cf_maint
   region_mask_t going_up;
   region_mask_t ack;
 
+  // The entries of the data command queue at the end of the walk hold every command queued
+  // before its last pass left T3. They are counted out as they leave for cf_data, and the
+  // last of them then needs its access, check and scrub-write stages. A wait for an idle
+  // queue instead would never end under a steady stream of hits.
+  localparam int unsigned DataStages = 3;
+  logic [DcmdCountWidth-1:0] settle_count_q;
+  logic [1:0] settle_tail_q;
+
   // Region 0 always stays on, whatever its acknowledge does.
   assign target = ctrl_i.power_down & ~region_mask_t'(1);
   assign ack = pd_ack_i & ~region_mask_t'(1);
@@ -494,6 +527,8 @@ module cf_maint
       pd_req_q <= '0;
       up_q <= '0;
       down_q <= '0;
+      settle_count_q <= '0;
+      settle_tail_q <= '0;
       power_done_o <= 1'b0;
     end else begin
       power_done_o <= 1'b0;
@@ -525,11 +560,17 @@ module cf_maint
         end
         PowerEvict: begin
           if (walk_done && job_q == JobEvict) begin
-            power_state_q <= PowerSettle;
+            settle_count_q <= dcmd_count_i - DcmdCountWidth'(dcmd_pop_i);
+            settle_tail_q  <= 2'(DataStages);
+            power_state_q  <= PowerSettle;
           end
         end
         PowerSettle: begin
-          if (data_idle_i) begin
+          if (settle_count_q != '0) begin
+            settle_count_q <= settle_count_q - DcmdCountWidth'(dcmd_pop_i);
+          end else if (settle_tail_q != '0) begin
+            settle_tail_q <= settle_tail_q - 1'b1;
+          end else begin
             power_state_q <= PowerRequest;
           end
         end
@@ -632,12 +673,19 @@ module cf_maint
   scrub_done_once_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) scrub_done_i |-> scrub_busy_q);
 
-  settle_under_hold_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) walk_state_q == WalkSettle |-> merge_hold_q);
-
   hold_in_walk_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      merge_hold_q |-> walk_state_q != WalkIdle && job_q == JobMaint && op_q == MaintInvalidate);
+      hold_valid_q |-> walk_state_q != WalkIdle && job_q == JobMaint && op_q == MaintInvalidate &&
+      !by_line);
+
+  hold_follows_walk_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      hold_valid_q |-> hold_sets_q[0] == walk_q[SetWidth-1:0]);
+
+  // The first pass is offered no earlier than two cycles after the walk starts.
+  hold_settled_at_issue_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      hold_valid_q && walk_issue |-> hold_settled_q);
 
   pending_range_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) tp_done_q |-> pending_q != '0);

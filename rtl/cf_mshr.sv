@@ -86,6 +86,7 @@ module cf_mshr
     output wb_part_t                     wb_part_o,
 
     output logic [Cfg.Mshrs-1:0] busy_o,
+    output logic [Cfg.Mshrs-1:0] dirty_copy_o,  // line read from a dirty cached copy
 
     output logic       err_valid_o,
     output err_log_t   err_o,
@@ -708,6 +709,12 @@ module cf_mshr
   // A count: the walker and the hand-off register can each free an entry in a cycle.
   assign credit_return_o = 2'(walk_free) + 2'(handoff_take);
   assign busy_o = valid_q;
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < Entries; entry++) begin
+      dirty_copy_o[entry] = valid_q[entry] && src_q[entry] == SrcCache && dirty_q[entry];
+    end
+  end
 
   // ERRORS AND EVENTS
   // A failed fill of a prefetch entry is logged only when its walk is chosen, because a

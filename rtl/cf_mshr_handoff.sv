@@ -43,6 +43,7 @@ module cf_mshr_handoff
     idx_t   idx;
     laddr_t laddr;
     part_t  part;
+    logic   dirty_copy;
   } atomic_ctx_t;
 
   // ARITHMETIC
@@ -56,6 +57,7 @@ module cf_mshr_handoff
   assign atomic_ctx.idx = atomic_idx_i;
   assign atomic_ctx.laddr = walker_comp_i.laddr;
   assign atomic_ctx.part = walker_comp_i.part;
+  assign atomic_ctx.dirty_copy = walker_comp_i.dirty_copy;
 
   cf_mshr_atomic #(
       .ctx_t(atomic_ctx_t)
@@ -119,6 +121,7 @@ module cf_mshr_handoff
     handoff_comp.part  = out_ctx.part;
     handoff_comp.line  = out_line;
     handoff_comp.dirty = 1'b1;
+    handoff_comp.dirty_copy = out_ctx.dirty_copy;
   end
 
   assign walker_comp_ready_o = comp_ready_i && !offer;

@@ -367,6 +367,7 @@ module cf_mshr_walker
   assign comp_o.wslot = '0;
   assign comp_o.prefetch = walk_prefetch_q;
   assign comp_o.clean_fill = walk_clean_q;
+  assign comp_o.dirty_copy = walk_dirty_q;
 
   assign wb_part_o.laddr = walk_laddr_q;
   assign wb_part_o.part = walk_part_q;

@@ -88,6 +88,10 @@ package cf_pkg;
   localparam int unsigned MaxCompressedBits = 384;
   localparam int unsigned LruBits = SuperTags - 1;
   localparam int unsigned TpStages = 6;  // T1 to T3, the cycle after T3, two holding entries
+  localparam int unsigned TpPasses = 4;  // granted and not yet left T3
+  localparam int unsigned DcmdDepth = 4;  // data command queue entries
+  localparam int unsigned DcmdCountWidth = $clog2(DcmdDepth + 1);
+  localparam int unsigned WalkHoldSets = 3;  // sets held ahead of an invalidate walk
   localparam int unsigned ApbAddrWidth = 12;
   localparam int unsigned ApbDataWidth = 32;
   localparam int unsigned AxiUserWidth = PartWidth;

@@ -111,6 +111,7 @@ module cf_slice
   `CF_TYPEDEF_ALL(Cfg)
 
   localparam int unsigned LineAddrWidth = line_addr_width(Cfg);
+  localparam int unsigned SetWidth = set_width(Cfg);
   localparam int unsigned ErrSources = 3;
   localparam int unsigned EventSources = 7;
   localparam int unsigned PassWritebacks = 2 * SuperLines;
@@ -169,6 +170,7 @@ module cf_slice
   logic [TpStages-1:0][LineAddrWidth-1:0] tp_busy_laddr;
   logic [Cfg.CompEntries-1:0] comp_busy_valid;
   logic [Cfg.CompEntries-1:0][LineAddrWidth-1:0] comp_busy_laddr;
+  logic [Cfg.CompEntries-1:0] comp_dirty_copy;  // line made from a dirty cached copy
   logic [Cfg.Mshrs-1:0] mshr_lines_valid;
   laddr_t [Cfg.Mshrs-1:0] mshr_lines_laddr;
   logic [Cfg.Mshrs-1:0] mshr_lines_closing;
@@ -219,8 +221,10 @@ module cf_slice
   logic scrub_ready;
   scrub_op_t scrub_op;
   logic tp_maint_done;
-  logic tp_write_busy;  // a write pass in T1 to T3 or holding
-  logic merge_hold;  // ingress offers no partial write or atomic
+  logic [TpPasses-1:0] tp_write_valid;  // write passes in T1 to T3
+  logic [TpPasses-1:0][SetWidth-1:0] tp_write_set;
+  logic walk_hold_valid;  // ingress holds writes through an MSHR entry
+  logic [WalkHoldSets-1:0][SetWidth-1:0] walk_hold_sets;  // to lines of these sets
   logic ecc_inv_valid;
   logic scrub_done;
   logic ecc_inv_ready;
@@ -228,6 +232,7 @@ module cf_slice
   region_mask_t region_alloc;
   region_mask_t region_off;
   logic [Cfg.Mshrs-1:0] mshr_busy;
+  logic [Cfg.Mshrs-1:0] mshr_dirty_copy;  // line read from a dirty cached copy
   logic wbuf_drain;
   logic [Cfg.WbufEntries-1:0] wbuf_busy;
   logic [Cfg.WbufEntries-1:0][LineAddrWidth-1:0] wbuf_busy_laddr;
@@ -265,9 +270,8 @@ module cf_slice
   fwd_req_t fwd_req;
 
   // tagpipe to data path
-  logic dcmd_idle;
-  logic data_path_idle;
-  logic data_idle;  // for the power sequencer of cf_maint
+  logic [DcmdCountWidth-1:0] dcmd_count;
+  logic dcmd_pop;
   logic dcmd_valid;
   logic dcmd_ready;
   dcmd_t dcmd;
@@ -422,7 +426,8 @@ module cf_slice
       .maint_req_valid_i    (maint_req_valid),
       .maint_req_ready_o    (maint_req_ready),
       .maint_req_i          (maint_req),
-      .merge_hold_i         (merge_hold),
+      .hold_valid_i         (walk_hold_valid),
+      .hold_sets_i          (walk_hold_sets),
       .pf_valid_i           (pf_req_valid),
       .pf_ready_o           (pf_req_ready),
       .pf_i                 (pf_req),
@@ -467,7 +472,8 @@ module cf_slice
       .scrub_ready_o          (scrub_ready),
       .scrub_i                (scrub_op),
       .maint_done_o           (tp_maint_done),
-      .write_busy_o           (tp_write_busy),
+      .write_valid_o          (tp_write_valid),
+      .write_set_o            (tp_write_set),
       .busy_valid_o           (tp_busy_valid),
       .busy_laddr_o           (tp_busy_laddr),
       .grant_valid_o          (tp_grant_valid),
@@ -511,7 +517,8 @@ module cf_slice
       .read_issue_laddr_i     (read_issue_laddr),
       .bypass_selector_o      (status.bypass_selector),
       .bypass_follower_aware_o(status.bypass_follower_aware),
-      .dcmd_idle_o            (dcmd_idle),
+      .dcmd_count_o           (dcmd_count),
+      .dcmd_pop_o             (dcmd_pop),
       .wbuf_line_busy_i       (tp_wbuf_line_busy),
       .pf_trigger_valid_o     (pf_trigger_valid),
       .pf_trigger_o           (pf_trigger),
@@ -545,7 +552,8 @@ module cf_slice
       .release_valid_i     (comp_release_valid),
       .release_entry_i     (comp_release_entry),
       .busy_valid_o        (comp_busy_valid),
-      .busy_laddr_o        (comp_busy_laddr)
+      .busy_laddr_o        (comp_busy_laddr),
+      .busy_dirty_copy_o   (comp_dirty_copy)
   );
 
   // DATA PATH
@@ -593,15 +601,10 @@ module cf_slice
       .ecc_inv_o           (ecc_inv),
       .scrub_done_o        (scrub_done),
       .region_off_i        (region_off),
-      .idle_o              (data_path_idle),
       .err_valid_o         (err_valid[0]),
       .err_o               (err_log[0]),
       .events_o            (events[2])
   );
-
-  // A region may lose power only once no command that reads it waits in the queue or in
-  // the data path.
-  assign data_idle = dcmd_idle && data_path_idle;
 
   // DECOMPRESSOR
   cf_decomp #(
@@ -692,6 +695,7 @@ module cf_slice
       .wb_part_ready_i      (wb_part_ready),
       .wb_part_o            (wb_part),
       .busy_o               (mshr_busy),
+      .dirty_copy_o         (mshr_dirty_copy),
       .err_valid_o          (err_valid[1]),
       .err_o                (err_log[1]),
       .events_o             (events[3])
@@ -820,6 +824,18 @@ module cf_slice
   );
 
   // MAINTENANCE, SCRUB AND POWER
+  logic [Cfg.Mshrs-1:0][SetWidth-1:0] mshr_lines_set;
+  logic [Cfg.CompEntries-1:0][SetWidth-1:0] comp_busy_set;
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < Cfg.Mshrs; entry++) begin
+      mshr_lines_set[entry] = mshr_lines_laddr[entry][LineIndexWidth+:SetWidth];
+    end
+    for (int unsigned entry = 0; entry < Cfg.CompEntries; entry++) begin
+      comp_busy_set[entry] = comp_busy_laddr[entry][LineIndexWidth+:SetWidth];
+    end
+  end
+
   cf_maint #(
       .Cfg        (Cfg),
       .maint_req_t(maint_req_t),
@@ -842,13 +858,19 @@ module cf_slice
       .scrub_o             (scrub_op),
       .scrub_done_i        (scrub_done),
       .tp_done_i           (tp_maint_done),
-      .tp_write_busy_i     (tp_write_busy),
-      .merge_hold_o        (merge_hold),
+      .tp_write_valid_i    (tp_write_valid),
+      .tp_write_set_i      (tp_write_set),
+      .hold_valid_o        (walk_hold_valid),
+      .hold_sets_o         (walk_hold_sets),
       .ecc_inv_valid_i     (ecc_inv_valid),
       .ecc_inv_ready_o     (ecc_inv_ready),
       .ecc_inv_i           (ecc_inv),
       .mshr_busy_i         (mshr_busy),
+      .mshr_dirty_copy_i   (mshr_dirty_copy),
+      .mshr_set_i          (mshr_lines_set),
       .comp_busy_i         (comp_busy_valid),
+      .comp_dirty_copy_i   (comp_dirty_copy),
+      .comp_set_i          (comp_busy_set),
       .wbuf_busy_i         (wbuf_busy),
       .wbuf_busy_laddr_i   (wbuf_busy_laddr),
       .wbuf_busy_part_i    (wbuf_busy_part),
@@ -859,7 +881,8 @@ module cf_slice
       .wbuf_issue_entry_i  (wbuf_issue_entry),
       .wbuf_issue_tracker_i(wbuf_issue_tracker),
       .wbuf_drain_o        (wbuf_drain),
-      .data_idle_i         (data_idle),
+      .dcmd_count_i        (dcmd_count),
+      .dcmd_pop_i          (dcmd_pop),
       .region_alloc_o      (region_alloc),
       .region_off_o        (region_off),
       .pd_req_o            (pd_req_o),

@@ -51,7 +51,8 @@ module cf_tagpipe
 
     output logic maint_done_o,
 
-    output logic                                        write_busy_o,   // a write pass in T1 to T3
+    output logic [     TpPasses-1:0]                    write_valid_o,  // write passes in T1 to T3
+    output logic [     TpPasses-1:0][     SetWidth-1:0] write_set_o,
     output logic [     TpStages-1:0]                    busy_valid_o,
     output logic [     TpStages-1:0][LineAddrWidth-1:0] busy_laddr_o,
     output logic                                        grant_valid_o,  // T0 may grant this line
@@ -93,10 +94,11 @@ module cf_tagpipe
     output pf_trigger_t pf_trigger_o,
     output logic        pf_credit_return_o,  // a prefetch pass dropped in the cycle before
 
-    output logic  dcmd_valid_o,
-    input  logic  dcmd_ready_i,
-    output dcmd_t dcmd_o,
-    output logic  dcmd_idle_o,   // the command queue is empty
+    output logic                      dcmd_valid_o,
+    input  logic                      dcmd_ready_i,
+    output dcmd_t                     dcmd_o,
+    output logic [DcmdCountWidth-1:0] dcmd_count_o,  // command queue entries
+    output logic                      dcmd_pop_o,    // one leaves for the data path
 
     input  region_mask_t                                  region_alloc_i,
     input  logic         [Partitions-1:0][QuotaWidth-1:0] quota_i,
@@ -303,7 +305,8 @@ module cf_tagpipe
       .t3_op_o     (t3_op),
       .busy_valid_o(busy_valid),
       .busy_laddr_o(busy_laddr),
-      .write_busy_o(write_busy_o)
+      .write_valid_o(write_valid_o),
+      .write_set_o (write_set_o)
   );
 
   assign busy_valid_o = busy_valid;
@@ -724,7 +727,8 @@ module cf_tagpipe
       .dcmd_valid_o(dcmd_valid_o),
       .dcmd_ready_i(dcmd_ready_i),
       .dcmd_o      (dcmd_o),
-      .empty_o     (dcmd_idle_o)
+      .count_o     (dcmd_count_o),
+      .pop_o       (dcmd_pop_o)
   );
 
   // ASSERTIONS

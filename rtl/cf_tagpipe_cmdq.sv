@@ -5,7 +5,8 @@ module cf_tagpipe_cmdq
     parameter int unsigned Depth = 4,
     parameter int unsigned Reads = 2 * SuperLines,
     parameter type pass_t = logic,
-    parameter type dcmd_t = logic
+    parameter type dcmd_t = logic,
+    localparam int unsigned CountWidth = $clog2(Depth + 1)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -16,12 +17,12 @@ module cf_tagpipe_cmdq
 
     output logic  dcmd_valid_o,
     input  logic  dcmd_ready_i,
-    output dcmd_t dcmd_o,
-    output logic  empty_o
+    output dcmd_t                 dcmd_o,
+    output logic  [CountWidth-1:0] count_o,  // registered
+    output logic                   pop_o     // an entry leaves for the data path
 );
 
   localparam int unsigned PointerWidth = $clog2(Depth);
-  localparam int unsigned CountWidth = $clog2(Depth + 1);
   localparam int unsigned ReadWidth = $clog2(Reads);
 
   typedef logic [PointerWidth-1:0] pointer_t;
@@ -120,7 +121,8 @@ module cf_tagpipe_cmdq
   end
 
   assign room_o  = room_q;
-  assign empty_o = empty;
+  assign count_o = count_q;
+  assign pop_o   = pop;
 
   // ASSERTIONS
 `ifndef SYNTHESIS

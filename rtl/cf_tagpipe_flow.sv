@@ -5,7 +5,8 @@ module cf_tagpipe_flow
 #(
     parameter cf_cfg_t Cfg = CfDefaultCfg,
     parameter type op_t = logic,
-    localparam int unsigned LineAddrWidth = line_addr_width(Cfg)
+    localparam int unsigned LineAddrWidth = line_addr_width(Cfg),
+    localparam int unsigned SetWidth = set_width(Cfg)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -25,13 +26,14 @@ module cf_tagpipe_flow
 
     output logic [TpStages-1:0]                    busy_valid_o,
     output logic [TpStages-1:0][LineAddrWidth-1:0] busy_laddr_o,
-    output logic                                   write_busy_o   // a write pass in T1 to T3
+    output logic [MaxPasses-1:0]                   write_valid_o,  // write passes in T1 to T3
+    output logic [MaxPasses-1:0][SetWidth-1:0]     write_set_o
 );
 
   localparam int unsigned PassWidth = $clog2(MaxPasses + 1);
   localparam int unsigned HoldWidth = $clog2(HoldDepth + 1);
   localparam int unsigned SetLsb = LineIndexWidth;
-  localparam int unsigned SetMsb = set_width(Cfg) + LineIndexWidth - 1;
+  localparam int unsigned SetMsb = SetWidth + LineIndexWidth - 1;
 
   typedef logic [PassWidth-1:0] pass_count_t;
   typedef logic [HoldWidth-1:0] hold_count_t;
@@ -212,18 +214,22 @@ module cf_tagpipe_flow
   end
 
   // WRITE PASSES
-  // One bit per pass in flight, oldest first, set for a write pass. The bits are kept apart
-  // from the pass registers so that the T3 kind, which starts the leave into the write-back
-  // buffer, gains no load.
+  // One bit and set per pass in flight, oldest first, the bit set for a write pass. They are
+  // kept apart from the pass registers so that the T3 kind, which starts the leave into the
+  // write-back buffer, gains no load.
   logic [MaxPasses-1:0] write_flags_q;
   logic [MaxPasses-1:0] write_flags;
+  logic [MaxPasses-1:0][SetWidth-1:0] write_sets_q;
+  logic [MaxPasses-1:0][SetWidth-1:0] write_sets;
   logic [$clog2(MaxPasses)-1:0] write_slot;  // a grant finds fewer than MaxPasses in flight
 
   always_comb begin
     write_flags = leave_i ? write_flags_q >> 1 : write_flags_q;
+    write_sets  = leave_i ? write_sets_q >> SetWidth : write_sets_q;
     write_slot  = $bits(write_slot)'(leave_i ? passes_q - 1'b1 : passes_q);
     if (grant_i) begin
       write_flags[write_slot] = grant_op_i.kind == TpWrite;
+      write_sets[write_slot]  = grant_op_i.laddr[SetMsb:SetLsb];
     end
   end
 
@@ -235,7 +241,12 @@ module cf_tagpipe_flow
     end
   end
 
-  assign write_busy_o = write_flags_q != '0;
+  always_ff @(posedge clk_i) begin
+    write_sets_q <= write_sets;
+  end
+
+  assign write_valid_o = write_flags_q;
+  assign write_set_o   = write_sets_q;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -245,8 +256,11 @@ module cf_tagpipe_flow
   logic t3_write_seen;
   assign t3_write_seen = t3_valid_q && t3_op_q.kind == TpWrite;
 
-  write_busy_covers_t3_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) t3_write_seen |-> write_busy_o);
+  // The T3 pass is the oldest in flight.
+  write_flag_covers_t3_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      t3_valid_q |-> write_flags_q[0] == t3_write_seen &&
+      (!t3_write_seen || write_sets_q[0] == t3_op_q.laddr[SetMsb:SetLsb]));
 
   logic   [HoldDepth+2:0] line_valid;
   laddr_t [HoldDepth+2:0] line_addr;

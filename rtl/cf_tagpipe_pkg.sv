@@ -7,8 +7,8 @@ package cf_tagpipe_pkg;
   localparam int unsigned FreedWidth = 5;  // up to 16 sub-blocks per super-block
   localparam int unsigned CountWidth = 3;  // 0 to 4 regions
   localparam int unsigned HoldDepth = 2;  // passes that left T1 while T2 was full
-  localparam int unsigned MaxPasses = 4;  // granted and not yet left T3
-  localparam int unsigned CommandDepth = 4;  // data command queue
+  localparam int unsigned MaxPasses = TpPasses;
+  localparam int unsigned CommandDepth = DcmdDepth;
   localparam int unsigned DeltaWidth = 6;  // sub-blocks freed by one pass, up to 40
 
   // ECC invalidation requests that can still arrive once the first one waits: one from each

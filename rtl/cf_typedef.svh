@@ -50,6 +50,7 @@
     wslot_t wslot; \
     logic prefetch; \
     logic clean_fill; \
+    logic dirty_copy; \
   } comp_in_t; \
   \
   typedef struct packed { \

@@ -61,7 +61,6 @@ module tb_cf_tagpipe_insert;
   pf_trigger_t pf_trigger;
   logic pf_credit_return;
   logic dcmd_valid;
-  logic dcmd_idle;
   dcmd_t dcmd;
   logic [Partitions-1:0][QuotaWidth-1:0] occupancy;
   cf_events_t events;
@@ -138,7 +137,8 @@ module tb_cf_tagpipe_insert;
       .dcmd_valid_o           (dcmd_valid),
       .dcmd_ready_i           (1'b1),
       .dcmd_o                 (dcmd),
-      .dcmd_idle_o            (dcmd_idle),
+      .dcmd_count_o           (),
+      .dcmd_pop_o             (),
       .region_alloc_i         ('1),
       .quota_i                ('1),
       .occupancy_o            (occupancy),
