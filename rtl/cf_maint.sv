@@ -228,11 +228,13 @@ module cf_maint
   // pass from a dirty copy read before it. Ingress holds the writes that go through an MSHR
   // entry to the set of the next pass and the two after it, and a pass is offered only once
   // its set had, in the cycle before, no such write in the pipeline and no MSHR or
-  // compressor entry built from a dirty copy. A set enters the window at least a cycle
-  // before its check, so a write granted from an offer picked before the hold is in T1 by
-  // then. From the check on no write of the set is granted, and the check stays true.
+  // compressor entry built from a dirty copy. The window opens when the drains end, and
+  // every set enters it at least a cycle before its check, so a write granted from an offer
+  // picked before the hold is in T1 by then. From the check on no write of the set is
+  // granted, and the check stays true.
 
   logic walk_scope;
+  logic comp_drained;
   logic hold_valid_q;
   logic hold_settled_q;  // the window was also valid in the cycle before
   set_t [WalkHoldSets-1:0] hold_sets_q;
@@ -241,6 +243,7 @@ module cf_maint
 
   assign walk_scope = ctrl_i.maint_scope == ScopePartition || ctrl_i.maint_scope == ScopeAll ||
       (ctrl_i.maint_scope == ScopeRange && range_large);
+  assign comp_drained = walk_state_q == WalkCompDrain && (comp_wait_q & comp_busy_i) == '0;
 
   always_comb begin
     for (int unsigned side = 0; side < 2; side++) begin
@@ -268,11 +271,13 @@ module cf_maint
     end else begin
       hold_settled_q <= hold_valid_q;
       pass_clear_q   <= hold_settled_q && set_clear[walk_op_fire];
-      if (maint_start) begin
-        hold_valid_q <= walk_scope && ctrl_i.maint_op == MaintInvalidate;
+      if (walk_state_q == WalkIdle) begin
         for (int unsigned index = 0; index < WalkHoldSets; index++) begin
           hold_sets_q[index] <= set_t'(index);
         end
+      end
+      if (comp_drained && job_q == JobMaint && op_q == MaintInvalidate) begin
+        hold_valid_q <= 1'b1;
       end else if (walk_op_fire) begin
         if (walk_last) hold_valid_q <= 1'b0;
         for (int unsigned index = 0; index + 1 < WalkHoldSets; index++) begin
@@ -449,7 +454,7 @@ module cf_maint
         end
         WalkCompDrain: begin
           comp_wait_q <= comp_wait_q & comp_busy_i;
-          if ((comp_wait_q & comp_busy_i) == '0) begin
+          if (comp_drained) begin
             walk_state_q <= WalkIssue;
           end
         end
@@ -682,10 +687,10 @@ module cf_maint
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       hold_valid_q |-> hold_sets_q[0] == walk_q[SetWidth-1:0]);
 
-  // The first pass is offered no earlier than two cycles after the walk starts.
-  hold_settled_at_issue_a :
+  // The first pass is checked in the second cycle of the window at the earliest.
+  hold_settled_at_offer_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      hold_valid_q && walk_issue |-> hold_settled_q);
+      hold_valid_q && walk_op_valid |-> hold_settled_q && $past(hold_settled_q));
 
   pending_range_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) tp_done_q |-> pending_q != '0);
