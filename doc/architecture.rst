@@ -1575,38 +1575,50 @@ An invalidate discards dirty data, so no line may be installed after its walk
 pass from a dirty copy that was read from the cache before the pass. Such
 copies come only from partial writes and atomics that hit a dirty line. They
 open an MSHR entry whose source is the cache, and the entry hands the merged
-line to the compressor, which installs it. We close this hazard set by set:
+line to the compressor, which installs it. A walk takes the sets in turn for
+each super-tag index, so consecutive passes have consecutive sets, and we close
+the hazard set by set:
 
 * While an invalidate goes by walk, ``cf_maint`` names a window of three sets
   to ingress: the set of the next walk pass and the two sets after it, counted
-  modulo the number of sets. Ingress holds every write that would go through
+  modulo the number of sets. The window opens when the MSHR and compressor
+  drains at the start of the walk have ended. Ingress holds every write that would go through
   an MSHR entry (partial writes, atomics and full writes that join an entry)
   whose line lies in one of these sets. It leaves held entries out of the pick
   for the offer register and lets no held offer stay. Reads, full writes that
   go to the compressor and writes of every other set go on.
 * A walk pass is offered only when, in the previous cycle, its set had no write
-  pass between T1 and T3 or in the holding queue, no MSHR entry copied from a
-  dirty cached line, and no compressor entry made from such an entry. The MSHR
+  pass (kind write, which covers partial writes, atomics and full writes that
+  join an entry) between T1 and T3 or in the holding queue, no MSHR entry copied from a
+  dirty cached line, and no compressor entry made from such an entry. The
+  check is registered, and it is made for two sets in each cycle, the set of
+  the next pass and the one after, so that passes can still follow one per
+  cycle. The MSHR
   entry carries its source and the dirty bit of the copy, and the compressor
   entry a flag set by the MSHR hand-off. A write pass that leaves T3 opens or
   joins its entry in that cycle, the MSHR entry is freed no earlier than the
   cycle in which ``cf_comp`` takes its line, and a compressor entry is busy
   until its install has left T3, so the check has no gap.
-* When the pass is granted, the window moves on by one set. The window is
-  dropped once the last pass has been granted.
+* When the pass is granted, the window moves on by one set. ECC invalidations
+  and scrub passes do not move it. The window is dropped once the last pass
+  has been granted.
 
-The window holds sets 0 to 2 from the cycle after the walk starts, and the first
-pass follows the MSHR and compressor drains, two cycles or more later. Every
-later set enters the window two passes before its own pass, and passes are
-granted at most one per cycle, so every set is held for at least one cycle
-before its check. The offer register of the first hold cycle was picked without the hold
+The window holds sets 0 to 2 when it opens, and the first pass is offered in
+its third cycle at the earliest, so the check of set 0 is made in its second
+cycle. Every later set enters the window two passes before its own pass, and
+passes are granted at most one per cycle, so every set is held for at least one
+cycle before its check. The offer register of the first hold cycle was picked without the hold
 and T0 can still grant a write of the set in that cycle, but that write is in
 T1 at the check. From the check on, no write of the set is granted until the
 pass, so the entries of the set can only go, and the check stays true while
 the pass waits for its turn. A write granted after the pass reaches T3 after it
 and finds the line dropped. A held write waits only while its set is in the
 window, three passes and any wait of those passes for older entries of their
-sets.
+sets. Those entries never wait for the walk or for a held write. A write is
+offered only once all its data has arrived, an MSHR entry needs only the
+targets it already has, and ``cf_comp`` takes full writes and MSHR lines in
+turn when both wait, so a stream of full writes cannot keep an entry from
+installing.
 
 Completion is reported only when every write-back buffer entry within the
 operation's scope that existed when its last pass left T3 has received its B.
@@ -1682,9 +1694,11 @@ Powering down a set of regions works as follows:
    empty when the walk ends.
 3. The write-back buffer drains until every entry and tracker present at the
    end of the walk has received its B. ``cf_maint`` then takes the number of
-   entries in the data command queue, counts them down as they leave the queue
-   for ``cf_data``, and waits three more cycles for the last of them to pass
-   the region RAMs. Every command queued before the walk's last pass left T3
+   entries in the data command queue, less one that leaves in that cycle, and
+   counts them down as they leave the queue for ``cf_data``. An entry whose
+   victim reads leave one by one counts when its last command leaves. It then
+   waits three more cycles, for the access, check and scrub-write stages of
+   ``cf_data`` behind the last of them. Every command queued before the walk's last pass left T3
    has then been executed, so a read of a region that is about to lose power
    can no longer be waiting. The wait is bounded by the queue depth, whatever
    traffic follows.

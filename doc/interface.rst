@@ -719,13 +719,19 @@ Requests to the same line take effect in the order the slice accepts them.
    * - partition, whole-slice or walked range maintenance against traffic
      - The same coverage as above. Traffic continues during the walk, whose
        passes take turns with requests at the tag pipeline. While an
-       invalidate that goes by walk runs, partial writes, atomics and full
-       writes to a line with an MSHR entry wait in ingress until the walk's
-       last pass, so they take effect after it. Requests behind them wait as
+       invalidate that goes by walk runs, a partial write, an atomic or a
+       full write to a line with an MSHR entry waits in ingress while its set
+       is the set of the walk's next pass or one of the two after it, and a
+       pass waits until the partial writes and atomics of its set that hit a
+       dirty line have installed. A held write therefore waits for three
+       passes and the installs that they wait for. Requests behind it wait as
        well: those of the same line, the responses of the same ID, and every
-       AW once the 32 write data slots or the request queue are full. A read
-       accepted before the GO of an invalidate that goes by walk may return
-       the line with or without the dirty data that the invalidate discards.
+       new request while the request queue is full. A dirty line in scope
+       that such a write meets during the walk reads afterwards as memory
+       held it, with or without the bytes of that write, and never as the
+       discarded dirty data. A read accepted before the GO of an invalidate
+       that goes by walk may return the line with or without the dirty data
+       that the invalidate discards.
    * - region power-down under traffic
      - Every request completes with correct data and its usual response. Only
        latency and hit rate change. While a region is off, lines that need
@@ -822,8 +828,10 @@ slice then powers a region down in this order:
    every line that owns a sub-block in the region. Dirty lines are written
    back.
 3. The slice waits until every write-back buffer entry and every sent write
-   present at the end of the walk has received its B, and until no read of
-   the region is queued.
+   present at the end of the walk has received its B, and then until the data
+   commands queued at that point have been executed, at most four commands
+   and three cycles. No later command reads the region, so traffic does not
+   delay this step.
 4. ``pd_req_o[r]`` rises. The switch may remove power only after this, and
    raises ``pd_ack_i[r]`` once the region is off. The region counts as
    powered down (``POWER_STATUS.OFF[r]``) when the synchronized acknowledge
