@@ -14,6 +14,7 @@ module cf_mshr
     parameter type err_log_t = logic,
     parameter type atomic_done_t = logic,
     localparam int unsigned LineAddrWidth = line_addr_width(Cfg),
+    localparam int unsigned SetWidth = set_width(Cfg),
     localparam int unsigned MshrWidth = index_width(Cfg.Mshrs),
     localparam int unsigned WslotWidth = index_width(Cfg.WriteSlots)
 ) (
@@ -86,7 +87,8 @@ module cf_mshr
     output wb_part_t                     wb_part_o,
 
     output logic [Cfg.Mshrs-1:0] busy_o,
-    output logic [Cfg.Mshrs-1:0] dirty_copy_o,  // line read from a dirty cached copy
+    output logic [Cfg.Mshrs-1:0]               dirty_copy_o,  // line read from a dirty cached copy
+    output logic [Cfg.Mshrs-1:0][SetWidth-1:0] dirty_copy_set_o,
 
     output logic       err_valid_o,
     output err_log_t   err_o,
@@ -710,11 +712,25 @@ module cf_mshr
   assign credit_return_o = 2'(walk_free) + 2'(handoff_take);
   assign busy_o = valid_q;
 
+  // The walk's set check reads a copy of the set bits, so that it adds no load to the line
+  // registers, whose compares with the request queue set the ingress offer.
+  (* keep *) logic [Entries-1:0][SetWidth-1:0] copy_set_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned entry = 0; entry < Entries; entry++) begin
+      if (allocated[entry]) begin
+        copy_set_q[entry] <= req_i.laddr[LineIndexWidth+:SetWidth];
+      end
+    end
+  end
+
   always_comb begin
     for (int unsigned entry = 0; entry < Entries; entry++) begin
       dirty_copy_o[entry] = valid_q[entry] && src_q[entry] == SrcCache && dirty_q[entry];
     end
   end
+
+  assign dirty_copy_set_o = copy_set_q;
 
   // ERRORS AND EVENTS
   // A failed fill of a prefetch entry is logged only when its walk is chosen, because a

@@ -233,6 +233,7 @@ module cf_slice
   region_mask_t region_off;
   logic [Cfg.Mshrs-1:0] mshr_busy;
   logic [Cfg.Mshrs-1:0] mshr_dirty_copy;  // line read from a dirty cached copy
+  logic [Cfg.Mshrs-1:0][SetWidth-1:0] mshr_dirty_copy_set;
   logic wbuf_drain;
   logic [Cfg.WbufEntries-1:0] wbuf_busy;
   logic [Cfg.WbufEntries-1:0][LineAddrWidth-1:0] wbuf_busy_laddr;
@@ -696,6 +697,7 @@ module cf_slice
       .wb_part_o            (wb_part),
       .busy_o               (mshr_busy),
       .dirty_copy_o         (mshr_dirty_copy),
+      .dirty_copy_set_o     (mshr_dirty_copy_set),
       .err_valid_o          (err_valid[1]),
       .err_o                (err_log[1]),
       .events_o             (events[3])
@@ -824,13 +826,9 @@ module cf_slice
   );
 
   // MAINTENANCE, SCRUB AND POWER
-  logic [Cfg.Mshrs-1:0][SetWidth-1:0] mshr_lines_set;
   logic [Cfg.CompEntries-1:0][SetWidth-1:0] comp_busy_set;
 
   always_comb begin
-    for (int unsigned entry = 0; entry < Cfg.Mshrs; entry++) begin
-      mshr_lines_set[entry] = mshr_lines_laddr[entry][LineIndexWidth+:SetWidth];
-    end
     for (int unsigned entry = 0; entry < Cfg.CompEntries; entry++) begin
       comp_busy_set[entry] = comp_busy_laddr[entry][LineIndexWidth+:SetWidth];
     end
@@ -867,7 +865,7 @@ module cf_slice
       .ecc_inv_i           (ecc_inv),
       .mshr_busy_i         (mshr_busy),
       .mshr_dirty_copy_i   (mshr_dirty_copy),
-      .mshr_set_i          (mshr_lines_set),
+      .mshr_set_i          (mshr_dirty_copy_set),
       .comp_busy_i         (comp_busy_valid),
       .comp_dirty_copy_i   (comp_dirty_copy),
       .comp_set_i          (comp_busy_set),

@@ -214,35 +214,40 @@ module cf_tagpipe_flow
   end
 
   // WRITE PASSES
-  // One bit and set per pass in flight, oldest first, the bit set for a write pass. They are
-  // kept apart from the pass registers so that the T3 kind, which starts the leave into the
-  // write-back buffer, gains no load.
-  logic [MaxPasses-1:0] write_flags_q;
-  logic [MaxPasses-1:0] write_flags;
-  logic [MaxPasses-1:0][SetWidth-1:0] write_sets_q;
-  logic [MaxPasses-1:0][SetWidth-1:0] write_sets;
-  logic [$clog2(MaxPasses)-1:0] write_slot;  // a grant finds fewer than MaxPasses in flight
+  // One bit and set per pass in flight, the bit set for a write pass, in a ring that a
+  // grant fills and a leave empties in pass order. They are kept apart from the pass
+  // registers so that the T3 kind, which starts the leave into the write-back buffer, gains
+  // no load, and only the read pointer and the bits see the leave.
+  localparam int unsigned PassSlotWidth = $clog2(MaxPasses);
 
-  always_comb begin
-    write_flags = leave_i ? write_flags_q >> 1 : write_flags_q;
-    write_sets  = leave_i ? write_sets_q >> SetWidth : write_sets_q;
-    write_slot  = $bits(write_slot)'(leave_i ? passes_q - 1'b1 : passes_q);
-    if (grant_i) begin
-      write_flags[write_slot] = grant_op_i.kind == TpWrite;
-      write_sets[write_slot]  = grant_op_i.laddr[SetMsb:SetLsb];
-    end
-  end
+  typedef logic [PassSlotWidth-1:0] pass_slot_t;
+
+  logic [MaxPasses-1:0] write_flags_q;
+  logic [MaxPasses-1:0][SetWidth-1:0] write_sets_q;
+  pass_slot_t grant_slot_q;
+  pass_slot_t leave_slot_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       write_flags_q <= '0;
+      grant_slot_q  <= '0;
+      leave_slot_q  <= '0;
     end else begin
-      write_flags_q <= write_flags;
+      if (grant_i) begin
+        grant_slot_q <= grant_slot_q + 1'b1;
+        write_flags_q[grant_slot_q] <= grant_op_i.kind == TpWrite;
+      end
+      if (leave_i) begin
+        leave_slot_q <= leave_slot_q + 1'b1;
+        write_flags_q[leave_slot_q] <= 1'b0;
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    write_sets_q <= write_sets;
+    if (grant_i) begin
+      write_sets_q[grant_slot_q] <= grant_op_i.laddr[SetMsb:SetLsb];
+    end
   end
 
   assign write_valid_o = write_flags_q;
@@ -250,8 +255,16 @@ module cf_tagpipe_flow
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  write_flags_in_flight_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (write_flags_q >> passes_q) == '0);
+  // A grant and a leave meet in one slot only when no pass or every pass is in flight,
+  // and neither case takes both.
+  write_slots_apart_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      grant_i && leave_i |-> grant_slot_q != leave_slot_q);
+
+  write_slots_count_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pass_slot_t'(grant_slot_q - leave_slot_q) == pass_slot_t'(passes_q) &&
+      (passes_q != '0 || write_flags_q == '0));
 
   logic t3_write_seen;
   assign t3_write_seen = t3_valid_q && t3_op_q.kind == TpWrite;
@@ -259,8 +272,8 @@ module cf_tagpipe_flow
   // The T3 pass is the oldest in flight.
   write_flag_covers_t3_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      t3_valid_q |-> write_flags_q[0] == t3_write_seen &&
-      (!t3_write_seen || write_sets_q[0] == t3_op_q.laddr[SetMsb:SetLsb]));
+      t3_valid_q |-> write_flags_q[leave_slot_q] == t3_write_seen &&
+      (!t3_write_seen || write_sets_q[leave_slot_q] == t3_op_q.laddr[SetMsb:SetLsb]));
 
   logic   [HoldDepth+2:0] line_valid;
   laddr_t [HoldDepth+2:0] line_addr;
