@@ -21,13 +21,9 @@ localparam int unsigned SetsBackId = 15;
 localparam int unsigned SetsPowerWriteBound = 64;
 localparam int unsigned SetsPowerWrites = 24;
 localparam int unsigned SetsGoTrials = TbSets > 16 ? 3 : 6;
+localparam int unsigned SetsEdgeTrials = TbSets > 16 ? 3 : 4;
 localparam int unsigned SetsRangeTags = 6;  // a range of more lines than a walk has passes
 localparam int unsigned SetsDrainLatency = 120;
-
-// A GO takes effect within two cycles of its access phase, and the window holds from the
-// cycle after. T0 may therefore grant a write of sets 0 to 2 up to four cycles after the
-// access phase, from an offer picked before the hold.
-localparam int unsigned SetsGoSlack = 4;
 
 typedef enum int {
   SetsLoadNone,
@@ -85,9 +81,7 @@ int unsigned sets_pass_cycle[$];
 int unsigned sets_skip;  // passes of a power-down walk ahead of the invalidate
 int unsigned sets_skipped;
 bit sets_watch;
-bit sets_start_window;  // sets 0 to 2 count as held from the GO on
 int sets_go_cycle;
-int sets_window_from;
 bit sets_power_armed;
 int sets_power_done;
 int sets_pending[$];
@@ -126,13 +120,12 @@ function automatic int unsigned sets_lead(int unsigned set, int unsigned passes)
 endfunction
 
 // A set is held in a cycle when its next pass is one of the three after the passes granted
-// before that cycle. A set with no pass left is not judged.
-function automatic bit sets_held(int unsigned set, int unsigned passes, int unsigned at);
+// before that cycle. The window opens when the drains at the start of the walk end, which
+// shows at no port, so before the first pass no set counts as held here. A set with no pass
+// left is not judged.
+function automatic bit sets_held(int unsigned set, int unsigned passes);
   int unsigned lead;
-  if (passes >= WalkPasses) begin
-    return 0;
-  end
-  if (passes == 0 && (sets_window_from < 0 || int'(at) < sets_window_from)) begin
+  if (passes == 0 || passes >= WalkPasses) begin
     return 0;
   end
   lead = sets_lead(set, passes);
@@ -151,7 +144,7 @@ function automatic void sets_note_grant(set_line line, int unsigned passes);
   line.grant_passes = passes;
   lead = int'(line.pass) - int'(passes);
   line.first_hold = sets_first_hold(line.set, passes, cycle);
-  if (sets_held(line.set, passes, cycle) && !line.first_hold) begin
+  if (sets_held(line.set, passes) && !line.first_hold) begin
     sets_hold_errors++;
     sets_fail(sets_hold_errors, $sformatf(
          "walk window: write to %h (set %0d) granted with set %0d of pass %0d next, %0d passes after the set was held",
@@ -186,9 +179,6 @@ always @(posedge clk) begin
         apb_paddr == ApbAddrWidth'(RegMaintCmd) && apb_pready[0] === 1'b1 &&
         apb_pwdata[31] === 1'b1 && sets_go_cycle < 0) begin
       sets_go_cycle = cycle;
-      if (sets_start_window) begin
-        sets_window_from = int'(cycle + SetsGoSlack) + 1;
-      end
     end
     if (sets_power_armed && sets_power_done < 0 && irq[0] === 1'b1) begin
       sets_power_done = cycle - 1;
@@ -252,7 +242,7 @@ always @(posedge clk) begin
       if (line.grant_cycle >= 0) begin
         continue;
       end
-      if (!sets_held(line.set, passes, cycle)) begin
+      if (!sets_held(line.set, passes)) begin
         line.free_cycles++;
       end
       if (line.free_cycles == SetsFreeLimit && sets_free_check) begin
@@ -793,7 +783,8 @@ task automatic sets_judge(input string what, input bit power);
       line.outcome = {line.outcome, " read ", sets_name(line, line.read_value)};
     end
     if (line.join_kind != SetsJoinNone) begin
-      line.outcome = {line.outcome, " order ", sets_order(line)};
+      line.outcome = {line.outcome, " order ", sets_order(line),
+                      $sformatf(", %0d grants at T0", line.grants)};
     end
     if (has_old) begin
       int unsigned half;
@@ -828,6 +819,16 @@ task automatic sets_judge(input string what, input bit power);
            line.grant_passes,
            line.outcome
            ));
+    end
+
+    // The window is open at least two cycles before the first pass, and a write of sets 0 to 2
+    // granted in the cycle just before that pass was granted inside it.
+    if (line.written && line.grant_passes == 0 && line.set < SetsWindow &&
+        sets_pass_cycle.size() != 0 && line.grant_cycle + 1 == int'(sets_pass_cycle[0])) begin
+      sets_hold_errors++;
+      sets_fail(sets_hold_errors, $sformatf(
+                "%s: write to %h (set %0d) granted at %0d, in the cycle before the first pass", what,
+                line.key, line.set, line.grant_cycle));
     end
 
     // an entry opened on the dirty copy ahead of the pass installs before it
@@ -913,8 +914,6 @@ task automatic sets_begin(input int unsigned trial, input sets_case_t setup);
   sets_skip = 0;
   sets_skipped = 0;
   sets_go_cycle = -1;
-  sets_window_from = -1;
-  sets_start_window = 1'b1;
   sets_power_armed = 1'b0;
   sets_power_done = -1;
   sets_free_check = setup.load == SetsLoadNone || setup.load == SetsLoadReads;
@@ -1030,7 +1029,9 @@ task automatic test_sets_edges(input sets_load_e load);
   sets_clear_totals();
   setup = sets_default();
   setup.load = load;
-  for (int unsigned trial = 0; trial < 3; trial++) begin
+  setup.lead_low = 3;
+  setup.lead_span = 10;
+  for (int unsigned trial = 0; trial < SetsEdgeTrials; trial++) begin
     what = $sformatf("walk window %s trial %0d", load.name(), trial);
     sets_trial(what, setup, trial);
   end
@@ -1110,8 +1111,9 @@ endtask
 // WRITES AROUND THE GO
 // Writes to the first lines of sets 0 to 2 are issued from 15 cycles before the access
 // phase of the GO to 15 after, and writes of other sets beside them. With a drain, misses
-// to far sets are open at the GO, so the first pass waits for the memory and the writes of
-// sets 0 to 2 stay held meanwhile.
+// to far sets are open at the GO, so the window opens and the first pass comes only after
+// the memory answers, and the writes granted meanwhile open entries that the passes of sets
+// 0 to 2 must wait for.
 task automatic sets_go_trial(input string what, input int unsigned trial, input bit drain);
   sets_case_t setup;
   int unsigned start;
@@ -1213,7 +1215,6 @@ task automatic test_sets_behind_power();
     end
     during.shuffle();
     sets_skip = WalkPasses;
-    sets_start_window = 1'b0;
     sets_power_latency_max = 0;
     sets_power_writes_done = 0;
     reg_write(0, RegIrqStatus, 32'h1F);
