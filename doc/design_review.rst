@@ -1073,7 +1073,7 @@ known issues of the README. Checks marked "not run" have not been done.
        entry wait in ingress, and the walk takes its MSHR snapshot once no
        write pass granted before the hold is left in the pipeline.
      - test_maint_walk_race_invalidate, test_maint_walk_race_clean_invalidate,
-       test_maint_walk_race_clean
+       test_maint_walk_race_clean, the test_walk_sets_* tests at 16 and 64 sets
    * - WK3
      - Under a steady stream of read hits the data path is never idle, so the
        power-down sequence never leaves the wait for the commands queued
@@ -1097,8 +1097,9 @@ known issues of the README. Checks marked "not run" have not been done.
      - high
      - The walk samples the write passes in flight from the second cycle of
        the hold, when such a grant is in flight, and waits until none is left.
-     - test_maint_walk_race_invalidate (its early leads); no directed test
-       aims a write at the first cycle of the hold
+     - test_maint_walk_race_invalidate (its early leads),
+       test_walk_sets_edges_idle and test_walk_sets_edges_reads (grants in the
+       first hold cycle of each set), test_walk_sets_go
    * - WH2
      - "Write pass" could be read to include installs, which a stream of full
        writes keeps in the pipeline, so the wait would not end.
@@ -1111,7 +1112,7 @@ known issues of the README. Checks marked "not run" have not been done.
        sequence when the GO waits behind one.
      - low
      - The hold starts when the walk starts.
-     - no directed test
+     - test_walk_sets_behind_power
    * - WH4
      - The interface row did not say what else waits behind held writes:
        requests of the same line, responses of the same ID, and every AW once

@@ -953,6 +953,110 @@ and for reads of the region, and no read of region 1 is made. Under two-beat
 reads, and under one-beat reads at one in two cycles, the sequence ends within
 its bound.
 
+Writes beside invalidate walks
+------------------------------
+
+While an invalidate goes by walk, ingress holds the partial writes, atomics and
+joining full writes of the set of the next pass and the two sets after it, and
+a pass waits until the entries of its set that copied a dirty line have
+installed. The ``test_walk_sets_*`` tests aim writes at the edges of that window
+on slice 0 and judge every line by the reference outcomes. Each trial starts
+from reset and fills every set with ten dirty lines (six at 64 sets), one per
+super-tag, whose bytes outside the write differ from memory in both halves.
+Three clean zero lines and three clean raw lines, read from memory, fill the
+other super-tags, so no request during the walk needs a victim. The pass of a
+line is its super-tag slot times the number of sets plus its set, taken from the
+tag shadow, and every in-scope line must leave the tags within 40 cycles of that
+pass (five cycles in the runs so far).
+
+The tests take the walk passes, the requests and the installs from their T0
+handshakes inside the slice, as the walk race tests do, and use them only to
+aim the writes and to place them against the passes. The lead of a write is
+the number of passes still to be granted before its line's pass when T0 grants
+the write. Its set is held while it is the set of the next pass or one of the
+two after, counted modulo the number of sets, and a pass of it is left. The
+window opens when the drains at the start of the walk end, which shows at no
+port, so no set counts as held before the first pass. A test fails when:
+
+* a line reads other than its allowed outcome. In scope that is memory's data
+  with or without the write's bytes. The old value of an atomic comes from the
+  dirty line when the atomic comes first and from memory otherwise. Out of
+  scope the line keeps its dirty data with the write merged. Memory must be
+  unchanged at DONE, and after the final clean it must equal what was read
+* T0 grants a write of a held set in any cycle but the first one after the
+  pass that brought the set into the window, or grants a write of sets 0 to 2
+  in the cycle before the first pass
+* a write granted ahead of its line's pass has its install granted after that
+  pass
+* a write waits 64 cycles after its AW while its set is not held. Trials with
+  the compressor, fill or command queue loads leave this check out, because
+  they stall T0 for long
+* the walk has other than ``Sets`` x 16 passes or does not complete.
+
+Each test prints the grants against the lead, from more than 8 passes ahead to
+more than 4 after, with the first hold cycle counted apart. The two sweeps also
+require at least 8 grants at each of 6, 5, 4 and 3 passes ahead, in the first
+hold cycle at 2 ahead, and at 1 and 2 passes after. A write issued while its set
+is held shows up in the bins after its pass.
+
+With a full write F or a read R after the write W, the outcome follows the
+order in which the slice accepted the AW and AR of the line (a write first in a
+shared cycle). The invalidate may fall before, between or after them, and the
+read and the final line must agree with one such place. Behind a power
+sequence the deferred walk can meet lines that the power-down walk wrote back,
+and a merged raw line that cannot be installed with a region off goes to
+memory, so a line there reads as memory holds it at DONE, or for the writes
+issued at ``POWER_DONE`` as that memory with the write merged.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - test
+     - walk and writes
+   * - ``test_walk_sets_edges_idle``
+     - Whole-slice invalidate with no other traffic, so a pass is granted in
+       every free cycle. Every line gets a partial write or an atomic, issued
+       3 to 12 passes ahead of its pass. Four trials (three at 64 sets).
+   * - ``test_walk_sets_edges_reads``
+     - The same with one-beat reads of the zero lines, at most three open, so
+       passes take turns with requests.
+   * - ``test_walk_sets_wrap``
+     - Writes to the last three and the first three sets only, across the
+       wrap from one super-tag index to the next, with and without the reads.
+   * - ``test_walk_sets_slow``
+     - Writes 2 to 13 passes ahead under four loads in turn: full writes that
+       rewrite the clean lines with their own data and keep the compressor
+       busy, misses beside the lines of the next passes with memory latency
+       60 and R gaps of one in two, two-beat reads of the raw lines with
+       RREADY at 15% so that the data command queue fills, and all three. At
+       least one pass must wait for the install of an entry of its line.
+   * - ``test_walk_sets_scopes``
+     - A range walk over six super-tags, which ends with the first half of the
+       rounds, and a walk of partition 1, whose other rounds are in partition
+       2, each with and without the reads.
+   * - ``test_walk_sets_joins``
+     - Partial writes, each followed within six cycles by a full write of the
+       line, a read of it, or both.
+   * - ``test_walk_sets_go``
+     - Writes to the lines of sets 0 to 2 in the first two rounds and to a
+       third of the other lines of the first round, issued from about 15
+       cycles before the access phase of the GO write to 15 after. In the last
+       trial misses to middle sets with memory latency 120 are open at the
+       GO, so the start drains wait for them, and the writes are spread over
+       60 cycles. Six trials (three at 64 sets).
+   * - ``test_walk_sets_behind_power``
+     - Region 1 powered down, and the GO of the invalidate written while
+       ``POWER_STATUS.BUSY`` is 1. 24 writes issued one every eight cycles
+       during the sequence must each have their B within 64 cycles of the
+       AW. The ``Sets`` x 16 passes of the power-down walk must all come
+       before ``POWER_DONE`` and the invalidate's passes after it. The first
+       lines of sets 0 to 2 get their writes at ``POWER_DONE``.
+   * - ``*_64sets``
+     - Every test above at 64 sets, built from ``dv/top/tb_cf_top_64.f``.
+
+Every test is listed at seeds 1 and 2.
+
 Deliberate test bugs
 --------------------
 

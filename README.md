@@ -369,14 +369,13 @@ cycles. This is reported, not held to the target. Seeds 1 to 4 of the two-beat s
     stream pauses. The walk itself ends within its bound. The wait needs a count of the
     commands queued at the walk's end instead of an idle data path (design review WK3).
   - While an invalidate goes by walk, partial writes, atomics and full writes to a line with
-    an MSHR entry wait in ingress until the walk's last pass (design review WK2). Reads and
-    other full writes go on, but requests behind a held write on its line or ID wait as
-    well, and once the 32 write data slots are taken every AW waits.
-  - No directed test aims a partial write at the first cycle of that hold (design review
-    WH1), whose wait the sweep of `test_maint_walk_race_invalidate` reaches only as far as
-    its leads do, and none holds a GO behind a power sequence with the hold (WH3).
-  - The walk race tests and the saturating-traffic probes read handshakes inside the slice
-    to aim their requests, so they cannot run on a netlist.
+    an MSHR entry wait in ingress while their set is that of the next pass or one of the two
+    after it (design review WK2). Requests behind a held write on its line or ID wait as
+    well. The `test_walk_sets_*` tests aim writes at every lead from more than 8 passes
+    ahead of a line's pass to more than 4 after, at the first cycle of the hold (WH1), at
+    the start and wrap of the walk, and behind a power sequence (WH3).
+  - The walk race and window tests and the saturating-traffic probes read handshakes inside
+    the slice to aim their requests, so they cannot run on a netlist.
   - Under full traffic a walk takes up to about twice its idle time. The interface gives no
     bound then, and the tests check completion only.
 - At seeds other than those listed, `test_rand_everything` can pick for its single-bit ECC
