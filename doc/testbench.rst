@@ -1024,6 +1024,9 @@ issued at ``POWER_DONE`` as that memory with the write merged.
    * - ``test_walk_sets_wrap``
      - Writes to the last three and the first three sets only, across the
        wrap from one super-tag index to the next, with and without the reads.
+       The last two trials run the scrubber with an interval of 1, whose
+       passes take T0 between walk passes and must not move the window. At
+       least one scrub pass must fall inside a walk.
    * - ``test_walk_sets_slow``
      - Writes 2 to 13 passes ahead under four loads in turn: full writes that
        rewrite the clean lines with their own data and keep the compressor

@@ -51,6 +51,7 @@ typedef struct {
   int unsigned set_count;
   int unsigned atomic_pct;
   bit joins;
+  bit scrub;  // scrub passes between the walk passes
 } sets_case_t;
 
 class set_line extends race_line;
@@ -104,6 +105,7 @@ int unsigned sets_free_errors;
 int unsigned sets_bad_lines;
 int unsigned sets_waited_passes;
 int unsigned sets_reached;
+int unsigned sets_scrub_passes;  // granted between the first and the last walk pass
 
 // The first ten failures of each check are reported, and the rest only counted.
 function automatic void sets_fail(int unsigned count, string message);
@@ -273,6 +275,10 @@ always @(posedge clk) begin
     end
     sets_dropping = keep;
 
+    if (g_slice[0].u_slice.scrub_valid === 1'b1 && g_slice[0].u_slice.scrub_ready === 1'b1 &&
+        passes != 0 && passes < WalkPasses) begin
+      sets_scrub_passes++;
+    end
     if (g_slice[0].u_slice.maint_op_valid === 1'b1 && g_slice[0].u_slice.maint_op_ready === 1'b1)
     begin
       if (sets_skipped < sets_skip) begin
@@ -299,6 +305,7 @@ function automatic sets_case_t sets_default();
   setup.set_count = TbSets;
   setup.atomic_pct = 50;
   setup.joins = 0;
+  setup.scrub = 0;
   return setup;
 endfunction
 
@@ -955,6 +962,9 @@ task automatic sets_trial(input string what, input sets_case_t setup, input int 
   sets_watch = 1'b1;
   sets_load_on = setup.load != SetsLoadNone;
   sets_knobs(setup.load, 1'b1);
+  if (setup.scrub) begin
+    scrub_start(1);
+  end
   fork
     if (setup.load != SetsLoadNone) begin
       sets_load(setup.load);
@@ -963,6 +973,9 @@ task automatic sets_trial(input string what, input sets_case_t setup, input int 
   sets_go(setup, trial);
   sets_issue_by_pass();
   sets_finish_walk(what);
+  if (setup.scrub) begin
+    scrub_stop();
+  end
   sets_judge(what, 1'b0);
 endtask
 
@@ -975,6 +988,7 @@ task automatic sets_clear_totals();
   sets_bad_lines = 0;
   sets_waited_passes = 0;
   sets_reached = 0;
+  sets_scrub_passes = 0;
 endtask
 
 function automatic string sets_lead_label(int lead);
@@ -1038,7 +1052,8 @@ task automatic test_sets_edges(input sets_load_e load);
   sets_report($sformatf("walk window sweep %s", load.name()), 1'b1);
 endtask
 
-// The last sets of one super-tag index and the first ones of the next.
+// The last sets of one super-tag index and the first ones of the next. Scrub passes in the
+// last two trials take T0 between walk passes and must not move the window.
 task automatic test_sets_wrap();
   sets_case_t setup;
   sets_clear_totals();
@@ -1047,9 +1062,14 @@ task automatic test_sets_wrap();
   setup.set_count = 6;
   for (int unsigned trial = 0; trial < 4; trial++) begin
     setup.load = trial % 2 == 0 ? SetsLoadNone : SetsLoadReads;
+    setup.scrub = trial >= 2;
     sets_trial($sformatf("walk window wrap trial %0d", trial), setup, trial);
   end
   sets_report("walk window wrap", 1'b0);
+  $display("walk window wrap: %0d scrub passes granted between walk passes", sets_scrub_passes);
+  if (sets_scrub_passes == 0) begin
+    fail("walk window wrap: no scrub pass was granted during the walks");
+  end
 endtask
 
 // SLOW ENTRIES
