@@ -985,7 +985,8 @@ port, so no set counts as held before the first pass. A test fails when:
   unchanged at DONE, and after the final clean it must equal what was read
 * T0 grants a write of a held set in any cycle but the first one after the
   pass that brought the set into the window, or grants a write of sets 0 to 2
-  in the cycle before the first pass
+  in the cycle before the first pass. A full write counts when its line shows
+  a T0 grant for each of its requests, because it then joined the entry
 * a write granted ahead of its line's pass has its install granted after that
   pass
 * a write waits 64 cycles after its AW while its set is not held. Trials with

@@ -73,6 +73,8 @@ class set_line extends race_line;
   bit late;  // written after a power sequence, at the start of the deferred walk
   int full_cycle;  // AW of the full write
   int read_cycle;  // AR of the read
+  int unsigned grant_cycles[$];  // every T0 grant of the line
+  int unsigned grant_counts[$];  // walk passes granted before each
 endclass
 
 set_line sets_lines[$];
@@ -224,6 +226,8 @@ always @(posedge clk) begin
       set_line line;
       line = sets_lines[sets_index[request_line]];
       line.grants++;
+      line.grant_cycles.push_back(cycle);
+      line.grant_counts.push_back(passes);
       if (line.written && line.grants == 1) begin
         sets_note_grant(line, passes);
       end
@@ -790,8 +794,26 @@ task automatic sets_judge(input string what, input bit power);
       line.outcome = {line.outcome, " read ", sets_name(line, line.read_value)};
     end
     if (line.join_kind != SetsJoinNone) begin
-      line.outcome = {line.outcome, " order ", sets_order(line),
+      string order;
+      order = sets_order(line);
+      line.outcome = {line.outcome, " order ", order,
                       $sformatf(", %0d grants at T0", line.grants)};
+
+      // With a grant for each request, the full write went through T0 to join the entry,
+      // and the window holds it as well.
+      if (line.full_cycle >= 0 && line.grants == order.len()) begin
+        for (int unsigned index = 0; index < order.len(); index++) begin
+          if (order[index] == "F" && sets_held(line.set, line.grant_counts[index]) &&
+              !sets_first_hold(line.set, line.grant_counts[index], line.grant_cycles[index]))
+          begin
+            sets_hold_errors++;
+            sets_fail(sets_hold_errors, $sformatf(
+                      "%s: full write to %h (set %0d) joined at T0 at %0d with set %0d of pass %0d next",
+                      what, line.key, line.set, line.grant_cycles[index],
+                      line.grant_counts[index] % TbSets, line.grant_counts[index]));
+          end
+        end
+      end
     end
     if (has_old) begin
       int unsigned half;
