@@ -75,6 +75,7 @@ class set_line extends race_line;
   int read_cycle;  // AR of the read
   int unsigned grant_cycles[$];  // every T0 grant of the line
   int unsigned grant_counts[$];  // walk passes granted before each
+  int unsigned install_cycles[$];
 endclass
 
 set_line sets_lines[$];
@@ -142,18 +143,19 @@ function automatic bit sets_first_hold(int unsigned set, int unsigned passes, in
       sets_pass_cycle[passes-1] + 1 == at;
 endfunction
 
-function automatic void sets_note_grant(set_line line, int unsigned passes);
+function automatic void sets_note_grant(set_line line, int unsigned passes, int unsigned at);
   int lead;
-  line.grant_cycle = cycle;
+  line.grant_cycle = at;
   line.grant_passes = passes;
   lead = int'(line.pass) - int'(passes);
-  line.first_hold = sets_first_hold(line.set, passes, cycle);
+  line.first_hold = sets_first_hold(line.set, passes, at);
   if (sets_held(line.set, passes) && !line.first_hold) begin
     sets_hold_errors++;
     sets_fail(sets_hold_errors, $sformatf(
-         "walk window: write to %h (set %0d) granted with set %0d of pass %0d next, %0d passes after the set was held",
+         "walk window: write to %h (set %0d) granted at %0d with set %0d of pass %0d next, %0d passes after the set was held",
          line.key,
          line.set,
+         at,
          passes % TbSets,
          passes,
          SetsWindow - 1 - sets_lead(line.set, passes)
@@ -228,14 +230,22 @@ always @(posedge clk) begin
       line.grants++;
       line.grant_cycles.push_back(cycle);
       line.grant_counts.push_back(passes);
+
+      // The grant of a joined line's write is told apart from those of its read and full
+      // write only once the order of their AW and AR is known, at the end.
       if (line.written && line.grants == 1) begin
-        sets_note_grant(line, passes);
+        if (line.join_kind == SetsJoinNone) begin
+          sets_note_grant(line, passes, cycle);
+        end else begin
+          line.grant_cycle = cycle;
+        end
       end
     end
     if (g_slice[0].u_slice.install_valid === 1'b1 && g_slice[0].u_slice.install_ready === 1'b1 &&
         sets_index.exists(install_line)) begin
       set_line line;
       line = sets_lines[sets_index[install_line]];
+      line.install_cycles.push_back(cycle);
       if (line.grant_cycle >= 0 && line.install_cycle < 0) begin
         line.install_cycle = cycle;
       end
@@ -799,8 +809,40 @@ task automatic sets_judge(input string what, input bit power);
       line.outcome = {line.outcome, " order ", order,
                       $sformatf(", %0d grants at T0", line.grants)};
 
-      // With a grant for each request, the full write went through T0 to join the entry,
-      // and the window holds it as well.
+      // The grants follow the accepted order. With one grant fewer than requests the full
+      // write went to the compressor, and with a grant for each it joined the entry
+      // through T0, where the window holds it as well.
+      begin
+        string granted;
+        int write_index;
+        granted = order;
+        if (line.grants + 1 == order.len() && line.full_cycle >= 0) begin
+          granted = "";
+          for (int unsigned index = 0; index < order.len(); index++) begin
+            if (order[index] != "F") begin
+              granted = {granted, order.substr(index, index)};
+            end
+          end
+        end
+        write_index = -1;
+        for (int unsigned index = 0; index < granted.len(); index++) begin
+          if (granted[index] == "W") begin
+            write_index = index;
+          end
+        end
+        if (granted.len() != line.grants || write_index < 0) begin
+          fail($sformatf("%s: %0d T0 grants of line %h for the requests %s", what, line.grants,
+                         line.key, order));
+        end else begin
+          sets_note_grant(line, line.grant_counts[write_index], line.grant_cycles[write_index]);
+          line.install_cycle = -1;
+          foreach (line.install_cycles[index]) begin
+            if (line.install_cycle < 0 && line.install_cycles[index] > line.grant_cycle) begin
+              line.install_cycle = line.install_cycles[index];
+            end
+          end
+        end
+      end
       if (line.full_cycle >= 0 && line.grants == order.len()) begin
         for (int unsigned index = 0; index < order.len(); index++) begin
           if (order[index] == "F" && sets_held(line.set, line.grant_counts[index]) &&
