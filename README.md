@@ -374,6 +374,13 @@ cycles. This is reported, not held to the target. Seeds 1 to 4 of the two-beat s
     well. The `test_walk_sets_*` tests aim writes at every lead from more than 8 passes
     ahead of a line's pass to more than 4 after, at the first cycle of the hold (WH1), at
     the start and wrap of the walk, and behind a power sequence (WH3).
+  - `test_walk_sets_slow_s2` and both 64-set seeds of `test_walk_sets_slow` fail in the slice
+    monitor. With RREADY at 15% a read takes the return slot of an atomic whose R beat still
+    waits, and the monitor, which keeps the slot until the R handshake, reports a second
+    write to it. The architecture note frees a slot once its last beat has been issued to the
+    R output queue, and the atomic's R data and every line outcome are correct, so the
+    monitor's rule is likely too strict. Telling the two apart needs that issue, which the
+    monitor does not see.
   - The walk race and window tests and the saturating-traffic probes read handshakes inside
     the slice to aim their requests, so they cannot run on a netlist.
   - Under full traffic a walk takes up to about twice its idle time. The interface gives no
