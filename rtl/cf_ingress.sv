@@ -111,7 +111,7 @@ module cf_ingress
     input  maint_req_t maint_req_i,
 
     input logic                                  hold_valid_i,  // no write through an MSHR entry
-    input logic [WalkHoldSets-1:0][SetWidth-1:0] hold_sets_i,   // to a line of these sets
+    input logic [    SetWidth-1:0]               hold_base_i,   // to the next sets from this
 
     input  logic    pf_valid_i,
     output logic    pf_ready_o,
@@ -395,7 +395,7 @@ module cf_ingress
       .tp_grant_valid_i       (tp_grant_valid_i),
       .tp_grant_laddr_i       (tp_grant_laddr_i),
       .hold_valid_i           (hold_valid_i),
-      .hold_sets_i            (hold_sets_i),
+      .hold_base_i            (hold_base_i),
       .comp_busy_valid_i      (comp_busy_valid_i),
       .comp_busy_laddr_i      (comp_busy_laddr_i),
       .mshr_valid_i           (mshr_valid_i),

@@ -50,7 +50,7 @@ module cf_ingress_queue
     input logic [Cfg.CompEntries-1:0][LineAddrWidth-1:0] comp_busy_laddr_i,
 
     input logic                                   hold_valid_i,  // no write through an MSHR entry
-    input logic [WalkHoldSets-1:0][SetWidth-1:0] hold_sets_i,   // to a line of these sets
+    input logic [    SetWidth-1:0]               hold_base_i,   // to the next sets from this
 
     input logic [MshrViews-1:0]                    mshr_valid_i,
     input logic [MshrViews-1:0][LineAddrWidth-1:0] mshr_laddr_i,
@@ -233,16 +233,17 @@ module cf_ingress_queue
   assign stay_comp_left = comp_stage_free;
   assign comp_left = comp_stage_free && !(offer_valid_q && offer_comp_q);
 
-  // Sets held ahead of an invalidate walk.
+  // Sets held ahead of an invalidate walk, counted on from the set of its next pass and
+  // wrapping at the last set.
+  localparam int unsigned HoldSpan = walk_hold_span(Cfg);
+
   logic [Depth-1:0] set_held;
 
   always_comb begin
     for (int unsigned entry = 0; entry < Depth; entry++) begin
-      set_held[entry] = 1'b0;
-      for (int unsigned held_set = 0; held_set < WalkHoldSets; held_set++) begin
-        set_held[entry] |= laddr_q[entry][LineIndexWidth+:SetWidth] == hold_sets_i[held_set];
-      end
-      set_held[entry] &= hold_valid_i;
+      logic [SetWidth-1:0] ahead;
+      ahead = laddr_q[entry][LineIndexWidth+:SetWidth] - hold_base_i;
+      set_held[entry] = hold_valid_i && 32'(ahead) < HoldSpan;
     end
   end
 
@@ -636,6 +637,13 @@ module cf_ingress_queue
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // A walk checks the set of its next pass and the one after, so the window must lead it
+  // by three sets at least.
+  initial begin
+    assert (HoldSpan >= 3)
+    else $fatal(1, "the invalidate window must lead the walk by at least three sets");
+  end
+
   // Shadow age of every entry, to check the hold without the dependency matrix.
   // A prefetch offer may still be taken in the cycle after a demand request of its line was
   // inserted, so its check counts only the entries that were in the queue when it was loaded.

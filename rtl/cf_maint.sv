@@ -35,7 +35,7 @@ module cf_maint
     input logic [TpPasses-1:0]                tp_write_valid_i,  // write passes in T1 to T3
     input logic [TpPasses-1:0][SetWidth-1:0]  tp_write_set_i,
     output logic                              hold_valid_o,  // ingress holds writes through an
-    output logic [WalkHoldSets-1:0][SetWidth-1:0] hold_sets_o,  // MSHR entry to these sets
+    output logic [SetWidth-1:0]               hold_base_o,   // MSHR entry to the sets from this
 
     input  logic      ecc_inv_valid_i,
     output logic      ecc_inv_ready_o,
@@ -226,20 +226,20 @@ module cf_maint
   // INVALIDATE HOLD
   // An invalidate walk drops dirty lines unwritten, so no line may be installed after its
   // pass from a dirty copy read before it. Ingress holds the writes that go through an MSHR
-  // entry to the set of the next pass and the two after it, and a pass is offered only once
-  // its set had, in the cycle before, no such write in the pipeline and no MSHR or
-  // compressor entry built from a dirty copy. The window opens when the drains end, and
-  // every set enters it at least a cycle before its check, so a write granted from an offer
-  // picked before the hold is in T1 by then. From the check on no write of the set is
-  // granted, and the check stays true.
-
+  // entry to the sets of the next passes (walk_hold_span), and a pass is offered only once its set
+  // had, in the cycle before, no such write in the pipeline and no MSHR or compressor entry
+  // built from a dirty copy. The window opens when the drains end, and every set enters it
+  // at least a cycle before its check, so a write granted from an offer picked before the
+  // hold is in T1 by then. From the check on no write of the set is granted, and the check
+  // stays true. The lead of the window gives the entries of a set time to install before
+  // its pass comes.
   logic walk_scope;
   logic comp_drained;
   logic hold_valid_q;
   logic hold_settled_q;  // the window was also valid in the cycle before
-  set_t [WalkHoldSets-1:0] hold_sets_q;
+  set_t [1:0] check_sets_q;  // the set of the next pass and the one after
   logic pass_clear_q;
-  logic [1:0] set_clear;  // the set of the next pass and the one after
+  logic [1:0] set_clear;
 
   assign walk_scope = ctrl_i.maint_scope == ScopePartition || ctrl_i.maint_scope == ScopeAll ||
       (ctrl_i.maint_scope == ScopeRange && range_large);
@@ -250,13 +250,13 @@ module cf_maint
       logic busy;
       busy = 1'b0;
       for (int unsigned pass = 0; pass < TpPasses; pass++) begin
-        busy |= tp_write_valid_i[pass] && tp_write_set_i[pass] == hold_sets_q[side];
+        busy |= tp_write_valid_i[pass] && tp_write_set_i[pass] == check_sets_q[side];
       end
       for (int unsigned entry = 0; entry < Cfg.Mshrs; entry++) begin
-        busy |= mshr_dirty_copy_i[entry] && mshr_set_i[entry] == hold_sets_q[side];
+        busy |= mshr_dirty_copy_i[entry] && mshr_set_i[entry] == check_sets_q[side];
       end
       for (int unsigned entry = 0; entry < Cfg.CompEntries; entry++) begin
-        busy |= comp_dirty_copy_i[entry] && comp_set_i[entry] == hold_sets_q[side];
+        busy |= comp_dirty_copy_i[entry] && comp_set_i[entry] == check_sets_q[side];
       end
       set_clear[side] = !busy;
     end
@@ -266,30 +266,26 @@ module cf_maint
     if (!rst_ni) begin
       hold_valid_q   <= 1'b0;
       hold_settled_q <= 1'b0;
-      hold_sets_q    <= '0;
+      check_sets_q   <= '0;
       pass_clear_q   <= 1'b0;
     end else begin
       hold_settled_q <= hold_valid_q;
       pass_clear_q   <= hold_settled_q && set_clear[walk_op_fire];
       if (walk_state_q == WalkIdle) begin
-        for (int unsigned index = 0; index < WalkHoldSets; index++) begin
-          hold_sets_q[index] <= set_t'(index);
-        end
+        check_sets_q <= {set_t'(1), set_t'(0)};
+      end else if (walk_op_fire) begin
+        check_sets_q <= {check_sets_q[1] + 1'b1, check_sets_q[1]};
       end
       if (comp_drained && job_q == JobMaint && op_q == MaintInvalidate) begin
         hold_valid_q <= 1'b1;
-      end else if (walk_op_fire) begin
-        if (walk_last) hold_valid_q <= 1'b0;
-        for (int unsigned index = 0; index + 1 < WalkHoldSets; index++) begin
-          hold_sets_q[index] <= hold_sets_q[index+1];
-        end
-        hold_sets_q[WalkHoldSets-1] <= hold_sets_q[WalkHoldSets-1] + 1'b1;
+      end else if (walk_op_fire && walk_last) begin
+        hold_valid_q <= 1'b0;
       end
     end
   end
 
   assign hold_valid_o = hold_valid_q;
-  assign hold_sets_o  = hold_sets_q;
+  assign hold_base_o  = check_sets_q[0];
 
   // by-line operations go through the ingress hold
   assign req_valid_o = walk_issue && by_line;
@@ -685,7 +681,8 @@ module cf_maint
 
   hold_follows_walk_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      hold_valid_q |-> hold_sets_q[0] == walk_q[SetWidth-1:0]);
+      hold_valid_q |-> check_sets_q[0] == walk_q[SetWidth-1:0] &&
+      check_sets_q[1] == check_sets_q[0] + 1'b1);
 
   // The first pass is checked in the second cycle of the window at the earliest.
   hold_settled_at_offer_a :

@@ -91,7 +91,6 @@ package cf_pkg;
   localparam int unsigned TpPasses = 4;  // granted and not yet left T3
   localparam int unsigned DcmdDepth = 4;  // data command queue entries
   localparam int unsigned DcmdCountWidth = $clog2(DcmdDepth + 1);
-  localparam int unsigned WalkHoldSets = 3;  // sets held ahead of an invalidate walk
   localparam int unsigned ApbAddrWidth = 12;
   localparam int unsigned ApbDataWidth = 32;
   localparam int unsigned AxiUserWidth = PartWidth;
@@ -108,6 +107,11 @@ package cf_pkg;
   // DERIVED WIDTHS
   function automatic int unsigned set_width(cf_cfg_t cfg);
     return $clog2(cfg.Sets);
+  endfunction
+
+  // Sets held ahead of an invalidate walk, from the set of its next pass on.
+  function automatic int unsigned walk_hold_span(cf_cfg_t cfg);
+    return cfg.Sets / 2 < 16 ? cfg.Sets / 2 : 16;
   endfunction
 
   function automatic int unsigned line_addr_width(cf_cfg_t cfg);

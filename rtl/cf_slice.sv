@@ -224,7 +224,7 @@ module cf_slice
   logic [TpPasses-1:0] tp_write_valid;  // write passes in T1 to T3
   logic [TpPasses-1:0][SetWidth-1:0] tp_write_set;
   logic walk_hold_valid;  // ingress holds writes through an MSHR entry
-  logic [WalkHoldSets-1:0][SetWidth-1:0] walk_hold_sets;  // to lines of these sets
+  logic [SetWidth-1:0] walk_hold_base;  // to lines of the sets from this on
   logic ecc_inv_valid;
   logic scrub_done;
   logic ecc_inv_ready;
@@ -428,7 +428,7 @@ module cf_slice
       .maint_req_ready_o    (maint_req_ready),
       .maint_req_i          (maint_req),
       .hold_valid_i         (walk_hold_valid),
-      .hold_sets_i          (walk_hold_sets),
+      .hold_base_i          (walk_hold_base),
       .pf_valid_i           (pf_req_valid),
       .pf_ready_o           (pf_req_ready),
       .pf_i                 (pf_req),
@@ -859,7 +859,7 @@ module cf_slice
       .tp_write_valid_i    (tp_write_valid),
       .tp_write_set_i      (tp_write_set),
       .hold_valid_o        (walk_hold_valid),
-      .hold_sets_o         (walk_hold_sets),
+      .hold_base_o         (walk_hold_base),
       .ecc_inv_valid_i     (ecc_inv_valid),
       .ecc_inv_ready_o     (ecc_inv_ready),
       .ecc_inv_i           (ecc_inv),

@@ -408,7 +408,7 @@ module tb_cf_ingress;
       .maint_req_ready_o    (maint_ready),
       .maint_req_i          (maint_req),
       .hold_valid_i         (1'b0),
-      .hold_sets_i          ('0),
+      .hold_base_i          ('0),
       .pf_valid_i           (pf_valid),
       .pf_ready_o           (pf_ready),
       .pf_i                 (pf_req),
