@@ -953,6 +953,105 @@ and for reads of the region, and no read of region 1 is made. Under two-beat
 reads, and under one-beat reads at one in two cycles, the sequence ends within
 its bound.
 
+Operations under steady streams
+-------------------------------
+
+These tests keep one request stream running on slice 0 through a whole power
+change or whole-slice walk, so that every wait of the operation meets traffic
+that never pauses. Sets 0 to 31 (all 16 sets of the small build) are first
+filled with sixteen lines each, of one or two sub-blocks, by full writes. The
+stream runs for 200 cycles, and then ``POWER_CTRL`` (region 1 off, or back on)
+or a whole-slice GO is written. The end is taken from ``irq_o``, with
+``IRQ_ENABLE`` holding the one cause of the operation. A test fails when:
+
+* the operation has not ended 1,000 cycles past its bound, after which the
+  stream is stopped and the test reports how long the end then took
+* it ends later than its bound
+* at the end ``pd_req_o`` and ``pd_ack_i`` differ from the requested regions,
+  ``POWER_STATUS`` is not the requested OFF with BUSY low, ``MAINT_STATUS`` is
+  not DONE, or ``IRQ_STATUS`` lacks the cause
+* no request was accepted between the write and the end
+* the model finds a wrong read, response or memory line.
+
+Under full traffic a walk takes up to about twice its idle time, so the bound
+is twice the idle bound, 2 x (2 x (P + W) + 64) cycles after the access phase
+of the write, with P = ``Sets`` x 16 walk passes and W the downstream writes
+from the write to the end, those of the stream included. A power change adds
+67 cycles for the switch model, which acknowledges within 200 ns (64 cycles),
+and for the synchronizer. A power-up has no walk, so P and W are 0 and the
+bound is 195 cycles. A power-down written 200 cycles after a whole-slice clean
+counts both walks, 2 x (2 x (2P + W) + 128) + 67 cycles from the clean's GO,
+and the clean must meet its own bound.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - stream
+     - requests
+   * - line reads
+     - Two-beat reads of random filled lines from 16 IDs, a new AR whenever
+       fewer than four wait at the manager. Lines of region 1 miss once the
+       power-down walk has evicted them.
+   * - dense hits
+     - One- and two-beat reads in equal parts, from 16 IDs with eight waiting,
+       of the filled lines outside region 1, so every read hits and reads the
+       data RAMs.
+   * - partial writes
+     - Two-beat writes of zeros under four random byte strobes to the lines
+       outside region 1, eight waiting.
+   * - atomics
+     - AtomicLoad ADD of one on eight bytes of those lines, eight waiting.
+   * - dirty misses
+     - Two-beat reads of new lines, four waiting, each followed by a partial
+       write of its line, so that later fills evict dirty lines. The operation
+       is written once 16 write-backs have been seen.
+   * - full writes
+     - Full writes of new lines of one or two sub-blocks, eight waiting, with
+       the same start as the dirty misses.
+
+The filled lines are cleaned before an invalidate or clean-and-invalidate.
+Under an invalidate every line that the stream writes leaves the data checks of
+the model, as the walk race tests do, because the walk may discard its dirty
+data before or after any write. Reads of lines that were never written are
+still checked.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - test
+     - operation and stream
+   * - ``test_power_stream_line_reads_full``
+     - Region 1 powered down under line reads at 2,048 sets (P = 32,768), built
+       from ``dv/top/tb_cf_top_full.f``.
+   * - ``test_power_stream_dense_hits``, ``test_power_stream_dense_hits_64sets``
+     - Region 1 powered down under dense hits at 16 and at 64 sets.
+   * - ``test_power_stream_partial_writes``, ``_atomics``, ``_dirty_misses``,
+       ``_full_writes``
+     - Region 1 powered down under each write and miss stream.
+   * - ``test_power_up_stream_dense_hits``
+     - Region 1, powered down on the idle slice, powered up under dense hits.
+   * - ``test_power_stream_behind_clean_line_reads``, ``_dense_hits``
+     - Region 1 powered down by a write 200 cycles after the GO of a whole-slice
+       clean, under line reads or dense hits. ``irq_o`` shows MAINT_DONE
+       first, which is then cleared and disabled.
+   * - ``test_walk_stream_clean_*``, ``test_walk_stream_clean_invalidate_*``,
+       ``test_walk_stream_invalidate_*``
+     - A whole-slice walk under each of dense hits, partial writes, atomics,
+       dirty misses and full writes.
+
+The power-downs under line reads at full size, under dense hits at 16 and 64
+sets and behind a clean under dense hits are listed as known failures. Their
+walks end within their bounds, but ``pd_req_o`` stays low while the stream
+runs, and the sequence ends about 110 cycles after the stream stops. Every
+other test of this group passes.
+
+The full-size build runs in the simulator alone (``simulator_only.list``),
+because a Verilator build of the top-level testbench at that size would not fit
+the time of CI. Its closing clean goes by range over the four filled
+super-tags, since a whole-slice clean at 2,048 sets takes about 65,600 cycles.
+
 Deliberate test bugs
 --------------------
 
