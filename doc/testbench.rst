@@ -945,13 +945,10 @@ ends with the counter comparison of the other profiles.
    * - ``test_rand_walks_under_traffic_s1``, ``_s2``
      - The random profile, with the prefetcher on at seed 2.
 
-``test_walk_power_down_saturating_hits`` is listed as a known failure. The walk
-ends within about 2P cycles, but ``pd_req_o`` stays low while the stream runs,
-and the sequence ends about 90 cycles after the stream stops. The interface
-note lets the slice wait only for the write-backs present at the end of the walk
-and for reads of the region, and no read of region 1 is made. Under two-beat
-reads, and under one-beat reads at one in two cycles, the sequence ends within
-its bound.
+The walk of a power-down ends within about 2P cycles under each stream. The
+sequence then waits only for the write-backs present at the end of the walk and
+for the data commands queued at that point, so it ends within its bound while
+the stream runs.
 
 Operations under steady streams
 -------------------------------
@@ -1041,11 +1038,11 @@ still checked.
      - A whole-slice walk under each of dense hits, partial writes, atomics,
        dirty misses and full writes.
 
-The power-downs under line reads at full size, under dense hits at 16 and 64
-sets and behind a clean under dense hits are listed as known failures. Their
-walks end within their bounds, but ``pd_req_o`` stays low while the stream
-runs, and the sequence ends about 110 cycles after the stream stops. Every
-other test of this group passes.
+The invalidates under partial writes and under atomics are listed as known
+failures. A pass of an invalidate walk waits until no write of its set is in
+flight, and under these streams the walk took 20 to 30 cycles per pass at 16
+sets, against about three under the other streams. It ends while the stream runs,
+but five to seven times later than its bound.
 
 The full-size build runs in the simulator alone (``simulator_only.list``),
 because a Verilator build of the top-level testbench at that size would not fit

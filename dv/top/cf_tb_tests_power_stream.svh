@@ -452,9 +452,10 @@ task automatic stream_probe(input stream_op_e op, input stream_kind_e kind);
     int unsigned stop_cycle;
     reg_read(0, RegMaintStatus, maint);
     reg_read(0, RegPowerStatus, power);
-    fail($sformatf("%s: not ended %0d cycles after the write (bound %0d), walk passes from %0d to %0d, %0d write-backs, pd_req %b, pd_ack %b, MAINT_STATUS %h, POWER_STATUS %h, %0d requests accepted since the write, %0d cycles without a data command since the walk ended",
+    fail($sformatf("%s: not ended %0d cycles after the write (bound %0d), walk passes from %0d to %0d, %0d of %0d passes granted, %0d write-backs, pd_req %b, pd_ack %b, MAINT_STATUS %h, POWER_STATUS %h, %0d requests accepted since the write, %0d cycles without a data command since the walk ended",
                    what, cycle - go_cycle, bound, rand_walk_window_start[0],
-                   rand_walk_window_end[0], write_backs, pd_req[0], pd_ack[0], maint, power,
+                   rand_walk_window_end[0], pass_kinds[0][2] - rand_walk_pass_base[0], WalkPasses,
+                   write_backs, pd_req[0], pd_ack[0], maint, power,
                    stream_accepted - go_accepted, stream_idle_cycles));
     stream_on = 1'b0;
     stop_cycle = cycle;
