@@ -363,11 +363,11 @@ cycles. This is reported, not held to the target. Seeds 1 to 4 of the two-beat s
   `syn/input_hold.tcl`. The unit jobs of `make eqcheck` run with the control rule off, and
   the references are written by the synthesis tool from the linked RTL.
 - Walks under traffic:
-  - `test_walk_power_down_saturating_hits` is a known failure. Under a steady stream of read
-    hits the data path is never idle, so the power-down sequence does not leave its wait for
-    the commands queued before the walk's last pass, and `pd_req_o` stays low until the
-    stream pauses. The walk itself ends within its bound. The wait needs a count of the
-    commands queued at the walk's end instead of an idle data path (design review WK3).
+  - `test_walk_stream_invalidate_partial_writes` and `test_walk_stream_invalidate_atomics`
+    are known failures. Under a steady stream of partial writes or atomics to cached lines,
+    an invalidate walk took 20 to 30 cycles per pass at 16 sets, because each pass waits
+    until no write of its set is in flight. It ends while the stream runs, but five to seven
+    times later than twice its idle bound.
   - While an invalidate goes by walk, partial writes, atomics and full writes to a line with
     an MSHR entry wait in ingress until the walk's last pass (design review WK2). Reads and
     other full writes go on, but requests behind a held write on its line or ID wait as
@@ -378,7 +378,9 @@ cycles. This is reported, not held to the target. Seeds 1 to 4 of the two-beat s
   - The walk race tests and the saturating-traffic probes read handshakes inside the slice
     to aim their requests, so they cannot run on a netlist.
   - Under full traffic a walk takes up to about twice its idle time. The interface gives no
-    bound then, and the tests check completion only.
+    bound then. The stream tests (`doc/testbench.rst`, Operations under steady streams) hold
+    each walk and power change to twice its idle bound, and the other tests check
+    completion only.
 - At seeds other than those listed, `test_rand_everything` can pick for its single-bit ECC
   episode a line that a range walk under traffic has just invalidated, and can arm its
   downstream write error after the write-back that it aims at. Its closing checks then fail
