@@ -685,5 +685,6 @@ module tb_cf_top;
   `include "cf_tb_tests_walk_race.svh"
   `include "cf_tb_tests_status.svh"
   `include "cf_tb_tests_walk_traffic.svh"
+  `include "cf_tb_tests_walk_hold.svh"
 
 endmodule
