@@ -3,9 +3,9 @@
 # Runs every test of the list in the simulator and in Verilator, JOBS at a time, and ends
 # with the line "test: N passed, N failed, N skipped". Each testbench top is built once per
 # simulator and all its tests run from that build. Known failures are run and reported but
-# fail nothing. Beside the test list (or in dv/tests), simulator_only.list names tops that skip
-# Verilator and two_state.list names tops that also run with one module from a random
-# two-state start.
+# fail nothing. Beside the test list (or in dv/tests), simulator_only.list names tops or file
+# lists that skip Verilator and two_state.list names tops that also run with one module from a
+# random two-state start.
 set -euo pipefail
 
 test_list=$1
@@ -64,6 +64,7 @@ while read -r name list top seed reason; do
     continue
   fi
   seen[$name]=1
+  list_name=$list
   [[ $list == /* ]] || list=$PWD/$list
   if [[ -z ${build_name[$list $top]:-} ]]; then
     build_name[$list $top]=$top
@@ -72,8 +73,9 @@ while read -r name list top seed reason; do
   fi
   simulators=(SIM)
   [[ -n ${two_state[$top]:-} ]] && simulators+=(SIM2)
-  if [[ -n ${sim_only[$top]:-} ]]; then
-    echo "SKIP   $name  verilator  (${sim_only[$top]})" >> "$skip_file"
+  sim_only_reason=${sim_only[$top]:-${sim_only[$list_name]:-}}
+  if [[ -n $sim_only_reason ]]; then
+    echo "SKIP   $name  verilator  ($sim_only_reason)" >> "$skip_file"
   else
     simulators+=(VERILATOR)
   fi
