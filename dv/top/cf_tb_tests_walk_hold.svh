@@ -11,8 +11,9 @@ localparam int unsigned HoldAtomicId = 97;
 localparam int unsigned HoldFullId = 98;
 localparam int unsigned HoldReadId = 99;
 localparam int unsigned HoldBackId = 15;
-localparam int unsigned HoldCandidateSets = TbSets > 64 ? 64 : TbSets - 1;
-localparam int unsigned HoldCandidateWays = TbSets > 16 ? 2 : 6;
+// Cached lines in walk passes 0 to at least 119, one set left over for the read set.
+localparam int unsigned HoldCandidateSets = TbSets > 64 ? 128 : TbSets - 1;
+localparam int unsigned HoldCandidateWays = TbSets > 64 ? 1 : TbSets > 16 ? 2 : 8;
 localparam int unsigned HoldReadSet = HoldCandidateSets;
 localparam int unsigned HoldFirstTag = 20;
 localparam int unsigned HoldReadTag = 30;  // sixteen super-tags from here fill the read set
@@ -25,7 +26,8 @@ localparam int unsigned HoldSideLines = 8;
 // An idle walk grants a pass per cycle, and a write reaches ingress about six cycles after
 // it is issued, so writes are issued this many passes ahead of their line's pass.
 localparam int unsigned HoldAimLead = 6;
-localparam int unsigned HoldLeadSpan = 12;  // leads swept by the burst
+localparam int unsigned HoldLeadSpan = 24;  // leads swept by the burst
+localparam int unsigned HoldBurstSpacing = 2;  // passes between the lines of the burst
 localparam int unsigned HoldAnswerLimit = 2 * WalkPasses + 2000;
 localparam int unsigned HoldDoneLimit = 4 * WalkPasses + 4000;
 localparam int unsigned HoldCycleBudget = 20000 + 6 * WalkPasses;
@@ -710,8 +712,10 @@ task automatic hold_partial_atomic(input hold_kind_e kind, input int unsigned se
 endtask
 
 // WRITE BURST
-// Forty partial writes from eight IDs, each issued a few passes before its line's pass, then
-// a full write from another ID and a two-beat read of a clean line in a late pass.
+// Forty partial writes from eight IDs to lines two passes apart, each issued 1 to 24 passes
+// before its line's pass, then a full write from another ID and a two-beat read of a clean
+// line in a late pass. The W channel takes a write every two cycles, so the writes reach
+// ingress before, inside and after the window of their set.
 task automatic hold_write_burst(input hold_kind_e kind, input int unsigned sets);
   string what;
   int unsigned go_cycle;
@@ -720,6 +724,8 @@ task automatic hold_write_burst(input hold_kind_e kind, input int unsigned sets)
   int full_b;
   int read_r;
   int unsigned full_issue;
+  int first_pass;
+  int last_pass;
   hold_line burst[$];
   hold_line reader;
   int unsigned next;
@@ -742,16 +748,18 @@ task automatic hold_write_burst(input hold_kind_e kind, input int unsigned sets)
   for (int unsigned index = 0; index < HoldBurstWrites; index++) begin
     hold_line line;
     int unsigned lead;
-    line = hold_take(position + HoldAimLead);
+    line = hold_take(position + HoldAimLead + HoldBurstSpacing * index);
     if (line == null) begin
       fail($sformatf("%s: only %0d cached lines ahead of walk pass %0d", what, index, position));
       summary();
     end
     line.request = HoldPartial;
-    lead = 1 + index % HoldLeadSpan;
+    lead = 1 + index * 7 % HoldLeadSpan;
     line.trigger = !line.in_scope || line.pass < lead ? 0 : line.pass - lead;
     burst.push_back(line);
   end
+  first_pass = burst[0].pass;
+  last_pass = burst[$].pass;
   burst.sort() with (item.trigger);
 
   // issue as the walk comes near
@@ -771,8 +779,7 @@ task automatic hold_write_burst(input hold_kind_e kind, input int unsigned sets)
   write_part(hold_full.address, hold_full.data, HoldPart, HoldFullId);
   u_master.read(HoldReadId, reader.address, 1, BurstIncr, SizeBeat, HoldPart);
   $display("[%0d] %s: walk at pass %0d at the first write and %0d after the last, partial writes to passes %0d to %0d, read of %h (pass %0d)",
-           cycle, what, position, hold_position(), burst[0].pass, burst[$].pass, reader.key,
-           reader.pass);
+           cycle, what, position, hold_position(), first_pass, last_pass, reader.key, reader.pass);
 
   hold_wait_answers(1'b1, go_cycle);
   hold_expect_busy(what);
