@@ -953,6 +953,90 @@ and for reads of the region, and no read of region 1 is made. Under two-beat
 reads, and under one-beat reads at one in two cycles, the sequence ends within
 its bound.
 
+Writes beside invalidate walks
+------------------------------
+
+While an invalidate goes by walk, a write that would go through an MSHR entry
+may wait only while its set is at the walk's next pass or one of the two after
+it. The tests of ``cf_tb_tests_walk_hold.svh`` measure that wait on slice 0
+under three walks:
+
+* ``MAINT_CMD`` = 0x80000021, partition 0, while every write is of partition 1
+* ``MAINT_CMD`` = 0x80000031, the whole slice
+* ``MAINT_CMD`` = 0x80000011, a range from 0 to the end of tag 63 of every set
+  (1 MiB at 16 sets), which holds more lines of the slice than a walk has
+  passes.
+
+Before GO the slice holds dirty lines of partition 1 in walk passes 0 to 119 or
+more, and eight dirty lines of partition 0, which lie outside the range in the
+range case. A walk takes super-tag w of set s in pass w x Sets + s, and the pass
+of every line is read from the tag shadow. The walk's position is the count of
+maintenance handshakes at T0. An idle walk grants a pass per cycle and a write
+reaches ingress about six cycles after it is issued, so writes are aimed six
+passes or more ahead of the walk. P is the number of walk passes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - test
+     - requests and bounds
+   * - ``test_walk_hold_partition_partial_atomic``, ``_slice_``, ``_range_``
+     - Twenty cycles after the GO write, a two-beat partial write with 16
+       strobes set to the first line at least six passes ahead, and an
+       AtomicLoad ADD of 8 bytes (AWATOP 0x20, AWSIZE 3) to a line two passes
+       further. Both B and the atomic's R beat must come within P / 2 cycles of
+       their AW handshake and before the walk's last pass, and
+       ``MAINT_STATUS.BUSY`` must still read 1 after them.
+   * - ``test_walk_hold_partition_write_burst``, ``_slice_``, ``_range_``
+     - Forty partial writes from eight IDs to lines two passes apart, each
+       issued 1 to 24 passes ahead of its line (all at once for the partition
+       walk), then a full write of an absent line from a ninth ID and a
+       two-beat read of a clean line in the last round of the walk. The full
+       write's B must come within P / 2 + 2 x 40 cycles of its issue to the
+       manager, which sends AWs in order, and the read's first beat within the
+       same bound of ARVALID, before the walk's last pass and without a
+       downstream read.
+
+After DONE, memory must hold every dirty line in scope as before GO, and every
+line is read back. A line in scope must read as follows:
+
+* with no request, as memory held it (M)
+* with a partial write or the full write, as M or as M with the write
+* with the atomic, as M with an old value from the dirty copy, or as M with the
+  atomic and an old value from M.
+
+The reference model judges the lines out of scope and the atomic's R beat on
+them. Every touched line is then cleaned by address, and memory must match the
+model and the values read back. Each test fails when it runs longer than
+20,000 + 6P cycles, and when its build has another set count than its name.
+
+The ``_64sets`` tests run the same cases from ``dv/top/tb_cf_top_64.f``, and
+the ``_full`` tests from ``dv/top/tb_cf_top_full.f`` at 2,048 sets (32,768
+passes). ``dv/tests/simulator_only.list`` names the full-size file list, so
+``dv/run_tests.sh`` runs those tests in the simulator alone. A full-size test
+takes about 40,000 cycles.
+
+.. list-table:: Waits measured in the simulator at 16 sets (cycles)
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - wait
+     - hold to the walk's last pass
+     - hold of three sets
+   * - partial write, AW to B
+     - 254
+     - 13
+   * - atomic, AW to B and to R
+     - 265 to 283, 267 to 285
+     - 22, 24
+   * - full write of the burst, issue to B
+     - 254 to 318
+     - 22 to 104
+   * - read of the burst, ARVALID to the first beat
+     - 11 to 260, a miss in scope
+     - 10 to 12
+
 Deliberate test bugs
 --------------------
 
