@@ -147,7 +147,8 @@ module cf_comp_engine
   logic          [        TagWidth-1:0]               pack_tag_q;
   word_code_e    [      GroupWords-1:0]               pack_code_q;
   logic          [      GroupWords-1:0][WordBits-1:0] pack_payload_q;
-  word_nibbles_t [      GroupWords-1:0]               pack_nibbles_q;
+  word_nibbles_t [      GroupWords-2:0]               pack_nibbles_q;  // the last word places no other
+  (* keep *) word_nibbles_t [GroupWords-1:0]          size_nibbles_q;
   logic          [GroupNibbleWidth-1:0]               word_offset    [GroupWords];
   logic          [GroupNibbleWidth-1:0]               group_nibbles;
   logic          [       GroupBits-1:0]               group_field;
@@ -170,7 +171,8 @@ module cf_comp_engine
       pack_tag_q <= detect_tag_q;
       pack_code_q <= detect_code;
       pack_payload_q <= detect_payload;
-      pack_nibbles_q <= detect_nibbles;
+      pack_nibbles_q <= detect_nibbles[GroupWords-2:0];
+      size_nibbles_q <= detect_nibbles;
     end
   end
 
@@ -178,7 +180,12 @@ module cf_comp_engine
   assign word_offset[1] = GroupNibbleWidth'(pack_nibbles_q[0]);
   assign word_offset[2] = word_offset[1] + GroupNibbleWidth'(pack_nibbles_q[1]);
   assign word_offset[3] = word_offset[2] + GroupNibbleWidth'(pack_nibbles_q[2]);
-  assign group_nibbles  = word_offset[3] + GroupNibbleWidth'(pack_nibbles_q[3]);
+
+  // The size sums a copy of the nibble counts of its own. Sharing the registers that place
+  // the payloads, or the codes that they are derived from, put the size behind fanouts of
+  // 40 to 80 and missed the clock.
+  assign group_nibbles = GroupNibbleWidth'(size_nibbles_q[0]) + GroupNibbleWidth'(size_nibbles_q[1])
+      + GroupNibbleWidth'(size_nibbles_q[2]) + GroupNibbleWidth'(size_nibbles_q[3]);
 
   always_comb begin
     group_field = '0;
