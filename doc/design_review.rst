@@ -100,6 +100,15 @@ architecture and interface notes, worked cases by reading only and ran
 nothing. WK2 was then built by a directed test, which failed on 409 of 1,024
 lines before the hold and passes with it.
 
+That hold kept every such write for the whole walk, so WK2 is now closed set by
+set, and WK3 by a counted wait. WS1 to WS10 come from a review of the set window
+and the counted power-down settle as written into the architecture note, by one
+reviewer who had no part in them, got the requirements and the changed
+sections, worked cases cycle by cycle by reading only and ran nothing. The
+notes and the RTL were fixed as the rows say. The window was then widened from
+three sets to half the sets, at most 16, because with three sets an invalidate
+walk under a steady stream of partial writes took about 29 cycles a pass.
+
 Every test named below is a top-level test of ``dv/tests/tests.list``. ``make test`` runs
 it in the simulator from unknown values and from a random two-state start, and in
 Verilator. A test that does not pass yet carries its reason in the list and stands in the
@@ -1069,20 +1078,29 @@ known issues of the README. Checks marked "not run" have not been done.
        copy. The pass drops L, and the entry installs the discarded data with
        the write merged, which neither order of the two allows.
      - medium
-     - While an invalidate goes by walk, writes that would go through an MSHR
-       entry wait in ingress, and the walk takes its MSHR snapshot once no
-       write pass granted before the hold is left in the pipeline.
+     - While an invalidate goes by walk, ingress holds the writes that go
+       through an MSHR entry to the sets of the next passes (half the sets, at
+       most 16), and a pass is offered only once its set has no write pass in
+       the pipeline and no MSHR or compressor entry made from a dirty cached
+       copy.
      - test_maint_walk_race_invalidate, test_maint_walk_race_clean_invalidate,
-       test_maint_walk_race_clean
+       test_maint_walk_race_clean, the test_walk_hold and test_walk_sets
+       tests, and the simulation assertion of ``cf_sva_walk`` at every
+       invalidate pass
    * - WK3
      - Under a steady stream of read hits the data path is never idle, so the
        power-down sequence never leaves the wait for the commands queued
        before its walk's last pass, and ``pd_req_o`` stays low until the
        stream stops.
      - medium
-     - None yet. The wait must count the commands queued at the walk's end
-       instead of waiting for an idle data path. Listed among the known issues.
-     - test_walk_power_down_saturating_hits (known failure)
+     - The sequencer takes the count of the data command queue at the end of
+       the walk, counts the entries out as they leave for ``cf_data`` and
+       waits three cycles more. The other waits of the walker and sequencer
+       are snapshots of busy entries, and the write-back buffer issues aged
+       entries whatever the read queue does.
+     - test_walk_power_down_saturating_hits, test_power_stream_line_reads_full,
+       test_power_stream_dense_hits, test_power_stream_dense_hits_64sets,
+       test_power_stream_behind_clean_dense_hits
    * - WK4
      - A read accepted before the GO of an invalidate walk, and still waiting
        in ingress for a credit, can be passed by the walk and return memory's
@@ -1093,31 +1111,31 @@ known issues of the README. Checks marked "not run" have not been done.
    * - WH1
      - The hold reaches the ingress pick one cycle after it starts, so a
        partial write picked in the cycle before can be granted in the first
-       cycle of the hold and reach T3 after a snapshot taken then.
+       cycle of the hold and reach T3 after the check.
      - high
-     - The walk samples the write passes in flight from the second cycle of
-       the hold, when such a grant is in flight, and waits until none is left.
-     - test_maint_walk_race_invalidate (its early leads); no directed test
-       aims a write at the first cycle of the hold
+     - Each set is in the window at least one cycle before the check of its
+       pass, so such a write is in T1 at the check and is waited for.
+     - test_walk_sets_edges_idle_s1, test_walk_sets_edges_reads_s1 and their
+       other seeds and 64-set forms, which aim writes at every offset from
+       six passes before their line's pass to two after
    * - WH2
      - "Write pass" could be read to include installs, which a stream of full
        writes keeps in the pipeline, so the wait would not end.
      - medium
-     - The wait counts passes of kind write only, which the hold stops,
+     - The check counts passes of kind write only, which the window stops,
        including full writes that join an MSHR entry.
-     - test_maint_walk_race_invalidate
+     - test_walk_sets_joins_s1, test_walk_hold_slice_write_burst
    * - WH3
-     - A hold from the GO write would hold partial writes for a whole power
-       sequence when the GO waits behind one.
+     - A hold from the GO write would hold writes for a whole power sequence
+       when the GO waits behind one.
      - low
-     - The hold starts when the walk starts.
-     - no directed test
+     - The window opens when the walk's drains end.
+     - test_walk_sets_behind_power_s1, test_walk_sets_go_s1
    * - WH4
-     - The interface row did not say what else waits behind held writes:
-       requests of the same line, responses of the same ID, and every AW once
-       the write data slots are taken.
+     - The interface row did not say what else waits behind held writes.
      - low
-     - The interface row says so.
+     - The interface row says so: requests of the same line, responses of the
+       same ID, and every new request while the request queue is full.
      - not a change of behaviour, no test
    * - WH5
      - A dirty line that traffic evicts before the walk reaches it is written
@@ -1125,3 +1143,78 @@ known issues of the README. Checks marked "not run" have not been done.
      - low
      - The completion rule says so.
      - not a change of behaviour, no test
+   * - WS1
+     - A walk whose drains end at once could check its first pass in the first
+       cycle of the window, when a write granted from the old offer is not yet
+       in T1.
+     - high
+     - The window opens when the drains end, and the first pass is offered in
+       its third cycle at the earliest, so the check of set 0 is made in its
+       second.
+     - test_walk_sets_go_s1, the assertion ``hold_settled_at_offer_a`` of
+       ``cf_maint``
+   * - WS2
+     - The window moves by one set a pass, which is right only if consecutive
+       passes have consecutive sets. The order was not stated.
+     - medium
+     - The note states that a walk takes the sets in turn for each super-tag
+       index, and ``cf_maint`` asserts that the window follows the walk.
+     - test_walk_sets_wrap_s1, the assertion ``hold_follows_walk_a``
+   * - WS3
+     - A stream of full writes could keep ``cf_comp`` busy so that an MSHR
+       entry made from a dirty copy never hands its line over, and the pass
+       of its set would wait for ever.
+     - medium
+     - ``cf_comp`` takes full writes and MSHR lines in turn when both wait,
+       which the note now states.
+     - test_walk_sets_slow_s1, test_walk_stream_invalidate_full_writes
+   * - WS4
+     - "Write pass" was not defined in the check.
+     - medium
+     - It is a pass of kind write (partial writes, atomics and full writes
+       that join an entry). Installs and full writes to the compressor are
+       not counted.
+     - test_walk_stream_invalidate_full_writes
+   * - WS5
+     - A check of only the next pass's set would give two cycles a pass on an
+       idle slice.
+     - medium
+     - The check is made for the set of the next pass and the one after, in
+       each cycle, so passes follow one per cycle.
+     - the idle walk bound of every walk test (``walk_idle_bound``)
+   * - WS6
+     - Held writes can fill the 16-entry request queue, and then no request
+       is accepted until the window moves on.
+     - medium
+     - A write is offered only once all its data has arrived, and an entry
+       that a pass waits for needs nothing that the held writes hold, so the
+       stall ends within the window's passes. The interface row states it.
+     - test_walk_hold_partition_write_burst and its 64-set and full-size forms
+   * - WS7
+     - The rules for requests behind a held write were not stated, and writes
+       to the first sets waited through the walk's drains.
+     - low
+     - The interface row states them, and the window opens after the drains.
+     - test_walk_hold_slice_write_burst
+   * - WS8
+     - A count taken in a cycle in which an entry leaves would wait for one
+       leave too many, which on an idle slice never comes.
+     - medium
+     - The count is loaded less the leave of that cycle, and an entry counts
+       when its last command leaves.
+     - test_power_one_region_on, test_power_late_ack and the other power-down
+       tests on an idle slice
+   * - WS9
+     - The three cycles after the last counted command could not be checked
+       against the stages of ``cf_data``.
+     - low
+     - The note names the stages (access, check, scrub write). A simulation
+       assertion checks that no region RAM is enabled while its power-down
+       request is high.
+     - the assertion of ``cf_sva_walk`` in every top-level test
+   * - WS10
+     - What moves the window was not stated.
+     - low
+     - Only the grant of a walk pass moves it, never an ECC invalidation or a
+       scrub pass.
+     - test_walk_sets_wrap_s1
