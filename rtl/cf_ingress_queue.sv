@@ -234,16 +234,30 @@ module cf_ingress_queue
   assign comp_left = comp_stage_free && !(offer_valid_q && offer_comp_q);
 
   // Sets held ahead of an invalidate walk, counted on from the set of its next pass and
-  // wrapping at the last set.
+  // wrapping at the last set. Each entry registers whether its set is in the window, so the
+  // distance compares stay off the pick, and the hold follows a move of the window one
+  // cycle late. A new write compares its own line in its insert cycle.
   localparam int unsigned HoldSpan = walk_hold_span(Cfg);
 
   logic [Depth-1:0] set_held;
 
-  always_comb begin
-    for (int unsigned entry = 0; entry < Depth; entry++) begin
-      logic [SetWidth-1:0] ahead;
-      ahead = laddr_q[entry][LineIndexWidth+:SetWidth] - hold_base_i;
-      set_held[entry] = hold_valid_i && 32'(ahead) < HoldSpan;
+  function automatic logic in_window(logic [SetWidth-1:0] set);
+    logic [SetWidth-1:0] ahead;
+    ahead = set - hold_base_i;
+    return hold_valid_i && 32'(ahead) < HoldSpan;
+  endfunction
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      set_held <= '0;
+    end else begin
+      for (int unsigned entry = 0; entry < Depth; entry++) begin
+        if (write_insert_valid_i && write_insert_entry_i == entry_t'(entry)) begin
+          set_held[entry] <= in_window(write_insert_laddr_i[LineIndexWidth+:SetWidth]);
+        end else begin
+          set_held[entry] <= in_window(laddr_q[entry][LineIndexWidth+:SetWidth]);
+        end
+      end
     end
   end
 
@@ -637,11 +651,11 @@ module cf_ingress_queue
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  // A walk checks the set of its next pass and the one after, so the window must lead it
-  // by three sets at least.
+  // A walk checks the set of its next pass and the one after, and the hold here follows the
+  // window one cycle late, so the window must lead the walk by four sets at least.
   initial begin
-    assert (HoldSpan >= 3)
-    else $fatal(1, "the invalidate window must lead the walk by at least three sets");
+    assert (HoldSpan >= 4)
+    else $fatal(1, "the invalidate window must lead the walk by at least four sets");
   end
 
   // Shadow age of every entry, to check the hold without the dependency matrix.
