@@ -167,12 +167,19 @@ module cf_tagpipe_flow
   assign t3_op_o = t3_op_q;
 
   // BUSY LINES
-  // The holding entries export their lines from a copy of their own. The copy keeps the
-  // compares of the MSHR walker off the fanout of the pass registers, which once left that
-  // path 84 ps over the clock.
+  // The T1 pass and the holding entries export their lines from copies of their own. The
+  // copies keep the compares of the MSHRs and of ingress off the fanout of the pass
+  // registers, which once left those paths 84 ps and 4 ps over the clock.
   logic retire_valid_q;
   laddr_t retire_laddr_q;
+  (* keep *) laddr_t t1_busy_laddr_q;
   (* keep *) laddr_t [HoldDepth-1:0] hold_busy_laddr_q;
+
+  always_ff @(posedge clk_i) begin
+    if (grant_i) begin
+      t1_busy_laddr_q <= grant_op_i.laddr;
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     for (int unsigned entry = 0; entry < HoldDepth; entry++) begin
@@ -200,7 +207,7 @@ module cf_tagpipe_flow
 
   always_comb begin
     busy_valid_o[0] = t1_valid_q && t1_op_q.has_line;
-    busy_laddr_o[0] = t1_op_q.laddr;
+    busy_laddr_o[0] = t1_busy_laddr_q;
     busy_valid_o[1] = t2_valid_q && t2_op_q.has_line;
     busy_laddr_o[1] = t2_op_q.laddr;
     busy_valid_o[2] = t3_valid_q && t3_op_q.has_line;
@@ -316,6 +323,10 @@ module cf_tagpipe_flow
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       t2_valid_q && t3_valid_q |->
       same_set_q == (t2_op_q.laddr[SetMsb:SetLsb] == t3_op_q.laddr[SetMsb:SetLsb]));
+
+  t1_busy_copy_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      t1_valid_q |-> t1_busy_laddr_q == t1_op_q.laddr);
 
   for (genvar entry = 0; entry < HoldDepth; entry++) begin : g_busy_copy
     busy_copy_a :
