@@ -4,7 +4,7 @@ localparam int unsigned SetsZeroTags = 3;  // clean zero lines per set for backg
 localparam int unsigned SetsRawTags = 3;  // clean raw lines per set that load the data path
 localparam int unsigned SetsFirstTag = 200;
 localparam int unsigned SetsQuietTag = 480;
-localparam int unsigned SetsWindow = 3;  // sets held ahead of the walk
+localparam int unsigned SetsWindow = 3;  // sets held ahead of the walk, as the notes give it
 localparam int unsigned SetsLeadSpan = 16;  // passes of lead swept at the issue
 localparam int unsigned SetsFreeLimit = 64;  // cycles a write may wait with its set not held
 localparam int unsigned SetsEdgeHits = 8;  // grants wanted in each edge offset of a sweep
@@ -1069,14 +1069,15 @@ function automatic string sets_lead_label(int lead);
 endfunction
 
 // The lead is the number of passes still to be granted before the line's own pass, so a
-// set is held from lead 2 on, and lead 3 is the last one outside the window.
+// set is held from lead SetsWindow - 1 on, and lead SetsWindow is the last one outside.
 task automatic sets_report(input string what, input bit edges);
-  int edge_leads[6] = '{6, 5, 4, 3, -1, -2};
+  int edge_leads[6];
+  edge_leads = '{SetsWindow + 3, SetsWindow + 2, SetsWindow + 1, SetsWindow, -1, -2};
   $display("%s: grant of each write against its line's pass", what);
   for (int lead = SetsHistHigh + 1; lead >= SetsHistLow - 1; lead--) begin
     if (lead == int'(SetsWindow) - 1) begin
-      $display("%s:   2 passes ahead of the line's pass, in the first hold cycle: %0d", what,
-               sets_first_hold_hits);
+      $display("%s:   %0d passes ahead of the line's pass, in the first hold cycle: %0d", what,
+               lead, sets_first_hold_hits);
     end
     $display("%s:   %s: %0d", what, sets_lead_label(lead),
              sets_lead_hits.exists(lead) ? sets_lead_hits[lead] : 0);
@@ -1107,7 +1108,7 @@ task automatic test_sets_edges(input sets_load_e load);
   sets_clear_totals();
   setup = sets_default();
   setup.load = load;
-  setup.lead_low = 3;
+  setup.lead_low = SetsWindow;
   setup.lead_span = 10;
   for (int unsigned trial = 0; trial < SetsEdgeTrials; trial++) begin
     what = $sformatf("walk window %s trial %0d", load.name(), trial);
