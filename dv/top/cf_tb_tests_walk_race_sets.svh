@@ -720,6 +720,12 @@ function automatic bit sets_late_allowed(set_line line, line_t value, beat_t old
   return 0;
 endfunction
 
+function automatic bit sets_written_back(set_line line);
+  return line.written && line.in_scope && line.memory_done == race_applied(line, line.memory) &&
+      mem_write_done.exists(line.key) && line.pass < sets_pass_cycle.size() &&
+      mem_write_done[line.key] > sets_pass_cycle[line.pass];
+endfunction
+
 // Memory at DONE, the final read of every line, and the entries that must have installed
 // before their pass.
 task automatic sets_judge(input string what, input bit power);
@@ -729,16 +735,19 @@ task automatic sets_judge(input string what, input bit power);
   int drop_high;
   int unsigned dropped;
   int unsigned waited;
+  int unsigned written_back;
 
   // memory before any read brings a line back
   foreach (sets_lines[index]) begin
     set_line line;
     line = sets_lines[index];
     line.memory_done = memory_line(line.key);
+    // A write after the pass brings the line back as a new dirty line, which traffic may
+    // evict, so memory may hold it as well. The read below must then agree.
     if (power ? line.memory_done != line.memory && line.memory_done != line.dirty &&
         line.memory_done != race_applied(line, line.dirty) &&
         !(line.late && line.memory_done == race_applied(line, line.memory)) :
-        line.memory_done != line.memory)
+        line.memory_done != line.memory && !sets_written_back(line))
     begin
       fail($sformatf("%s: memory holds %s for line %h after DONE", what,
                      race_name(line, line.memory_done), line.key));
@@ -779,6 +788,7 @@ task automatic sets_judge(input string what, input bit power);
   drop_high = -(1 << 30);
   dropped = 0;
   waited = 0;
+  written_back = 0;
   foreach (sets_lines[index]) begin
     set_line line;
     line_t value;
@@ -868,7 +878,11 @@ task automatic sets_judge(input string what, input bit power);
 
     // A write answered during a power sequence is ordered before the invalidate, and a
     // write-back of the power-down walk may stand in memory for the line.
-    if (line.late) begin
+    if (!power && sets_written_back(line)) begin
+      written_back++;
+      allowed = value == line.memory_done &&
+          (!has_old || old_half == line.memory[int'(line.target[5])*BeatBits+:BeatBits]);
+    end else if (line.late) begin
       allowed = sets_late_allowed(line, value, old_half, has_old);
     end else if (power) begin
       allowed = value == line.memory_done &&
@@ -943,6 +957,10 @@ task automatic sets_judge(input string what, input bit power);
     $display("%s: %s on %0d lines", what, name, counts[name]);
   end
   $display("%s: %0d passes waited for the install of an entry of their line", what, waited);
+  if (written_back != 0) begin
+    $display("%s: %0d lines written back after their pass, as the write brought them back", what,
+             written_back);
+  end
   if (dropped != 0) begin
     $display("%s: %0d lines left the tags %0d to %0d cycles after their pass", what, dropped,
              drop_low, drop_high);
