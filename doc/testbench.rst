@@ -1137,9 +1137,11 @@ Edges of the invalidate window
 ------------------------------
 
 While an invalidate goes by walk, ingress holds the partial writes, atomics and
-joining full writes of the set of the next pass and the two sets after it, and
-a pass waits until the entries of its set that copied a dirty line have
-installed. The ``test_walk_sets_*`` tests aim writes at the edges of that window
+joining full writes of the set of the next pass and of the sets after it, and a
+pass waits until the entries of its set that copied a dirty line have
+installed. The tests take the window as half the sets, at most 16
+(``SetsWindow``, 8 at 16 sets and 16 at 64 sets), as the design review gives it.
+The architecture and interface notes still name three sets. The ``test_walk_sets_*`` tests aim writes at the edges of that window
 on slice 0 and judge every line by the reference outcomes. Each trial starts
 from reset and fills every set with ten dirty lines (six at 64 sets), one per
 super-tag, whose bytes outside the write differ from memory in both halves.
@@ -1154,7 +1156,8 @@ handshakes inside the slice, as the walk race tests do, and use them only to
 aim the writes and to place them against the passes. The lead of a write is
 the number of passes still to be granted before its line's pass when T0 grants
 the write. Its set is held while it is the set of the next pass or one of the
-two after, counted modulo the number of sets, and a pass of it is left. The
+``SetsWindow`` - 1 after, counted modulo the number of sets, and a pass of it is
+left. The
 window opens when the drains at the start of the walk end, which shows at no
 port, so no set counts as held before the first pass. A test fails when:
 
@@ -1164,8 +1167,8 @@ port, so no set counts as held before the first pass. A test fails when:
   scope the line keeps its dirty data with the write merged. Memory must be
   unchanged at DONE, and after the final clean it must equal what was read
 * T0 grants a write of a held set in any cycle but the first one after the
-  pass that brought the set into the window, or grants a write of sets 0 to 2
-  in the cycle before the first pass. A full write counts when its line shows
+  pass that brought the set into the window, or grants a write of the first
+  ``SetsWindow`` sets in the cycle before the first pass. A full write counts when its line shows
   a T0 grant for each of its requests, because it then joined the entry
 * a write granted ahead of its line's pass has its install granted after that
   pass
@@ -1174,12 +1177,12 @@ port, so no set counts as held before the first pass. A test fails when:
   they stall T0 for long
 * the walk has other than ``Sets`` x 16 passes or does not complete.
 
-Each test prints the grants against the lead, from more than 8 passes ahead to
-more than 4 after, with the first hold cycle counted apart. The two sweeps also
-require at least 8 grants at each of 6, 5, 4 and 3 passes ahead, in the first
-hold cycle at 2 ahead, and at 1 and 2 passes after. These offsets follow the
-three sets of the window in the architecture note (``SetsWindow``). A write
-issued while its set is held shows up in the bins after its pass.
+Each test prints the grants against the lead, from more than ``SetsWindow`` + 5
+passes ahead to more than 4 after, with the first hold cycle counted apart. The
+two sweeps also require at least 8 grants at each of ``SetsWindow`` + 3 to
+``SetsWindow`` passes ahead, in the first hold cycle at ``SetsWindow`` - 1
+ahead, and at 1 and 2 passes after. A write issued while its set is held shows
+up in the bins after its pass.
 
 With a full write F or a read R after the write W, the outcome follows the
 order in which the slice accepted the AW and AR of the line (a write first in a
@@ -1199,7 +1202,8 @@ issued at ``POWER_DONE`` as that memory with the write merged.
    * - ``test_walk_sets_edges_idle``
      - Whole-slice invalidate with no other traffic, so a pass is granted in
        every free cycle. Every line gets a partial write or an atomic, issued
-       3 to 12 passes ahead of its pass. Four trials (three at 64 sets).
+       ``SetsWindow`` to ``SetsWindow`` + 9 passes ahead of its pass. Four
+       trials (three at 64 sets).
    * - ``test_walk_sets_edges_reads``
      - The same with one-beat reads of the zero lines, at most three open, so
        passes take turns with requests.
@@ -1210,7 +1214,8 @@ issued at ``POWER_DONE`` as that memory with the write merged.
        passes take T0 between walk passes and must not move the window. At
        least one scrub pass must fall inside a walk.
    * - ``test_walk_sets_slow``
-     - Writes 2 to 13 passes ahead under four loads in turn: full writes that
+     - Writes ``SetsWindow`` - 1 to ``SetsWindow`` + 10 passes ahead under
+       four loads in turn: full writes that
        rewrite the clean lines with their own data and keep the compressor
        busy, misses beside the lines of the next passes with memory latency
        60 and R gaps of one in two, two-beat reads of the raw lines with

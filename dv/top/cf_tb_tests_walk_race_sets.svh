@@ -4,12 +4,14 @@ localparam int unsigned SetsZeroTags = 3;  // clean zero lines per set for backg
 localparam int unsigned SetsRawTags = 3;  // clean raw lines per set that load the data path
 localparam int unsigned SetsFirstTag = 200;
 localparam int unsigned SetsQuietTag = 480;
-localparam int unsigned SetsWindow = 3;  // sets held ahead of the walk, as the notes give it
-localparam int unsigned SetsLeadSpan = 16;  // passes of lead swept at the issue
+// The window was widened from three sets to half the sets, at most 16, as the design review
+// gives it.
+localparam int unsigned SetsWindow = TbSets / 2 < 16 ? TbSets / 2 : 16;
+localparam int unsigned SetsLeadSpan = SetsWindow + 10;  // passes of lead swept at the issue
 localparam int unsigned SetsFreeLimit = 64;  // cycles a write may wait with its set not held
 localparam int unsigned SetsEdgeHits = 8;  // grants wanted in each edge offset of a sweep
 localparam int SetsHistLow = -4;
-localparam int SetsHistHigh = 8;
+localparam int SetsHistHigh = SetsWindow + 5;
 localparam int unsigned SetsDropLimit = 40;  // cycles from a pass to its line leaving the tags
 localparam int unsigned SetsReadsOpen = 3;  // background reads kept open
 localparam int unsigned SetsReadId = 100;
@@ -143,6 +145,16 @@ function automatic bit sets_first_hold(int unsigned set, int unsigned passes, in
       sets_pass_cycle[passes-1] + 1 == at;
 endfunction
 
+// Cycles from the first hold cycle of a held set to the given cycle.
+function automatic int sets_since_entry(int unsigned set, int unsigned passes, int unsigned at);
+  int entered;
+  entered = int'(passes) - int'(SetsWindow - 1 - sets_lead(set, passes));
+  if (entered < 1) begin
+    return -1;
+  end
+  return int'(at) - int'(sets_pass_cycle[entered-1]) - 1;
+endfunction
+
 function automatic void sets_note_grant(set_line line, int unsigned passes, int unsigned at);
   int lead;
   line.grant_cycle = at;
@@ -152,13 +164,14 @@ function automatic void sets_note_grant(set_line line, int unsigned passes, int 
   if (sets_held(line.set, passes) && !line.first_hold) begin
     sets_hold_errors++;
     sets_fail(sets_hold_errors, $sformatf(
-         "walk window: write to %h (set %0d) granted at %0d with set %0d of pass %0d next, %0d passes after the set was held",
+         "walk window: write to %h (set %0d) granted at %0d with set %0d of pass %0d next, %0d passes and %0d cycles after the set was held",
          line.key,
          line.set,
          at,
          passes % TbSets,
          passes,
-         SetsWindow - 1 - sets_lead(line.set, passes)
+         SetsWindow - 1 - sets_lead(line.set, passes),
+         sets_since_entry(line.set, passes, at)
          ));
   end
   if (line.first_hold && lead == int'(SetsWindow) - 1) begin
@@ -860,9 +873,11 @@ task automatic sets_judge(input string what, input bit power);
           begin
             sets_hold_errors++;
             sets_fail(sets_hold_errors, $sformatf(
-                      "%s: full write to %h (set %0d) joined at T0 at %0d with set %0d of pass %0d next",
+                      "%s: full write to %h (set %0d) joined at T0 at %0d with set %0d of pass %0d next, %0d cycles after the set was held",
                       what, line.key, line.set, line.grant_cycles[index],
-                      line.grant_counts[index] % TbSets, line.grant_counts[index]));
+                      line.grant_counts[index] % TbSets, line.grant_counts[index],
+                      sets_since_entry(line.set, line.grant_counts[index],
+                                       line.grant_cycles[index])));
           end
         end
       end
@@ -1164,7 +1179,7 @@ task automatic test_sets_slow();
   sets_clear_totals();
   loads = '{SetsLoadComp, SetsLoadFill, SetsLoadQueue, SetsLoadAll};
   setup = sets_default();
-  setup.lead_low = 2;
+  setup.lead_low = SetsWindow - 1;
   setup.lead_span = 12;
   foreach (loads[index]) begin
     setup.load = loads[index];
