@@ -1172,7 +1172,8 @@ port, so no set counts as held before the first pass. A test fails when:
   a T0 grant for each of its requests, because it then joined the entry
 * a write granted ahead of its line's pass has its install granted after that
   pass
-* a write waits 64 cycles after its AW while its set is not held. Trials with
+* a write waits 64 cycles while its set is not held, counted from its last W
+  beat, because a write is offered only once its data has arrived. Trials with
   the compressor, fill or command queue loads leave this check out, because
   they stall T0 for long
 * the walk has other than ``Sets`` x 16 passes or does not complete.

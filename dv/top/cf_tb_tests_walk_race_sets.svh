@@ -78,6 +78,7 @@ class set_line extends race_line;
   int unsigned grant_cycles[$];  // every T0 grant of the line
   int unsigned grant_counts[$];  // walk passes granted before each
   int unsigned install_cycles[$];
+  int w_cycle;  // last W beat of the write
 endclass
 
 set_line sets_lines[$];
@@ -92,6 +93,7 @@ bit sets_power_armed;
 int sets_power_done;
 int sets_pending[$];
 int sets_dropping[$];
+int sets_w_order[$];  // line of every AW of slice 0 whose W beats are due, -1 for others
 addr_t sets_zero_lines[$];
 addr_t sets_raw_lines[$];
 addr_t sets_miss_lines[$];
@@ -204,17 +206,29 @@ always @(posedge clk) begin
     end
 
     // requests and installs of the lines under test
+    if (s_wvalid[0] === 1'b1 && s_wready[0] === 1'b1 && f_wlast === 1'b1 &&
+        sets_w_order.size() != 0) begin
+      int index;
+      index = sets_w_order.pop_front();
+      if (index >= 0) begin
+        sets_lines[index].w_cycle = cycle;
+      end
+    end
     if (s_awvalid[0] === 1'b1 && s_awready[0] === 1'b1) begin
+      int first;
+      first = -1;
       if (sets_index.exists(key_of(f_awaddr))) begin
         set_line line;
         line = sets_lines[sets_index[key_of(f_awaddr)]];
         if (line.written && line.aw_cycle < 0) begin
           line.aw_cycle = cycle;
+          first = sets_index[key_of(f_awaddr)];
           sets_pending.push_back(sets_index[key_of(f_awaddr)]);
         end else if (line.written && line.full_cycle < 0) begin
           line.full_cycle = cycle;
         end
       end
+      sets_w_order.push_back(first);
       if (int'(f_awid) >= SetsPowerId && int'(f_awid) < SetsPowerId + 16) begin
         sets_aw_cycles[int'(f_awid)].push_back(cycle);
       end
@@ -264,23 +278,24 @@ always @(posedge clk) begin
       end
     end
 
-    // writes waiting while their set is not held
+    // writes waiting with their data while their set is not held
     foreach (sets_pending[index]) begin
       set_line line;
       line = sets_lines[sets_pending[index]];
       if (line.grant_cycle >= 0) begin
         continue;
       end
-      if (!sets_held(line.set, passes)) begin
+      if (line.w_cycle >= 0 && !sets_held(line.set, passes)) begin
         line.free_cycles++;
       end
       if (line.free_cycles == SetsFreeLimit && sets_free_check) begin
         sets_free_errors++;
         sets_fail(sets_free_errors, $sformatf(
-             "walk window: write to %h (set %0d, AW at %0d) waits %0d cycles with its set not held, %0d passes granted",
+             "walk window: write to %h (set %0d, AW at %0d, W at %0d) waits %0d cycles with its set not held, %0d passes granted",
              line.key,
              line.set,
              line.aw_cycle,
+             line.w_cycle,
              SetsFreeLimit,
              passes
              ));
@@ -397,6 +412,7 @@ task automatic sets_prepare(input int unsigned trial, input sets_case_t setup);
       line.drop_cycle = -1;
       line.install_cycle = -1;
       line.aw_cycle = -1;
+      line.w_cycle = -1;
       line.free_cycles = 0;
       line.grants = 0;
       line.join_kind = SetsJoinNone;
@@ -1015,6 +1031,7 @@ task automatic sets_begin(input int unsigned trial, input sets_case_t setup);
   sets_pass_cycle.delete();
   sets_pending.delete();
   sets_dropping.delete();
+  sets_w_order.delete();
   sets_skip = 0;
   sets_skipped = 0;
   sets_go_cycle = -1;
