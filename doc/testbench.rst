@@ -1246,13 +1246,9 @@ issued at ``POWER_DONE`` as that memory with the write merged.
    * - ``*_64sets``
      - Every test above at 64 sets, built from ``dv/top/tb_cf_top_64.f``.
 
-Every test is listed at seeds 1 and 2. ``test_walk_sets_slow`` at seed 2 and
-both of its 64-set seeds are listed as known failures. In its trials with
-RREADY at 15% the slice monitor reports a second write to the return slot of an
-atomic whose R beat still waits for RREADY. The architecture note frees a slot
-once its last beat has been issued to the R output queue, and the monitor keeps
-it until the R handshake. The atomics' R data and every line outcome are as the
-model allows.
+Every test is listed at seeds 1 and 2. All but ``test_walk_sets_go`` and
+``test_walk_sets_behind_power`` are listed as known failures, with the reasons
+in the README.
 
 Deliberate test bugs
 --------------------

@@ -79,6 +79,7 @@ class set_line extends race_line;
   int unsigned grant_counts[$];  // walk passes granted before each
   int unsigned install_cycles[$];
   int w_cycle;  // last W beat of the write
+  int aw_id;
 endclass
 
 set_line sets_lines[$];
@@ -184,6 +185,21 @@ function automatic void sets_note_grant(set_line line, int unsigned passes, int 
   end
 endfunction
 
+// The writes of the lines under test that were accepted before a write that waits too long
+// and are not granted yet, with their IDs.
+function automatic void sets_show_older(set_line line, int unsigned passes);
+  foreach (sets_pending[index]) begin
+    set_line older;
+    older = sets_lines[sets_pending[index]];
+    if (older.grant_cycle < 0 && older.aw_cycle < line.aw_cycle) begin
+      $display("[%0d] walk window: before %h, write to %h (set %0d, ID %0d, AW at %0d) waits, its set %s",
+               cycle, line.key, older.key, older.set, older.aw_id, older.aw_cycle,
+               sets_held(older.set, passes) ? "held" : "not held");
+    end
+  end
+  $display("[%0d] walk window: the waiting write to %h has ID %0d", cycle, line.key, line.aw_id);
+endfunction
+
 // MONITOR
 always @(posedge clk) begin
   if (sets_watch && rst_n === 1'b1) begin
@@ -222,6 +238,7 @@ always @(posedge clk) begin
         line = sets_lines[sets_index[key_of(f_awaddr)]];
         if (line.written && line.aw_cycle < 0) begin
           line.aw_cycle = cycle;
+          line.aw_id = int'(f_awid);
           first = sets_index[key_of(f_awaddr)];
           sets_pending.push_back(sets_index[key_of(f_awaddr)]);
         end else if (line.written && line.full_cycle < 0) begin
@@ -288,14 +305,20 @@ always @(posedge clk) begin
       if (line.w_cycle >= 0 && !sets_held(line.set, passes)) begin
         line.free_cycles++;
       end
-      if (line.free_cycles == SetsFreeLimit && sets_free_check) begin
+      if (line.w_cycle >= 0 && !sets_held(line.set, passes) &&
+          line.free_cycles == SetsFreeLimit && sets_free_check) begin
         sets_free_errors++;
+        if (sets_free_errors <= 10) begin
+          sets_show_older(line, passes);
+        end
         sets_fail(sets_free_errors, $sformatf(
-             "walk window: write to %h (set %0d, AW at %0d, W at %0d) waits %0d cycles with its set not held, %0d passes granted",
+             "walk window: write to %h (set %0d, AW at %0d, W at %0d, full write AW at %0d, read AR at %0d) waits %0d cycles with its set not held, %0d passes granted",
              line.key,
              line.set,
              line.aw_cycle,
              line.w_cycle,
+             line.full_cycle,
+             line.read_cycle,
              SetsFreeLimit,
              passes
              ));

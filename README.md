@@ -374,13 +374,22 @@ cycles. This is reported, not held to the target. Seeds 1 to 4 of the two-beat s
     well. The `test_walk_sets_*` tests aim writes at every lead from more than 8 passes
     ahead of a line's pass to more than 4 after, at the first cycle of the hold (WH1), at
     the start and wrap of the walk, and behind a power sequence (WH3).
-  - `test_walk_sets_slow_s2` and both 64-set seeds of `test_walk_sets_slow` fail in the slice
-    monitor. With RREADY at 15% a read takes the return slot of an atomic whose R beat still
-    waits, and the monitor, which keeps the slot until the R handshake, reports a second
-    write to it. The architecture note frees a slot once its last beat has been issued to the
-    R output queue, and the atomic's R data and every line outcome are correct, so the
-    monitor's rule is likely too strict. Telling the two apart needs that issue, which the
-    monitor does not see.
+  - Every `test_walk_sets_*` test but `_go` and `_behind_power` is a known failure. T0
+    grants partial writes, atomics and joining full writes of a set in the second cycle of
+    its hold, one cycle later than the architecture note allows for an offer picked before
+    the hold. With half the sets in the window a set enters it seven passes or more before
+    its check, so no line was seen outside its allowed outcomes. The architecture and
+    interface notes still give a window of three sets, and the tests take half the sets,
+    at most 16, from the design review.
+  - In `test_walk_sets_slow`, with RREADY at 15%, the slice monitor reports a second write
+    to the return slot of an atomic whose R beat still waits. The monitor keeps the slot
+    until the R handshake, while the architecture note frees it once the beat is issued to
+    the R output queue, and the atomic's R data is correct, so the monitor's rule is likely
+    too strict. At seed 2 the assertions `maint_stable_a` of `cf_tagpipe` and `op_stable_a`
+    of `cf_maint` also fail, about 29 cycles before the first pass of a walk started under
+    a full data command queue.
+  - In `test_walk_sets_joins_s2` a partial write of set 1 waits 121 cycles after its W beat
+    with its set outside the window and no older write of the test pending.
   - The walk race and window tests and the saturating-traffic probes read handshakes inside
     the slice to aim their requests, so they cannot run on a netlist.
   - Under full traffic a walk takes up to about twice its idle time. The interface gives no
