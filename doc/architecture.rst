@@ -1696,9 +1696,11 @@ Powering down a set of regions works as follows:
    end of the walk has received its B. ``cf_maint`` then takes the number of
    entries in the data command queue, less one that leaves in that cycle, and
    counts them down as they leave the queue for ``cf_data``. An entry whose
-   victim reads leave one by one counts when its last command leaves. It then
-   waits three more cycles, for the access, check and scrub-write stages of
-   ``cf_data`` behind the last of them. Every command queued before the walk's last pass left T3
+   victim reads leave one by one counts when its last command leaves. The last
+   of them reaches the region RAMs in the access stage of ``cf_data`` one
+   cycle after it leaves, and a scrub command writes its corrected codeword
+   two cycles after that. ``pd_req_o`` rises one cycle later, four cycles
+   after the last counted command left the queue. Every command queued before the walk's last pass left T3
    has then been executed, so a read of a region that is about to lose power
    can no longer be waiting. The wait is bounded by the queue depth, whatever
    traffic follows.

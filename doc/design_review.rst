@@ -1095,7 +1095,8 @@ known issues of the README. Checks marked "not run" have not been done.
      - medium
      - The sequencer takes the count of the data command queue at the end of
        the walk, counts the entries out as they leave for ``cf_data`` and
-       waits three cycles more. The other waits of the walker and sequencer
+       raises the request four cycles after the last of them left, once its
+       scrub write is done. The other waits of the walker and sequencer
        are snapshots of busy entries, and the write-back buffer issues aged
        entries whatever the read queue does.
      - test_walk_power_down_saturating_hits, test_power_stream_line_reads_full,
@@ -1208,9 +1209,11 @@ known issues of the README. Checks marked "not run" have not been done.
      - The three cycles after the last counted command could not be checked
        against the stages of ``cf_data``.
      - low
-     - The note names the stages (access, check, scrub write). A simulation
-       assertion checks that no region RAM is enabled while its power-down
-       request is high.
+     - The note gives the stages (the RAM access one cycle after the command
+       leaves the queue, a scrub write two cycles after that), and the request
+       now rises in the cycle after the scrub write, which is one cycle of
+       margin and no more. A simulation assertion checks that no region RAM
+       is enabled while its power-down request is high.
      - the assertion of ``cf_sva_walk`` in every top-level test
    * - WS10
      - What moves the window was not stated.

@@ -830,8 +830,8 @@ slice then powers a region down in this order:
 3. The slice waits until every write-back buffer entry and every sent write
    present at the end of the walk has received its B, and then until the data
    commands queued at that point have been executed, at most four commands
-   and three cycles. No later command reads the region, so traffic does not
-   delay this step.
+   and four cycles after the last of them leaves the queue. No later command
+   reads the region, so traffic does not delay this step.
 4. ``pd_req_o[r]`` rises. The switch may remove power only after this, and
    raises ``pd_ack_i[r]`` once the region is off. The region counts as
    powered down (``POWER_STATUS.OFF[r]``) when the synchronized acknowledge

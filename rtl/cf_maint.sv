@@ -92,7 +92,8 @@ module cf_maint
   typedef enum logic [2:0] {
     PowerIdle,
     PowerEvict,    // eviction walk under way
-    PowerSettle,   // data commands queued before the walk ended execute
+    PowerSettle,   // data commands queued before the walk ended leave the queue
+    PowerDrain,    // the last of them passes its check and scrub write
     PowerRequest,  // switch off requested
     PowerWake      // switch on requested
   } power_state_e;
@@ -504,12 +505,11 @@ module cf_maint
   region_mask_t ack;
 
   // The entries of the data command queue at the end of the walk hold every command queued
-  // before its last pass left T3. They are counted out as they leave for cf_data, and the
-  // last of them then needs its access, check and scrub-write stages. A wait for an idle
-  // queue instead would never end under a steady stream of hits.
-  localparam int unsigned DataStages = 3;
+  // before its last pass left T3. They are counted out as they leave for cf_data. The last
+  // of them writes a corrected scrub codeword three cycles after it leaves, and the request
+  // rises the cycle after that. A wait for an idle queue instead would never end under a
+  // steady stream of hits.
   logic [DcmdCountWidth-1:0] settle_count_q;
-  logic [1:0] settle_tail_q;
 
   // Region 0 always stays on, whatever its acknowledge does.
   assign target = ctrl_i.power_down & ~region_mask_t'(1);
@@ -529,7 +529,6 @@ module cf_maint
       up_q <= '0;
       down_q <= '0;
       settle_count_q <= '0;
-      settle_tail_q <= '0;
       power_done_o <= 1'b0;
     end else begin
       power_done_o <= 1'b0;
@@ -562,18 +561,18 @@ module cf_maint
         PowerEvict: begin
           if (walk_done && job_q == JobEvict) begin
             settle_count_q <= dcmd_count_i - DcmdCountWidth'(dcmd_pop_i);
-            settle_tail_q  <= 2'(DataStages);
             power_state_q  <= PowerSettle;
           end
         end
         PowerSettle: begin
-          if (settle_count_q != '0) begin
-            settle_count_q <= settle_count_q - DcmdCountWidth'(dcmd_pop_i);
-          end else if (settle_tail_q != '0) begin
-            settle_tail_q <= settle_tail_q - 1'b1;
+          if (settle_count_q == '0) begin
+            power_state_q <= PowerDrain;
           end else begin
-            power_state_q <= PowerRequest;
+            settle_count_q <= settle_count_q - DcmdCountWidth'(dcmd_pop_i);
           end
+        end
+        PowerDrain: begin
+          power_state_q <= PowerRequest;
         end
         PowerRequest: begin
           pd_req_q <= pd_req_q | (down_q & ~ack);

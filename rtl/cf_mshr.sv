@@ -196,9 +196,25 @@ module cf_mshr
     end
   end
 
-  // Ingress compares its requests with these registered lines itself.
+  // Ingress compares its requests with these registered lines itself, from a copy of the
+  // line registers. Each line bit reaches some forty compares there, and sharing the
+  // registers with the MSHR's own lookups put the ingress offer 100 ps past the clock.
+  (* keep *) laddr_t [Entries-1:0] lines_laddr_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lines_laddr_q <= '0;
+    end else begin
+      for (int unsigned entry = 0; entry < Entries; entry++) begin
+        if (req_valid_i && req_i.alloc && req_i.idx == idx_t'(entry)) begin
+          lines_laddr_q[entry] <= req_i.laddr;
+        end
+      end
+    end
+  end
+
   assign lines_valid_o = valid_q;
-  assign lines_laddr_o = laddr_q;
+  assign lines_laddr_o = lines_laddr_q;
   assign lines_closing_o = closing_q;
   assign lines_full_o = list_full;
   assign tp_lookup_hit_o = tp_match != '0;
@@ -814,6 +830,12 @@ module cf_mshr
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  for (genvar entry = 0; entry < Entries; entry++) begin : g_lines_copy
+    lines_copy_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        valid_q[entry] |-> lines_laddr_q[entry] == laddr_q[entry]);
+  end
+
   for (genvar first = 0; first < Entries; first++) begin : g_line_pairs
     for (genvar second = first + 1; second < Entries; second++) begin : g_other
       one_entry_per_line :
