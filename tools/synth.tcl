@@ -87,7 +87,14 @@ if {$units ne ""} {
   write_elaborated_rtl -keep_hier $out_dir/$top.units_rtl.v
 }
 
+# gatesyn keeps no margin of its own and trades every picosecond that its estimate spares
+# for area, so the paths that this script reports land up to some 100 ps either side of
+# the clock. A late derate during the build leaves room for that spread, and the reports
+# below time the netlist with the constraints as written.
+set late_derate [expr {[info exists ::env(SYNTH_LATE_DERATE)] ? $::env(SYNTH_LATE_DERATE) : 1.08}]
+set_timing_derate -late $late_derate
 synthesize -stages $out_dir/stages
+unset_timing_derate
 
 # RESULTS
 # The layout and the gate-level runs read the flat netlist. With units, the same netlist is
