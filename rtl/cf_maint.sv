@@ -229,15 +229,16 @@ module cf_maint
   // pass from a dirty copy read before it. Ingress holds the writes that go through an MSHR
   // entry to the sets of the next passes (walk_hold_span), and a pass is offered only once its set
   // had, in the cycle before, no such write in the pipeline and no MSHR or compressor entry
-  // built from a dirty copy. The window opens when the drains end, and every set enters it
-  // at least a cycle before its check, so a write granted from an offer picked before the
-  // hold is in T1 by then. From the check on no write of the set is granted, and the check
+  // built from a dirty copy. Ingress registers the window, so its offer register can still
+  // hold a write of a set for two cycles after the set entered the window. The window opens
+  // when the drains end, and every set enters it at least two cycles before its check, so
+  // such a write is in T1 by then. From the check on no write of the set is granted, and the check
   // stays true. The lead of the window gives the entries of a set time to install before
   // its pass comes.
   logic walk_scope;
   logic comp_drained;
   logic hold_valid_q;
-  logic hold_settled_q;  // the window was also valid in the cycle before
+  logic [1:0] hold_age_q;  // the window was valid one and two cycles before
   set_t [1:0] check_sets_q;  // the set of the next pass and the one after
   logic pass_clear_q;
   logic [1:0] set_clear;
@@ -266,12 +267,12 @@ module cf_maint
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       hold_valid_q   <= 1'b0;
-      hold_settled_q <= 1'b0;
+      hold_age_q     <= '0;
       check_sets_q   <= '0;
       pass_clear_q   <= 1'b0;
     end else begin
-      hold_settled_q <= hold_valid_q;
-      pass_clear_q   <= hold_settled_q && set_clear[walk_op_fire];
+      hold_age_q     <= {hold_age_q[0], hold_valid_q};
+      pass_clear_q   <= hold_age_q[1] && set_clear[walk_op_fire];
       if (walk_state_q == WalkIdle) begin
         check_sets_q <= {set_t'(1), set_t'(0)};
       end else if (walk_op_fire) begin
@@ -683,10 +684,10 @@ module cf_maint
       hold_valid_q |-> check_sets_q[0] == walk_q[SetWidth-1:0] &&
       check_sets_q[1] == check_sets_q[0] + 1'b1);
 
-  // The first pass is checked in the second cycle of the window at the earliest.
+  // The first pass is checked in the third cycle of the window at the earliest.
   hold_settled_at_offer_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      hold_valid_q && walk_op_valid |-> hold_settled_q && $past(hold_settled_q));
+      hold_valid_q && walk_op_valid |-> hold_age_q == 2'b11 && $past(hold_age_q[1]));
 
   pending_range_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) tp_done_q |-> pending_q != '0);

@@ -101,7 +101,11 @@ targets it misses are listed under Known issues with their best figures.
   A range larger than a whole-slice walk is walked set by set with the range as a filter, so
   every operation ends within one walk. Walk passes take turns with requests at the tag
   pipeline, so traffic goes on during walks and power-down. While an invalidate goes by
-  walk, partial writes and atomics wait in ingress until its last pass. Background scrub that names the owners of a bad
+  walk, a write that goes through an MSHR entry waits in ingress only while its set is among
+  those of the walk's next passes (half the sets, at most 16), and each pass waits until
+  its set holds no write or entry built from a dirty cached copy. A power-down counts the
+  data commands queued at the end of its walk instead of waiting for an idle data path.
+  Background scrub that names the owners of a bad
   slot and invalidates clean ones, an ECC invalidation queue that never drops a request,
   region power-down under traffic, partition quotas, event counters and an interrupt sit
   behind APB registers (`include/cf_slice_regs.h`).
@@ -364,21 +368,18 @@ cycles. This is reported, not held to the target. Seeds 1 to 4 of the two-beat s
   the references are written by the synthesis tool from the linked RTL.
 - Walks under traffic:
   - `test_walk_stream_invalidate_partial_writes` and `test_walk_stream_invalidate_atomics`
-    are known failures. Under a steady stream of partial writes or atomics to cached lines,
-    an invalidate walk took 20 to 30 cycles per pass at 16 sets, because each pass waits
-    until no write of its set is in flight. It ends while the stream runs, but five to seven
-    times later than twice its idle bound.
-  - While an invalidate goes by walk, partial writes, atomics and full writes to a line with
-    an MSHR entry wait in ingress until the walk's last pass (design review WK2). Reads and
-    other full writes go on, but requests behind a held write on its line or ID wait as
-    well, and once the 32 write data slots are taken every AW waits.
-  - No directed test aims a partial write at the first cycle of that hold (design review
-    WH1), whose wait the sweep of `test_maint_walk_race_invalidate` reaches only as far as
-    its leads do, and none holds a GO behind a power sequence with the hold (WH3).
+    are known failures. Under a steady stream of partial writes or atomics to cached lines
+    of every set, an invalidate walk at 16 sets takes about PW_FIG cycles a pass, because a
+    pass waits for the entries that its set opened before it entered the window. The walk
+    ends while the stream runs, but later than twice its idle bound, which these tests take
+    from the statement below.
+  - A held write keeps the requests behind it on its line and the responses behind it on its
+    ID waiting, and 16 held writes fill the request queue, which then takes no request until
+    the window moves on (design review WS6).
   - The walk race tests and the saturating-traffic probes read handshakes inside the slice
     to aim their requests, so they cannot run on a netlist.
-  - Under full traffic a walk takes up to about twice its idle time. The interface gives no
-    bound then. The stream tests (`doc/testbench.rst`, Operations under steady streams) hold
+  - Under full traffic of other kinds a walk took up to about twice its idle time. The
+    interface gives no bound then. The stream tests (`doc/testbench.rst`, Operations under steady streams) hold
     each walk and power change to twice its idle bound, and the other tests check
     completion only.
 - At seeds other than those listed, `test_rand_everything` can pick for its single-bit ECC
