@@ -1579,46 +1579,52 @@ line to the compressor, which installs it. A walk takes the sets in turn for
 each super-tag index, so consecutive passes have consecutive sets, and we close
 the hazard set by set:
 
-* While an invalidate goes by walk, ``cf_maint`` names a window of three sets
-  to ingress: the set of the next walk pass and the two sets after it, counted
-  modulo the number of sets. The window opens when the MSHR and compressor
-  drains at the start of the walk have ended. Ingress holds every write that would go through
-  an MSHR entry (partial writes, atomics and full writes that join an entry)
-  whose line lies in one of these sets. It leaves held entries out of the pick
-  for the offer register and lets no held offer stay. Reads, full writes that
-  go to the compressor and writes of every other set go on.
+* While an invalidate goes by walk, ``cf_maint`` names to ingress the set of
+  the walk's next pass. Ingress holds every write that would go through an MSHR
+  entry (partial writes, atomics and full writes that join an entry) whose set
+  lies less than the window's span after that set, counted modulo the number
+  of sets. The span is half the sets, at most 16 (8 at 16 sets, 16 at 64 and
+  2,048 sets). Each queue entry registers whether its set is in the window,
+  and a new write compares its own line in its insert cycle, so the distance
+  compares stay off the pick. The hold therefore reaches the pick one cycle
+  after the window moves, and the offer register, which lets no held offer
+  stay, one cycle after that. Reads, full writes that go to the compressor and
+  writes of every other set go on.
 * A walk pass is offered only when, in the previous cycle, its set had no write
   pass (kind write, which covers partial writes, atomics and full writes that
-  join an entry) between T1 and T3 or in the holding queue, no MSHR entry copied from a
-  dirty cached line, and no compressor entry made from such an entry. The
-  check is registered, and it is made for two sets in each cycle, the set of
-  the next pass and the one after, so that passes can still follow one per
-  cycle. The MSHR
-  entry carries its source and the dirty bit of the copy, and the compressor
-  entry a flag set by the MSHR hand-off. A write pass that leaves T3 opens or
-  joins its entry in that cycle, the MSHR entry is freed no earlier than the
-  cycle in which ``cf_comp`` takes its line, and a compressor entry is busy
-  until its install has left T3, so the check has no gap.
+  join an entry) between T1 and T3 or in the holding queue, no MSHR entry
+  copied from a dirty cached line, and no compressor entry made from such an
+  entry. The check is registered, and it is made for two sets in each cycle,
+  the set of the next pass and the one after, so that passes can still follow
+  one per cycle. The MSHR entry carries its source and the dirty bit of the
+  copy, and the compressor entry a flag set by the MSHR hand-off. A write pass
+  that leaves T3 opens or joins its entry in that cycle, the MSHR entry is
+  freed no earlier than the cycle in which ``cf_comp`` takes its line, and a
+  compressor entry is busy until its install has left T3, so the check has no
+  gap.
 * When the pass is granted, the window moves on by one set. ECC invalidations
-  and scrub passes do not move it. The window is dropped once the last pass
-  has been granted.
+  and scrub passes do not move it. The window opens when the MSHR and
+  compressor drains at the start of the walk have ended, and it is dropped
+  once the last pass has been granted.
 
-The window holds sets 0 to 2 when it opens, and the first pass is offered in
-its third cycle at the earliest, so the check of set 0 is made in its second
-cycle. Every later set enters the window two passes before its own pass, and
-passes are granted at most one per cycle, so every set is held for at least one
-cycle before its check. The offer register of the first hold cycle was picked without the hold
-and T0 can still grant a write of the set in that cycle, but that write is in
-T1 at the check. From the check on, no write of the set is granted until the
-pass, so the entries of the set can only go, and the check stays true while
-the pass waits for its turn. A write granted after the pass reaches T3 after it
-and finds the line dropped. A held write waits only while its set is in the
-window, three passes and any wait of those passes for older entries of their
-sets. Those entries never wait for the walk or for a held write. A write is
-offered only once all its data has arrived, an MSHR entry needs only the
-targets it already has, and ``cf_comp`` takes full writes and MSHR lines in
-turn when both wait, so a stream of full writes cannot keep an entry from
-installing.
+A write of a set can still be granted from the offer register in the cycle
+after the set entered the window, so it reaches T1 two cycles after. The first
+pass of a walk is offered in the fourth cycle of the window at the earliest,
+so the check of set 0 is made in its third cycle. Every later set enters the
+window when the pass a span before its own is granted, and passes are granted
+at most one per cycle, so it enters at least two cycles before its check (the
+span is at least four, which ``cf_ingress_queue`` asserts). From the check on,
+no write of the set is granted until the pass, so the entries of the set can
+only go, and the check stays true while the pass waits for its turn. A write
+granted after the pass reaches T3 after it and finds the line dropped.
+
+A held write waits while its set is in the window, for the span's passes and
+their waits. The lead of the window gives the entries that a set opened before
+it entered the window time to install before its pass comes, and they never
+wait for the walk or for a held write. A write is offered only once all its
+data has arrived, an MSHR entry needs only the targets it already has, and
+``cf_comp`` takes full writes and MSHR lines in turn when both wait, so a
+stream of full writes cannot keep an entry from installing.
 
 Completion is reported only when every write-back buffer entry within the
 operation's scope that existed when its last pass left T3 has received its B.

@@ -1114,8 +1114,9 @@ known issues of the README. Checks marked "not run" have not been done.
        partial write picked in the cycle before can be granted in the first
        cycle of the hold and reach T3 after the check.
      - high
-     - Each set is in the window at least one cycle before the check of its
-       pass, so such a write is in T1 at the check and is waited for.
+     - Each set is in the window at least two cycles before the check of its
+       pass, one for the registered flag of ingress and one for its offer
+       register, so such a write is in T1 at the check and is waited for.
      - test_walk_sets_edges_idle_s1, test_walk_sets_edges_reads_s1 and their
        other seeds and 64-set forms, which aim writes at every offset from
        six passes before their line's pass to two after
@@ -1150,8 +1151,9 @@ known issues of the README. Checks marked "not run" have not been done.
        in T1.
      - high
      - The window opens when the drains end, and the first pass is offered in
-       its third cycle at the earliest, so the check of set 0 is made in its
-       second.
+       its fourth cycle at the earliest, so the check of set 0 is made in its
+       third, when a write granted from the offer register of the window's
+       second cycle is in T1.
      - test_walk_sets_go_s1, the assertion ``hold_settled_at_offer_a`` of
        ``cf_maint``
    * - WS2

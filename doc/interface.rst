@@ -721,10 +721,10 @@ Requests to the same line take effect in the order the slice accepts them.
        passes take turns with requests at the tag pipeline. While an
        invalidate that goes by walk runs, a partial write, an atomic or a
        full write to a line with an MSHR entry waits in ingress while its set
-       is the set of the walk's next pass or one of the two after it, and a
-       pass waits until the partial writes and atomics of its set that hit a
-       dirty line have installed. A held write therefore waits for three
-       passes and the installs that they wait for. Requests behind it wait as
+       is among the sets of the walk's next passes (half the sets, at most
+       16), and a pass waits until the partial writes and atomics of its set
+       that hit a dirty line have installed. A held write therefore waits for
+       those passes and the installs that they wait for. Requests behind it wait as
        well: those of the same line, the responses of the same ID, and every
        new request while the request queue is full. A dirty line in scope
        that such a write meets during the walk reads afterwards as memory
