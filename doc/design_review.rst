@@ -1095,7 +1095,8 @@ known issues of the README. Checks marked "not run" have not been done.
      - medium
      - The sequencer takes the count of the data command queue at the end of
        the walk, counts the entries out as they leave for ``cf_data`` and
-       waits three cycles more. The other waits of the walker and sequencer
+       raises the request four cycles after the last of them left, once its
+       scrub write is done. The other waits of the walker and sequencer
        are snapshots of busy entries, and the write-back buffer issues aged
        entries whatever the read queue does.
      - test_walk_power_down_saturating_hits, test_power_stream_line_reads_full,
@@ -1113,8 +1114,9 @@ known issues of the README. Checks marked "not run" have not been done.
        partial write picked in the cycle before can be granted in the first
        cycle of the hold and reach T3 after the check.
      - high
-     - Each set is in the window at least one cycle before the check of its
-       pass, so such a write is in T1 at the check and is waited for.
+     - Each set is in the window at least two cycles before the check of its
+       pass, one for the registered flag of ingress and one for its offer
+       register, so such a write is in T1 at the check and is waited for.
      - test_walk_sets_edges_idle_s1, test_walk_sets_edges_reads_s1 and their
        other seeds and 64-set forms, which aim writes at every offset from
        six passes before their line's pass to two after, and
@@ -1150,8 +1152,9 @@ known issues of the README. Checks marked "not run" have not been done.
        in T1.
      - high
      - The window opens when the drains end, and the first pass is offered in
-       its third cycle at the earliest, so the check of set 0 is made in its
-       second.
+       its fourth cycle at the earliest, so the check of set 0 is made in its
+       third, when a write granted from the offer register of the window's
+       second cycle is in T1.
      - test_walk_sets_go_s1, the assertion ``hold_settled_at_offer_a`` of
        ``cf_maint``
    * - WS2
@@ -1209,9 +1212,11 @@ known issues of the README. Checks marked "not run" have not been done.
      - The three cycles after the last counted command could not be checked
        against the stages of ``cf_data``.
      - low
-     - The note names the stages (access, check, scrub write). A simulation
-       assertion checks that no region RAM is enabled while its power-down
-       request is high.
+     - The note gives the stages (the RAM access one cycle after the command
+       leaves the queue, a scrub write two cycles after that), and the request
+       now rises in the cycle after the scrub write, which is one cycle of
+       margin and no more. A simulation assertion checks that no region RAM
+       is enabled while its power-down request is high.
      - the assertion of ``cf_sva_walk`` in every top-level test
    * - WS10
      - What moves the window was not stated.

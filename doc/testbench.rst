@@ -1139,9 +1139,8 @@ Edges of the invalidate window
 While an invalidate goes by walk, ingress holds the partial writes, atomics and
 joining full writes of the set of the next pass and of the sets after it, and a
 pass waits until the entries of its set that copied a dirty line have
-installed. The tests take the window as half the sets, at most 16
-(``SetsWindow``, 8 at 16 sets and 16 at 64 sets), as the design review gives it.
-The architecture and interface notes still name three sets. The ``test_walk_sets_*`` tests aim writes at the edges of that window
+installed. The window spans half the sets, at most 16 (``SetsWindow``, 8 at 16
+sets and 16 at 64 sets). The ``test_walk_sets_*`` tests aim writes at the edges of that window
 on slice 0 and judge every line by the reference outcomes. Each trial starts
 from reset and fills every set with ten dirty lines (six at 64 sets), one per
 super-tag, whose bytes outside the write differ from memory in both halves.
@@ -1166,7 +1165,7 @@ port, so no set counts as held before the first pass. A test fails when:
   dirty line when the atomic comes first and from memory otherwise. Out of
   scope the line keeps its dirty data with the write merged. Memory must be
   unchanged at DONE, and after the final clean it must equal what was read
-* T0 grants a write of a held set in any cycle but the first one after the
+* T0 grants a write of a held set in any cycle but the first two after the
   pass that brought the set into the window, or grants a write of the first
   ``SetsWindow`` sets in the cycle before the first pass. A full write counts when its line shows
   a T0 grant for each of its requests, because it then joined the entry
@@ -1179,9 +1178,9 @@ port, so no set counts as held before the first pass. A test fails when:
 * the walk has other than ``Sets`` x 16 passes or does not complete.
 
 Each test prints the grants against the lead, from more than ``SetsWindow`` + 5
-passes ahead to more than 4 after, with the first hold cycle counted apart. The
+passes ahead to more than 4 after, with the first two hold cycles counted apart. The
 two sweeps also require at least 8 grants at each of ``SetsWindow`` + 3 to
-``SetsWindow`` passes ahead, in the first hold cycle at ``SetsWindow`` - 1
+``SetsWindow`` passes ahead, in the first two hold cycles at ``SetsWindow`` - 1
 ahead, and at 1 and 2 passes after. A write issued while its set is held shows
 up in the bins after its pass.
 

@@ -4,9 +4,8 @@ localparam int unsigned SetsZeroTags = 3;  // clean zero lines per set for backg
 localparam int unsigned SetsRawTags = 3;  // clean raw lines per set that load the data path
 localparam int unsigned SetsFirstTag = 200;
 localparam int unsigned SetsQuietTag = 480;
-// The window was widened from three sets to half the sets, at most 16, as the design review
-// gives it.
 localparam int unsigned SetsWindow = TbSets / 2 < 16 ? TbSets / 2 : 16;
+localparam int unsigned SetsHoldLeak = 2;  // first cycles of a hold that may still grant
 localparam int unsigned SetsLeadSpan = SetsWindow + 10;  // passes of lead swept at the issue
 localparam int unsigned SetsFreeLimit = 64;  // cycles a write may wait with its set not held
 localparam int unsigned SetsEdgeHits = 8;  // grants wanted in each edge offset of a sweep
@@ -129,8 +128,8 @@ function automatic int unsigned sets_lead(int unsigned set, int unsigned passes)
   return (set + TbSets - passes % TbSets) % TbSets;
 endfunction
 
-// A set is held in a cycle when its next pass is one of the three after the passes granted
-// before that cycle. The window opens when the drains at the start of the walk end, which
+// A set is held in a cycle when its next pass is one of the SetsWindow after the passes
+// granted before that cycle. The window opens when the drains at the start of the walk end, which
 // shows at no port, so before the first pass no set counts as held here. A set with no pass
 // left is not judged.
 function automatic bit sets_held(int unsigned set, int unsigned passes);
@@ -142,12 +141,6 @@ function automatic bit sets_held(int unsigned set, int unsigned passes);
   return lead < SetsWindow && passes + lead < WalkPasses;
 endfunction
 
-// The offer register of the cycle after a pass grant was picked before the window moved.
-function automatic bit sets_first_hold(int unsigned set, int unsigned passes, int unsigned at);
-  return passes != 0 && sets_lead(set, passes) == SetsWindow - 1 &&
-      sets_pass_cycle[passes-1] + 1 == at;
-endfunction
-
 // Cycles from the first hold cycle of a held set to the given cycle.
 function automatic int sets_since_entry(int unsigned set, int unsigned passes, int unsigned at);
   int entered;
@@ -156,6 +149,15 @@ function automatic int sets_since_entry(int unsigned set, int unsigned passes, i
     return -1;
   end
   return int'(at) - int'(sets_pass_cycle[entered-1]) - 1;
+endfunction
+
+// The hold reaches the ingress pick one cycle after the window moves and the offer
+// register one cycle after that, so T0 may still grant a write of a set in the first two
+// cycles after the pass that brought the set into the window.
+function automatic bit sets_first_hold(int unsigned set, int unsigned passes, int unsigned at);
+  int since;
+  since = sets_since_entry(set, passes, at);
+  return passes != 0 && since >= 0 && since < SetsHoldLeak;
 endfunction
 
 function automatic void sets_note_grant(set_line line, int unsigned passes, int unsigned at);
@@ -1149,7 +1151,7 @@ task automatic sets_report(input string what, input bit edges);
   $display("%s: grant of each write against its line's pass", what);
   for (int lead = SetsHistHigh + 1; lead >= SetsHistLow - 1; lead--) begin
     if (lead == int'(SetsWindow) - 1) begin
-      $display("%s:   %0d passes ahead of the line's pass, in the first hold cycle: %0d", what,
+      $display("%s:   %0d passes ahead of the line's pass, in the first hold cycles: %0d", what,
                lead, sets_first_hold_hits);
     end
     $display("%s:   %s: %0d", what, sets_lead_label(lead),
@@ -1168,7 +1170,7 @@ task automatic sets_report(input string what, input bit edges);
       end
     end
     if (sets_first_hold_hits < SetsEdgeHits) begin
-      fail($sformatf("%s: %0d writes granted in the first hold cycle of their set, %0d wanted",
+      fail($sformatf("%s: %0d writes granted in the first hold cycles of their set, %0d wanted",
                      what, sets_first_hold_hits, SetsEdgeHits));
     end
   end

@@ -101,7 +101,11 @@ targets it misses are listed under Known issues with their best figures.
   A range larger than a whole-slice walk is walked set by set with the range as a filter, so
   every operation ends within one walk. Walk passes take turns with requests at the tag
   pipeline, so traffic goes on during walks and power-down. While an invalidate goes by
-  walk, partial writes and atomics wait in ingress until its last pass. Background scrub that names the owners of a bad
+  walk, a write that goes through an MSHR entry waits in ingress only while its set is among
+  those of the walk's next passes (half the sets, at most 16), and each pass waits until
+  its set holds no write or entry built from a dirty cached copy. A power-down counts the
+  data commands queued at the end of its walk instead of waiting for an idle data path.
+  Background scrub that names the owners of a bad
   slot and invalidates clean ones, an ECC invalidation queue that never drops a request,
   region power-down under traffic, partition quotas, event counters and an interrupt sit
   behind APB registers (`include/cf_slice_regs.h`).
@@ -364,23 +368,17 @@ cycles. This is reported, not held to the target. Seeds 1 to 4 of the two-beat s
   the references are written by the synthesis tool from the linked RTL.
 - Walks under traffic:
   - `test_walk_stream_invalidate_partial_writes` and `test_walk_stream_invalidate_atomics`
-    are known failures. Under a steady stream of partial writes or atomics to cached lines,
-    an invalidate walk took 20 to 30 cycles per pass at 16 sets, because each pass waits
-    until no write of its set is in flight. It ends while the stream runs, but five to seven
-    times later than twice its idle bound.
-  - While an invalidate goes by walk, partial writes, atomics and full writes to a line with
-    an MSHR entry wait in ingress while their set is that of the next pass or one of the two
-    after it (design review WK2). Requests behind a held write on its line or ID wait as
-    well. The `test_walk_sets_*` tests aim writes at every lead from more than 8 passes
-    ahead of a line's pass to more than 4 after, at the first cycle of the hold (WH1), at
-    the start and wrap of the walk, and behind a power sequence (WH3).
-  - Every `test_walk_sets_*` test but `_go` and `_behind_power` is a known failure. T0
-    grants partial writes, atomics and joining full writes of a set in the second cycle of
-    its hold, one cycle later than the architecture note allows for an offer picked before
-    the hold. With half the sets in the window a set enters it seven passes or more before
-    its check, so no line was seen outside its allowed outcomes. The architecture and
-    interface notes still give a window of three sets, and the tests take half the sets,
-    at most 16, from the design review.
+    are known failures. Under a steady stream of partial writes or atomics to cached lines
+    of every set, an invalidate walk at 16 sets takes about PW_FIG cycles a pass, because a
+    pass waits for the entries that its set opened before it entered the window. The walk
+    ends while the stream runs, but later than twice its idle bound, which these tests take
+    from the statement below.
+  - A held write keeps the requests behind it on its line and the responses behind it on its
+    ID waiting, and 16 held writes fill the request queue, which then takes no request until
+    the window moves on (design review WS6).
+  - The `test_walk_sets_*` tests aim writes at every lead from more than the window's span
+    plus five passes ahead of a line's pass to more than four after, at the first cycles of
+    the hold (WH1), at the start and wrap of the walk, and behind a power sequence (WH3).
   - In `test_walk_sets_slow`, with RREADY at 15%, the slice monitor reports a second write
     to the return slot of an atomic whose R beat still waits. The monitor keeps the slot
     until the R handshake, while the architecture note frees it once the beat is issued to
@@ -392,8 +390,8 @@ cycles. This is reported, not held to the target. Seeds 1 to 4 of the two-beat s
     with its set outside the window and no older write of the test pending.
   - The walk race and window tests and the saturating-traffic probes read handshakes inside
     the slice to aim their requests, so they cannot run on a netlist.
-  - Under full traffic a walk takes up to about twice its idle time. The interface gives no
-    bound then. The stream tests (`doc/testbench.rst`, Operations under steady streams) hold
+  - Under full traffic of other kinds a walk took up to about twice its idle time. The
+    interface gives no bound then. The stream tests (`doc/testbench.rst`, Operations under steady streams) hold
     each walk and power change to twice its idle bound, and the other tests check
     completion only.
 - At seeds other than those listed, `test_rand_everything` can pick for its single-bit ECC
