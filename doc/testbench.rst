@@ -1245,9 +1245,9 @@ issued at ``POWER_DONE`` as that memory with the write merged.
    * - ``*_64sets``
      - Every test above at 64 sets, built from ``dv/top/tb_cf_top_64.f``.
 
-Every test is listed at seeds 1 and 2. All but ``test_walk_sets_go`` and
-``test_walk_sets_behind_power`` are listed as known failures, with the reasons
-in the README.
+Every test is listed at seeds 1 and 2. ``test_walk_sets_slow_s1``,
+``test_walk_sets_slow_64sets_s2`` and ``test_walk_sets_joins_s2`` are listed as
+known failures, with the reasons in the README.
 
 Deliberate test bugs
 --------------------

@@ -383,11 +383,10 @@ cycles. This is reported, not held to the target. Seeds 1 to 4 of the two-beat s
     to the return slot of an atomic whose R beat still waits. The monitor keeps the slot
     until the R handshake, while the architecture note frees it once the beat is issued to
     the R output queue, and the atomic's R data is correct, so the monitor's rule is likely
-    too strict. At seed 2 the assertions `maint_stable_a` of `cf_tagpipe` and `op_stable_a`
-    of `cf_maint` also fail, about 29 cycles before the first pass of a walk started under
-    a full data command queue.
+    too strict. It fails `test_walk_sets_slow_s1` and `test_walk_sets_slow_64sets_s2`.
   - In `test_walk_sets_joins_s2` a partial write of set 1 waits 121 cycles after its W beat
-    with its set outside the window and no older write of the test pending.
+    with its set outside the window and no older write of the test pending, and at seed 3
+    one of set 10 waits as long.
   - The walk race and window tests and the saturating-traffic probes read handshakes inside
     the slice to aim their requests, so they cannot run on a netlist.
   - Under full traffic of other kinds a walk took up to about twice its idle time. The
