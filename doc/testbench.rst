@@ -1119,19 +1119,19 @@ takes about 40,000 cycles.
 
    * - wait
      - hold to the walk's last pass
-     - hold of three sets
+     - window of 8 sets
    * - partial write, AW to B
      - 254
      - 13
    * - atomic, AW to B and to R
      - 265 to 283, 267 to 285
-     - 22, 24
+     - 29 to 47, 31 to 49
    * - full write of the burst, issue to B
      - 254 to 318
-     - 22 to 104
+     - 22 to 100
    * - read of the burst, ARVALID to the first beat
      - 11 to 260, a miss in scope
-     - 10 to 12
+     - 11
 
 Edges of the invalidate window
 ------------------------------

@@ -327,8 +327,8 @@ target is measured with the prefetcher off and again, by the test of the same na
 | Line and branch coverage of the RTL of `cf_slice` | 90% and 90% | 98.0% line, 99.3% branch, 160 of 160 covergroup bins, among them each prefetch degree, the window drop and the queue merge, and each bypass mode, follower policy, victim reason, both ends of the selector and the 32nd install | `make coverage` | the Verilator runs of `make test` |
 | Mutants caught | 30 rows, at most 2 waived | 58 of 66 rows caught, 6 proved equivalent, 2 waived, none undecided | `make mutants` | `dv/mutants/table.tsv` |
 | Formal proofs of ownership and tracker uniqueness, depth stated | decided | every property of 26 jobs proved: the 9 ownership properties by one-step induction (2 cycles from a free state, `line_size_a` split in three jobs by pass kind, and `bypass_silent_a`, that a bypassed install writes no tag, back-pointer or LRU row), MSHR uniqueness with the prefetch flag and its late event by induction (abc pdr, 292 s with the atomic walker), each atomic target's one completion and, for the kinds with R, one return-slot write bounded at 17 cycles over 2 entries of 2 targets (abc bmc3, 164 s), R and B order by induction, the 24 counters by k-induction, and the write-back buffer's 8 properties over 4 entries and 2 write trackers bounded at 12 cycles, 2 of them also by induction (abc pdr); the ownership proofs take prefetch passes and installs that the bypass unit, with a free mode, minimum size and clean-fill bit, marks bypassed or low priority; the longest job, `mshr`, took 292 s, all 26 jobs 390 s (`.ci/run`) | `make formal` | `dv/formal/jobs.tsv` |
-| Worst setup slack, full size, slow corner, 3,125 ps | 0 ps or more | +61.6 ps (no failing endpoint), inside a compressor engine (`shift_size_q`); worst in `cf_tagpipe` +148.6 ps (T3 into the data command queue), in `cf_ingress` +171.0 ps, in `cf_wbuf` +186.0 ps, in `cf_maint` +205.9 ps, in `cf_csr` +360.5 ps, in `cf_mshr` +365.4 ps; from the input ports at least +476.9 ps (`s_axi_arvalid_i` into the request queue, `inputs.rpt`) | `make synth` | |
-| Cells and area of `cf_slice`, full size | | 382,203 cells (53,358 registers), 1,011,713 um2 | `make synth` | |
+| Worst setup slack, full size, slow corner, 3,125 ps | 0 ps or more | +174.6 ps (no failing endpoint), into the MSHR walker's round-robin; worst in `cf_wbuf` +238.9 ps, in `cf_maint` +251.6 ps, in `cf_data` +296.7 ps (a region macro's address), in `cf_tagpipe` +300.0 ps, in `cf_ingress` +333.4 ps, in `cf_csr` +517.4 ps, in `cf_comp` +796.9 ps; from the input ports at least +494.2 ps (`inputs.rpt`) | `make synth` | |
+| Cells and area of `cf_slice`, full size | | 383,190 cells (54,864 registers), 1,012,166 um2 | `make synth` | |
 | Layout at 64 sets, setup WNS and TNS at WC | 0 ps or more | +278.0 ps, 0 ps | `make pnr` | |
 | Layout at 64 sets, hold WNS and TNS at BC | 0 ps or more | +28.3 ps, 0 ps; at the ports +35.2 ps on the inputs and on the outputs, both on the path from `apb_pwrite_i` to `apb_prdata_o[20]`, and +39.6 ps from an input to a register or macro (earliest port clock 170 ps, 23.4 ps before the tree, latest 390 ps, 31.5 ps after it) | `make pnr` | |
 | Layout at 64 sets, setup at BC, hold at WC, recovery and removal of the reset | 0 ps or more | +675.0 ps, +13.2 ps, +85.5 ps | `make pnr` | |
@@ -347,18 +347,15 @@ cycles. This is reported, not held to the target. Seeds 1 to 4 of the two-beat s
 
 ## Known issues
 
-- `make synth` at full size meets the clock with little margin: the worst setup slack is
-  +61.6 ps, inside a compressor engine. Synthesis is repeatable for one RTL but moves by
-  tens of picoseconds, and in places by over 500 ps, between small RTL changes elsewhere.
-  Adding one bit to the pass and request structs for the atomics took the write-back bound
-  at T2 from +220.5 ps to -39.3 ps with no change of its logic. With the turn between walks
-  and requests at T0, the AR ready path missed by 96.4 ps through a borrow chain that
-  synthesis built for "two return slots free", and with the walker's wait for write passes
-  T3's leave into the write-back buffer missed by 230.3 ps (+352.2 ps in the run before).
-  Both were fixed in the RTL: the count of free slots and queue entries is a tree of pairs,
-  and the write passes in flight are tracked by a flag per pass instead of the kind of the
-  pass in T3. Earlier misses of this kind (T3's leave at -203.9 ps, the MSHR walker's start
-  at -144.5 ps) were fixed the same way.
+- Synthesis keeps no margin of its own and spends what its estimate spares on area, so the
+  reported worst path moved by up to about 100 ps either way with any change of the RTL, on
+  paths that the change had not touched (`tools/README.rst`). It now builds under a late
+  derate of 8% and reports with the constraints as written, and `make synth` gives +174.6 ps
+  on the present RTL. The misses seen during this change were fixed in the RTL before that: the window's distance compares now sit behind a register per queue entry
+  (-343.7 ps into the ingress pick), the MSHR line registers and the T1 pass register give
+  their compares copies of their own (-106.7 ps and -4.1 ps), and the write passes in flight
+  are a ring that the T3 leave does not shift (-69.4 ps into the write-back buffer). The
+  compressor engine's size sum reads its own copy of the nibble counts (-33.6 ps).
 - The layout at 64 sets meets every check (`make pnr`). Its tree reached the flops from
   193.4 ps to 358.5 ps at BC, 23.4 ps after the 170 ps sending clock of the input hold
   constraints and 31.5 ps before the 390 ps receiving clock of the output hold constraints.
@@ -369,7 +366,8 @@ cycles. This is reported, not held to the target. Seeds 1 to 4 of the two-beat s
 - Walks under traffic:
   - `test_walk_stream_invalidate_partial_writes` and `test_walk_stream_invalidate_atomics`
     are known failures. Under a steady stream of partial writes or atomics to cached lines
-    of every set, an invalidate walk at 16 sets takes about PW_FIG cycles a pass, because a
+    of every set, an invalidate walk at 16 sets takes about 8 (partial writes) and 6 (atomics)
+    cycles a pass, against about 3 under the other streams, because a
     pass waits for the entries that its set opened before it entered the window. The walk
     ends while the stream runs, but later than twice its idle bound, which these tests take
     from the statement below.
