@@ -293,9 +293,13 @@ checks that every control output (valid, ready, `pd_req_o`, `irq_o`, `pready` an
 
 ## Measured results
 
-Each figure below comes from the make target and test named in its row, and every row was
-measured on the present RTL: the test, coverage, mutant and formal rows by one clean-clone
-`.ci/run`, the others by the make target named. Where the simulator and Verilator differ,
+Each figure below comes from the make target and test named in its row. The synthesis and
+full-size equivalence rows were measured on the present RTL. The figures of the test,
+coverage, mutant and formal rows come from the clean-clone `.ci/run` of the RTL before the
+set window and the counted settle (commit a9112d0). On the present RTL every test of
+`dv/tests/tests.list` passed in the simulator (four-state runs, seed as listed) but the known
+failures listed with their reasons, which checks each row's target again, but its figures were not read out and its
+Verilator, coverage, mutant and formal runs had not finished here (see Running the checks). Where the simulator and Verilator differ,
 the simulator's figure is given first. The targets are those of the specification. Each release
 target is measured with the prefetcher off and again, by the test of the same name ending in
 `_pf`, with it enabled at degree 2.
