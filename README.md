@@ -158,7 +158,13 @@ the mutants and the formal proofs. `make help` lists every target. Build product
 | `make eqcheck` | equivalence of the full-size synthesized netlist with the RTL, and of the routed 64-set netlist with its synthesized netlist and through it with the RTL (not part of CI) |
 | `make gate` | top-level tests on the routed 64-set netlist and a reset from unknown state of its synthesized and routed netlists (not part of CI) |
 
-A clean-clone `.ci/run` of the present tree took 44 minutes here on eight cores with nothing
+A clean-clone `.ci/run` of the present RTL (commit d54bb17) was started here on a machine
+loaded with a layout run. When this README was written it had passed lint and 182 simulator
+runs with none failed, and its Verilator build of the top-level testbench was still
+running, so its coverage, elab, mutant and formal steps had not run. The test list now also
+holds the tests of the set window, the steady streams and the full-size build, about a
+hundred tests more. The clean-clone `.ci/run` of the RTL before this change (commit
+a9112d0) took 44 minutes here on eight cores with nothing
 else running, against the half hour that CI aims at: lint clean, 822 test runs passed, none
 failed and 6 known failures (the two tests listed with reasons, in each of the three runs),
 98.0% line and 99.3% branch coverage with 160 of 160 bins, elab clean, 58 mutant rows killed,
