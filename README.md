@@ -159,9 +159,9 @@ the mutants and the formal proofs. `make help` lists every target. Build product
 | `make gate` | top-level tests on the routed 64-set netlist and a reset from unknown state of its synthesized and routed netlists (not part of CI) |
 
 A clean-clone `.ci/run` of the present RTL (commit d54bb17) was started here on a machine
-loaded with a layout run. When this README was written it had passed lint and 182 simulator
-runs with none failed, and its Verilator build of the top-level testbench was still
-running, so its coverage, elab, mutant and formal steps had not run. The test list now also
+loaded with a layout run. When this README was written it had passed lint and built the
+top-level testbench in Verilator at 16 sets, and 412 test runs had passed with none failed.
+Its remaining runs and its coverage, elab, mutant and formal steps had not ended. The test list now also
 holds the tests of the set window, the steady streams and the full-size build, about a
 hundred tests more. The clean-clone `.ci/run` of the RTL before this change (commit
 a9112d0) took 44 minutes here on eight cores with nothing
