@@ -160,7 +160,8 @@ the mutants and the formal proofs. `make help` lists every target. Build product
 
 A clean-clone `.ci/run` of the present RTL (commit d54bb17) was started here on a machine
 loaded with a layout run. When this README was written it had passed lint and built the
-top-level testbench in Verilator at 16 sets, and 412 test runs had passed with none failed.
+top-level testbench in Verilator at 16 sets, and 412 test runs had passed. The only failures were the two runs of the known failure
+`test_walk_sets_slow_s1`.
 Its remaining runs and its coverage, elab, mutant and formal steps had not ended. The test list now also
 holds the tests of the set window, the steady streams and the full-size build, about a
 hundred tests more. The clean-clone `.ci/run` of the RTL before this change (commit
