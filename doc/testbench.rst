@@ -10,6 +10,27 @@ bound into the RAM wrappers count the enables of every array, and the probes of
 the tag and back-pointer arrays keep a shadow of the rows written through the
 array write ports.
 
+Builds
+------
+
+Every test of ``dv/tests/tests.list`` runs in the simulator from unknown
+values. Verilator inlines each task into every process that calls it, and the
+testbench runs each test in a process of its own, so a Verilator build grows
+with the tests it holds. One that held every test made 350 MB of C++ and took
+36 minutes on eight cores. The Verilator build therefore takes
+``dv/top/tb_cf_top_cover.f``, which defines ``CF_TB_COVERAGE_BUILD`` and holds
+only the tests registered with ``CF_TB_COVER_TEST``. The same tests also run in
+the simulator with ``cf_slice`` started from random two-state values. The test
+list names this file list for them, and ``dv/tests/simulator_only.list`` gives
+the reason for every other one.
+
+We chose these 49 runs from the coverage of a Verilator run of every 16-set
+test. Fifteen of them take every line, branch and covergroup bin that the whole
+list takes. The rest add the random profiles, the measured targets at 16 sets
+and one test of each feature, so that a fault that shows only in Verilator's
+scheduling or two-state start still meets every unit. A new test joins them
+when it takes a point that they miss.
+
 Ownership invariant
 -------------------
 

@@ -2,10 +2,10 @@
 # Usage: dv/run_tests.sh TEST_LIST OUT_DIR
 # Runs every test of the list in the simulator and in Verilator, JOBS at a time, and ends
 # with the line "test: N passed, N failed, N skipped". Each testbench top is built once per
-# simulator and all its tests run from that build. Known failures are run and reported but
-# fail nothing. Beside the test list (or in dv/tests), simulator_only.list names tops and file
-# lists whose tests skip Verilator and two_state.list names tops that also run with one module
-# from a random two-state start.
+# simulator and file list, and all its tests run from that build. Known failures are run and
+# reported but fail nothing. Beside the test list (or in dv/tests), simulator_only.list names
+# tops and file lists whose tests skip Verilator and two_state.list names tops and file lists
+# whose tests also run with one module from a random two-state start.
 set -euo pipefail
 
 test_list=$1
@@ -33,6 +33,7 @@ declare -A sim_only=()
 if [[ -f $settings_dir/simulator_only.list ]]; then
   while read -r top reason; do
     [[ -z ${top:-} || $top == \#* ]] && continue
+    [[ $top == */* && $top != /* ]] && top=$PWD/$top
     sim_only[$top]=$reason
   done < "$settings_dir/simulator_only.list"
 fi
@@ -40,6 +41,7 @@ declare -A two_state=()
 if [[ -f $settings_dir/two_state.list ]]; then
   while read -r top module; do
     [[ -z ${top:-} || $top == \#* ]] && continue
+    [[ $top == */* && $top != /* ]] && top=$PWD/$top
     two_state[$top]=$module
   done < "$settings_dir/two_state.list"
 fi
@@ -64,15 +66,16 @@ while read -r name list top seed reason; do
     continue
   fi
   seen[$name]=1
-  only=${sim_only[$top]:-${sim_only[$list]:-}}
   [[ $list == /* ]] || list=$PWD/$list
+  only=${sim_only[$list]:-${sim_only[$top]:-}}
+  dut=${two_state[$list]:-${two_state[$top]:-}}
   if [[ -z ${build_name[$list $top]:-} ]]; then
     build_name[$list $top]=$top
     [[ -n ${top_lists[$top]:-} ]] && build_name[$list $top]=$top.$((${top_lists[$top]} + 1))
     top_lists[$top]=$((${top_lists[$top]:-0} + 1))
   fi
   simulators=(SIM)
-  [[ -n ${two_state[$top]:-} ]] && simulators+=(SIM2)
+  [[ -n $dut ]] && simulators+=(SIM2)
   if [[ -n $only ]]; then
     echo "SKIP   $name  verilator  ($only)" >> "$skip_file"
   else
@@ -117,7 +120,7 @@ schedule=$out_dir/schedule.mk
   }
   while IFS=$'\t' read -r name simulator list top seed build reason; do
     run=$name.${simulator,,}
-    dut=${two_state[$top]:-}
+    dut=${two_state[$list]:-${two_state[$top]:-}}
     echo "all: $run/result"
     echo "$run/result: $build/result"
     printf '\t@result=$$(BUILT_DIR="%s" TEST_NAME=%s DUT=%s nice -n 10 "%s/run_one.sh" %s "%s" %s %s "%s" %s); echo $$result > $@\n' \

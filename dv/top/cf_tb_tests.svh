@@ -1308,16 +1308,6 @@ endtask
 bit test_started = 1'b0;  // set once reset and initialization are done
 int unsigned tests_claimed = 0;  // processes that run the selected test
 
-`define CF_TB_TEST(NAME, CALL) \
-  initial begin \
-    wait (test_started); \
-    if (test_name == NAME) begin \
-      tests_claimed++; \
-      CALL; \
-      finish_test(); \
-    end \
-  end
-
 // A test run at several seeds is listed as STEM_s1, STEM_s2 and so on.
 function automatic string seed_stem(string name);
   int unsigned length;
@@ -1329,15 +1319,29 @@ function automatic string seed_stem(string name);
   return name;
 endfunction
 
-`define CF_TB_TEST_SEEDS(STEM, CALL) \
+`define CF_TB_TEST_PROCESS(MATCH, CALL) \
   initial begin \
     wait (test_started); \
-    if (seed_stem(test_name) == STEM && test_name != STEM) begin \
+    if (MATCH) begin \
       tests_claimed++; \
       CALL; \
       finish_test(); \
     end \
   end
+
+// The inlined tests make the C++ of a build grow with every test it holds, so the coverage
+// build (tb_cf_top_cover.f), which Verilator compiles, holds only the tests registered with
+// CF_TB_COVER_TEST. Every other build holds them all.
+`define CF_TB_COVER_TEST(NAME, CALL) `CF_TB_TEST_PROCESS(test_name == NAME, CALL)
+`define CF_TB_COVER_TEST_SEEDS(STEM, CALL) \
+  `CF_TB_TEST_PROCESS(seed_stem(test_name) == STEM && test_name != STEM, CALL)
+`ifdef CF_TB_COVERAGE_BUILD
+`define CF_TB_TEST(NAME, CALL)
+`define CF_TB_TEST_SEEDS(STEM, CALL)
+`else
+`define CF_TB_TEST(NAME, CALL) `CF_TB_COVER_TEST(NAME, CALL)
+`define CF_TB_TEST_SEEDS(STEM, CALL) `CF_TB_COVER_TEST_SEEDS(STEM, CALL)
+`endif
 
 // Reset falls after time 0 and before the first clock edge. From a random start a reset
 // that is low from time 0 makes no edge, so the asynchronous resets would not act before
@@ -1369,18 +1373,18 @@ initial begin
   end
 end
 
-`CF_TB_TEST("test_registers", test_registers())
-`CF_TB_TEST("test_read_hit_raw", test_read_hit(RawSize, RawLatencyTarget))
+`CF_TB_COVER_TEST("test_registers", test_registers())
+`CF_TB_COVER_TEST("test_read_hit_raw", test_read_hit(RawSize, RawLatencyTarget))
 `CF_TB_TEST("test_read_hit_zero", test_read_hit(0, RawLatencyTarget))
 `CF_TB_TEST("test_read_hit_compressed", test_read_hit(2, CompressedLatencyTarget))
-`CF_TB_TEST("test_read_miss_fill", test_read_miss_fill())
+`CF_TB_COVER_TEST("test_read_miss_fill", test_read_miss_fill())
 `CF_TB_TEST("test_full_write_hit", test_full_write(1))
 `CF_TB_TEST("test_full_write_miss", test_full_write(0))
 `CF_TB_TEST("test_partial_write_hit", test_partial_write(1))
-`CF_TB_TEST("test_partial_write_miss", test_partial_write(0))
+`CF_TB_COVER_TEST("test_partial_write_miss", test_partial_write(0))
 `CF_TB_TEST("test_secondary_miss_merge", test_secondary_miss_merge())
 `CF_TB_TEST("test_read_queued_writeback", test_read_queued_writeback())
-`CF_TB_TEST("test_size_grow", test_size_change(1, 3))
+`CF_TB_COVER_TEST("test_size_grow", test_size_change(1, 3))
 `CF_TB_TEST("test_size_shrink", test_size_change(RawSize, 1))
 `CF_TB_TEST("test_size_change_partial", test_size_change_partial())
 `CF_TB_TEST("test_rewrite_in_place", test_rewrite_in_place())
@@ -1389,7 +1393,7 @@ end
 `CF_TB_TEST("test_ecc_single_compressed", test_ecc_single_compressed())
 `CF_TB_TEST("test_ecc_double_slverr", test_ecc_double_slverr())
 `CF_TB_TEST("test_fill_error_merged_writes", test_fill_error_merged_writes())
-`CF_TB_TEST("test_flush_under_traffic", test_flush_under_traffic())
+`CF_TB_COVER_TEST("test_flush_under_traffic", test_flush_under_traffic())
 `CF_TB_TEST("test_clean_by_address_under_traffic", test_clean_by_address_under_traffic())
 `CF_TB_TEST("test_illegal_requests", test_illegal_requests())
 `CF_TB_TEST("test_dr1_partial_hit_then_read", test_dr1_partial_hit_then_read())
@@ -1403,45 +1407,45 @@ end
 `CF_TB_TEST("test_dr7_flush_under_writes", test_dr7_flush_under_writes())
 `CF_TB_TEST("test_dr8_scrub_vs_same_size_write", test_dr8_scrub_vs_same_size_write())
 `CF_TB_TEST("test_dr8_ecc_invalidate_vs_write", test_dr8_ecc_invalidate_vs_write())
-`CF_TB_TEST("test_dr9_idle_hit_latency", test_dr9_idle_hit_latency())
+`CF_TB_COVER_TEST("test_dr9_idle_hit_latency", test_dr9_idle_hit_latency())
 `CF_TB_TEST("test_dr10_same_set_back_to_back", test_dr10_same_set_back_to_back())
-`CF_TB_TEST("test_dr11_streaming_miss_utilization", test_dr11_streaming_miss_utilization())
+`CF_TB_COVER_TEST("test_dr11_streaming_miss_utilization", test_dr11_streaming_miss_utilization())
 `CF_TB_TEST("test_dr11_streaming_dirty_utilization", test_dr11_streaming_dirty_utilization())
-`CF_TB_TEST("test_victims_read_while_queued", test_victims_read_while_queued())
+`CF_TB_COVER_TEST("test_victims_read_while_queued", test_victims_read_while_queued())
 `CF_TB_TEST("test_victims_queue_full_depth", test_victims_queue_full_depth())
 `CF_TB_TEST("test_victims_reset_queued", test_victims_reset_queued())
-`CF_TB_TEST("test_victims_drop_behind_issued", test_victims_drop_behind_issued())
+`CF_TB_COVER_TEST("test_victims_drop_behind_issued", test_victims_drop_behind_issued())
 `CF_TB_TEST("test_victims_clean_waits_for_replacement", test_victims_clean_waits_for_replacement())
 `CF_TB_TEST("test_victims_decomp_error_beside_line", test_victims_decomp_error_beside_line())
-`CF_TB_TEST("test_dr12_line_read_utilization", test_dr12_line_read_utilization())
+`CF_TB_COVER_TEST("test_dr12_line_read_utilization", test_dr12_line_read_utilization())
 `CF_TB_TEST("test_sr1_fast_path_vs_late_write", test_sr1_fast_path_vs_late_write())
 `CF_TB_TEST("test_sr2_victim_data_vs_newer_writeback", test_sr2_victim_data_vs_newer_writeback())
 `CF_TB_TEST("test_sr3_partial_write_double_error", test_sr3_partial_write_double_error())
 `CF_TB_TEST("test_sr4_flush_waits_for_queued_writeback",
             test_sr4_flush_waits_for_queued_writeback())
-`CF_TB_TEST("test_sr5_power_ack_sync", test_sr5_power_ack_sync())
-`CF_TB_TEST("test_random", test_random())
-`CF_TB_TEST("test_four_slice_interleave", test_four_slice_interleave())
-`CF_TB_TEST("test_reset_mid_traffic", test_reset_mid_traffic())
+`CF_TB_COVER_TEST("test_sr5_power_ack_sync", test_sr5_power_ack_sync())
+`CF_TB_COVER_TEST("test_random", test_random())
+`CF_TB_COVER_TEST("test_four_slice_interleave", test_four_slice_interleave())
+`CF_TB_COVER_TEST("test_reset_mid_traffic", test_reset_mid_traffic())
 `CF_TB_TEST("test_first_access_after_init", test_first_access_after_init())
 
 // power tests
-`CF_TB_TEST("test_power_down_under_traffic", test_power_down_under_traffic())
+`CF_TB_COVER_TEST("test_power_down_under_traffic", test_power_down_under_traffic())
 `CF_TB_TEST("test_power_request_while_busy", test_power_request_while_busy())
 `CF_TB_TEST("test_power_one_region_on", test_power_one_region_on())
 `CF_TB_TEST("test_power_late_ack", test_power_late_ack())
 `CF_TB_TEST("test_power_request_during_power_up", test_power_request_during_power_up())
-`CF_TB_TEST("test_power_random_sequences", test_power_random_sequences())
+`CF_TB_COVER_TEST("test_power_random_sequences", test_power_random_sequences())
 `CF_TB_TEST("test_power_status_follows_handshake", test_power_status_follows_handshake())
 `CF_TB_TEST("test_power_reset_mid_sequence", test_power_reset_mid_sequence())
 `CF_TB_TEST("test_scrub_single_error_idle_line", test_scrub_single_error_idle_line())
-`CF_TB_TEST("test_scrub_double_error_clean", test_scrub_double_error_clean())
+`CF_TB_COVER_TEST("test_scrub_double_error_clean", test_scrub_double_error_clean())
 `CF_TB_TEST("test_scrub_double_error_dirty", test_scrub_double_error_dirty())
 `CF_TB_TEST("test_scrub_starvation_under_traffic", test_scrub_starvation_under_traffic())
-`CF_TB_TEST("test_ecc_invalidation_burst", test_ecc_invalidation_burst())
+`CF_TB_COVER_TEST("test_ecc_invalidation_burst", test_ecc_invalidation_burst())
 `CF_TB_TEST("test_scrub_double_error_cleaned", test_scrub_double_error_cleaned())
 `CF_TB_TEST("test_scrub_shortest_spacing", test_scrub_shortest_spacing())
-`CF_TB_TEST("test_counter_events", test_counter_events())
+`CF_TB_COVER_TEST("test_counter_events", test_counter_events())
 `CF_TB_TEST("test_counter_power_down", test_counter_power_down())
 `CF_TB_TEST("test_counter_ecc_per_line", test_counter_ecc_per_line())
 `CF_TB_TEST("test_counter_error_log", test_counter_error_log())
@@ -1454,9 +1458,9 @@ end
 `CF_TB_TEST("test_part_quota_lowered", test_part_quota_lowered())
 `CF_TB_TEST("test_part_quota_zero", test_part_quota_zero())
 `CF_TB_TEST("test_part_four_partitions", test_part_four_partitions())
-`CF_TB_TEST("test_part_occupancy", test_part_occupancy())
+`CF_TB_COVER_TEST("test_part_occupancy", test_part_occupancy())
 `CF_TB_TEST("test_maint_range_clean", test_maint_range(MaintClean))
-`CF_TB_TEST("test_maint_range_invalidate", test_maint_range(MaintInvalidate))
+`CF_TB_COVER_TEST("test_maint_range_invalidate", test_maint_range(MaintInvalidate))
 `CF_TB_TEST("test_maint_range_clean_invalidate", test_maint_range(MaintCleanInvalidate))
 `CF_TB_TEST("test_maint_range_largest", test_maint_range_largest())
 `CF_TB_TEST("test_maint_partition_clean", test_maint_partition(MaintClean))
@@ -1464,14 +1468,14 @@ end
 `CF_TB_TEST("test_maint_partition_clean_invalidate", test_maint_partition(MaintCleanInvalidate))
 `CF_TB_TEST("test_maint_status_irq", test_maint_status_irq())
 `CF_TB_TEST("test_maint_waits_for_writeback", test_maint_waits_for_writeback())
-`CF_TB_TEST("test_capacity_dense_super_blocks", capacity_run(1'b0))
+`CF_TB_COVER_TEST("test_capacity_dense_super_blocks", capacity_run(1'b0))
 `CF_TB_TEST("test_capacity_eviction_count", capacity_run(1'b1))
 
 // random tests
-`CF_TB_TEST_SEEDS("test_rand_capacity", test_rand_capacity())
-`CF_TB_TEST_SEEDS("test_rand_hot_lines", test_rand_hot_lines())
-`CF_TB_TEST_SEEDS("test_rand_streaming", test_rand_streaming())
-`CF_TB_TEST_SEEDS("test_rand_everything", test_rand_everything())
+`CF_TB_COVER_TEST_SEEDS("test_rand_capacity", test_rand_capacity())
+`CF_TB_COVER_TEST_SEEDS("test_rand_hot_lines", test_rand_hot_lines())
+`CF_TB_COVER_TEST_SEEDS("test_rand_streaming", test_rand_streaming())
+`CF_TB_COVER_TEST_SEEDS("test_rand_everything", test_rand_everything())
 `CF_TB_TEST("test_rand_everything_maint_behind_power", test_rand_everything_maint_behind_power())
 `CF_TB_TEST("test_rand_everything_range_walk", test_rand_everything_range_walk())
 

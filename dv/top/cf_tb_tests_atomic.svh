@@ -1226,7 +1226,7 @@ task automatic test_atomic_first_cycle_after_init();
   flush_and_compare();
 endtask
 
-`CF_TB_TEST("test_atomic_types_raw", test_atomic_types(RawSize, 0))
+`CF_TB_COVER_TEST("test_atomic_types_raw", test_atomic_types(RawSize, 0))
 `CF_TB_TEST("test_atomic_types_compressed", test_atomic_types(2, 0))
 `CF_TB_TEST("test_atomic_types_zero", test_atomic_types(0, 0))
 `CF_TB_TEST("test_atomic_types_miss", test_atomic_types(0, 1))
@@ -1236,11 +1236,11 @@ endtask
 `CF_TB_TEST("test_atomic_size_moves", test_atomic_size_moves())
 `CF_TB_TEST("test_at3_atomic_growth_full_set", test_at3_atomic_growth_full_set())
 `CF_TB_TEST("test_atomic_fill_error", test_atomic_fill_error())
-`CF_TB_TEST("test_atomic_double_error", test_atomic_double_error())
+`CF_TB_COVER_TEST("test_atomic_double_error", test_atomic_double_error())
 `CF_TB_TEST("test_at2_illegal_atomics", test_at2_illegal_atomics())
 `CF_TB_TEST("test_at4_ar_atomic_same_cycle", test_at4_ar_atomic_same_cycle())
 `CF_TB_TEST("test_atomic_compare_sizes", test_atomic_compare_sizes())
 `CF_TB_TEST("test_atomic_partition_quota", test_atomic_partition_quota())
-`CF_TB_TEST("test_atomic_power_down_under_traffic", test_atomic_power_down_under_traffic())
+`CF_TB_COVER_TEST("test_atomic_power_down_under_traffic", test_atomic_power_down_under_traffic())
 `CF_TB_TEST("test_atomic_reset_in_flight", test_atomic_reset_in_flight())
 `CF_TB_TEST("test_atomic_first_cycle_after_init", test_atomic_first_cycle_after_init())

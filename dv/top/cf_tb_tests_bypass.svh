@@ -921,7 +921,7 @@ endtask
 `CF_TB_TEST("test_bypass_line_victim", test_bypass_line_victim())
 `CF_TB_TEST("test_bypass_super_block_victim", test_bypass_super_block_victim())
 `CF_TB_TEST("test_bypass_at_quota", test_bypass_at_quota())
-`CF_TB_TEST("test_bypass_every_32nd", test_bypass_every_32nd())
+`CF_TB_COVER_TEST("test_bypass_every_32nd", test_bypass_every_32nd())
 `CF_TB_TEST("test_bypass_partial_write_miss", test_bypass_partial_write_miss())
 `CF_TB_TEST("test_bypass_forwarded_fill_write_back_error",
             test_bypass_forwarded_fill_write_back_error())
@@ -930,5 +930,5 @@ endtask
 `CF_TB_TEST("test_bypass_prefetch_fill", test_bypass_prefetch_fill())
 `CF_TB_TEST("test_bypass_same_set_follows", test_bypass_same_set_follows())
 `CF_TB_TEST("test_bypass_power_down_under_traffic", test_bypass_power_down_under_traffic())
-`CF_TB_TEST("test_bypass_mode_changes_under_traffic", test_bypass_mode_changes_under_traffic())
+`CF_TB_COVER_TEST("test_bypass_mode_changes_under_traffic", test_bypass_mode_changes_under_traffic())
 `CF_TB_TEST("test_bypass_reset_with_candidates", test_bypass_reset_with_candidates())

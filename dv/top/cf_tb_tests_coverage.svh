@@ -178,6 +178,6 @@ task automatic test_clean_meets_later_miss();
 endtask
 
 // DISPATCH
-`CF_TB_TEST("test_register_map", test_register_map())
+`CF_TB_COVER_TEST("test_register_map", test_register_map())
 `CF_TB_TEST("test_one_beat_writes", test_one_beat_writes())
 `CF_TB_TEST("test_clean_meets_later_miss", test_clean_meets_later_miss())

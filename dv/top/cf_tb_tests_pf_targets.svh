@@ -554,7 +554,7 @@ endtask
 `CF_TB_TEST("test_pf_sequential_stream_slice3", test_pf_sequential_stream(StreamOtherSlice))
 `CF_TB_TEST("test_pf_random_sparse_traffic", test_pf_random_sparse_traffic())
 `CF_TB_TEST_SEEDS("test_pf_sparse_throttle", test_pf_sparse_throttle())
-`CF_TB_TEST("test_pf_throttle_window_drop", test_pf_throttle_window_drop())
+`CF_TB_COVER_TEST("test_pf_throttle_window_drop", test_pf_throttle_window_drop())
 `CF_TB_TEST("test_dr9_idle_hit_latency_pf", test_dr9_idle_hit_latency_pf())
 `CF_TB_TEST("test_dr12_line_read_utilization_pf", test_dr12_line_read_utilization_pf())
 `CF_TB_TEST("test_dr11_streaming_miss_utilization_pf", test_dr11_streaming_miss_utilization_pf())

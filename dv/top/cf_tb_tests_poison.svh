@@ -99,5 +99,5 @@ task automatic poison_merge_run(input bit full_write);
   flush_and_compare();
 endtask
 
-`CF_TB_TEST("test_poison_full_write_merge", poison_merge_run(1'b1))
+`CF_TB_COVER_TEST("test_poison_full_write_merge", poison_merge_run(1'b1))
 `CF_TB_TEST("test_poison_partial_write_merge", poison_merge_run(1'b0))

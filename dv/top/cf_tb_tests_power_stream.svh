@@ -505,7 +505,7 @@ task automatic stream_probe_sized(input int unsigned sets, input stream_op_e op,
 endtask
 
 // DIRECTED TESTS
-`CF_TB_TEST("test_power_stream_dense_hits",
+`CF_TB_COVER_TEST("test_power_stream_dense_hits",
             stream_probe_sized(16, StreamPowerDown, StreamDenseHits))
 `CF_TB_TEST("test_power_stream_partial_writes",
             stream_probe(StreamPowerDown, StreamPartialWrites))

@@ -35,9 +35,9 @@ task automatic test_random_pf();
   report_prefetch_totals();
 endtask
 
-`CF_TB_TEST("test_random_pf", test_random_pf())
+`CF_TB_COVER_TEST("test_random_pf", test_random_pf())
 
-`CF_TB_TEST("test_random_atomics", test_random_atomics())
+`CF_TB_COVER_TEST("test_random_atomics", test_random_atomics())
 `CF_TB_TEST("test_random_atomics_hot", test_random_atomics_hot())
-`CF_TB_TEST("test_random_atomics_prefetch_bypass", test_random_atomics_prefetch_bypass())
-`CF_TB_TEST("test_random_atomics_errors", test_random_atomics_errors())
+`CF_TB_COVER_TEST("test_random_atomics_prefetch_bypass", test_random_atomics_prefetch_bypass())
+`CF_TB_COVER_TEST("test_random_atomics_errors", test_random_atomics_errors())

@@ -610,7 +610,7 @@ endtask
 
 `CF_TB_TEST("test_tracker_read_sent_line", test_tracker_read_sent_line())
 `CF_TB_TEST("test_tracker_partial_write_sent_line", test_tracker_partial_write_sent_line())
-`CF_TB_TEST("test_tracker_clean_waits_for_b", test_tracker_clean_waits_for_b())
+`CF_TB_COVER_TEST("test_tracker_clean_waits_for_b", test_tracker_clean_waits_for_b())
 `CF_TB_TEST("test_tracker_writeback_error", test_tracker_writeback_error())
 `CF_TB_TEST("test_tracker_all_busy", test_tracker_all_busy())
 `CF_TB_TEST("test_tracker_reset_busy", test_tracker_reset_busy())

@@ -813,7 +813,7 @@ task automatic hold_write_burst(input hold_kind_e kind, input int unsigned sets)
 endtask
 
 `CF_TB_TEST("test_walk_hold_partition_partial_atomic", hold_partial_atomic(HoldPartition, 16))
-`CF_TB_TEST("test_walk_hold_slice_partial_atomic", hold_partial_atomic(HoldSlice, 16))
+`CF_TB_COVER_TEST("test_walk_hold_slice_partial_atomic", hold_partial_atomic(HoldSlice, 16))
 `CF_TB_TEST("test_walk_hold_range_partial_atomic", hold_partial_atomic(HoldRange, 16))
 `CF_TB_TEST("test_walk_hold_partition_write_burst", hold_write_burst(HoldPartition, 16))
 `CF_TB_TEST("test_walk_hold_slice_write_burst", hold_write_burst(HoldSlice, 16))

@@ -429,6 +429,6 @@ task automatic test_walk_race(input maint_op_e op);
   $display("walk race %s: %0d lines outside the allowed outcomes", op.name(), bad);
 endtask
 
-`CF_TB_TEST("test_maint_walk_race_invalidate", test_walk_race(MaintInvalidate))
+`CF_TB_COVER_TEST("test_maint_walk_race_invalidate", test_walk_race(MaintInvalidate))
 `CF_TB_TEST("test_maint_walk_race_clean_invalidate", test_walk_race(MaintCleanInvalidate))
 `CF_TB_TEST("test_maint_walk_race_clean", test_walk_race(MaintClean))

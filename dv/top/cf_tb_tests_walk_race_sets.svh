@@ -1465,7 +1465,7 @@ endtask
 `CF_TB_TEST_SEEDS("test_walk_sets_scopes", test_sets_scopes())
 `CF_TB_TEST_SEEDS("test_walk_sets_joins", test_sets_joins())
 `CF_TB_TEST_SEEDS("test_walk_sets_go", test_sets_go())
-`CF_TB_TEST_SEEDS("test_walk_sets_behind_power", test_sets_behind_power())
+`CF_TB_COVER_TEST_SEEDS("test_walk_sets_behind_power", test_sets_behind_power())
 
 // run with dv/top/tb_cf_top_64.f
 `CF_TB_TEST_SEEDS("test_walk_sets_edges_idle_64sets", test_sets_edges(SetsLoadNone))

@@ -313,7 +313,7 @@ endtask
 
 `CF_TB_TEST("test_walk_read_hit_partition_clean", test_walk_read_hit(WalkPartitionClean))
 `CF_TB_TEST("test_walk_read_hit_slice_clean", test_walk_read_hit(WalkSliceClean))
-`CF_TB_TEST("test_walk_read_hit_slice_invalidate", test_walk_read_hit(WalkSliceInvalidate))
+`CF_TB_COVER_TEST("test_walk_read_hit_slice_invalidate", test_walk_read_hit(WalkSliceInvalidate))
 `CF_TB_TEST("test_walk_read_hit_slice_clean_invalidate",
             test_walk_read_hit(WalkSliceCleanInvalidate))
 `CF_TB_TEST("test_walk_read_hit_power_down", test_walk_read_hit(WalkPowerDown))
@@ -590,7 +590,7 @@ task automatic test_rand_walks_under_traffic();
   report_events();
 endtask
 
-`CF_TB_TEST_SEEDS("test_rand_walks_under_traffic", test_rand_walks_under_traffic())
+`CF_TB_COVER_TEST_SEEDS("test_rand_walks_under_traffic", test_rand_walks_under_traffic())
 
 // SATURATING READ HITS
 // Sixteen IDs keep one-beat reads of cached lines queued at the master, so that T0 takes a
@@ -751,7 +751,7 @@ task automatic hit_stream_probe(input walk_kind_e kind, input int unsigned len =
   flush_and_compare();
 endtask
 
-`CF_TB_TEST("test_walk_power_down_saturating_hits", hit_stream_probe(WalkPowerDown))
+`CF_TB_COVER_TEST("test_walk_power_down_saturating_hits", hit_stream_probe(WalkPowerDown))
 `CF_TB_TEST("test_walk_power_down_saturating_line_reads", hit_stream_probe(WalkPowerDown, 1))
 `CF_TB_TEST("test_walk_slice_clean_saturating_hits", hit_stream_probe(WalkSliceClean))
 

@@ -825,7 +825,7 @@ endtask
 
 `CF_TB_TEST("test_wb_offer_partial_lines", test_wb_offer_partial_lines())
 `CF_TB_TEST("test_wb_offer_queue_stalled_leave", test_wb_offer_queue_stalled_leave())
-`CF_TB_TEST("test_wb_offer_clean_own_writeback", test_wb_offer_clean_own_writeback())
+`CF_TB_COVER_TEST("test_wb_offer_clean_own_writeback", test_wb_offer_clean_own_writeback())
 `CF_TB_TEST("test_wb_offer_reset_waiting", test_wb_offer_reset_waiting())
 `CF_TB_TEST("test_wb_resv_part_last_free", test_wb_resv_part_last_free())
 `CF_TB_TEST("test_wb_resv_part_same_entry", test_wb_resv_part_same_entry())
