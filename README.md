@@ -147,7 +147,7 @@ the mutants and the formal proofs. `make help` lists every target. Build product
 | Target | What it does |
 | --- | --- |
 | `make lint` | Verilator and slang on the shipped builds (`rtl/cf_common.f`, `rtl/cf_slice.f`) |
-| `make test` | every test of `dv/tests/tests.list` in Verilator and in the simulator, there both from unknown values and with `cf_slice` started from random two-state values |
+| `make test` | every test of `dv/tests/tests.list` in the simulator from unknown values, and the tests of the coverage build (`dv/top/tb_cf_top_cover.f`) also in Verilator and with `cf_slice` started from random two-state values |
 | `make coverage` | line and branch coverage of the RTL of `cf_slice`, merged over the Verilator runs of `make test`, and the covergroup bins, against 90% (exclusions with reasons in `dv/coverage/exclusions.tsv`) |
 | `make elab` | elaboration of `cf_slice` with no latch, loop or badly driven net |
 | `make mutants` | every row of `dv/mutants/table.tsv` against its test or its equivalence proof |
@@ -158,20 +158,19 @@ the mutants and the formal proofs. `make help` lists every target. Build product
 | `make eqcheck` | equivalence of the full-size synthesized netlist with the RTL, and of the routed 64-set netlist with its synthesized netlist and through it with the RTL (not part of CI) |
 | `make gate` | top-level tests on the routed 64-set netlist and a reset from unknown state of its synthesized and routed netlists (not part of CI) |
 
-A clean-clone `.ci/run` of the present RTL (commit d54bb17) was started here on a machine
-loaded with a layout run. When this README was written it had passed lint and built the
-top-level testbench in Verilator at 16 sets, and 412 test runs had passed. The only failures were the two runs of the known failure
-`test_walk_sets_slow_s1`.
-Its remaining runs and its coverage, elab, mutant and formal steps had not ended. The test list now also
-holds the tests of the set window, the steady streams and the full-size build, about a
-hundred tests more. The clean-clone `.ci/run` of the RTL before this change (commit
-a9112d0) took 44 minutes here on eight cores with nothing
-else running, against the half hour that CI aims at: lint clean, 822 test runs passed, none
-failed and 6 known failures (the two tests listed with reasons, in each of the three runs),
-98.0% line and 99.3% branch coverage with 160 of 160 bins, elab clean, 58 mutant rows killed,
-6 proved equivalent and 2 waived, and every formal property proved in 390 s. The two builds of the top-level testbench in Verilator (16 and
-64 sets) run one after the other, because side by side, in a run beside other jobs, they
-exhausted the memory. Runs take a lower priority than builds, and a build has an hour.
+Every test runs in the simulator. Verilator inlines each task into every test's process,
+so a build of the top-level testbench grows with its tests: one that held all of them made
+350 MB of C++, took 36 minutes on eight cores, and failed in CI. Verilator therefore builds
+`dv/top/tb_cf_top_cover.f`, which holds the 49 runs registered for coverage, and these also
+run from a random two-state start (`doc/testbench.rst`, Builds). From the coverage of a
+Verilator run of every 16-set test, fifteen of them take every line, branch and bin that
+the whole list takes. The 64-set and full-size lists run in the simulator alone.
+`dv/tests/simulator_only.list` gives the reasons, and `make test` lists each skipped run.
+The cover build took 656 s (1,520 s of CPU) here beside other jobs, and its 49 runs with
+the unit tests gave 97.7% line and 98.7% branch coverage and 160 of 160 bins. Runs take a
+lower priority than builds, and a build has an hour.
+
+CI_RUN_PLACEHOLDER
 
 The mutant table holds 66 rows across the units: 28 from the earlier draws, 8 drawn over
 the write-back buffer with its write trackers, the T3 leave sequencer and maintenance, 4
@@ -318,7 +317,7 @@ target is measured with the prefetcher off and again, by the test of the same na
 | Idle read hit, compressed line, upper half first | 11 cycles or less | 11, and 11 with the prefetcher | `make test` | `test_dr9_idle_hit_latency`, `test_dr9_idle_hit_latency_pf` |
 | Upstream R beats on random two-beat hits from 16 IDs, over 4,000 cycles | 90% | 93%, and 92% with the prefetcher | `make test` | `test_dr12_line_read_utilization`, `test_dr12_line_read_utilization_pf` |
 | Downstream R beats on streaming misses, 60-cycle memory with backpressure | 85% | 87%, and 87% with the prefetcher | `make test` | `test_dr11_streaming_miss_utilization`, `test_dr11_streaming_miss_utilization_pf` |
-| Downstream R beats on streaming misses whose every fill evicts dirty data, compressed lines of one sub-block | 85% | 87% (Verilator 88%), and 88% with the prefetcher | `make test` | `test_dr11_streaming_dirty_utilization`, `test_dr11_streaming_dirty_utilization_pf` |
+| Downstream R beats on streaming misses whose every fill evicts dirty data, compressed lines of one sub-block | 85% | 87%, and 88% with the prefetcher | `make test` | `test_dr11_streaming_dirty_utilization`, `test_dr11_streaming_dirty_utilization_pf` |
 | The same with raw lines | 85% | 88%, and 88% with the prefetcher | `make test` | `test_dr11_streaming_dirty_utilization`, `test_dr11_streaming_dirty_utilization_pf` |
 | Effective capacity at steady state, 16 sets, sizes of one and two sub-blocks | 2.2x | 2.87x (45.9 valid lines per set; Verilator 2.86x), and 2.84x with the prefetcher | `make test` | `test_capacity_dense_super_blocks`, `test_capacity_dense_super_blocks_pf` |
 | SRAM activity: tag and back-pointer arrays read once per pass, region reads and writes as the line sizes of the reference model and the data commands name them, prefetch installs, and one tag-row write for the first demand hit on a prefetched line; an atomic's pass counted as a partial-write hit and its install as any install | exact | no difference | `make test` | the end-of-test check of every `tb_cf_top` test of `dv/tests/tests.list` (`doc/testbench.rst`), among them the random profiles with the prefetcher on and the atomic tests |
@@ -330,15 +329,15 @@ target is measured with the prefetcher off and again, by the test of the same na
 | Prefetcher: random one-line reads from 16 IDs with 4 in flight each, one line per super-block, footprint 16 times the capacity, degree 2, prefetch reads downstream after cycle 2,000 against demand misses | under 10% | 0.6% (24 against 4,062) | `make test` | `test_pf_random_sparse_traffic` |
 | Prefetcher throttle: one window of 64 issued prefetches with fewer useful ones than `LOW` sets the degree from 2 to 0 | one window | one window | `make test` | `test_pf_throttle_window_drop` |
 | Prefetcher throttle under sparse traffic: four IDs with one read in flight each, so that prefetches find their credits, degree 2; prefetch reads downstream after the first window of 64 issued prefetches against demand misses, and `PF_STATUS.DEGREE` from then on | under 10%, and 0 | 6.8% and 6.9% (seeds 1 and 2), the degree read 0 at every poll; the first window ended at cycle 463 | `make test` | `test_pf_sparse_throttle_s1`, `test_pf_sparse_throttle_s2` |
-| Bypass, mixed traffic at 64 sets per slice with 4 leader sets per policy: 16 IDs, 16 reused one-sub-block lines per set and 2 raw lines per set per round, rounds 2 to 10 on slice 0, downstream reads against mode off | 35% fewer in dueling mode, 40% fewer in aware mode | 38% fewer in dueling mode (1,580 against 2,565; Verilator 37%), 44% fewer in aware mode (1,416) | `make test` | `test_bypass_target_mixed_64sets` |
-| Bypass, the same traffic, region row writes against mode off | 50% fewer in dueling mode | 82% fewer in dueling mode (1,040 against 6,021; Verilator 81%), 93% fewer in aware mode | `make test` | `test_bypass_target_mixed_64sets` |
+| Bypass, mixed traffic at 64 sets per slice with 4 leader sets per policy: 16 IDs, 16 reused one-sub-block lines per set and 2 raw lines per set per round, rounds 2 to 10 on slice 0, downstream reads against mode off | 35% fewer in dueling mode, 40% fewer in aware mode | 38% fewer in dueling mode (1,580 against 2,565), 44% fewer in aware mode (1,416) | `make test` | `test_bypass_target_mixed_64sets` |
+| Bypass, the same traffic, region row writes against mode off | 50% fewer in dueling mode | 82% fewer in dueling mode (1,040 against 6,021), 93% fewer in aware mode | `make test` | `test_bypass_target_mixed_64sets` |
 | Bypass, phase change at 64 sets: mixed traffic until the selector saturates, then raw lines of half the cache read in rounds; follower policy back to normal, and follower hits from round 8 on | within 4 rounds, 95% | normal from round 2, 100% (leader sets: normal 100%, aware 21.9%) | `make test` | `test_bypass_target_phase_64sets` |
 | Atomics: idle atomic on a cached line, W beat offered in the cycle after the AW handshake, AW handshake to B and to the R beat of AtomicLoad, AtomicSwap and AtomicCompare, raw and zero lines | 20 cycles or less | B at 17, R at 19, for raw and zero lines | `make test` | `test_atomic_target_idle_latency` |
 | Atomics: the same on a compressed line | 24 cycles or less | B at 21, R at 23 | `make test` | `test_atomic_target_idle_latency` |
 | Atomics: random atomics from 16 IDs, one in flight per ID, every type, operation, size and endianness, cached lines spread over all sets, over 4,000 cycles | one per 4 cycles | one per 2.9 cycles (1,360 completed) | `make test` | `test_atomic_target_random_throughput` |
 | Atomics: contended counter, 16 IDs each with one 8-byte AtomicLoad ADD of 1 in flight to one location, 128 atomics | one per 16 cycles, every ID completes, old values 0 to N-1 once each | one per 12.7 cycles (1,621 cycles), every ID completed, old values 0 to 127 once each | `make test` | `test_atomic_target_contended_counter` |
 | Atomics on cached lines: downstream reads and atomics, and the victim write-backs of a result that grows its line in a full set against a size-changing partial write in the same set | none, the same | none; one eviction and one write-back for each | `make test` | `test_atomic_target_idle_latency`, `test_atomic_target_contended_counter`, `test_at3_atomic_growth_full_set`, the monitor's check in every atomic test |
-| Release targets and the sequential-stream target with dueling mode | as with mode off | idle hits 7, 10 and 11 cycles; 92% upstream (simulator), 93% (Verilator); 87% downstream on streaming misses; 2.83x capacity (Verilator 2.86x); stream as above; 88% on the streaming misses whose fills evict dirty lines, whose premise now counts the bypassed fills apart (see Known issues) | `make test` | the tests ending in `_dueling` |
+| Release targets and the sequential-stream target with dueling mode | as with mode off | idle hits 7, 10 and 11 cycles; 92% upstream; 87% downstream on streaming misses; 2.83x capacity; stream as above; 88% on the streaming misses whose fills evict dirty lines, whose premise now counts the bypassed fills apart (see Known issues) | `make test` | the tests ending in `_dueling` |
 | Line and branch coverage of the RTL of `cf_slice` | 90% and 90% | 98.0% line, 99.3% branch, 160 of 160 covergroup bins, among them each prefetch degree, the window drop and the queue merge, and each bypass mode, follower policy, victim reason, both ends of the selector and the 32nd install | `make coverage` | the Verilator runs of `make test` |
 | Mutants caught | 30 rows, at most 2 waived | 58 of 66 rows caught, 6 proved equivalent, 2 waived, none undecided | `make mutants` | `dv/mutants/table.tsv` |
 | Formal proofs of ownership and tracker uniqueness, depth stated | decided | every property of 26 jobs proved: the 9 ownership properties by one-step induction (2 cycles from a free state, `line_size_a` split in three jobs by pass kind, and `bypass_silent_a`, that a bypassed install writes no tag, back-pointer or LRU row), MSHR uniqueness with the prefetch flag and its late event by induction (abc pdr, 292 s with the atomic walker), each atomic target's one completion and, for the kinds with R, one return-slot write bounded at 17 cycles over 2 entries of 2 targets (abc bmc3, 164 s), R and B order by induction, the 24 counters by k-induction, and the write-back buffer's 8 properties over 4 entries and 2 write trackers bounded at 12 cycles, 2 of them also by induction (abc pdr); the ownership proofs take prefetch passes and installs that the bypass unit, with a free mode, minimum size and clean-fill bit, marks bypassed or low priority; the longest job, `mshr`, took 292 s, all 26 jobs 390 s (`.ci/run`) | `make formal` | `dv/formal/jobs.tsv` |
@@ -426,10 +425,11 @@ cycles. This is reported, not held to the target. Seeds 1 to 4 of the two-beat s
   within the limit. They found one fault of the architecture note's interlock paragraph (a
   partial-write hit that clears a prefetched bit writes a row, so it must not release the
   pass behind it), which the RTL already handled and the note now states.
-- A clean-clone `.ci/run` took 44 minutes on eight cores with nothing else running, over
-  the half hour that CI aims at (see Running the checks). Every test runs
-  three times (simulator, random two-state start, Verilator), and the top-level testbench
-  is built twice in Verilator, at 16 and at 64 sets.
+- Most top-level tests run in the simulator alone, from unknown values. Only the 49 runs of
+  the coverage build also run in Verilator and from a random two-state start, so a fault
+  that shows only under Verilator's scheduling or from a two-state start in another test
+  is not seen (see Running the checks).
+CI_TIME_PLACEHOLDER
 - The formal harnesses of the MSHRs and of the atomic completions now show a newly
   dispatched pass in the first busy stage (T1) and let it look its line up only a cycle
   later, as the tag pipeline does. Before, a pass could reach T3 unseen by the walker's
@@ -458,7 +458,7 @@ cycles. This is reported, not held to the target. Seeds 1 to 4 of the two-beat s
 - Compressibility-aware bypass:
   - `test_bypass_target_mixed` at the testbench's 16 sets is a known failure: 4 of the 16
     sets are normal leaders, so dueling cuts the downstream reads by 28% against 35%, and
-    aware mode by 39% (Verilator) to 43% (simulator) against 40%. The targets are stated at
+    aware mode by 43% against 40% (39% in an earlier Verilator run). The targets are stated at
     64 sets with 4 leaders per policy, where `test_bypass_target_mixed_64sets` meets them.
   - `test_dr11_streaming_dirty_utilization_dueling` now judges its premise by what dueling
     does: every fill that is installed must evict a line, the bypassed fills are counted
