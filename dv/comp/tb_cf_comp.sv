@@ -44,6 +44,7 @@ module tb_cf_comp;
     CheckEntry,
     CheckBusyMissing,
     CheckBusyStale,
+    CheckBusyDirtyCopy,
     CheckDecompData,
     CheckDecompMalformed,
     CheckDecompOrder,
@@ -153,6 +154,7 @@ module tb_cf_comp;
   logic [EntryWidth-1:0] release_entry;
   logic [Entries-1:0] busy_valid;
   logic [Entries-1:0][LineAddrWidth-1:0] busy_laddr;
+  logic [Entries-1:0] busy_dirty_copy;
 
   logic dec_in_valid;
   logic dec_in_ready;
@@ -193,7 +195,8 @@ module tb_cf_comp;
       .release_valid_i(release_valid),
       .release_entry_i(release_entry),
       .busy_valid_o(busy_valid),
-      .busy_laddr_o(busy_laddr)
+      .busy_laddr_o(busy_laddr),
+      .busy_dirty_copy_o(busy_dirty_copy)
   );
 
   cf_decomp #(
@@ -240,6 +243,8 @@ module tb_cf_comp;
   decomp_item_t decomp_pending[$];
   decomp_expect_t decomp_expect[2][$];  // first halves, then whole lines
   int unsigned busy_expect[laddr_t];
+  bit dirty_copy_of[laddr_t];
+  int unsigned dirty_copy_cycles;
   bit entry_held[Entries];
 
   // COUNTERS
@@ -664,6 +669,7 @@ module tb_cf_comp;
     // Taken from the line number, so that the random draws stay as they were.
     item.data.clean_fill = !item.data.dirty && !item.data.ack && !poison &&
         (item.data.prefetch || item.id % 3 == 0);
+    item.data.dirty_copy = item.data.dirty && item.id % 4 == 1;
     item.length = encoded.length;
     if (poison) begin
       item.size   = size_t'(RawSize);
@@ -697,6 +703,7 @@ module tb_cf_comp;
       same_cycle_accepts++;
     end
     order_queue.push_back(accepted);
+    dirty_copy_of[item.data.laddr] = item.data.dirty_copy;
     if (busy_expect.exists(item.data.laddr)) begin
       busy_expect[item.data.laddr]++;
     end else begin
@@ -1003,6 +1010,18 @@ module tb_cf_comp;
           fail(CheckBusyStale, $sformatf(
                "busy entry %0d shows laddr %h, which is not held", i, busy_laddr[i]));
         end
+      end
+      // An entry made from a dirty cached copy shows it while busy, and a free entry never.
+      for (int unsigned i = 0; i < Entries; i++) begin
+        bit expected;
+        expected = busy_valid[i] && dirty_copy_of.exists(busy_laddr[i]) &&
+            dirty_copy_of[busy_laddr[i]];
+        if (busy_dirty_copy[i] !== expected) begin
+          fail(CheckBusyDirtyCopy, $sformatf(
+               "entry %0d of laddr %h shows dirty copy %b, expected %b", i, busy_laddr[i],
+               busy_dirty_copy[i], expected));
+        end
+        dirty_copy_cycles += int'(expected);
       end
     end
   end
@@ -1707,6 +1726,7 @@ module tb_cf_comp;
   task automatic check_coverage();
     int unsigned boundaries[9];
     boundaries = '{124, 128, 132, 252, 256, 260, 380, 384, 388};
+    if (dirty_copy_cycles == 0) fail(CheckCoverage, "no busy entry made from a dirty copy");
     for (int unsigned s = 0; s <= RawSize; s++) begin
       if (size_count[s] == 0) fail(CheckCoverage, $sformatf("no line of size %0d", s));
     end

@@ -17,6 +17,7 @@ module tb_cf_ingress;
   localparam int unsigned UpIdWidth = Cfg.UpIdWidth;
   localparam int unsigned AddrWidth = Cfg.AddrWidth;
   localparam int unsigned LineAddrWidth = line_addr_width(Cfg);
+  localparam int unsigned SetWidth = set_width(Cfg);
   localparam int unsigned WslotWidth = index_width(Cfg.WriteSlots);
   localparam int unsigned CompEntries = Cfg.CompEntries;
   localparam int unsigned ForeignMshrs = 2;
@@ -35,6 +36,7 @@ module tb_cf_ingress;
   localparam int unsigned MessageLimit = 10;
   localparam int unsigned DefaultOps = 4000;
   localparam int unsigned QueueEntries = 16;  // request queue of the unit
+  localparam int unsigned WalkHoldCycles = 300;
   localparam realtime ClockPeriod = 3.125ns;
 
   typedef logic [AddrWidth-1:0] addr_t;
@@ -75,6 +77,7 @@ module tb_cf_ingress;
     CheckAtomicFields,
     CheckAtomicData,
     CheckAtomicCase,
+    CheckWalkHold,
     CheckCount
   } check_e;
 
@@ -319,6 +322,8 @@ module tb_cf_ingress;
   logic atomic_done_valid;
   atomic_done_t atomic_done;
   cf_events_t events;
+  logic hold_valid;
+  logic [WalkHoldSets-1:0][SetWidth-1:0] hold_sets;
 
   cf_ingress #(
       .Cfg        (Cfg),
@@ -407,8 +412,8 @@ module tb_cf_ingress;
       .maint_req_valid_i    (maint_valid),
       .maint_req_ready_o    (maint_ready),
       .maint_req_i          (maint_req),
-      .hold_valid_i         (1'b0),
-      .hold_sets_i          ('0),
+      .hold_valid_i         (hold_valid),
+      .hold_sets_i          (hold_sets),
       .pf_valid_i           (pf_valid),
       .pf_ready_o           (pf_ready),
       .pf_i                 (pf_req),
@@ -530,6 +535,8 @@ module tb_cf_ingress;
   int next_entry_id;
   int wdb_expect_seq;
   bit wdb_expect;
+  logic prev_hold_valid;
+  logic [WalkHoldSets-1:0][SetWidth-1:0] prev_hold_sets;
 
   // COUNTERS
   int unsigned error_count[CheckCount];
@@ -575,6 +582,7 @@ module tb_cf_ingress;
   int unsigned atomic_ar_pairs_same_id;
   int unsigned aw_held_on_return;  // cycles AW waited for a return slot alone
   int unsigned ar_held_on_return;  // cycles AR waited with one return slot free
+  int unsigned walk_hold_others;  // write offers of other sets while a window was valid
 
   // REPORTING
   function automatic void fail(check_e kind, string text);
@@ -1063,6 +1071,32 @@ module tb_cf_ingress;
     if (maint && mshr[2]) begin
       fail(CheckHold, $sformatf("%s of line %h while the line has an MSHR entry", what, laddr));
     end
+  endfunction
+
+  // WALK HOLD RULE
+  // A write through an MSHR entry goes to the tag pipeline as TpWrite, and the offer
+  // register is picked a cycle ahead, so an offer is compared with the window of the cycle
+  // before it.
+  function automatic bit in_window(logic valid, logic [WalkHoldSets-1:0][SetWidth-1:0] sets,
+                                   laddr_t laddr);
+    if (!valid) return 1'b0;
+    for (int i = 0; i < WalkHoldSets; i++) begin
+      if (sets[i] == laddr[LineIndexWidth+:SetWidth]) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic void check_walk_hold();
+    if (tp_req_valid && tp_req.kind == TpWrite && prev_hold_valid) begin
+      if (in_window(prev_hold_valid, prev_hold_sets, tp_req.laddr)) begin
+        fail(CheckWalkHold, $sformatf("write to line %h offered while set %0d is held",
+                                      tp_req.laddr, tp_req.laddr[LineIndexWidth+:SetWidth]));
+      end else begin
+        walk_hold_others++;
+      end
+    end
+    prev_hold_valid = hold_valid;
+    prev_hold_sets  = hold_sets;
   endfunction
 
   function automatic void take_credit(string what);
@@ -2296,6 +2330,8 @@ module tb_cf_ingress;
     prev_rvalid = 1'b0;
     prev_bvalid = 1'b0;
     prev_comp_valid = 1'b0;
+    prev_hold_valid = 1'b0;
+    prev_hold_sets = '0;
   endfunction
 
   task automatic drive_idle();
@@ -2395,6 +2431,7 @@ module tb_cf_ingress;
     if (bvalid && bready) on_b();
     if (tp_req_valid && tp_req_ready) on_tp_dispatch();
     if (comp_valid && comp_ready) on_comp_dispatch();
+    check_walk_hold();
     if (undispatched.size() > 0) held_cycles++;
     count_holds();
 
@@ -3237,6 +3274,140 @@ module tb_cf_ingress;
     run_prefetch_returns();
   endtask
 
+  // WALK HOLD CASES
+  function automatic laddr_t line_in_set(int unsigned set);
+    laddr_t laddr;
+    laddr = fresh_line();
+    laddr[LineIndexWidth+:SetWidth] = SetWidth'(set);
+    return laddr;
+  endfunction
+
+  task automatic set_window(bit valid, int unsigned first);
+    @(negedge clk);
+    hold_valid = valid;
+    for (int i = 0; i < WalkHoldSets; i++) hold_sets[i] = SetWidth'(first + i);
+  endtask
+
+  task automatic wait_accepted();
+    do @(negedge clk);
+    while (ar_todo.size() != 0 || aw_todo.size() != 0 || w_todo.size() != 0 || arvalid ||
+           awvalid || wvalid);
+  endtask
+
+  function automatic void expect_dispatch(int seq, bit dispatched, string what);
+    if (seq < 0) begin
+      fail(CheckWalkHold, $sformatf("%s: request never accepted", what));
+    end else if (ops[seq].dispatched != dispatched) begin
+      fail(CheckWalkHold, $sformatf("%s: seq %0d to line %h %s", what, seq, ops[seq].laddr,
+                                    dispatched ? "not dispatched" : "dispatched"));
+    end
+  endfunction
+
+  // The three sets of the window hold a partial write, an atomic and a full write that joins
+  // an MSHR entry. A full write to the compressor, reads of the held sets and writes of other
+  // sets are dispatched while the window stays.
+  task automatic run_walk_hold_sets();
+    int unsigned first;
+    int unsigned offsets[8] = '{0, 1, 2, 0, 1, 2, 3, 5};  // set of each line from the first
+    laddr_t lines[8];
+    int held[$];
+    int free[$];
+    foreign_t item;
+    axi_req_t req;
+    longint unsigned release_cycle;
+    default_knobs();
+    set_traffic_knobs(100, 80);
+    first = rand_below(1 << SetWidth);
+    foreach (lines[i]) lines[i] = line_in_set(first + offsets[i]);
+    item.kind = ForeignMshr;
+    item.laddr = lines[2];
+    item.closing = 1'b0;
+    item.full = 1'b0;
+    item.end_cycle = cycle + 2 * WalkHoldCycles;
+    foreign_q.push_back(item);
+    set_window(1'b1, first);
+    repeat (2) @(negedge clk);
+
+    push_write(legal_req(lines[0], 0));
+    push_write(legal_atomic_req(lines[1]));
+    req = legal_req(lines[2], 1);
+    req.burst = BurstIncr;
+    req.addr[5] = 1'b0;
+    req.strobe_mode = 0;
+    push_write(req);
+    req = legal_req(lines[3], 1);
+    req.burst = BurstIncr;
+    req.addr[5] = 1'b0;
+    req.strobe_mode = 0;
+    push_write(req);
+    push_read(legal_req(lines[4], 1));
+    push_read(legal_req(lines[5], 0));
+    push_write(legal_req(lines[6], 0));
+    push_write(legal_req(lines[7], 1));
+    wait_accepted();
+    held = {last_op(OpWrite, lines[0]), last_op(OpWrite, lines[1]), last_op(OpWrite, lines[2])};
+    free = {last_op(OpWrite, lines[3]), last_op(OpRead, lines[4]), last_op(OpRead, lines[5]),
+            last_op(OpWrite, lines[6]), last_op(OpWrite, lines[7])};
+    repeat (WalkHoldCycles) @(negedge clk);
+
+    foreach (held[i]) expect_dispatch(held[i], 1'b0, "held write");
+    foreach (free[i]) expect_dispatch(free[i], 1'b1, "request beside the window");
+    if (free[0] >= 0 && !ops[free[0]].via_comp) begin
+      fail(CheckWalkHold, "full write of a held set with no MSHR entry not sent to cf_comp");
+    end
+    release_cycle = cycle;
+    set_window(1'b0, 0);
+    wait_idle("walk hold, three sets");
+    foreach (held[i]) begin
+      if (held[i] >= 0 && ops[held[i]].dispatch_cycle <= release_cycle) begin
+        fail(CheckWalkHold, $sformatf(
+             "held write seq %0d dispatched at cycle %0d, before the release at %0d",
+             held[i], ops[held[i]].dispatch_cycle, release_cycle));
+      end
+    end
+  endtask
+
+  // A write already in the offer register when its set enters the window leaves it in the
+  // next cycle and waits for the release.
+  task automatic run_walk_hold_offer();
+    laddr_t laddr;
+    int seq;
+    bit offered;
+    default_knobs();
+    set_traffic_knobs(100, 80);
+    tp_ready_percent = 0;
+    repeat (2) @(negedge clk);
+    laddr = line_in_set(rand_below(1 << SetWidth));
+    push_write(legal_req(laddr, 0));
+    offered = 1'b0;
+    for (int i = 0; i < 200 && !offered; i++) begin
+      @(negedge clk);
+      offered = tp_req_valid && tp_req.kind == TpWrite && tp_req.laddr == laddr;
+    end
+    if (!offered) fail(CheckWalkHold, $sformatf("write to line %h never offered", laddr));
+    seq = last_op(OpWrite, laddr);
+
+    set_window(1'b1, laddr[LineIndexWidth+:SetWidth] - 1);
+    @(negedge clk);
+    if (tp_req_valid && tp_req.laddr == laddr) begin
+      fail(CheckWalkHold, $sformatf("offer of line %h stays after its set is held", laddr));
+    end
+    tp_ready_percent = 100;
+    repeat (100) @(negedge clk);
+    expect_dispatch(seq, 1'b0, "offer caught by the window");
+    set_window(1'b0, 0);
+    wait_idle("walk hold, offer withdrawn");
+  endtask
+
+  task automatic run_walk_hold();
+    walk_hold_others = 0;
+    run_walk_hold_sets();
+    run_walk_hold_offer();
+    if (walk_hold_others == 0) begin
+      fail(CheckWalkHold, "no write of another set offered while a window was valid");
+    end
+  endtask
+
   function automatic void print_summary();
     $display(
         "tb_cf_ingress: %0d reads, %0d writes (%0d to cf_comp, %0d full merges, %0d merges read), %0d illegal, %0d maintenance checked",
@@ -3261,6 +3432,8 @@ module tb_cf_ingress;
     $display(
         "tb_cf_ingress: %0d cycles of AW held for a return slot alone, %0d of AR held with one return slot free",
         aw_held_on_return, ar_held_on_return);
+    $display("tb_cf_ingress: %0d write offers of other sets while a walk window was valid",
+             walk_hold_others);
     $display(
         "tb_cf_ingress: %0d prefetches dispatched (%0d dropped at T3, %0d allocated), refused beside AR %0d, maintenance %0d, at 7 entries %0d, 4 queued %0d, 8 credits %0d",
         pf_checked, pf_dropped, pf_allocated, pf_refused_ar, pf_refused_maint, pf_refused_entries,
@@ -3301,6 +3474,8 @@ module tb_cf_ingress;
     rst_n = 1'b0;
     init_done = 1'b0;
     next_entry_id = 0;
+    hold_valid = 1'b0;
+    hold_sets = '0;
 
     run_first_access();
     run_legality();
@@ -3328,6 +3503,7 @@ module tb_cf_ingress;
     fill_delay_max   = 120;
     run_random(count / 4, 64, "random with prefetches, slow units");
     run_atomics(count / 2);
+    run_walk_hold();
 
     print_summary();
     $finish;

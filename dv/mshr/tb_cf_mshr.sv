@@ -79,6 +79,7 @@ module tb_cf_mshr;
   logic wb_part_valid;
   wb_part_t wb_part;
   logic [Entries-1:0] busy;
+  logic [Entries-1:0] dirty_copy;
   logic err_valid;
   err_log_t err;
   cf_events_t events;
@@ -149,6 +150,7 @@ module tb_cf_mshr;
       .wb_part_ready_i      (1'b1),
       .wb_part_o            (wb_part),
       .busy_o               (busy),
+      .dirty_copy_o         (dirty_copy),
       .err_valid_o          (err_valid),
       .err_o                (err),
       .events_o             (events)
@@ -275,6 +277,44 @@ module tb_cf_mshr;
       end
       if (req_valid) begin
         unjoined[req.idx] = req.alloc && req.prefetch;
+      end
+    end
+  end
+
+  // DIRTY COPY REFERENCE
+  // An entry allocated with the cache as its source and a dirty copy shows the flag until it
+  // is freed, and its hand-off to the compressor carries it.
+  logic [Entries-1:0] copy_expected;
+  bit copy_of_line[laddr_t];
+  int unsigned copy_cycles;
+  int unsigned copy_handoffs;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      copy_expected = '0;
+      copy_of_line.delete();
+    end else begin
+      for (int unsigned entry = 0; entry < Entries; entry++) begin
+        if (dirty_copy[entry] !== (busy[entry] && copy_expected[entry])) begin
+          errors++;
+          $error("entry %0d shows dirty copy %b, expected %b", entry, dirty_copy[entry],
+                 busy[entry] && copy_expected[entry]);
+        end
+      end
+      if (dirty_copy != '0) copy_cycles++;
+      if (comp_valid && comp_ready) begin
+        bit expected;
+        expected = copy_of_line.exists(comp.laddr) && copy_of_line[comp.laddr];
+        if (comp.dirty_copy !== expected) begin
+          errors++;
+          $error("hand-off of %h with dirty copy %b, expected %b", comp.laddr, comp.dirty_copy,
+                 expected);
+        end
+        copy_handoffs += int'(expected);
+      end
+      if (req_valid && req.alloc) begin
+        copy_expected[req.idx] = req.src == SrcCache && req.dirty;
+        copy_of_line[req.laddr] = req.src == SrcCache && req.dirty;
       end
     end
   end
@@ -1695,6 +1735,10 @@ module tb_cf_mshr;
     case_atomic_stream(1'b1, 12);
     case_atomic_stream(1'b0, 12, 1'b1);
     case_atomic_random(12);
+
+    check(copy_cycles != 0 && copy_handoffs != 0, $sformatf(
+          "dirty copies shown in %0d cycles and handed off %0d times", copy_cycles,
+          copy_handoffs));
 
     if (errors == 0) begin
       $display("TEST PASSED");

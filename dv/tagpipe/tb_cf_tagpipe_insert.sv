@@ -61,7 +61,10 @@ module tb_cf_tagpipe_insert;
   pf_trigger_t pf_trigger;
   logic pf_credit_return;
   logic dcmd_valid;
+  logic dcmd_ready;
   dcmd_t dcmd;
+  logic [DcmdCountWidth-1:0] dcmd_count;
+  logic dcmd_pop;
   logic [Partitions-1:0][QuotaWidth-1:0] occupancy;
   cf_events_t events;
   bypass_mode_e mode;
@@ -135,10 +138,10 @@ module tb_cf_tagpipe_insert;
       .pf_trigger_o           (pf_trigger),
       .pf_credit_return_o     (pf_credit_return),
       .dcmd_valid_o           (dcmd_valid),
-      .dcmd_ready_i           (1'b1),
+      .dcmd_ready_i           (dcmd_ready),
       .dcmd_o                 (dcmd),
-      .dcmd_count_o           (),
-      .dcmd_pop_o             (),
+      .dcmd_count_o           (dcmd_count),
+      .dcmd_pop_o             (dcmd_pop),
       .region_alloc_i         ('1),
       .quota_i                ('1),
       .occupancy_o            (occupancy),
@@ -248,6 +251,50 @@ module tb_cf_tagpipe_insert;
   // CHECKS
   int unsigned errors;
   int unsigned checks;
+
+  // DATA COMMAND QUEUE REFERENCE
+  // An entry holds a pass with its victim reads and its own command, and leaves with the
+  // last of them. A pass with no victim read that finds the queue empty goes straight to the
+  // data path and never takes an entry.
+  int unsigned queued[$];  // commands left in each entry, oldest first
+  int unsigned queue_peak;
+  int unsigned long_entries;  // entries that left after more than one command
+  int unsigned queue_errors;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      queued.delete();
+    end else begin
+      bit taken;
+      bit direct;
+      bit popped;
+      int unsigned commands;
+      taken  = dcmd_valid && dcmd_ready;
+      direct = queued.size() == 0 && u_dut.cmd_push && u_dut.cmd.reads == '0;
+      commands = $countones(u_dut.cmd.reads) + int'(u_dut.cmd.final_valid);
+      if (dcmd_count !== DcmdCountWidth'(queued.size())) begin
+        queue_errors++;
+        $display("ERROR data command queue count %0d, expected %0d", dcmd_count, queued.size());
+      end
+      popped = 1'b0;
+      if (taken && queued.size() != 0) begin
+        queued[0]--;
+        if (queued[0] == 0) begin
+          popped = 1'b1;
+          void'(queued.pop_front());
+        end
+      end
+      if (dcmd_pop !== popped) begin
+        queue_errors++;
+        $display("ERROR data command queue pop %b, expected %b", dcmd_pop, popped);
+      end
+      if (u_dut.cmd_push && !(direct && taken)) begin
+        queued.push_back(commands);
+        if (commands > 1) long_entries++;
+      end
+      if (queued.size() > queue_peak) queue_peak = queued.size();
+    end
+  end
 
   task automatic expect_value(string what, int seen, int expected);
     checks++;
@@ -362,6 +409,8 @@ module tb_cf_tagpipe_insert;
     errors = 0;
     checks = 0;
     mode = BypassOff;
+    dcmd_ready = 1'b1;
+    queue_errors = 0;
     repeat (3) @(posedge clk);
     rst_n = 1'b1;
     wait (init_done);
@@ -445,6 +494,27 @@ module tb_cf_tagpipe_insert;
     put(line_of(40, 7, 0), size_t'(RawSize), 1'b1);
     expect_counts("dueling follower", 0, 0, 1);
     expect_value("dueling follower: LRU writes", lru_writes, 1);
+
+    // Data command queue: with the data path stalled, two read hits and an install that
+    // evicts a dirty line fill three entries, and each leaves with its last command
+    for (int unsigned way = 0; way < SuperTags; way++) begin
+      present(line_of(80 + way, 9, 0), 2, 1'b0, 1'b0, 1'b1);
+      repeat (SettleCycles) @(posedge clk);
+    end
+    queue_peak = 0;
+    long_entries = 0;
+    @(negedge clk);
+    dcmd_ready = 1'b0;
+    send(TpRead, line_of(80, 9, 0));
+    send(TpRead, line_of(81, 9, 0));
+    put(line_of(120, 9, 0), size_t'(RawSize), 1'b0);
+    expect_value("stalled queue: entries", queue_peak, 3);
+    expect_value("stalled queue: entries with victim reads", long_entries, 1);
+    @(negedge clk);
+    dcmd_ready = 1'b1;
+    repeat (SettleCycles) @(posedge clk);
+    expect_value("drained queue: entries", queued.size(), 0);
+    expect_value("queue count and pop mismatches", queue_errors, 0);
 
     if (errors == 0) begin
       $display("TEST PASSED tagpipe insertion: %0d checks", checks);
