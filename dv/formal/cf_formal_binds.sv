@@ -121,3 +121,26 @@ bind cf_mshr cf_sva_atomic #(
     .done_wslot_i     (atomic_done_o.wslot)
 );
 
+
+bind cf_slice cf_sva_walk #(
+    .Mshrs        (Cfg.Mshrs),
+    .CompEntries  (Cfg.CompEntries),
+    .Passes       (cf_pkg::TpPasses),
+    .Regions      (cf_pkg::Regions),
+    .LineAddrWidth(LineAddrWidth),
+    .SetWidth     (SetWidth)
+) u_sva_walk (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_n),
+    .pass_fire_i      (maint_op_valid && maint_op_ready),
+    .pass_kind_i      (maint_op.kind),
+    .pass_set_i       (maint_op.set),
+    .tp_write_valid_i (tp_write_valid),
+    .tp_write_set_i   (tp_write_set),
+    .mshr_dirty_copy_i(mshr_dirty_copy),
+    .mshr_laddr_i     (mshr_lines_laddr),
+    .comp_dirty_copy_i(comp_dirty_copy),
+    .comp_laddr_i     (comp_busy_laddr),
+    .pd_req_i         (pd_req_o),
+    .ram_en_i         (u_data.ram_en)
+);

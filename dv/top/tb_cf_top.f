@@ -18,5 +18,6 @@ ${CF_ROOT}/dv/formal/cf_sva_wbuf.sv
 ${CF_ROOT}/dv/formal/cf_sva_order.sv
 ${CF_ROOT}/dv/formal/cf_sva_counters.sv
 ${CF_ROOT}/dv/formal/cf_sva_atomic.sv
+${CF_ROOT}/dv/formal/cf_sva_walk.sv
 ${CF_ROOT}/dv/formal/cf_formal_binds.sv
 ${CF_ROOT}/dv/top/tb_cf_top.sv
