@@ -162,7 +162,7 @@ failed and 6 known failures (the two tests listed with reasons, in each of the t
 64 sets) run one after the other, because side by side, in a run beside other jobs, they
 exhausted the memory. Runs take a lower priority than builds, and a build has an hour.
 
-The mutant table holds 66 rows across the units: 28 from the earlier draws, 8 drawn over
+The mutant table holds 78 rows across the units: 28 from the earlier draws, 8 drawn over
 the write-back buffer with its write trackers, the T3 leave sequencer and maintenance, 4
 drawn over `cf_prefetch` (rows 45 to 48, against its unit testbench), 8 drawn over the
 prefetcher's lines of the ingress queue, the T3 decision, the MSHRs and the registers (rows
@@ -170,8 +170,22 @@ prefetcher's lines of the ingress queue, the T3 decision, the MSHRs and the regi
 lines that the bypass added or changed (rows 57 to 65), and 11 over the lines that the
 atomics added or changed since version 1.2 (rows 66 to 76: 4 in the ingress, 5 in the MSHRs
 and 2 in the tag pipeline, whose new lines include its timing changes; `cf_csr` offered no
-line that the script takes). `make mutants` kills 58 of them, proves rows 42, 47, 55, 59, 63
-and 76 equivalent, and waives 2 with their reasons in `dv/mutants/waivers.tsv`. Rows 5, 9, 10, 20, 22, 23, 26, 28, 29 and 31
+line that the script takes), and 12 over the lines of the invalidate window and the counted
+power-down settle (rows 77 to 88). Rows 77 to 84 were drawn with `--since` the RTL before
+that change, 4 over `cf_maint`, 2 over the ingress queue and 1 each over `cf_mshr` and
+`cf_comp`. The script takes no line of the write sets of `cf_tagpipe_flow`, the count and
+pop of the data command queue or the dirty-copy flag of the MSHR hand-off, because none
+holds an operator, so rows 85 to 88 were written by hand as a dropped shift and three
+outputs tied to zero. Before that change `make mutants` killed 58 of rows 1 to 76, proved
+rows 42, 47, 55, 59, 63 and 76 equivalent, and waived 2 with their reasons in
+`dv/mutants/waivers.tsv`. The change moved 23 of those rows to new line numbers, and they have
+not been run again since. Of rows 77 to 88, run alone through `dv/mutants/run.sh`, 11 are
+killed and row 79 survives. Row 79 lets
+the power-down settle wait one cycle instead of three once its count is out. The last
+command counted then still reaches the region RAMs, including a scrub write, before
+`pd_req_o` rises, so no check of the specified order fails, while `pd_req_o` rises two
+cycles earlier. The row is not equivalent, and it has no waiver, because both waivers are
+in use. Rows 5, 9, 10, 20, 22, 23, 26, 28, 29 and 31
 left the table when the lines they named were removed from the RTL, rows 26 and 28 with the
 write trackers, row 5 with the per-slot retire of the return buffer, and rows 9 and 10 with
 the order list's double link and the MSHR's plain-write count of the atomics. A row that survives its test but cannot
