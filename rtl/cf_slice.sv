@@ -224,7 +224,7 @@ module cf_slice
   logic [TpPasses-1:0] tp_write_valid;  // write passes in T1 to T3
   logic [TpPasses-1:0][SetWidth-1:0] tp_write_set;
   logic walk_hold_valid;  // ingress holds writes through an MSHR entry
-  logic [WalkHoldSets-1:0][SetWidth-1:0] walk_hold_sets;  // to lines of these sets
+  logic [SetWidth-1:0] walk_hold_base;  // to lines of the sets from this on
   logic ecc_inv_valid;
   logic scrub_done;
   logic ecc_inv_ready;
@@ -233,6 +233,7 @@ module cf_slice
   region_mask_t region_off;
   logic [Cfg.Mshrs-1:0] mshr_busy;
   logic [Cfg.Mshrs-1:0] mshr_dirty_copy;  // line read from a dirty cached copy
+  logic [Cfg.Mshrs-1:0][SetWidth-1:0] mshr_dirty_copy_set;
   logic wbuf_drain;
   logic [Cfg.WbufEntries-1:0] wbuf_busy;
   logic [Cfg.WbufEntries-1:0][LineAddrWidth-1:0] wbuf_busy_laddr;
@@ -427,7 +428,7 @@ module cf_slice
       .maint_req_ready_o    (maint_req_ready),
       .maint_req_i          (maint_req),
       .hold_valid_i         (walk_hold_valid),
-      .hold_sets_i          (walk_hold_sets),
+      .hold_base_i          (walk_hold_base),
       .pf_valid_i           (pf_req_valid),
       .pf_ready_o           (pf_req_ready),
       .pf_i                 (pf_req),
@@ -696,6 +697,7 @@ module cf_slice
       .wb_part_o            (wb_part),
       .busy_o               (mshr_busy),
       .dirty_copy_o         (mshr_dirty_copy),
+      .dirty_copy_set_o     (mshr_dirty_copy_set),
       .err_valid_o          (err_valid[1]),
       .err_o                (err_log[1]),
       .events_o             (events[3])
@@ -824,13 +826,9 @@ module cf_slice
   );
 
   // MAINTENANCE, SCRUB AND POWER
-  logic [Cfg.Mshrs-1:0][SetWidth-1:0] mshr_lines_set;
   logic [Cfg.CompEntries-1:0][SetWidth-1:0] comp_busy_set;
 
   always_comb begin
-    for (int unsigned entry = 0; entry < Cfg.Mshrs; entry++) begin
-      mshr_lines_set[entry] = mshr_lines_laddr[entry][LineIndexWidth+:SetWidth];
-    end
     for (int unsigned entry = 0; entry < Cfg.CompEntries; entry++) begin
       comp_busy_set[entry] = comp_busy_laddr[entry][LineIndexWidth+:SetWidth];
     end
@@ -861,13 +859,13 @@ module cf_slice
       .tp_write_valid_i    (tp_write_valid),
       .tp_write_set_i      (tp_write_set),
       .hold_valid_o        (walk_hold_valid),
-      .hold_sets_o         (walk_hold_sets),
+      .hold_base_o         (walk_hold_base),
       .ecc_inv_valid_i     (ecc_inv_valid),
       .ecc_inv_ready_o     (ecc_inv_ready),
       .ecc_inv_i           (ecc_inv),
       .mshr_busy_i         (mshr_busy),
       .mshr_dirty_copy_i   (mshr_dirty_copy),
-      .mshr_set_i          (mshr_lines_set),
+      .mshr_set_i          (mshr_dirty_copy_set),
       .comp_busy_i         (comp_busy_valid),
       .comp_dirty_copy_i   (comp_dirty_copy),
       .comp_set_i          (comp_busy_set),

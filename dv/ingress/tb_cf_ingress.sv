@@ -37,6 +37,7 @@ module tb_cf_ingress;
   localparam int unsigned DefaultOps = 4000;
   localparam int unsigned QueueEntries = 16;  // request queue of the unit
   localparam int unsigned WalkHoldCycles = 300;
+  localparam int unsigned HoldSpan = Cfg.Sets / 2 < 16 ? Cfg.Sets / 2 : 16;  // sets in the window
   localparam realtime ClockPeriod = 3.125ns;
 
   typedef logic [AddrWidth-1:0] addr_t;
@@ -233,9 +234,14 @@ module tb_cf_ingress;
     longint unsigned end_cycle;
   } foreign_t;
 
+  typedef struct packed {
+    logic valid;
+    logic [SetWidth-1:0] base;
+  } window_t;
+
   // CLOCK AND RESET
   logic clk;
-  logic rst_n;
+  logic rst_n = 1'b1;  // falls at time 0, so the asynchronous reset sees an edge from any start
   logic init_done;
   longint unsigned cycle;
   longint unsigned last_progress;
@@ -323,7 +329,7 @@ module tb_cf_ingress;
   atomic_done_t atomic_done;
   cf_events_t events;
   logic hold_valid;
-  logic [WalkHoldSets-1:0][SetWidth-1:0] hold_sets;
+  logic [SetWidth-1:0] hold_base;
 
   cf_ingress #(
       .Cfg        (Cfg),
@@ -413,7 +419,7 @@ module tb_cf_ingress;
       .maint_req_ready_o    (maint_ready),
       .maint_req_i          (maint_req),
       .hold_valid_i         (hold_valid),
-      .hold_sets_i          (hold_sets),
+      .hold_base_i          (hold_base),
       .pf_valid_i           (pf_valid),
       .pf_ready_o           (pf_ready),
       .pf_i                 (pf_req),
@@ -535,8 +541,11 @@ module tb_cf_ingress;
   int next_entry_id;
   int wdb_expect_seq;
   bit wdb_expect;
-  logic prev_hold_valid;
-  logic [WalkHoldSets-1:0][SetWidth-1:0] prev_hold_sets;
+  window_t window_seen[2];  // hold inputs one and two cycles back
+  window_t hold_history[longint unsigned];  // by cycle, while the window moves
+  bit keep_history;
+  bit window_moving;  // static, so that the forked mover sees the change
+  bit window_stopped;
 
   // COUNTERS
   int unsigned error_count[CheckCount];
@@ -583,6 +592,8 @@ module tb_cf_ingress;
   int unsigned aw_held_on_return;  // cycles AW waited for a return slot alone
   int unsigned ar_held_on_return;  // cycles AR waited with one return slot free
   int unsigned walk_hold_others;  // write offers of other sets while a window was valid
+  int unsigned walk_hold_released;  // writes held by the window and let go by its moves
+  int unsigned walk_hold_moves;
 
   // REPORTING
   function automatic void fail(check_e kind, string text);
@@ -1074,29 +1085,28 @@ module tb_cf_ingress;
   endfunction
 
   // WALK HOLD RULE
-  // A write through an MSHR entry goes to the tag pipeline as TpWrite, and the offer
-  // register is picked a cycle ahead, so an offer is compared with the window of the cycle
-  // before it.
-  function automatic bit in_window(logic valid, logic [WalkHoldSets-1:0][SetWidth-1:0] sets,
-                                   laddr_t laddr);
-    if (!valid) return 1'b0;
-    for (int i = 0; i < WalkHoldSets; i++) begin
-      if (sets[i] == laddr[LineIndexWidth+:SetWidth]) return 1'b1;
-    end
-    return 1'b0;
+  // A write through an MSHR entry goes to the tag pipeline as TpWrite. Each queue entry
+  // registers its window flag from the hold inputs, and the offer register is picked a cycle
+  // ahead from that flag, so an offer is compared with the window of two cycles before it.
+  function automatic bit in_window(window_t window, laddr_t laddr);
+    int unsigned set;
+    set = laddr[LineIndexWidth+:SetWidth];
+    return window.valid && (set + Cfg.Sets - window.base) % Cfg.Sets < HoldSpan;
   endfunction
 
   function automatic void check_walk_hold();
-    if (tp_req_valid && tp_req.kind == TpWrite && prev_hold_valid) begin
-      if (in_window(prev_hold_valid, prev_hold_sets, tp_req.laddr)) begin
-        fail(CheckWalkHold, $sformatf("write to line %h offered while set %0d is held",
-                                      tp_req.laddr, tp_req.laddr[LineIndexWidth+:SetWidth]));
+    if (tp_req_valid && tp_req.kind == TpWrite && window_seen[1].valid) begin
+      if (in_window(window_seen[1], tp_req.laddr)) begin
+        fail(CheckWalkHold, $sformatf(
+             "write to line %h offered at cycle %0d, with set %0d in the window from base %0d two cycles before",
+             tp_req.laddr, cycle, tp_req.laddr[LineIndexWidth+:SetWidth], window_seen[1].base));
       end else begin
         walk_hold_others++;
       end
     end
-    prev_hold_valid = hold_valid;
-    prev_hold_sets  = hold_sets;
+    window_seen[1] = window_seen[0];
+    window_seen[0] = '{valid: hold_valid, base: hold_base};
+    if (keep_history) hold_history[cycle] = window_seen[0];
   endfunction
 
   function automatic void take_credit(string what);
@@ -2330,8 +2340,7 @@ module tb_cf_ingress;
     prev_rvalid = 1'b0;
     prev_bvalid = 1'b0;
     prev_comp_valid = 1'b0;
-    prev_hold_valid = 1'b0;
-    prev_hold_sets = '0;
+    window_seen = '{default: '0};
   endfunction
 
   task automatic drive_idle();
@@ -3278,14 +3287,14 @@ module tb_cf_ingress;
   function automatic laddr_t line_in_set(int unsigned set);
     laddr_t laddr;
     laddr = fresh_line();
-    laddr[LineIndexWidth+:SetWidth] = SetWidth'(set);
+    laddr[LineIndexWidth+:SetWidth] = SetWidth'(set % Cfg.Sets);
     return laddr;
   endfunction
 
-  task automatic set_window(bit valid, int unsigned first);
+  task automatic set_window(bit valid, int unsigned base);
     @(negedge clk);
     hold_valid = valid;
-    for (int i = 0; i < WalkHoldSets; i++) hold_sets[i] = SetWidth'(first + i);
+    hold_base  = SetWidth'(base % Cfg.Sets);
   endtask
 
   task automatic wait_accepted();
@@ -3303,108 +3312,173 @@ module tb_cf_ingress;
     end
   endfunction
 
-  // The three sets of the window hold a partial write, an atomic and a full write that joins
-  // an MSHR entry. A full write to the compressor, reads of the held sets and writes of other
-  // sets are dispatched while the window stays.
-  task automatic run_walk_hold_sets();
-    int unsigned first;
-    int unsigned offsets[8] = '{0, 1, 2, 0, 1, 2, 3, 5};  // set of each line from the first
+  function automatic axi_req_t full_write_req(laddr_t laddr);
+    axi_req_t req;
+    req = legal_req(laddr, 1);
+    req.burst = BurstIncr;
+    req.addr[5] = 1'b0;
+    req.strobe_mode = 0;
+    return req;
+  endfunction
+
+  // The window from the base holds a partial write at its first set, a full write that joins
+  // an MSHR entry in its middle and an atomic at its last set. A full write to the
+  // compressor, reads of held sets and writes of the set just past the window and the set
+  // just behind the base are dispatched while the window stays. Every write is pushed after
+  // the window is set, so each held write is held from its insertion.
+  task automatic run_walk_hold_sets(int unsigned base, string name);
     laddr_t lines[8];
+    int unsigned offsets[8];  // set of each line from the base
     int held[$];
     int free[$];
     foreign_t item;
-    axi_req_t req;
     longint unsigned release_cycle;
+    offsets = '{0, HoldSpan / 2, HoldSpan - 1, 0, 0, HoldSpan - 1, HoldSpan, Cfg.Sets - 1};
     default_knobs();
     set_traffic_knobs(100, 80);
-    first = rand_below(1 << SetWidth);
-    foreach (lines[i]) lines[i] = line_in_set(first + offsets[i]);
+    foreach (lines[i]) lines[i] = line_in_set(base + offsets[i]);
     item.kind = ForeignMshr;
-    item.laddr = lines[2];
+    item.laddr = lines[1];
     item.closing = 1'b0;
     item.full = 1'b0;
     item.end_cycle = cycle + 2 * WalkHoldCycles;
     foreign_q.push_back(item);
-    set_window(1'b1, first);
+    set_window(1'b1, base);
     repeat (2) @(negedge clk);
 
     push_write(legal_req(lines[0], 0));
-    push_write(legal_atomic_req(lines[1]));
-    req = legal_req(lines[2], 1);
-    req.burst = BurstIncr;
-    req.addr[5] = 1'b0;
-    req.strobe_mode = 0;
-    push_write(req);
-    req = legal_req(lines[3], 1);
-    req.burst = BurstIncr;
-    req.addr[5] = 1'b0;
-    req.strobe_mode = 0;
-    push_write(req);
+    push_write(full_write_req(lines[1]));
+    push_write(legal_atomic_req(lines[2]));
+    push_write(full_write_req(lines[3]));
     push_read(legal_req(lines[4], 1));
     push_read(legal_req(lines[5], 0));
     push_write(legal_req(lines[6], 0));
-    push_write(legal_req(lines[7], 1));
+    push_write(legal_atomic_req(lines[7]));
     wait_accepted();
     held = {last_op(OpWrite, lines[0]), last_op(OpWrite, lines[1]), last_op(OpWrite, lines[2])};
     free = {last_op(OpWrite, lines[3]), last_op(OpRead, lines[4]), last_op(OpRead, lines[5]),
             last_op(OpWrite, lines[6]), last_op(OpWrite, lines[7])};
     repeat (WalkHoldCycles) @(negedge clk);
 
-    foreach (held[i]) expect_dispatch(held[i], 1'b0, "held write");
-    foreach (free[i]) expect_dispatch(free[i], 1'b1, "request beside the window");
+    foreach (held[i]) expect_dispatch(held[i], 1'b0, $sformatf("%s, held write", name));
+    foreach (free[i]) expect_dispatch(free[i], 1'b1, $sformatf("%s, request beside it", name));
     if (free[0] >= 0 && !ops[free[0]].via_comp) begin
-      fail(CheckWalkHold, "full write of a held set with no MSHR entry not sent to cf_comp");
+      fail(CheckWalkHold, $sformatf(
+           "%s: full write of a held set with no MSHR entry not sent to cf_comp", name));
     end
     release_cycle = cycle;
     set_window(1'b0, 0);
-    wait_idle("walk hold, three sets");
+    wait_idle(name);
     foreach (held[i]) begin
       if (held[i] >= 0 && ops[held[i]].dispatch_cycle <= release_cycle) begin
         fail(CheckWalkHold, $sformatf(
-             "held write seq %0d dispatched at cycle %0d, before the release at %0d",
-             held[i], ops[held[i]].dispatch_cycle, release_cycle));
+             "%s: held write seq %0d dispatched at cycle %0d, before the release at %0d",
+             name, held[i], ops[held[i]].dispatch_cycle, release_cycle));
       end
     end
   endtask
 
-  // A write already in the offer register when its set enters the window leaves it in the
-  // next cycle and waits for the release.
-  task automatic run_walk_hold_offer();
+  // A write waits in the offer register while the tag pipeline is not ready. Its set then
+  // enters the window, either as the base when the window opens or as the last set when the
+  // window moves on by one. The offer may stay in the cycle after that and must be gone in
+  // the one after, and the write waits for the release.
+  task automatic run_walk_hold_offer(bit move);
     laddr_t laddr;
     int seq;
     bit offered;
+    int unsigned set;
+    string name;
+    name = move ? "walk hold, offer at the set that a move adds" :
+        "walk hold, offer at the base of a new window";
     default_knobs();
     set_traffic_knobs(100, 80);
     tp_ready_percent = 0;
+    set = rand_below(Cfg.Sets);
+    set_window(move, set + Cfg.Sets - HoldSpan);
     repeat (2) @(negedge clk);
-    laddr = line_in_set(rand_below(1 << SetWidth));
+    laddr = line_in_set(set);
     push_write(legal_req(laddr, 0));
     offered = 1'b0;
     for (int i = 0; i < 200 && !offered; i++) begin
       @(negedge clk);
       offered = tp_req_valid && tp_req.kind == TpWrite && tp_req.laddr == laddr;
     end
-    if (!offered) fail(CheckWalkHold, $sformatf("write to line %h never offered", laddr));
+    if (!offered) fail(CheckWalkHold, $sformatf("%s: write to line %h never offered", name, laddr));
     seq = last_op(OpWrite, laddr);
 
-    set_window(1'b1, laddr[LineIndexWidth+:SetWidth] - 1);
-    @(negedge clk);
+    set_window(1'b1, move ? set + Cfg.Sets - HoldSpan + 1 : set);
+    repeat (2) @(negedge clk);
     if (tp_req_valid && tp_req.laddr == laddr) begin
-      fail(CheckWalkHold, $sformatf("offer of line %h stays after its set is held", laddr));
+      fail(CheckWalkHold, $sformatf("%s: offer of line %h stays after its set is held", name,
+                                    laddr));
     end
     tp_ready_percent = 100;
     repeat (100) @(negedge clk);
-    expect_dispatch(seq, 1'b0, "offer caught by the window");
+    expect_dispatch(seq, 1'b0, name);
     set_window(1'b0, 0);
-    wait_idle("walk hold, offer withdrawn");
+    wait_idle(name);
+  endtask
+
+  // The window moves on like a walk, one set at a time with gaps of 1 to 12 cycles, over
+  // random traffic with atomics on lines of every set. The per-cycle rule checks each offer,
+  // and writes held by the window must be let go by its moves while it is still valid.
+  task automatic run_walk_hold_moves(int unsigned count, string name);
+    int unsigned base;
+    int first_seq;
+    default_knobs();
+    atomic_percent = 40;
+    first_seq = ops.size();
+    hold_history.delete();
+    keep_history = 1'b1;
+    base = rand_below(Cfg.Sets);
+    set_window(1'b1, base);
+    window_moving  = 1'b1;
+    window_stopped = 1'b0;
+    fork
+      begin
+        while (window_moving) begin
+          repeat (rand_range(1, 12)) @(negedge clk);
+          base++;
+          walk_hold_moves++;
+          set_window(1'b1, base);
+        end
+        window_stopped = 1'b1;
+      end
+    join_none
+    run_random(count, 32, name);
+    window_moving = 1'b0;
+    wait (window_stopped);
+    set_window(1'b0, 0);
+    keep_history = 1'b0;
+
+    for (int seq = first_seq; seq < ops.size(); seq++) begin
+      bit was_held;
+      if (ops[seq].kind != OpWrite || !ops[seq].dispatched || ops[seq].via_comp) continue;
+      if (!hold_history.exists(ops[seq].dispatch_cycle)) continue;
+      if (!hold_history[ops[seq].dispatch_cycle].valid) continue;
+      was_held = 1'b0;
+      for (longint unsigned at = ops[seq].accept_cycle; at < ops[seq].dispatch_cycle; at++) begin
+        if (hold_history.exists(at) && in_window(hold_history[at], ops[seq].laddr)) was_held = 1'b1;
+      end
+      if (was_held) walk_hold_released++;
+    end
+    hold_history.delete();
   endtask
 
   task automatic run_walk_hold();
     walk_hold_others = 0;
-    run_walk_hold_sets();
-    run_walk_hold_offer();
+    walk_hold_released = 0;
+    walk_hold_moves = 0;
+    run_walk_hold_sets(rand_below(Cfg.Sets), "walk hold, window from a random set");
+    run_walk_hold_sets(Cfg.Sets - HoldSpan / 2, "walk hold, window across the last set");
+    run_walk_hold_offer(1'b0);
+    run_walk_hold_offer(1'b1);
+    run_walk_hold_moves(1000, "walk hold, moving window");
     if (walk_hold_others == 0) begin
       fail(CheckWalkHold, "no write of another set offered while a window was valid");
+    end
+    if (walk_hold_released == 0) begin
+      fail(CheckWalkHold, "no held write let go by a move of the window");
     end
   endtask
 
@@ -3432,8 +3506,9 @@ module tb_cf_ingress;
     $display(
         "tb_cf_ingress: %0d cycles of AW held for a return slot alone, %0d of AR held with one return slot free",
         aw_held_on_return, ar_held_on_return);
-    $display("tb_cf_ingress: %0d write offers of other sets while a walk window was valid",
-             walk_hold_others);
+    $display(
+        "tb_cf_ingress: %0d write offers of other sets while a walk window was valid, %0d held writes let go by %0d moves",
+        walk_hold_others, walk_hold_released, walk_hold_moves);
     $display(
         "tb_cf_ingress: %0d prefetches dispatched (%0d dropped at T3, %0d allocated), refused beside AR %0d, maintenance %0d, at 7 entries %0d, 4 queued %0d, 8 credits %0d",
         pf_checked, pf_dropped, pf_allocated, pf_refused_ar, pf_refused_maint, pf_refused_entries,
@@ -3475,7 +3550,8 @@ module tb_cf_ingress;
     init_done = 1'b0;
     next_entry_id = 0;
     hold_valid = 1'b0;
-    hold_sets = '0;
+    hold_base = '0;
+    keep_history = 1'b0;
 
     run_first_access();
     run_legality();
