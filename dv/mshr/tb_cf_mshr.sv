@@ -11,6 +11,7 @@ module tb_cf_mshr;
 
   localparam int unsigned Entries = Cfg.Mshrs;
   localparam int unsigned LineAddrWidth = line_addr_width(Cfg);
+  localparam int unsigned SetWidth = set_width(Cfg);
   localparam int unsigned WslotWidth = index_width(Cfg.WriteSlots);
   localparam int unsigned WaitLimit = 200;
   localparam int unsigned WatchdogCycles = 20000;
@@ -80,6 +81,7 @@ module tb_cf_mshr;
   wb_part_t wb_part;
   logic [Entries-1:0] busy;
   logic [Entries-1:0] dirty_copy;
+  logic [Entries-1:0][SetWidth-1:0] dirty_copy_set;
   logic err_valid;
   err_log_t err;
   cf_events_t events;
@@ -151,6 +153,7 @@ module tb_cf_mshr;
       .wb_part_o            (wb_part),
       .busy_o               (busy),
       .dirty_copy_o         (dirty_copy),
+      .dirty_copy_set_o     (dirty_copy_set),
       .err_valid_o          (err_valid),
       .err_o                (err),
       .events_o             (events)
@@ -283,8 +286,10 @@ module tb_cf_mshr;
 
   // DIRTY COPY REFERENCE
   // An entry allocated with the cache as its source and a dirty copy shows the flag until it
-  // is freed, and its hand-off to the compressor carries it.
+  // is freed, and its hand-off to the compressor carries it. Every valid entry shows the line
+  // it was allocated for, and an entry with the flag shows that line's set.
   logic [Entries-1:0] copy_expected;
+  laddr_t [Entries-1:0] line_expected;
   bit copy_of_line[laddr_t];
   int unsigned copy_cycles;
   int unsigned copy_handoffs;
@@ -301,6 +306,20 @@ module tb_cf_mshr;
                  busy[entry] && copy_expected[entry]);
         end
       end
+      for (int unsigned entry = 0; entry < Entries; entry++) begin
+        if (lines_valid[entry] && lines_laddr[entry] !== line_expected[entry]) begin
+          errors++;
+          $error("entry %0d shows line %h, allocated for %h", entry, lines_laddr[entry],
+                 line_expected[entry]);
+        end
+        if (dirty_copy[entry] &&
+            dirty_copy_set[entry] !== line_expected[entry][LineIndexWidth+:SetWidth]) begin
+          errors++;
+          $error("entry %0d shows dirty copy set %0d, its line %h is in set %0d", entry,
+                 dirty_copy_set[entry], line_expected[entry],
+                 line_expected[entry][LineIndexWidth+:SetWidth]);
+        end
+      end
       if (dirty_copy != '0) copy_cycles++;
       if (comp_valid && comp_ready) begin
         bit expected;
@@ -314,6 +333,7 @@ module tb_cf_mshr;
       end
       if (req_valid && req.alloc) begin
         copy_expected[req.idx] = req.src == SrcCache && req.dirty;
+        line_expected[req.idx] = req.laddr;
         copy_of_line[req.laddr] = req.src == SrcCache && req.dirty;
       end
     end
