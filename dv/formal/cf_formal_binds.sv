@@ -128,7 +128,8 @@ bind cf_slice cf_sva_walk #(
     .Passes       (cf_pkg::TpPasses),
     .Regions      (cf_pkg::Regions),
     .LineAddrWidth(LineAddrWidth),
-    .SetWidth     (SetWidth)
+    .SetWidth     (SetWidth),
+    .CountWidth   (cf_pkg::DcmdCountWidth)
 ) u_sva_walk (
     .clk_i            (clk_i),
     .rst_ni           (rst_n),
@@ -142,5 +143,8 @@ bind cf_slice cf_sva_walk #(
     .comp_dirty_copy_i(comp_dirty_copy),
     .comp_laddr_i     (comp_busy_laddr),
     .pd_req_i         (pd_req_o),
-    .ram_en_i         (u_data.ram_en)
+    .ram_en_i         (u_data.ram_en),
+    .evict_end_i      (u_maint.walk_done && u_maint.evict_request && !status.maint_done),
+    .dcmd_count_i     (dcmd_count),
+    .dcmd_pop_i       (dcmd_pop)
 );
