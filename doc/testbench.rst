@@ -1029,6 +1029,10 @@ still checked.
      - Region 1 powered down under each write and miss stream.
    * - ``test_power_up_stream_dense_hits``
      - Region 1, powered down on the idle slice, powered up under dense hits.
+   * - ``test_power_stream_settle_queued``
+     - Region 1 powered down and up again under dense hits for up to 24 rounds,
+       with memory answering write-backs 300 cycles late and 32 new lines
+       written after each power-up (see below).
    * - ``test_power_stream_behind_clean_line_reads``, ``_dense_hits``
      - Region 1 powered down by a write 200 cycles after the GO of a whole-slice
        clean, under line reads or dense hits. ``irq_o`` shows MAINT_DONE
@@ -1037,6 +1041,16 @@ still checked.
        ``test_walk_stream_invalidate_*``
      - A whole-slice walk under each of dense hits, partial writes, atomics,
        dirty misses and full writes.
+
+``test_power_stream_settle_queued`` times the settle of the power-down with
+entries still queued. While the walk waits for the late B of its last
+write-backs, ingress has T0 to itself and the data command queue fills, so a
+walk can end with entries left to count. The checks of ``cf_sva_walk`` time
+each request (see ``dv/formal/README.rst``). The rounds stop once three walks
+have ended with one to three entries left to count, and the test fails when 24
+rounds give fewer. A full queue is not enough, because a count that steps the
+wrong way wraps through zero after four entries as well. The first run took
+seven rounds.
 
 The invalidates under partial writes and under atomics are listed as known
 failures. A pass of an invalidate walk waits until no write of its set is in

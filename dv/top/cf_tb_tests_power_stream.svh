@@ -504,6 +504,72 @@ task automatic stream_probe_sized(input int unsigned sets, input stream_op_e op,
   stream_probe(op, kind);
 endtask
 
+// SETTLE WITH QUEUED COMMANDS
+// Region 1 goes down and back up under dense hits, round after round, and new lines written
+// after each power-up put dirty lines into it again. Memory answers their write-backs late,
+// so ingress has T0 to itself while the walk waits for the last B, and the data command
+// queue can still hold entries when the walk ends. The settle checks of cf_sva_walk time the
+// request after each walk. The rounds end once enough walks have ended with between one
+// entry and one less than a full queue left to count, because a count that wraps through
+// zero after a full queue would not show a wrong step.
+localparam int unsigned SettleRounds = 24;
+localparam int unsigned SettleWanted = 3;  // walk ends with a part of the queue left to count
+localparam int unsigned SettleBDelay = 300;
+localparam int unsigned SettleNewLines = 32;
+
+int unsigned settle_ends;
+int unsigned settle_counted;  // walk ends with entries left to count
+int unsigned settle_partial;  // those with fewer left than the queue holds
+
+always @(posedge clk) begin
+  if (rst_n === 1'b1 && g_slice[0].u_slice.u_maint.walk_done === 1'b1 &&
+      g_slice[0].u_slice.u_maint.evict_request === 1'b1 &&
+      g_slice[0].u_slice.status.maint_done !== 1'b1) begin
+    int unsigned left;
+    left = int'(g_slice[0].u_slice.dcmd_count) - int'(g_slice[0].u_slice.dcmd_pop);
+    settle_ends++;
+    if (left != 0) settle_counted++;
+    if (left != 0 && left < DcmdDepth) settle_partial++;
+    $display("[%0d] eviction walk ended with %0d data commands queued, %0d left to count",
+             cycle, g_slice[0].u_slice.dcmd_count, left);
+  end
+end
+
+task automatic test_power_stream_settle_queued();
+  stream_setup(StreamPowerDown, StreamDenseHits);
+  reg_write(0, RegIrqStatus, 32'h1F);
+  reg_write(0, RegIrqEnable, 32'(IrqPowerDone));
+  mem_b_delay[0] = SettleBDelay;
+  settle_ends = 0;
+  settle_counted = 0;
+  settle_partial = 0;
+  stream_start(StreamDenseHits);
+
+  for (int unsigned round = 0; round < SettleRounds && settle_partial < SettleWanted; round++)
+  begin
+    power_request(WalkDownRegion);
+    power_wait_done(WalkDownRegion);
+    power_request(4'b0000);
+    power_wait_done(4'b0000);
+    for (int unsigned index = 0; index < SettleNewLines; index++) begin
+      write_line(stream_new_line(stream_next_line++), make_line(1 + index % 2),
+                 StreamWriteId + index % 16);
+    end
+    clocks(StreamWarmUp);
+  end
+
+  stream_stop();
+  mem_b_delay[0] = 4;
+  reg_write(0, RegIrqEnable, 32'h0);
+  $display("[%0d] %0d eviction walks ended, %0d with commands left to count, %0d with part of a queue",
+           cycle, settle_ends, settle_counted, settle_partial);
+  if (settle_partial < SettleWanted) begin
+    fail($sformatf("only %0d of %0d eviction walks ended with between 1 and %0d commands left to count, %0d wanted",
+                   settle_partial, settle_ends, DcmdDepth - 1, SettleWanted));
+  end
+  stream_flush();
+endtask
+
 // DIRECTED TESTS
 `CF_TB_TEST("test_power_stream_dense_hits",
             stream_probe_sized(16, StreamPowerDown, StreamDenseHits))
@@ -513,6 +579,7 @@ endtask
 `CF_TB_TEST("test_power_stream_dirty_misses", stream_probe(StreamPowerDown, StreamDirtyMisses))
 `CF_TB_TEST("test_power_stream_full_writes", stream_probe(StreamPowerDown, StreamFullWrites))
 `CF_TB_TEST("test_power_up_stream_dense_hits", stream_probe(StreamPowerUp, StreamDenseHits))
+`CF_TB_TEST("test_power_stream_settle_queued", test_power_stream_settle_queued())
 `CF_TB_TEST("test_power_stream_behind_clean_line_reads",
             stream_probe(StreamPowerBehindClean, StreamLineReads))
 `CF_TB_TEST("test_power_stream_behind_clean_dense_hits",
