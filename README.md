@@ -162,33 +162,50 @@ failed and 6 known failures (the two tests listed with reasons, in each of the t
 64 sets) run one after the other, because side by side, in a run beside other jobs, they
 exhausted the memory. Runs take a lower priority than builds, and a build has an hour.
 
-The mutant table holds 78 rows across the units: 28 from the earlier draws, 8 drawn over
-the write-back buffer with its write trackers, the T3 leave sequencer and maintenance, 4
-drawn over `cf_prefetch` (rows 45 to 48, against its unit testbench), 8 drawn over the
+The mutant table holds 83 rows across the units: 34 from the earlier draws (rows 1 to 44,
+the last 8 over the write-back buffer with its write trackers, the T3 leave sequencer and
+maintenance), 4 drawn over `cf_prefetch` (rows 45 to 48, against its unit testbench), 8 drawn over the
 prefetcher's lines of the ingress queue, the T3 decision, the MSHRs and the registers (rows
 49 to 56, `dv/mutants/draw.py --since` the release RTL with write trackers), 9 over the
-lines that the bypass added or changed (rows 57 to 65), and 11 over the lines that the
-atomics added or changed since version 1.2 (rows 66 to 76: 4 in the ingress, 5 in the MSHRs
-and 2 in the tag pipeline, whose new lines include its timing changes; `cf_csr` offered no
-line that the script takes), and 12 over the lines of the invalidate window and the counted
-power-down settle (rows 77 to 88). Rows 77 to 84 were drawn with `--since` the RTL before
-that change, 4 over `cf_maint`, 2 over the ingress queue and 1 each over `cf_mshr` and
-`cf_comp`. The script takes no line of the write sets of `cf_tagpipe_flow`, the count and
-pop of the data command queue or the dirty-copy flag of the MSHR hand-off, because none
-holds an operator, so rows 85 to 88 were written by hand as a dropped shift and three
-outputs tied to zero. Before that change `make mutants` killed 58 of rows 1 to 76, proved
-rows 42, 47, 55, 59, 63 and 76 equivalent, and waived 2 with their reasons in
-`dv/mutants/waivers.tsv`. The change moved 23 of those rows to new line numbers, and they have
-not been run again since. Of rows 77 to 88, run alone through `dv/mutants/run.sh`, 11 are
-killed and row 79 survives. Row 79 lets
-the power-down settle wait one cycle instead of three once its count is out. The last
-command counted then still reaches the region RAMs, including a scrub write, before
-`pd_req_o` rises, so no check of the specified order fails, while `pd_req_o` rises two
-cycles earlier. The row is not equivalent, and it has no waiver, because both waivers are
-in use. Rows 5, 9, 10, 20, 22, 23, 26, 28, 29 and 31
-left the table when the lines they named were removed from the RTL, rows 26 and 28 with the
-write trackers, row 5 with the per-slot retire of the return buffer, and rows 9 and 10 with
-the order list's double link and the MSHR's plain-write count of the atomics. A row that survives its test but cannot
+lines that the bypass added or changed (rows 57 to 65), 11 over the lines that the atomics
+added or changed since version 1.2 (rows 66 to 76: 4 in the ingress, 5 in the MSHRs and 2 in
+the tag pipeline, whose new lines include its timing changes; `cf_csr` offered no line that
+the script takes), 7 over the first form of the invalidate window and the counted
+power-down settle (rows 77, 78, 83, 84 and 86 to 88), and 10 over the set window from a base,
+the one-cycle drain of the settle and the kept copies (rows 89 to 98).
+
+Rows 89 to 94 were drawn with `--since 623b829`, 2 over `cf_maint` (the pass check and the
+settle count), 1 over the window distance of the ingress queue, 1 over the kept line copy of
+the MSHRs, 1 over the write-pass ring of `cf_tagpipe_flow` and 1 over the size sum of the
+compressor engine. The script draws from every line changed since that revision, so it did
+not reach all of the new ones. Rows 95 to 98 were therefore written by hand in the script's
+fault forms: the step of the checked sets, the move from the count to the drain state (a
+line without an operator, so it skips the drain cycle), and the loads of the MSHR set copy
+and the T1 line copy. Rows 86 to 88 were written by hand as before, because their lines hold
+no operator.
+
+With the merged RTL, all rows over the changed files (2, 6, 8, 12, 15, 16, 21, 32, 43, 44, 49,
+50, 52, 53, 62, 66, 73, 74, 77, 78, 83 and 89 to 98) were run through `dv/mutants/run.sh`, and
+every one is killed. Rows 90 and 96 first survived every power-down test, because no check
+timed the request after the count. `cf_sva_walk` now checks that `pd_req_o` rises exactly
+four cycles after the last counted entry left the data command queue, which kills row 96 in
+`test_walk_power_down_saturating_hits`. Row 90 counts up instead of down, which wraps to the
+same step count when the queue is full at the walk's end, and the existing tests end their
+walks with at most one entry queued. `test_power_stream_settle_queued` ends walks with part
+of a queue left to count, and kills it. The other rows were last run before the merge, and 18
+of them moved to new line numbers. Each row was moved to the nearest line holding its old
+text, except row 16, whose reset line the diff places two lines above the nearest one.
+Before the change to the window `make mutants` killed 58 of rows 1 to 76, proved rows 42,
+47, 55, 59, 63 and 76 equivalent, and waived 2 with their reasons in
+`dv/mutants/waivers.tsv`.
+
+Rows 5, 9, 10, 20, 22, 23, 26, 28, 29, 31, 79, 80, 81, 82 and 85 left the table when the
+lines they named were removed from the RTL. Rows 26 and 28 left with the write trackers, row 5
+with the per-slot retire of the return buffer, and rows 9 and 10 with the order list's double
+link and the MSHR's plain-write count of the atomics. Row 79 left with the three-cycle tail
+counter of the settle, row 80 with the shift of the three held sets, rows 81 and 82 with the
+combinational set compare of the ingress queue, and row 85 with the shifted write sets of
+`cf_tagpipe_flow`. A row that survives its test but cannot
 reach any output is listed in `dv/mutants/equivalent.tsv` with an equivalence proof, which
 runs in place of the test and must pass. Row 42, which changes only the reset value of a
 register that T3 masks, is cleared this way by k-induction at depth 4 in about 3 s, and row
