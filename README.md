@@ -101,7 +101,11 @@ targets it misses are listed under Known issues with their best figures.
   A range larger than a whole-slice walk is walked set by set with the range as a filter, so
   every operation ends within one walk. Walk passes take turns with requests at the tag
   pipeline, so traffic goes on during walks and power-down. While an invalidate goes by
-  walk, partial writes and atomics wait in ingress until its last pass. Background scrub that names the owners of a bad
+  walk, a write that goes through an MSHR entry waits in ingress only while its set is among
+  those of the walk's next passes (half the sets, at most 16), and each pass waits until
+  its set holds no write or entry built from a dirty cached copy. A power-down counts the
+  data commands queued at the end of its walk instead of waiting for an idle data path.
+  Background scrub that names the owners of a bad
   slot and invalidates clean ones, an ECC invalidation queue that never drops a request,
   region power-down under traffic, partition quotas, event counters and an interrupt sit
   behind APB registers (`include/cf_slice_regs.h`).
@@ -162,7 +166,7 @@ failed and 6 known failures (the two tests listed with reasons, in each of the t
 64 sets) run one after the other, because side by side, in a run beside other jobs, they
 exhausted the memory. Runs take a lower priority than builds, and a build has an hour.
 
-The mutant table holds 83 rows across the units: 34 from the earlier draws (rows 1 to 44,
+The mutant table holds 84 rows across the units: 34 from the earlier draws (rows 1 to 44,
 the last 8 over the write-back buffer with its write trackers, the T3 leave sequencer and
 maintenance), 4 drawn over `cf_prefetch` (rows 45 to 48, against its unit testbench), 8 drawn over the
 prefetcher's lines of the ingress queue, the T3 decision, the MSHRs and the registers (rows
@@ -171,8 +175,9 @@ lines that the bypass added or changed (rows 57 to 65), 11 over the lines that t
 added or changed since version 1.2 (rows 66 to 76: 4 in the ingress, 5 in the MSHRs and 2 in
 the tag pipeline, whose new lines include its timing changes; `cf_csr` offered no line that
 the script takes), 7 over the first form of the invalidate window and the counted
-power-down settle (rows 77, 78, 83, 84 and 86 to 88), and 10 over the set window from a base,
-the one-cycle drain of the settle and the kept copies (rows 89 to 98).
+power-down settle (rows 77, 78, 83, 84 and 86 to 88), and 11 over the set window from a base,
+the one-cycle drain of the settle, the kept copies and the third-cycle check of the first
+pass (rows 90 to 100).
 
 Rows 89 to 94 were drawn with `--since 623b829`, 2 over `cf_maint` (the pass check and the
 settle count), 1 over the window distance of the ingress queue, 1 over the kept line copy of
@@ -181,25 +186,27 @@ compressor engine. The script draws from every line changed since that revision,
 not reach all of the new ones. Rows 95 to 98 were therefore written by hand in the script's
 fault forms: the step of the checked sets, the move from the count to the drain state (a
 line without an operator, so it skips the drain cycle), and the loads of the MSHR set copy
-and the T1 line copy. Rows 86 to 88 were written by hand as before, because their lines hold
-no operator.
+and the T1 line copy. Row 89 left again when the pass check moved to the third cycle of
+the window, and rows 99 and 100 were written by hand over the new line, one in the script's
+form and one that checks the first pass a cycle early. Rows 86 to 88 were written by hand as
+before, because their lines hold no operator.
 
 With the merged RTL, all rows over the changed files (2, 6, 8, 12, 15, 16, 21, 32, 43, 44, 49,
-50, 52, 53, 62, 66, 73, 74, 77, 78, 83 and 89 to 98) were run through `dv/mutants/run.sh`, and
-every one is killed. Rows 90 and 96 first survived every power-down test, because no check
+50, 52, 53, 62, 66, 73, 74, 77, 78, 83 and 90 to 100) were run through `dv/mutants/run.sh`,
+and every one is killed. Rows 90 and 96 first survived every power-down test, because no check
 timed the request after the count. `cf_sva_walk` now checks that `pd_req_o` rises exactly
 four cycles after the last counted entry left the data command queue, which kills row 96 in
 `test_walk_power_down_saturating_hits`. Row 90 counts up instead of down, which wraps to the
 same step count when the queue is full at the walk's end, and the existing tests end their
 walks with at most one entry queued. `test_power_stream_settle_queued` ends walks with part
-of a queue left to count, and kills it. The other rows were last run before the merge, and 18
-of them moved to new line numbers. Each row was moved to the nearest line holding its old
+of a queue left to count, and kills it. Rows over unchanged files were last run before the
+merge. The merge moved 18 rows to new line numbers, each to the nearest line holding its old
 text, except row 16, whose reset line the diff places two lines above the nearest one.
 Before the change to the window `make mutants` killed 58 of rows 1 to 76, proved rows 42,
 47, 55, 59, 63 and 76 equivalent, and waived 2 with their reasons in
 `dv/mutants/waivers.tsv`.
 
-Rows 5, 9, 10, 20, 22, 23, 26, 28, 29, 31, 79, 80, 81, 82 and 85 left the table when the
+Rows 5, 9, 10, 20, 22, 23, 26, 28, 29, 31, 79, 80, 81, 82, 85 and 89 left the table when the
 lines they named were removed from the RTL. Rows 26 and 28 left with the write trackers, row 5
 with the per-slot retire of the return buffer, and rows 9 and 10 with the order list's double
 link and the MSHR's plain-write count of the atomics. Row 79 left with the three-cycle tail
@@ -395,21 +402,29 @@ cycles. This is reported, not held to the target. Seeds 1 to 4 of the two-beat s
   the references are written by the synthesis tool from the linked RTL.
 - Walks under traffic:
   - `test_walk_stream_invalidate_partial_writes` and `test_walk_stream_invalidate_atomics`
-    are known failures. Under a steady stream of partial writes or atomics to cached lines,
-    an invalidate walk took 20 to 30 cycles per pass at 16 sets, because each pass waits
-    until no write of its set is in flight. It ends while the stream runs, but five to seven
-    times later than twice its idle bound.
-  - While an invalidate goes by walk, partial writes, atomics and full writes to a line with
-    an MSHR entry wait in ingress until the walk's last pass (design review WK2). Reads and
-    other full writes go on, but requests behind a held write on its line or ID wait as
-    well, and once the 32 write data slots are taken every AW waits.
-  - No directed test aims a partial write at the first cycle of that hold (design review
-    WH1), whose wait the sweep of `test_maint_walk_race_invalidate` reaches only as far as
-    its leads do, and none holds a GO behind a power sequence with the hold (WH3).
-  - The walk race tests and the saturating-traffic probes read handshakes inside the slice
-    to aim their requests, so they cannot run on a netlist.
-  - Under full traffic a walk takes up to about twice its idle time. The interface gives no
-    bound then. The stream tests (`doc/testbench.rst`, Operations under steady streams) hold
+    are known failures. Under a steady stream of partial writes or atomics to cached lines
+    of every set, an invalidate walk at 16 sets takes about PW_FIG cycles a pass, because a
+    pass waits for the entries that its set opened before it entered the window. The walk
+    ends while the stream runs, but later than twice its idle bound, which these tests take
+    from the statement below.
+  - A held write keeps the requests behind it on its line and the responses behind it on its
+    ID waiting, and 16 held writes fill the request queue, which then takes no request until
+    the window moves on (design review WS6).
+  - The `test_walk_sets_*` tests aim writes at every lead from more than the window's span
+    plus five passes ahead of a line's pass to more than four after, at the first cycles of
+    the hold (WH1), at the start and wrap of the walk, and behind a power sequence (WH3).
+  - In `test_walk_sets_slow`, with RREADY at 15%, the slice monitor reports a second write
+    to the return slot of an atomic whose R beat still waits. The monitor keeps the slot
+    until the R handshake, while the architecture note frees it once the beat is issued to
+    the R output queue, and the atomic's R data is correct, so the monitor's rule is likely
+    too strict. It fails `test_walk_sets_slow_s1` and `test_walk_sets_slow_64sets_s2`.
+  - In `test_walk_sets_joins_s2` a partial write of set 1 waits 121 cycles after its W beat
+    with its set outside the window and no older write of the test pending, and at seed 3
+    one of set 10 waits as long.
+  - The walk race and window tests and the saturating-traffic probes read handshakes inside
+    the slice to aim their requests, so they cannot run on a netlist.
+  - Under full traffic of other kinds a walk took up to about twice its idle time. The
+    interface gives no bound then. The stream tests (`doc/testbench.rst`, Operations under steady streams) hold
     each walk and power change to twice its idle bound, and the other tests check
     completion only.
 - At seeds other than those listed, `test_rand_everything` can pick for its single-bit ECC
