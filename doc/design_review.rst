@@ -1085,7 +1085,9 @@ known issues of the README. Checks marked "not run" have not been done.
        copy.
      - test_maint_walk_race_invalidate, test_maint_walk_race_clean_invalidate,
        test_maint_walk_race_clean, and the test_walk_hold and test_walk_sets
-       tests, which count every entry that installs after its pass
+       tests, which count every entry that installs after its pass, the
+       simulation assertions of ``cf_sva_walk`` at every invalidate pass, and
+       the window cases of the ingress unit testbench
    * - WK3
      - Under a steady stream of read hits the data path is never idle, so the
        power-down sequence never leaves the wait for the commands queued
@@ -1214,9 +1216,12 @@ known issues of the README. Checks marked "not run" have not been done.
      - The note gives the stages (the RAM access one cycle after the command
        leaves the queue, a scrub write two cycles after that), and the request
        now rises in the cycle after the scrub write, which is one cycle of
-       margin and no more.
-     - not run: no check of the testbench compares the region RAM enables
-       with ``pd_req_o``, which the README lists among the known issues
+       margin and no more. A simulation assertion checks that no region RAM
+       is enabled while its power-down request is high, and another that the
+       request rises exactly four cycles after the last counted command left.
+     - the assertions of ``cf_sva_walk`` in every top-level test, and
+       test_power_stream_settle_queued, whose walks end with commands left to
+       count
    * - WS10
      - What moves the window was not stated.
      - low

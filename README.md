@@ -419,11 +419,11 @@ cycles. This is reported, not held to the target. Seeds 1 to 4 of the two-beat s
   - In `test_walk_sets_joins_s2` a partial write of set 1 waits 121 cycles after its W beat
     with its set outside the window and no older write of the test pending, and at seed 3
     one of set 10 waits as long.
-  - The set window and the counted power-down settle are checked by the top-level tests
-    alone. The unit testbench of ingress ties the window off, no check of the testbench
-    compares the region RAM enables with `pd_req_o` (design review WS9), and no mutant row
-    has been drawn over the lines of this change. Checkers and rows written against an
-    earlier version of it were not carried over.
+  - The checks of the set window and the counted settle in `cf_sva_walk` have no formal
+    proof and run in the top-level tests only. The request's time after the count is
+    checked exactly, but only a walk that ends with a scrub write of the region going down
+    as the last counted command would show a request one cycle early through the RAM
+    enables, and no test aims at that case.
   - The walk race and window tests and the saturating-traffic probes read handshakes inside
     the slice to aim their requests, so they cannot run on a netlist.
   - Under full traffic of other kinds a walk took up to about twice its idle time. The
