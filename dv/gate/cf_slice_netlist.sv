@@ -152,6 +152,15 @@ module cf_slice
   assign scrub_valid = 1'b0;
   assign scrub_ready = 1'b0;
 
+  // DATA COMMAND QUEUE AND STATUS
+  cf_status_t status;
+  logic [DcmdCountWidth-1:0] dcmd_count;
+  logic dcmd_pop;
+
+  assign status = '0;
+  assign dcmd_count = '0;
+  assign dcmd_pop = 1'b0;
+
   // WRITE-BACK AND MSHR HANDSHAKES
   localparam int unsigned PassWritebacks = 2 * SuperLines;
   logic mshr_req_valid;
@@ -324,6 +333,13 @@ module cf_slice
       logic [7:0] count_q;
       assign count_q = '0;
     end
+  end
+
+  if (1) begin : u_maint
+    logic walk_done;
+    logic evict_request;
+    assign walk_done = 1'b0;
+    assign evict_request = 1'b0;
   end
 
   if (1) begin : u_prefetch
