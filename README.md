@@ -172,19 +172,53 @@ lower priority than builds, and a build has an hour.
 
 CI_RUN_PLACEHOLDER
 
-The mutant table holds 66 rows across the units: 28 from the earlier draws, 8 drawn over
-the write-back buffer with its write trackers, the T3 leave sequencer and maintenance, 4
-drawn over `cf_prefetch` (rows 45 to 48, against its unit testbench), 8 drawn over the
+The mutant table holds 84 rows across the units: 34 from the earlier draws (rows 1 to 44,
+the last 8 over the write-back buffer with its write trackers, the T3 leave sequencer and
+maintenance), 4 drawn over `cf_prefetch` (rows 45 to 48, against its unit testbench), 8 drawn over the
 prefetcher's lines of the ingress queue, the T3 decision, the MSHRs and the registers (rows
 49 to 56, `dv/mutants/draw.py --since` the release RTL with write trackers), 9 over the
-lines that the bypass added or changed (rows 57 to 65), and 11 over the lines that the
-atomics added or changed since version 1.2 (rows 66 to 76: 4 in the ingress, 5 in the MSHRs
-and 2 in the tag pipeline, whose new lines include its timing changes; `cf_csr` offered no
-line that the script takes). `make mutants` kills 58 of them, proves rows 42, 47, 55, 59, 63
-and 76 equivalent, and waives 2 with their reasons in `dv/mutants/waivers.tsv`. Rows 5, 9, 10, 20, 22, 23, 26, 28, 29 and 31
-left the table when the lines they named were removed from the RTL, rows 26 and 28 with the
-write trackers, row 5 with the per-slot retire of the return buffer, and rows 9 and 10 with
-the order list's double link and the MSHR's plain-write count of the atomics. A row that survives its test but cannot
+lines that the bypass added or changed (rows 57 to 65), 11 over the lines that the atomics
+added or changed since version 1.2 (rows 66 to 76: 4 in the ingress, 5 in the MSHRs and 2 in
+the tag pipeline, whose new lines include its timing changes; `cf_csr` offered no line that
+the script takes), 7 over the first form of the invalidate window and the counted
+power-down settle (rows 77, 78, 83, 84 and 86 to 88), and 11 over the set window from a base,
+the one-cycle drain of the settle, the kept copies and the third-cycle check of the first
+pass (rows 90 to 100).
+
+Rows 89 to 94 were drawn with `--since 623b829`, 2 over `cf_maint` (the pass check and the
+settle count), 1 over the window distance of the ingress queue, 1 over the kept line copy of
+the MSHRs, 1 over the write-pass ring of `cf_tagpipe_flow` and 1 over the size sum of the
+compressor engine. The script draws from every line changed since that revision, so it did
+not reach all of the new ones. Rows 95 to 98 were therefore written by hand in the script's
+fault forms: the step of the checked sets, the move from the count to the drain state (a
+line without an operator, so it skips the drain cycle), and the loads of the MSHR set copy
+and the T1 line copy. Row 89 left again when the pass check moved to the third cycle of
+the window, and rows 99 and 100 were written by hand over the new line, one in the script's
+form and one that checks the first pass a cycle early. Rows 86 to 88 were written by hand as
+before, because their lines hold no operator.
+
+With the merged RTL, all rows over the changed files (2, 6, 8, 12, 15, 16, 21, 32, 43, 44, 49,
+50, 52, 53, 62, 66, 73, 74, 77, 78, 83 and 90 to 100) were run through `dv/mutants/run.sh`,
+and every one is killed. Rows 90 and 96 first survived every power-down test, because no check
+timed the request after the count. `cf_sva_walk` now checks that `pd_req_o` rises exactly
+four cycles after the last counted entry left the data command queue, which kills row 96 in
+`test_walk_power_down_saturating_hits`. Row 90 counts up instead of down, which wraps to the
+same step count when the queue is full at the walk's end, and the existing tests end their
+walks with at most one entry queued. `test_power_stream_settle_queued` ends walks with part
+of a queue left to count, and kills it. Rows over unchanged files were last run before the
+merge. The merge moved 18 rows to new line numbers, each to the nearest line holding its old
+text, except row 16, whose reset line the diff places two lines above the nearest one.
+Before the change to the window `make mutants` killed 58 of rows 1 to 76, proved rows 42,
+47, 55, 59, 63 and 76 equivalent, and waived 2 with their reasons in
+`dv/mutants/waivers.tsv`.
+
+Rows 5, 9, 10, 20, 22, 23, 26, 28, 29, 31, 79, 80, 81, 82, 85 and 89 left the table when the
+lines they named were removed from the RTL. Rows 26 and 28 left with the write trackers, row 5
+with the per-slot retire of the return buffer, and rows 9 and 10 with the order list's double
+link and the MSHR's plain-write count of the atomics. Row 79 left with the three-cycle tail
+counter of the settle, row 80 with the shift of the three held sets, rows 81 and 82 with the
+combinational set compare of the ingress queue, and row 85 with the shifted write sets of
+`cf_tagpipe_flow`. A row that survives its test but cannot
 reach any output is listed in `dv/mutants/equivalent.tsv` with an equivalence proof, which
 runs in place of the test and must pass. Row 42, which changes only the reset value of a
 register that T3 masks, is cleared this way by k-induction at depth 4 in about 3 s, and row
@@ -399,11 +433,11 @@ cycles. This is reported, not held to the target. Seeds 1 to 4 of the two-beat s
   - In `test_walk_sets_joins_s2` a partial write of set 1 waits 121 cycles after its W beat
     with its set outside the window and no older write of the test pending, and at seed 3
     one of set 10 waits as long.
-  - The set window and the counted power-down settle are checked by the top-level tests
-    alone. The unit testbench of ingress ties the window off, no check of the testbench
-    compares the region RAM enables with `pd_req_o` (design review WS9), and no mutant row
-    has been drawn over the lines of this change. Checkers and rows written against an
-    earlier version of it were not carried over.
+  - The checks of the set window and the counted settle in `cf_sva_walk` have no formal
+    proof and run in the top-level tests only. The request's time after the count is
+    checked exactly, but only a walk that ends with a scrub write of the region going down
+    as the last counted command would show a request one cycle early through the RAM
+    enables, and no test aims at that case.
   - The walk race and window tests and the saturating-traffic probes read handshakes inside
     the slice to aim their requests, so they cannot run on a netlist.
   - Under full traffic of other kinds a walk took up to about twice its idle time. The
