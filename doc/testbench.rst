@@ -247,7 +247,11 @@ and return slot. The monitor then checks:
   for AtomicCompare).
 * With AWATOP[5] set, the return slot is written exactly once, before or with
   the completion, and the completion carries the error of that write. An
-  AtomicStore has no return slot write in its completion cycle.
+  AtomicStore has no return slot write in its completion cycle. The atomic owns
+  its slot until a younger read or atomic shows the same return slot at T0,
+  because the slot is free again once its beat has been issued to the R output
+  queue, which can be long before the R handshake under backpressure. Writes to
+  the slot after that belong to the new owner.
 * Every dispatched atomic gets exactly one completion, after its write slot was
   read. A completion that names a write slot with no atomic pass fails, which
   covers every plain write.
@@ -1245,9 +1249,8 @@ issued at ``POWER_DONE`` as that memory with the write merged.
    * - ``*_64sets``
      - Every test above at 64 sets, built from ``dv/top/tb_cf_top_64.f``.
 
-Every test is listed at seeds 1 and 2. ``test_walk_sets_slow_s1``,
-``test_walk_sets_slow_64sets_s2`` and ``test_walk_sets_joins_s2`` are listed as
-known failures, with the reasons in the README.
+Every test is listed at seeds 1 and 2. ``test_walk_sets_joins_s2`` is listed
+as a known failure, with the reason in the README.
 
 Deliberate test bugs
 --------------------

@@ -421,6 +421,7 @@ module cf_tb_slice_monitor
     bit error;
     bit b_seen;
     bit r_seen;
+    bit slot_passed;  // a younger read or atomic owns the return slot
   } atomic_rec_t;
 
   typedef struct {
@@ -2002,6 +2003,7 @@ module cf_tb_slice_monitor
       atomic.error = 1'b0;
       atomic.b_seen = 1'b0;
       atomic.r_seen = 1'b0;
+      atomic.slot_passed = 1'b0;
       atomics[atomic_serial] = atomic;
       txn.serial = int'(atomic_serial);
       if (op.has_r) begin
@@ -2182,6 +2184,9 @@ module cf_tb_slice_monitor
            )
            ));
     end
+    if (atomics[found].op.has_r) begin
+      pass_return_slot(int'(request.rslot));
+    end
     atomics[found].dispatched = 1'b1;
     atomics[found].wslot = int'(request.wslot);
     atomics[found].rslot = int'(request.rslot);
@@ -2323,11 +2328,23 @@ module cf_tb_slice_monitor
     atomics[serial].data_read = 1'b1;
   endfunction
 
+  // A return slot is free again once its beat has been issued to the R output queue, so a
+  // younger read or atomic can take it while the old beat still waits for RREADY. The new
+  // owner shows at T0 before anything can write the slot for it.
+  function automatic void pass_return_slot(int unsigned rslot);
+    foreach (atomics[serial]) begin
+      if (atomics[serial].dispatched && atomics[serial].op.has_r &&
+          atomics[serial].rslot == rslot) begin
+        atomics[serial].slot_passed = 1'b1;
+      end
+    end
+  endfunction
+
   // The return slot of an atomic with R is written once, before or with its completion.
   function automatic void on_fill_ret(fill_ret_t data);
     foreach (atomics[serial]) begin
       if (atomics[serial].dispatched && atomics[serial].op.has_r && !atomics[serial].r_seen &&
-          atomics[serial].rslot == int'(data.rslot)) begin
+          !atomics[serial].slot_passed && atomics[serial].rslot == int'(data.rslot)) begin
         if (atomics[serial].done) begin
           fail($sformatf(
                "slice %0d return slot %0d of %s written after its completion",
@@ -2536,6 +2553,9 @@ module cf_tb_slice_monitor
       if (tp_req_valid_i === 1'b1 && tp_req_ready_i === 1'b1 && tp_req_i.kind == TpPrefetch) begin
         on_prefetch_pass(key_of_laddr(Slice, tb_laddr_t'(tp_req_i.laddr)), tp_req_i.part,
                          tp_req_i.credit);
+      end
+      if (tp_req_valid_i === 1'b1 && tp_req_ready_i === 1'b1 && tp_req_i.kind == TpRead) begin
+        pass_return_slot(int'(tp_req_i.rslot));
       end
       if (tp_req_valid_i === 1'b1 && tp_req_ready_i === 1'b1 && tp_req_i.atomic === 1'b1) begin
         on_atomic_pass(tp_req_i);

@@ -392,11 +392,6 @@ cycles. This is reported, not held to the target. Seeds 1 to 4 of the two-beat s
   - The `test_walk_sets_*` tests aim writes at every lead from more than the window's span
     plus five passes ahead of a line's pass to more than four after, at the first cycles of
     the hold (WH1), at the start and wrap of the walk, and behind a power sequence (WH3).
-  - In `test_walk_sets_slow`, with RREADY at 15%, the slice monitor reports a second write
-    to the return slot of an atomic whose R beat still waits. The monitor keeps the slot
-    until the R handshake, while the architecture note frees it once the beat is issued to
-    the R output queue, and the atomic's R data is correct, so the monitor's rule is likely
-    too strict. It fails `test_walk_sets_slow_s1` and `test_walk_sets_slow_64sets_s2`.
   - In `test_walk_sets_joins_s2` a partial write of set 1 waits 121 cycles after its W beat
     with its set outside the window and no older write of the test pending, and at seed 3
     one of set 10 waits as long.
