@@ -1175,10 +1175,21 @@ port, so no set counts as held before the first pass. A test fails when:
   a T0 grant for each of its requests, because it then joined the entry
 * a write granted ahead of its line's pass has its install granted after that
   pass
-* a write waits 64 cycles while its set is not held, counted from its last W
-  beat, because a write is offered only once its data has arrived. Trials with
-  the compressor, fill or command queue loads leave this check out, because
-  they stall T0 for long
+* a write that has its data and whose set is not held sees more than 20 other
+  ingress requests granted (at T0 or to the compressor) before its own grant,
+  counted from the cycle in which its set last left the window and never before
+  the first pass, when the window's place is not known. The interface
+  leaves the order of requests to different lines free, so only the
+  round-robin pick of ingress bounds this wait, by one grant of each of the 16
+  queue entries, with four more for the offer already made and the cycles the
+  hold takes to follow the window
+* such a write waits 32 cycles with its set not held in which ingress granted
+  no request at all, counted over its free stretches and started again by any
+  ingress grant. An eligible write is offered within two cycles, and T0 takes
+  an ingress offer after at most one walk pass and the installs ahead of it.
+  Trials with the compressor,
+  fill or command queue loads leave this check and the one above out, because
+  their credits and compressor stage can keep a write from being eligible
 * the walk has other than ``Sets`` x 16 passes or does not complete.
 
 Each test prints the grants against the lead, from more than ``SetsWindow`` + 5
@@ -1249,8 +1260,26 @@ issued at ``POWER_DONE`` as that memory with the write merged.
    * - ``*_64sets``
      - Every test above at 64 sets, built from ``dv/top/tb_cf_top_64.f``.
 
-Every test is listed at seeds 1 and 2. ``test_walk_sets_joins_s2`` is listed
-as a known failure, with the reason in the README.
+A write that is offered in the cycle in which its set enters the window is
+dropped from the offer register, and the pick's pointer has already moved past
+it, so it waits for the pick to come round again. At 16 sets a set is free for
+eight passes, which under the joins traffic carry about eight ingress grants
+while up to fifteen other entries are eligible, so a write can wait through
+several windows. In ``test_walk_sets_joins`` at seed 2 a partial write of set 1
+waited 182 cycles from its W beat to its grant, through three such edges, with
+at most ten other grants in any one stretch of its set outside the window. Each
+test prints the longest wait of a write with its data and its set not held,
+and the longest part of it after the last ingress grant (11 cycles in the
+joins test at seed 2).
+
+The two checks are weaker than a bound in cycles. A hold of set 1 for the whole
+walk, planted in a copy of ``cf_ingress_queue``, fails
+``test_walk_sets_edges_idle_s1`` and ``test_walk_sets_edges_reads_s1`` through
+the second check and ``test_walk_sets_joins_64sets_s1`` through the first, but
+passes ``test_walk_sets_joins_s2``, whose traffic at 16 sets gives no stretch
+more than 20 grants and never leaves ingress quiet for long.
+
+Every test is listed at seeds 1 and 2.
 
 Deliberate test bugs
 --------------------

@@ -7,7 +7,8 @@ localparam int unsigned SetsQuietTag = 480;
 localparam int unsigned SetsWindow = TbSets / 2 < 16 ? TbSets / 2 : 16;
 localparam int unsigned SetsHoldLeak = 2;  // first cycles of a hold that may still grant
 localparam int unsigned SetsLeadSpan = SetsWindow + 10;  // passes of lead swept at the issue
-localparam int unsigned SetsFreeLimit = 64;  // cycles a write may wait with its set not held
+localparam int unsigned SetsFreeGrants = 20;  // queue entries, the offer and the hold's lag
+localparam int unsigned SetsFreeQuiet = 32;  // free cycles a write may wait with no ingress grant
 localparam int unsigned SetsEdgeHits = 8;  // grants wanted in each edge offset of a sweep
 localparam int SetsHistLow = -4;
 localparam int SetsHistHigh = SetsWindow + 5;
@@ -64,6 +65,8 @@ class set_line extends race_line;
   int grant_passes;
   bit first_hold;
   int free_cycles;
+  int free_grants;  // other ingress grants since its set last left the window
+  int free_quiet;  // free cycles since the last ingress grant
   int grants;
   sets_join_e join_kind;
   line_t full_data;
@@ -103,6 +106,8 @@ int unsigned sets_power_latency_max;
 int unsigned sets_power_writes_done;
 bit sets_load_on;
 bit sets_free_check;  // off under loads that stall T0 for long
+int unsigned sets_free_longest;  // cycles a write waited with its set not held
+int unsigned sets_quiet_longest;  // free cycles a write waited with no ingress grant
 
 // totals of one test
 int unsigned sets_lead_hits[int];
@@ -208,9 +213,13 @@ always @(posedge clk) begin
     key_t request_line;
     key_t install_line;
     int unsigned passes;
+    bit ingress_grant;
     int keep[$];
     keep.delete();
     passes = sets_pass_cycle.size();
+    ingress_grant = (g_slice[0].u_slice.tp_req_valid === 1'b1 &&
+                     g_slice[0].u_slice.tp_req_ready === 1'b1) ||
+        (g_slice[0].u_slice.ing_comp_valid === 1'b1 && g_slice[0].u_slice.ing_comp_ready === 1'b1);
     request_line = key_of_laddr(0, tb_laddr_t'(g_slice[0].u_slice.tp_req.laddr));
     install_line = key_of_laddr(0, tb_laddr_t'(g_slice[0].u_slice.install.laddr));
 
@@ -298,30 +307,65 @@ always @(posedge clk) begin
     end
 
     // writes waiting with their data while their set is not held
+    // The order of requests to different lines is free, so only the round-robin pick bounds
+    // the wait, by one grant of each other queue entry while the write stays eligible. A
+    // write offered as its set enters the window is dropped and loses its turn, so the count
+    // starts again each time the set leaves the window. At 16 sets a set is free for only
+    // eight passes, about as many ingress grants as there are other eligible entries, so a
+    // write can wait through several windows.
     foreach (sets_pending[index]) begin
       set_line line;
+      bit free;
       line = sets_lines[sets_pending[index]];
       if (line.grant_cycle >= 0) begin
         continue;
       end
-      if (line.w_cycle >= 0 && !sets_held(line.set, passes)) begin
-        line.free_cycles++;
+      free = line.w_cycle >= 0 && passes != 0 && !sets_held(line.set, passes);
+      if (ingress_grant) begin
+        line.free_quiet = 0;
       end
-      if (line.w_cycle >= 0 && !sets_held(line.set, passes) &&
-          line.free_cycles == SetsFreeLimit && sets_free_check) begin
+      if (!free) begin
+        line.free_grants = 0;
+      end else begin
+        line.free_cycles++;
+        line.free_grants += int'(ingress_grant);
+        line.free_quiet += int'(!ingress_grant);
+        if (line.free_cycles > sets_free_longest) begin
+          sets_free_longest = line.free_cycles;
+        end
+        if (line.free_quiet > sets_quiet_longest) begin
+          sets_quiet_longest = line.free_quiet;
+        end
+      end
+      if (free && line.free_quiet == SetsFreeQuiet && sets_free_check) begin
         sets_free_errors++;
         if (sets_free_errors <= 10) begin
           sets_show_older(line, passes);
         end
         sets_fail(sets_free_errors, $sformatf(
-             "walk window: write to %h (set %0d, AW at %0d, W at %0d, full write AW at %0d, read AR at %0d) waits %0d cycles with its set not held, %0d passes granted",
+             "walk window: write to %h (set %0d, AW at %0d, W at %0d) waits %0d cycles with its set not held and no request granted by ingress, %0d passes granted",
+             line.key,
+             line.set,
+             line.aw_cycle,
+             line.w_cycle,
+             SetsFreeQuiet,
+             passes
+             ));
+      end
+      if (free && ingress_grant && line.free_grants == SetsFreeGrants + 1 && sets_free_check) begin
+        sets_free_errors++;
+        if (sets_free_errors <= 10) begin
+          sets_show_older(line, passes);
+        end
+        sets_fail(sets_free_errors, $sformatf(
+             "walk window: write to %h (set %0d, AW at %0d, W at %0d, full write AW at %0d, read AR at %0d) waits while %0d other requests are granted with its set not held, %0d passes granted",
              line.key,
              line.set,
              line.aw_cycle,
              line.w_cycle,
              line.full_cycle,
              line.read_cycle,
-             SetsFreeLimit,
+             SetsFreeGrants + 1,
              passes
              ));
       end
@@ -439,6 +483,8 @@ task automatic sets_prepare(input int unsigned trial, input sets_case_t setup);
       line.aw_cycle = -1;
       line.w_cycle = -1;
       line.free_cycles = 0;
+      line.free_grants = 0;
+      line.free_quiet = 0;
       line.grants = 0;
       line.join_kind = SetsJoinNone;
       line.full_cycle = -1;
@@ -1124,6 +1170,8 @@ task automatic sets_clear_totals();
   sets_first_hold_hits = 0;
   sets_hold_errors = 0;
   sets_free_errors = 0;
+  sets_free_longest = 0;
+  sets_quiet_longest = 0;
   sets_bad_lines = 0;
   sets_waited_passes = 0;
   sets_reached = 0;
@@ -1160,6 +1208,8 @@ task automatic sets_report(input string what, input bit edges);
   $display("%s: %0d lines outside the allowed outcomes, %0d grants inside the window, %0d writes held outside it, %0d entries installed after their pass, %0d passes that waited for an install",
            what, sets_bad_lines, sets_hold_errors, sets_free_errors, sets_reached,
            sets_waited_passes);
+  $display("%s: longest wait of a write with its data and its set not held: %0d cycles, %0d of them after the last ingress grant",
+           what, sets_free_longest, sets_quiet_longest);
   if (edges) begin
     foreach (edge_leads[index]) begin
       int unsigned hits;

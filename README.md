@@ -392,9 +392,16 @@ cycles. This is reported, not held to the target. Seeds 1 to 4 of the two-beat s
   - The `test_walk_sets_*` tests aim writes at every lead from more than the window's span
     plus five passes ahead of a line's pass to more than four after, at the first cycles of
     the hold (WH1), at the start and wrap of the walk, and behind a power sequence (WH3).
-  - In `test_walk_sets_joins_s2` a partial write of set 1 waits 121 cycles after its W beat
-    with its set outside the window and no older write of the test pending, and at seed 3
-    one of set 10 waits as long.
+  - At 16 sets, where the window covers half the sets, a write whose set is outside the
+    window can still wait through several windows. An offer that its set's entry into the
+    window drops loses its turn in the round-robin pick, and a set is free for only eight
+    passes, about as many ingress grants as there are other eligible entries in a full
+    request queue. In `test_walk_sets_joins` at seed 2 a partial write waited 182 cycles
+    from its W beat to its grant. The interface gives no bound for this wait, and the test
+    bounds it by the pick instead (`doc/testbench.rst`). At 64 sets and at full size a set
+    is free for 48 and 2,032 passes, which the pick covers. The bound by the pick does not
+    catch a set held outside the window under the joins traffic at 16 sets, which a
+    planted hold showed. The same hold fails the idle, read and 64-set forms.
   - The set window and the counted power-down settle are checked by the top-level tests
     alone. The unit testbench of ingress ties the window off, no check of the testbench
     compares the region RAM enables with `pd_req_o` (design review WS9), and no mutant row
