@@ -22,9 +22,13 @@ export WC_LIB_FILES    = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES    = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # FLOORPLAN
-export CORE_UTILIZATION = 50
+# The register-file macros along the bottom edge sit beside the four 256-bit buses, and at
+# 50% and a 2 um halo the detailed route left shorts on M6 over them that repeated routing
+# did not clear. The larger core and the wider channels at the macro pins give those wires
+# room.
+export CORE_UTILIZATION = 40
 export PLACE_DENSITY    = 0.60
-export MACRO_PLACE_HALO = 2 2
+export MACRO_PLACE_HALO = 4 4
 
 # TIMING REPAIR
 # Hold is repaired after CTS and after global routing, never after detailed routing, and
