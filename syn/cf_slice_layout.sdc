@@ -22,11 +22,13 @@ set_clock_latency 400 [get_clocks clk]
 # tree leaves them, and both must then be set again from its clock tree line, because the
 # port clocks in turn shape the tree. Layouts gave rising edges at the flops from 199.1 ps to
 # 374.1 ps at BC (release RTL, figures of 200 ps and 341 ps), from 193.1 ps to 374.1 ps and
-# from 189.9 ps to 362.9 ps (figures of 190 ps and 390 ps), and from 181.5 ps to 351.0 ps
-# (version 1.2, figures of 180 ps and 390 ps). Each figure below is taken 10 ps or more
-# outward from the extremes of all four, because the tree moves between runs.
-set tree_earliest_bc 170
-set tree_latest_bc 390
+# from 189.9 ps to 362.9 ps (figures of 190 ps and 390 ps), from 181.5 ps to 351.0 ps
+# (version 1.2, figures of 180 ps and 390 ps), and on the larger core of version 1.3 from
+# 163.3 ps to 359.3 ps (figures of 170 ps and 390 ps) and from 210.4 ps to 396.6 ps (figures
+# of 150 ps and 390 ps). Each figure below is taken 10 ps or more outward from the extremes
+# of all six, because the tree moves between runs.
+set tree_earliest_bc 150
+set tree_latest_bc 410
 
 # Inputs launch at the early latency for hold and at the late one for setup.
 create_clock -name clk_port -period $clock_period
