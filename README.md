@@ -240,16 +240,20 @@ The tools, their versions and the step that each one runs are listed in
 
 ## Layout
 
-The present RTL has no finished layout. One `make pnr` of it (commit 0082b5c, whose RTL is
-the present one) ran through synthesis, placement, the clock tree and global routing, but its
-detailed route stopped with 105 violations (56 shorts on M6), and the final report could not
-extract the wires. Two rounds of `syn/route_repair.tcl`, run on that route by
-`syn/route_repair_eco.tcl` through the flow's `run` target, left 97. A second detailed route
-with another router seed was stopped at 1,282 violations after its sixth iteration, for lack
-of time. Neither script is part of `make pnr` or of CI. The layout, routed-equivalence and
-gate-level rows under Measured results are therefore not met on the present RTL, and the
-figures of the layout of the RTL before the set window are no longer given. The full-size
-equivalence below is of the present RTL.
+The layout, gate-level and routed-equivalence figures under Measured results were measured
+on the present RTL by one `make pnr` (synthesis and layout in 21 minutes, the layout on four
+cores beside other jobs at a load of 55 to 65), and then by `make eqcheck-layout` and `make
+gate`, with the floorplan and constraints described below. Its tree reached the flops from
+188.9 ps to 366.1 ps at BC.
+
+The first layout of this RTL, on a core at 50% utilization with 2 um macro halos, did not
+close its route. The detailed route stopped with 105 violations, 56 of them shorts on M6
+over the register-file macros at the bottom edge, where the four 256-bit buses enter. Repair
+routes on that design (`syn/route_repair.tcl`, and others with wires allowed off the tracks)
+brought the count down to 28 and no further. The layout now takes a core at 40% utilization
+and 4 um macro halos (`syn/config.mk`), and with those its global route took 3 minutes and
+its detailed route 4, against 20 and 47 before, and left no violation. The repair scripts are
+not part of `make pnr` or of CI.
 
 The layout takes `cf_slice_layout` (`syn/cf_slice_layout.sv`), which is the slice at 64 sets
 with every other size the product's and the two slice-select bits of the four-slice
@@ -274,11 +278,11 @@ more free. The constraints are the following:
   clocks with 400 ps (inputs) and 250 ps (outputs) of latency, which stand for the clock
   trees of the neighbouring blocks.
 - Hold at the ports is timed against our own clock tree at BC: the inputs against a
-  sending clock as early as our earliest flop (170 ps) and the outputs against a receiving
-  clock as late as our latest flop (390 ps). The figures come from the clock tree reports
-  of four layouts up to version 1.2 (the earliest flop at 181.5 ps, the latest at 374.1 ps,
-  at BC), widened by at least 10 ps because the tree moves between runs, and the report
-  fails when the tree leaves them.
+  sending clock as early as our earliest flop (150 ps) and the outputs against a receiving
+  clock as late as our latest flop (410 ps). The figures come from the clock tree reports
+  of six layouts, the last two on the larger core (the earliest flop at 163.3 ps, the
+  latest at 396.6 ps, at BC), widened by at least 10 ps because the tree moves between
+  runs, and the report fails when the tree leaves them.
 - Hold is repaired with a margin of 40 ps (`HOLD_SLACK_MARGIN`), and the output paths are
   repaired once more after global routing with 60 ps more (`syn/port_hold.tcl`), because
   the flow does no hold repair after detailed routing. Every hold repair, that one
@@ -299,24 +303,25 @@ it against the RTL. Every job has a wall-clock and a memory budget, and a job th
 without a verdict fails the target (5,400 s and 6 GB for each job, two jobs of two threads
 side by side). The method and its limits are in [tools/README.rst](tools/README.rst).
 
-The jobs of `make eqcheck-full` took the following wall times and peak memory on the present
-RTL, on a machine shared with simulations. Every job ended `EQUIVALENT`. `make
-eqcheck-layout` needs a routed netlist and has not run on the present RTL.
+The jobs of `make eqcheck-full` and of `make eqcheck-layout` took the following wall times
+and peak memory on the present RTL, on a machine shared with simulations. Every job ended
+`EQUIVALENT`.
 
-| Job | Full size, synthesized netlist |
-| --- | --- |
-| top as the wiring of the units | 13.2 s, 0.5 GB |
-| `cf_ingress` | 438.6 s, 1.1 GB |
-| `cf_tagpipe` | 734.6 s, 1.3 GB |
-| `cf_data` | 1,416.2 s, 2.5 GB |
-| `cf_comp` | 246.5 s, 0.9 GB |
-| `cf_decomp` | 29.4 s, 0.6 GB |
-| `cf_mshr` | 165.7 s, 0.8 GB |
-| `cf_wbuf` | 49.0 s, 0.9 GB |
-| `cf_axim` | 9.7 s, 0.5 GB |
-| `cf_maint` | 9.3 s, 0.5 GB |
-| `cf_csr` | 33.5 s, 0.5 GB |
-| flat netlist against the netlist with units | 19.3 s, 1.3 GB |
+| Job | Full size, synthesized netlist | 64 sets, synthesized and routed netlists |
+| --- | --- | --- |
+| top as the wiring of the units | 13.2 s, 0.5 GB | 6.2 s, 0.4 GB |
+| `cf_ingress` | 438.6 s, 1.1 GB | 172.9 s, 1.0 GB |
+| `cf_tagpipe` | 734.6 s, 1.3 GB | 282.0 s, 1.4 GB |
+| `cf_data` | 1,416.2 s, 2.5 GB | 699.1 s, 2.1 GB |
+| `cf_comp` | 246.5 s, 0.9 GB | 98.5 s, 0.8 GB |
+| `cf_decomp` | 29.4 s, 0.6 GB | 25.3 s, 0.6 GB |
+| `cf_mshr` | 165.7 s, 0.8 GB | 97.2 s, 0.7 GB |
+| `cf_wbuf` | 49.0 s, 0.9 GB | 41.8 s, 0.7 GB |
+| `cf_axim` | 9.7 s, 0.5 GB | 11.2 s, 0.5 GB |
+| `cf_maint` | 9.3 s, 0.5 GB | 10.9 s, 0.4 GB |
+| `cf_csr` | 33.5 s, 0.5 GB | 35.6 s, 0.5 GB |
+| flat netlist against the netlist with units | 19.3 s, 1.3 GB | 27.5 s, 1.3 GB |
+| routed netlist against the flat synthesized netlist |  | 41.2 s, 1.7 GB |
 
 `make gate` runs top-level tests in the simulator on the routed netlist, with the PDK's cell
 models and our own macro models (`dv/gate/cf_gate_macros.sv`). The build defines
@@ -377,12 +382,16 @@ target is measured with the prefetcher off and again, by the test of the same na
 | Formal proofs of ownership and tracker uniqueness, depth stated | decided | every property of 26 jobs proved: the 9 ownership properties by one-step induction (2 cycles from a free state, `line_size_a` split in three jobs by pass kind, and `bypass_silent_a`, that a bypassed install writes no tag, back-pointer or LRU row), MSHR uniqueness with the prefetch flag and its late event by induction (abc pdr, 292 s with the atomic walker), each atomic target's one completion and, for the kinds with R, one return-slot write bounded at 17 cycles over 2 entries of 2 targets (abc bmc3, 164 s), R and B order by induction, the 24 counters by k-induction, and the write-back buffer's 8 properties over 4 entries and 2 write trackers bounded at 12 cycles, 2 of them also by induction (abc pdr); the ownership proofs take prefetch passes and installs that the bypass unit, with a free mode, minimum size and clean-fill bit, marks bypassed or low priority; the longest job, `mshr`, took 292 s, all 26 jobs 390 s (`.ci/run`) | `make formal` | `dv/formal/jobs.tsv` |
 | Worst setup slack, full size, slow corner, 3,125 ps | 0 ps or more | +174.6 ps (no failing endpoint), into the MSHR walker's round-robin; worst in `cf_wbuf` +238.9 ps, in `cf_maint` +251.6 ps, in `cf_data` +296.7 ps (a region macro's address), in `cf_tagpipe` +300.0 ps, in `cf_ingress` +333.4 ps, in `cf_csr` +517.4 ps, in `cf_comp` +796.9 ps; from the input ports at least +494.2 ps (`inputs.rpt`) | `make synth` | |
 | Cells and area of `cf_slice`, full size | | 383,190 cells (54,864 registers), 1,012,166 um2 | `make synth` | |
-| Layout at 64 sets: setup and hold at WC and BC, recovery and removal, port hold, router DRC and antenna violations | 0 ps or more, 0 violations | not met on the present RTL: the detailed route left 105 violations (97 after two repair rounds), so no sign-off figures (see Layout and Known issues) | `make pnr` | |
+| Layout at 64 sets, setup WNS and TNS at WC | 0 ps or more | +97.0 ps, 0 ps | `make pnr` | |
+| Layout at 64 sets, hold WNS and TNS at BC | 0 ps or more | +21.5 ps, 0 ps; at the ports +34.8 ps on the inputs (`s_axi_wdata_i[9]`) and +21.5 ps on the outputs (`m_axi_awaddr_o[15]`) (earliest port clock 150 ps, 38.9 ps before the tree, latest 410 ps, 43.9 ps after it) | `make pnr` | |
+| Layout at 64 sets, setup at BC, hold at WC, recovery and removal of the reset | 0 ps or more | +597.7 ps, +8.0 ps, +90.6 ps | `make pnr` | |
+| Layout at 64 sets, router DRC and antenna violations | 0 | 0 and 0 | `make pnr` | |
+| Layout at 64 sets, core area, utilization, macros, cells | | 224,636 um2, 45.0%, 148, 1,254,902 instances (505,547 without tap and fill cells) | `make pnr` | |
 | Equivalence of the full-size synthesized netlist with the RTL, unit by unit | proved | every unit, the top wiring and the flat netlist proved, longest `cf_data` 1,133 s beside the layout (table under Layout) | `make eqcheck-full` | |
-| Equivalence of the routed 64-set netlist with its synthesized netlist, register by register | proved | proved in 34 s | `make eqcheck-layout` | |
-| Equivalence of the routed 64-set netlist with the RTL through the units | proved | every unit, the top wiring and the flat netlist of its synthesized netlist proved, longest `cf_tagpipe` 318 s | `make eqcheck-layout` | |
-| Top-level tests on the routed 64-set netlist | pass | not run on the present RTL, which has no routed netlist | `make gate` | `test_read_hit_raw`, `test_read_miss_fill`, `test_full_write_hit`, `test_partial_write_miss`, `test_size_grow`, `test_random`, `test_atomic_types_raw` (seed 1) |
-| Synthesized and routed 64-set netlists from unknown values, control outputs known from reset on | known | not run on the present RTL | `make gate` | `tb_cf_gate_reset` |
+| Equivalence of the routed 64-set netlist with its synthesized netlist, register by register | proved | proved in 41 s | `make eqcheck-layout` | |
+| Equivalence of the routed 64-set netlist with the RTL through the units | proved | every unit, the top wiring and the flat netlist of its synthesized netlist proved, longest `cf_data` 699 s | `make eqcheck-layout` | |
+| Top-level tests on the routed 64-set netlist | pass | pass | `make gate` | `test_read_hit_raw`, `test_read_miss_fill`, `test_full_write_hit`, `test_partial_write_miss`, `test_size_grow`, `test_random`, `test_atomic_types_raw` (seed 1) |
+| Synthesized and routed 64-set netlists from unknown values, control outputs known from reset on | known | known | `make gate` | `tb_cf_gate_reset` |
 
 One-beat hit reads of compressed lines reach 45% of the R beats
 (`test_dr12_line_read_utilization`), because such a read holds the return port for two
@@ -400,15 +409,13 @@ cycles. This is reported, not held to the target. Seeds 1 to 4 of the two-beat s
   their compares copies of their own (-106.7 ps and -4.1 ps), and the write passes in flight
   are a ring that the T3 leave does not shift (-69.4 ps into the write-back buffer). The
   compressor engine's size sum reads its own copy of the nibble counts (-33.6 ps).
-- The layout at 64 sets of the present RTL does not close its route (`make pnr` at commit
-  0082b5c): the detailed route stopped after six rounds with 105 violations, 56 of them
-  shorts on M6, and the final report could not extract the wires. Two repair rounds on that
-  route (`syn/route_repair.tcl`) left 97, and a route with another router seed was stopped
-  at 1,282 violations for lack of time. `make eqcheck-layout` and `make gate` therefore have
-  not run on the present RTL. The present RTL adds register copies (the MSHR lines for
-  ingress, the MSHR sets, the T1 line, the compressor's nibble counts), about 1,000 flops
-  at 64 sets, which is the likeliest cause of the added congestion, and a lower placement
-  density or a floorplan change is the next step. The unit jobs of `make eqcheck` run with
+- The layout at 64 sets meets every check (`make pnr`), on a larger core than before
+  (40% utilization, 4 um macro halos), because at 50% the route did not close (see Layout).
+  Its smallest slack is hold at WC, +8.0 ps, and setup at WC fell to +97.0 ps from +278.0 ps
+  on the RTL before the set window. The layouts on the larger core placed their trees from
+  163.3 ps to 396.6 ps at BC, and the present settings were laid out once, so a later run can
+  leave the 150 ps and 410 ps port clocks and fail the report until they are set again.
+  The unit jobs of `make eqcheck` run with
   the control rule off, and the references are written by the synthesis tool from the
   linked RTL.
 - Walks under traffic:
