@@ -170,7 +170,14 @@ The cover build took 656 s (1,520 s of CPU) here beside other jobs, and its 49 r
 the unit tests gave 97.7% line and 98.7% branch coverage and 160 of 160 bins. Runs take a
 lower priority than builds, and a build has an hour.
 
-CI_RUN_PLACEHOLDER
+A clean-clone `.ci/run` of the present RTL and testbench (commit f7334e7) passed in 74
+minutes here on eight cores, most of that time beside a layout and other simulations at a
+load of 40 to 60: lint clean, 471 test runs passed, none failed, 3 known failures (the
+tests listed with reasons) and 291 Verilator and two-state runs skipped as listed, 98.0% line
+and 99.2% branch coverage with 160 of 160 bins, elab clean, 76 mutant rows killed, 6 proved
+equivalent and 2 waived, and every formal property proved in 675 s. Its cover build in
+Verilator took 615 s (1,120 s of CPU). Later commits change only the README and the layout's
+floorplan and constraints, which CI does not read.
 
 The mutant table holds 84 rows across the units: 34 from the earlier draws (rows 1 to 44,
 the last 8 over the write-back buffer with its write trackers, the T3 leave sequencer and
@@ -338,14 +345,14 @@ checks that every control output (valid, ready, `pd_req_o`, `irq_o`, `pready` an
 
 ## Measured results
 
-Each figure below comes from the make target and test named in its row. The synthesis and
-full-size equivalence rows were measured on the present RTL. The figures of the test,
-coverage, mutant and formal rows come from the clean-clone `.ci/run` of the RTL before the
-set window and the counted settle (commit a9112d0). On the present RTL every test of
-`dv/tests/tests.list` passed in the simulator (four-state runs, seed as listed) but the known
-failures listed with their reasons, which checks each row's target again, but its figures were not read out and its
-Verilator, coverage, mutant and formal runs had not finished here (see Running the checks). Where the simulator and Verilator differ,
-the simulator's figure is given first. The targets are those of the specification. Each release
+Each figure below comes from the make target and test named in its row. The synthesis,
+layout, equivalence, gate-level, coverage, mutant and formal rows were measured on the
+present RTL, the last three by the clean-clone `.ci/run` of commit f7334e7. The figures of
+the other test rows come from the clean-clone `.ci/run` of the RTL before the set window and
+the counted settle (commit a9112d0). On the present RTL every test of `dv/tests/tests.list`
+passed in that `.ci/run` but the three known failures listed with their reasons, which
+checks each row's target again, but their figures were not read out. Where the simulator and
+Verilator differ, the simulator's figure is given first. The targets are those of the specification. Each release
 target is measured with the prefetcher off and again, by the test of the same name ending in
 `_pf`, with it enabled at degree 2.
 
@@ -377,9 +384,9 @@ target is measured with the prefetcher off and again, by the test of the same na
 | Atomics: contended counter, 16 IDs each with one 8-byte AtomicLoad ADD of 1 in flight to one location, 128 atomics | one per 16 cycles, every ID completes, old values 0 to N-1 once each | one per 12.7 cycles (1,621 cycles), every ID completed, old values 0 to 127 once each | `make test` | `test_atomic_target_contended_counter` |
 | Atomics on cached lines: downstream reads and atomics, and the victim write-backs of a result that grows its line in a full set against a size-changing partial write in the same set | none, the same | none; one eviction and one write-back for each | `make test` | `test_atomic_target_idle_latency`, `test_atomic_target_contended_counter`, `test_at3_atomic_growth_full_set`, the monitor's check in every atomic test |
 | Release targets and the sequential-stream target with dueling mode | as with mode off | idle hits 7, 10 and 11 cycles; 92% upstream; 87% downstream on streaming misses; 2.83x capacity; stream as above; 88% on the streaming misses whose fills evict dirty lines, whose premise now counts the bypassed fills apart (see Known issues) | `make test` | the tests ending in `_dueling` |
-| Line and branch coverage of the RTL of `cf_slice` | 90% and 90% | 98.0% line, 99.3% branch, 160 of 160 covergroup bins, among them each prefetch degree, the window drop and the queue merge, and each bypass mode, follower policy, victim reason, both ends of the selector and the 32nd install | `make coverage` | the Verilator runs of `make test` |
-| Mutants caught | 30 rows, at most 2 waived | 58 of 66 rows caught, 6 proved equivalent, 2 waived, none undecided | `make mutants` | `dv/mutants/table.tsv` |
-| Formal proofs of ownership and tracker uniqueness, depth stated | decided | every property of 26 jobs proved: the 9 ownership properties by one-step induction (2 cycles from a free state, `line_size_a` split in three jobs by pass kind, and `bypass_silent_a`, that a bypassed install writes no tag, back-pointer or LRU row), MSHR uniqueness with the prefetch flag and its late event by induction (abc pdr, 292 s with the atomic walker), each atomic target's one completion and, for the kinds with R, one return-slot write bounded at 17 cycles over 2 entries of 2 targets (abc bmc3, 164 s), R and B order by induction, the 24 counters by k-induction, and the write-back buffer's 8 properties over 4 entries and 2 write trackers bounded at 12 cycles, 2 of them also by induction (abc pdr); the ownership proofs take prefetch passes and installs that the bypass unit, with a free mode, minimum size and clean-fill bit, marks bypassed or low priority; the longest job, `mshr`, took 292 s, all 26 jobs 390 s (`.ci/run`) | `make formal` | `dv/formal/jobs.tsv` |
+| Line and branch coverage of the RTL of `cf_slice` | 90% and 90% | 98.0% line, 99.2% branch, 160 of 160 covergroup bins, among them each prefetch degree, the window drop and the queue merge, and each bypass mode, follower policy, victim reason, both ends of the selector and the 32nd install | `make coverage` | the Verilator runs of `make test` (the coverage build and the unit tests) |
+| Mutants caught | 30 rows, at most 2 waived | 76 of 84 rows caught, 6 proved equivalent, 2 waived, none undecided | `make mutants` | `dv/mutants/table.tsv` |
+| Formal proofs of ownership and tracker uniqueness, depth stated | decided | every property of 26 jobs proved: the 9 ownership properties by one-step induction (2 cycles from a free state, `line_size_a` split in three jobs by pass kind, and `bypass_silent_a`, that a bypassed install writes no tag, back-pointer or LRU row), MSHR uniqueness with the prefetch flag and its late event by induction (abc pdr, 489 s with the atomic walker), each atomic target's one completion and, for the kinds with R, one return-slot write bounded at 17 cycles over 2 entries of 2 targets (abc bmc3, 54 s), R and B order by induction, the 24 counters by k-induction, and the write-back buffer's 8 properties over 4 entries and 2 write trackers bounded at 12 cycles, 2 of them also by induction (abc pdr); the ownership proofs take prefetch passes and installs that the bypass unit, with a free mode, minimum size and clean-fill bit, marks bypassed or low priority; the longest job, `mshr`, took 489 s, all 26 jobs 675 s beside other jobs (`.ci/run`) | `make formal` | `dv/formal/jobs.tsv` |
 | Worst setup slack, full size, slow corner, 3,125 ps | 0 ps or more | +174.6 ps (no failing endpoint), into the MSHR walker's round-robin; worst in `cf_wbuf` +238.9 ps, in `cf_maint` +251.6 ps, in `cf_data` +296.7 ps (a region macro's address), in `cf_tagpipe` +300.0 ps, in `cf_ingress` +333.4 ps, in `cf_csr` +517.4 ps, in `cf_comp` +796.9 ps; from the input ports at least +494.2 ps (`inputs.rpt`) | `make synth` | |
 | Cells and area of `cf_slice`, full size | | 383,190 cells (54,864 registers), 1,012,166 um2 | `make synth` | |
 | Layout at 64 sets, setup WNS and TNS at WC | 0 ps or more | +97.0 ps, 0 ps | `make pnr` | |
@@ -472,7 +479,8 @@ cycles. This is reported, not held to the target. Seeds 1 to 4 of the two-beat s
   the coverage build also run in Verilator and from a random two-state start, so a fault
   that shows only under Verilator's scheduling or from a two-state start in another test
   is not seen (see Running the checks).
-CI_TIME_PLACEHOLDER
+- The clean-clone `.ci/run` took 74 minutes on a loaded machine, over the half hour that CI
+  aims at. It has not been timed here with nothing else running.
 - The formal harnesses of the MSHRs and of the atomic completions now show a newly
   dispatched pass in the first busy stage (T1) and let it look its line up only a cycle
   later, as the tag pipeline does. Before, a pass could reach T3 unseen by the walker's
