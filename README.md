@@ -166,14 +166,12 @@ run from a random two-state start (`doc/testbench.rst`, Builds). From the covera
 Verilator run of every 16-set test, fifteen of them take every line, branch and bin that
 the whole list takes. The 64-set and full-size lists run in the simulator alone.
 `dv/tests/simulator_only.list` gives the reasons, and `make test` lists each skipped run.
-The cover build took 656 s (1,520 s of CPU) here beside other jobs, and its 49 runs with
-the unit tests gave 97.7% line and 98.7% branch coverage and 160 of 160 bins. Runs take a
-lower priority than builds, and a build has an hour.
+Runs take a lower priority than builds, and a build has an hour.
 
 A clean-clone `.ci/run` of the present RTL and testbench (commit f7334e7) passed in 74
 minutes here on eight cores, most of that time beside a layout and other simulations at a
 load of 40 to 60: lint clean, 471 test runs passed, none failed, 3 known failures (the
-tests listed with reasons) and 291 Verilator and two-state runs skipped as listed, 98.0% line
+tests listed with reasons) and 291 Verilator runs skipped as listed, 98.0% line
 and 99.2% branch coverage with 160 of 160 bins, elab clean, 76 mutant rows killed, 6 proved
 equivalent and 2 waived, and every formal property proved in 675 s. Its cover build in
 Verilator took 615 s (1,120 s of CPU). Later commits change only the README and the layout's
